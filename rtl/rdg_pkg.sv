@@ -1,9 +1,9 @@
 // =============================================================================
-// verilator lint_off UNUSEDPARAM
-// Not every build or unit uses every shared constant.
 // rdg_pkg.sv : shared constants, types and codes
 // =============================================================================
 
+// Not every build or unit uses every shared constant
+// verilator lint_off UNUSEDPARAM
 package rdg_pkg;
 
   // ---------------------------------------------------------------------------

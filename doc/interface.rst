@@ -1,0 +1,700 @@
+==================================
+Ridgeline-FKM interface datasheet
+==================================
+
+.. contents::
+   :depth: 2
+
+1. Design
+=========
+
+Ridgeline-FKM forms B-mode images from steered plane-wave transmissions on a
+64-element array. The acquisition path takes the AFE samples, removes the DC
+offset, mixes the channels to baseband by fs/4, decimates them by four and
+stores each acquisition as one record in a ring of raw-record slots in memory.
+The migration engine then works job by job on records that are already in
+memory. Each job migrates one steered transmission with f-k (Stolt) migration
+in four passes through an FFT engine and adds the result into a coherently
+compounded frame. The last angle of a frame is detected and written as an
+8-bit log-compressed image.
+
+The block diagram below shows the units and the paths between them.
+
+.. code-block:: text
+
+     AFE port          +--------+   +-----+   +------------+
+    16 x 14 bit ------>| ingest |-->| DDC |-->| acquisition|----+
+                       +--------+   +-----+   |   writer   |    |
+                                              +------------+    |
+                                                 slot table     |
+     APB4  +-----------+      +-----------+         |           v
+    ------>| registers |<---->| sequencer |<--------+     +-----------+  AXI4
+           +-----------+      +-----------+               |    AXI    |<=====>
+                 |                 |  passes              |  manager  |
+               o_irq               v                      +-----------+
+                       +-----+  +-------+  +-------+  +-------+  ^  ^  ^
+                       | DMA |->| align |->| Stolt |->|  FFT  |  |  |  |
+                       | rd  |  +-------+  | steer |  | lanes |  |  |  |
+                       +-----+             +-------+  +-------+  |  |  |
+                          ^                               |      |  |  |
+                          |          +-------+     +------v--+   |  |  |
+                          +----------| DMA wr|<----| steer,  |---+  |  |
+                                     +-------+     | sign    |      |  |
+                                                   +---------+      |  |
+                                    +------------+  pass 4 rows     |  |
+                                    | compounder |------------------+  |
+                                    | detector   |---------------------+
+                                    +------------+
+
+The block runs on one clock, ``i_clk`` (80 MHz, four times the ADC sample
+rate), and one synchronous active-low reset, ``i_rst_n``. The same reset is the
+AXI ARESETn and the APB PRESETn, so the memory subsystem and the register bus
+are reset together with the block. There is no other reset domain.
+
+1.1 Builds
+----------
+
+The top-level parameters select the build. The following table lists them.
+
+============== ======= ===============================================================
+Parameter      Default Meaning
+============== ======= ===============================================================
+NUM_LANES      4       FFT pipelines (4 or 2); 16 lines are always in flight
+FFT_MAX_LOG2   10      Largest axial transform, 2^FFT_MAX_LOG2 points (10 or 9)
+HEALTH_EN      1       Channel health and repair
+SINC_EN        1       Six-tap windowed-sinc Stolt interpolation
+COMPOUND_EN    1       Compounder and detector
+============== ======= ===============================================================
+
+Three builds are maintained. The default build uses the defaults. The build
+without options sets HEALTH_EN, SINC_EN and COMPOUND_EN to 0. The layout build
+has two lanes and a largest transform of 512 points. The register BUILD reports
+the parameters.
+
+2. Ports
+========
+
+2.1 Port list
+-------------
+
+The top level ``rdg_top`` has the ports in the following table. Every input is
+sampled on the rising edge of ``i_clk``. Every output changes only after that
+edge.
+
+===================== ===== ========= ==================================================
+Port                  Dir   Width     Description
+===================== ===== ========= ==================================================
+i_clk                 in    1         Clock, 80 MHz
+i_rst_n               in    1         Synchronous reset, active low
+i_afe_data            in    16 x 14   ADC samples, lane-major, two's complement
+i_afe_ovr             in    16        Overrange bit per lane
+i_afe_frame           in    1         Frame strobe, high in phase 0
+i_afe_acq_start       in    1         Acquisition-start pulse
+i_apb_psel            in    1         APB select
+i_apb_penable         in    1         APB enable
+i_apb_pwrite          in    1         APB write
+i_apb_paddr           in    12        APB byte address
+i_apb_pwdata          in    32        APB write data
+i_apb_pstrb           in    4         APB write strobes
+i_apb_pprot           in    3         APB protection, ignored
+o_apb_pready          out   1         APB ready
+o_apb_prdata          out   32        APB read data
+o_apb_pslverr         out   1         APB error
+o_axi_aw*             out             AWID (3), AWADDR (40), AWLEN (8), AWSIZE (3),
+                                      AWBURST (2), AWVALID
+i_axi_awready         in    1
+o_axi_w*              out             WDATA (256), WSTRB (32), WLAST, WVALID
+i_axi_wready          in    1
+i_axi_b*              in              BID (3), BRESP (2), BVALID
+o_axi_bready          out   1
+o_axi_ar*             out             ARID (3), ARADDR (40), ARLEN (8), ARSIZE (3),
+                                      ARBURST (2), ARVALID
+i_axi_arready         in    1
+i_axi_r*              in              RID (3), RDATA (256), RRESP (2), RLAST, RVALID
+o_axi_rready          out   1
+o_irq                 out   1         Interrupt, level, active high
+===================== ===== ========= ==================================================
+
+2.2 Reset
+---------
+
+While ``i_rst_n`` is low, and in the cycle in which it is sampled low, the
+block accepts no transfer on any port. ``o_apb_pready`` is low, every AXI valid
+and ready output is low, ``o_irq`` is low and AFE samples are ignored. The
+first cycle after ``i_rst_n`` is sampled high is a normal cycle: an APB access
+whose setup phase falls in that cycle completes normally, an acquisition-start
+pulse in that cycle is honoured if ``CTRL.ACQ_EN`` could already be set (it
+cannot, since the register resets to 0), and the AXI manager may issue requests
+from that cycle on.
+
+A reset in the middle of traffic abandons everything in flight. Bursts that
+were outstanding on AXI are not waited for, because the memory subsystem is
+reset by the same signal and never returns their responses. After reset every
+register holds its reset value, the slot table is empty, the acquisition number
+restarts at 0 and the descriptor ring head is 0.
+
+2.3 AFE port
+------------
+
+Four consecutive cycles carry the 64 channels of one sampling instant, so each
+channel is sampled at 20 MS/s. Lane ``l`` carries channel ``4l + p`` in phase
+``p`` of the frame, and phase 0 is the cycle in which ``i_afe_frame`` is high.
+The port has no backpressure and the acquisition path never stalls.
+
+Frame alignment, lost sync, short frames, the acquisition window, blanking and
+DC tracking are specified to the bit in the DDC arithmetic document
+(``doc/arith_ddc.rst``). The rules that concern the rest of the block are the
+following.
+
+* An acquisition starts at the first phase-0 cycle after ``i_afe_acq_start``
+  while ``CTRL.ACQ_EN`` is 1 and the port is in sync. It lasts ``4 L``
+  sampling instants for a record of ``L`` output samples, where ``L`` is the
+  shadowed ``ACQ_LEN``.
+* A strobe in any phase other than 0 is a short frame. The port realigns to
+  it, the event is counted, and the acquisition in progress continues but ends
+  damaged.
+* A missing strobe in phase 0 is lost sync. It is counted, samples are ignored
+  until the next strobe, and the acquisition in progress ends at once as
+  damaged. Its slot is marked damaged when its outstanding writes have
+  completed.
+* A start pulse during an acquisition ends the acquisition in progress as
+  damaged and starts a new one, which takes a new acquisition number.
+
+2.4 APB port
+------------
+
+The APB4 completer has no wait states. ``o_apb_pready`` is high in every access
+phase outside reset. The read data is taken in the setup phase, so a read sees
+the register state of the setup cycle. An access to an unmapped address, a
+write to a read-only register and a write to a ``RING_*`` register while
+``CTRL.ACQ_EN`` is 1 complete with ``o_apb_pslverr`` high and have no effect.
+Write strobes are honoured byte by byte for read-write registers. ``PPROT`` is
+ignored.
+
+2.5 AXI port
+------------
+
+All memory traffic uses one AXI4 manager port with 256-bit data. Every burst is
+INCR with 32-byte beats (``AWSIZE`` and ``ARSIZE`` are 5), at most 16 beats long
+and never crosses a 4 KiB boundary. ``o_axi_rready`` and ``o_axi_bready`` are
+high whenever the block is out of reset, because every client reserves room
+for its responses before it issues a burst. At most 16 read bursts and 16
+write bursts are outstanding. Write data is never interleaved: the W beats
+follow the order in which the AW requests were accepted. ``AWLOCK``,
+``AWCACHE``, ``AWPROT``, ``AWQOS`` and their read counterparts are not ports of
+the block; the integration ties them to normal, non-cacheable, unprivileged,
+secure-or-not as the SoC requires.
+
+Each client of the manager owns fixed IDs, as the following table lists. Read
+data and write responses are routed back by ID. Responses with the same ID
+arrive in order, as AXI requires. The memory may reorder responses across IDs.
+
+============================== ======== ========= ==========================
+Client                         Priority Read IDs  Write ID
+============================== ======== ========= ==========================
+Acquisition writer             1 (top)  none      0
+Sequencer (descriptor, status) 2        0         1
+Compounder and detector        3        1         2
+Tiled DMA                      4        2 to 7    3
+============================== ======== ========= ==========================
+
+Requests of two clients in the same cycle are granted in the priority order of
+the table. A granted write burst sends all its W beats before the W beats of
+the next granted burst.
+
+Every write burst is checked against the write windows of its client before
+it is issued. The acquisition writer may write only the raw-record ring, the
+tiled DMA only the running job's scratch buffers A and B, the compounder only
+the running job's accumulator, B-mode and complex image buffers, and the
+sequencer only the last 32 bytes of the running job's own descriptor entry, in
+which it writes exactly the eight status bytes (section 6.4). A burst that does
+not lie wholly inside one window of its client is never issued. Its job ends
+with the guard error.
+
+3. Register map
+===============
+
+The registers are 32 bits wide at word-aligned byte addresses. The following
+table lists them with their reset values. Access types are RO (read only), RW
+(read-write), W1C (write 1 to clear) and W1P (write 1 for a one-cycle pulse,
+reads 0). Registers marked *acq* are copied into a shadow at every acquisition
+start and those marked *frame* at the start of every job with the FIRST flag;
+the hardware uses only the shadow. Unlisted bits read 0 and ignore writes.
+
+================ ===== ======= ============ =================================================
+Name             Addr  Access  Reset        Fields
+================ ===== ======= ============ =================================================
+ID               0x000 RO      0x52444746   Identification
+BUILD            0x004 RO      build        [2:0] NUM_LANES, [7:4] FFT_MAX_LOG2,
+                                            [8] HEALTH_EN, [9] SINC_EN, [10] COMPOUND_EN
+CTRL             0x008 RW/W1P  0            [0] SEQ_EN, [1] ACQ_EN (RW);
+                                            [8] ABORT, [9] SEQ_RESTART, [10] CNT_CLEAR (W1P)
+STATUS           0x00C RO      0            [0] SEQ_BUSY, [1] SEQ_STOPPED, [2] ACQ_ACTIVE,
+                                            [6:4] PASS, [31:16] JOB_ACQ_NUM
+IRQ_STATUS       0x010 W1C     0            [8:0] interrupt sources (section 8)
+IRQ_ENABLE       0x014 RW      0            [8:0]
+DESC_BASE_LO     0x020 RW      0            [31:7] descriptor ring base, bits 31:7
+DESC_BASE_HI     0x024 RW      0            [7:0] descriptor ring base, bits 39:32
+DESC_COUNT       0x028 RW      0            [12:0] ring size in descriptors (0 = off)
+DESC_HEAD        0x02C RO      0            [12:0] next descriptor the hardware fetches
+DESC_TAIL        0x030 RW      0            [12:0] one past the last valid descriptor
+RING_BASE_LO     0x040 RW      0            [31:10] raw-record ring base, bits 31:10
+RING_BASE_HI     0x044 RW      0            [7:0] bits 39:32
+RING_STRIDE      0x048 RW      0            [23:10] slot stride in bytes
+RING_SLOTS       0x04C RW      0            [4:0] slot count, 1 to 16 (0 = no ring)
+ACQ_LEN          0x050 RW acq  64           [10:0] record length L
+ACQ_BLANK        0x054 RW acq  0            [11:0] blanked input samples per channel
+ACQ_DC_SHIFT     0x058 RW acq  8            [3:0] DC tracking loop shift
+ACQ_NEXT_NUM     0x05C RO      0            [15:0] number the next acquisition start takes
+SLOT_STATE       0x060 RO      0            two bits per slot, slot 0 in [1:0]
+ARRAY_PITCH      0x064 RW      see 9        element pitch
+ADC_RATE         0x068 RW      see 9        ADC sample rate
+HEALTH_DEAD      0x070 RW acq  see 9        dead-element energy ratio
+HEALTH_HOT       0x074 RW acq  see 9        hot-element energy ratio
+HEALTH_IMPULSE   0x078 RW acq  see 9        impulse threshold
+DET_GAIN         0x080 RW frm  see 9        detection gain
+DET_RANGE        0x084 RW frm  see 9        detection dynamic range
+CPLX_SHIFT       0x088 RW frm  0            [4:0] complex image right shift
+OUT_EXP          0x08C RW frm  0            [7:0] signed output exponent of pass 4
+FFT_SCHED_P1     0x090 RW      see 9        [9:0] stage shifts of pass 1
+FFT_SCHED_P2     0x094 RW      see 9        [9:0] stage shifts of pass 2
+FFT_SCHED_P3     0x098 RW      see 9        [9:0] stage shifts of pass 3
+FFT_SCHED_P4     0x09C RW      see 9        [9:0] stage shifts of pass 4
+JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job
+LAST_STATUS_LO   0x0A8 RO      0            last status word, bits 31:0
+LAST_STATUS_HI   0x0AC RO      0            last status word, bits 63:32
+FATAL_STATUS     0x0B0 RO      0            [7:0] fatal code, [28:16] descriptor index
+FIR_COEF0..31    0x100 RW acq  0            [15:0] signed tap k at 0x100 + 4k
+CNT_JOBS_DONE    0x200 RO      0            jobs ended done
+CNT_JOBS_ERR     0x204 RO      0            jobs ended with an error
+CNT_ACQ_DONE     0x208 RO      0            acquisitions filled
+CNT_ACQ_DROP     0x20C RO      0            acquisitions dropped on a full ring
+CNT_ACQ_DAMAGED  0x210 RO      0            acquisitions damaged
+CNT_SLOT_STALE   0x214 RO      0            older slots freed without a job
+CNT_SHORT_FRAME  0x218 RO      0            short frames
+CNT_LOST_SYNC    0x21C RO      0            lost-sync events
+CNT_DC_SAT       0x220 RO      0            DC tracking saturations
+CNT_DDC_SAT      0x224 RO      0            DDC output saturations
+CNT_FFT_SAT      0x228 RO      0            FFT stage saturations
+CNT_STEER_SAT    0x22C RO      0            steering rotator saturations
+CNT_STOLT_SAT    0x230 RO      0            Stolt interpolator saturations
+CNT_ALIGN_SAT    0x234 RO      0            input and pass-4 alignment saturations
+CNT_COMP_SAT     0x238 RO      0            accumulator saturations
+CNT_DET_SAT      0x23C RO      0            detector saturations
+CH_SEL           0x300 RW      0            [5:0] channel of the window below
+CH_OVR           0x304 RO      0            [15:0] overrange samples after blanking
+CH_DDC_SAT       0x308 RO      0            [15:0] DDC output saturations
+CH_DC_SAT        0x30C RO      0            [15:0] DC tracking saturations
+CH_IMPULSE       0x310 RO      0            [15:0] impulse samples replaced
+CH_DEAD          0x314 RO      0            [15:0] acquisitions marked dead
+CH_HOT           0x318 RO      0            [15:0] acquisitions marked hot
+================ ===== ======= ============ =================================================
+
+The global counters are 32 bits and the per-channel counters 16 bits. Every
+counter saturates at all ones and is cleared by ``CTRL.CNT_CLEAR``. A
+saturation counter counts saturated components, so a complex element with both
+parts clipped counts two. Counters of a unit that the build leaves out read 0.
+
+``o_irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``, so it follows a
+change of either register by one cycle.
+
+The register header ``include/rdg_regs.h`` is generated from the same register
+description as the table above, and a test checks it against the RTL.
+
+4. Raw-record ring
+==================
+
+4.1 Slots
+---------
+
+The raw-record ring has ``RING_SLOTS`` slots. Slot ``s`` starts at
+``RING_BASE + s * RING_STRIDE``. A slot holds a 1 KiB header followed by the
+record. ``RING_STRIDE`` must be at least ``1 KiB + 256 L`` bytes for the
+longest record that will be taken, which software ensures. The ring registers
+can be written only while ``CTRL.ACQ_EN`` is 0.
+
+The record is a matrix of 64 rows (channels) by ``L`` columns (output samples)
+of 16+16-bit complex elements in the tile format of section 7.1. The header
+contains the words in the following table. Words not listed are written as 0.
+
+======== =========================================================================
+Word     Content
+======== =========================================================================
+0        [15:0] acquisition number, [26:16] L
+1        [4:0] damage flags: short frame, lost sync, bus error, overflow, restarted
+2 to 3   dead-channel mask (channel 0 in bit 0 of word 2), 0 without channel health
+4 to 5   hot-channel mask, 0 without channel health
+6        impulse threshold, 0 without channel health
+8 to 71  per-channel record energy, 0 without channel health
+72 to 103 per-channel overrange count of the acquisition, 16 bits each,
+         channel 2w in bits 15:0 of word 72 + w
+======== =========================================================================
+
+The exact burst order of the acquisition writer is given in
+``doc/arith_acq.rst``.
+
+4.2 Acquisition numbers and the slot table
+------------------------------------------
+
+Every acquisition start takes the next 16-bit acquisition number, whether the
+acquisition is kept or dropped. ``ACQ_NEXT_NUM`` shows the number the next
+start will take. Numbers wrap. Number ``x`` is older than ``y`` when
+``(y - x) mod 2^16`` lies in 1 to 32767.
+
+An on-chip slot table holds for each slot its state, its acquisition number,
+its record length, its damage flags and a discard flag. ``SLOT_STATE`` shows
+the states, which the following table defines.
+
+========= ===== ============================================================
+State     Code  Meaning
+========= ===== ============================================================
+FREE      0     Available to the writer
+FILLING   1     The writer is storing an acquisition into it
+FILLED    2     Every burst of record and header has an OKAY response
+DAMAGED   3     The acquisition ended early or a burst failed
+========= ===== ============================================================
+
+The writer takes slots in ring order. At an acquisition start the next slot in
+ring order must be FREE. Otherwise the acquisition is dropped: it is counted in
+``CNT_ACQ_DROP``, raises the ACQ_DROP interrupt, writes nothing and leaves the
+ring and the queued jobs untouched. A kept acquisition makes its slot FILLING.
+The slot becomes FILLED only when every burst of the record and of the header
+has an OKAY response. An error response on any of its bursts, an overflow of
+the writer's collection buffer, lost sync or a restart ends the acquisition.
+No further bursts of it are issued, and the slot becomes DAMAGED once all its
+outstanding responses are back. The writer's errors never reach a job.
+
+The sequencer releases slots in ring order from the oldest. A release frees a
+FILLED or DAMAGED slot at once. A release of a FILLING slot sets its discard
+flag instead. The writer then frees the slot when the acquisition has ended and
+all its responses are back, and a discarded slot never becomes FILLED. The
+sequencer's oldest pointer moves past a released slot at once.
+
+5. Descriptors
+==============
+
+5.1 Descriptor ring
+-------------------
+
+Descriptors are 128 bytes long and sit in a ring of ``DESC_COUNT`` entries
+from ``DESC_BASE``. Software owns ``DESC_TAIL`` and the hardware owns
+``DESC_HEAD``. The ring is empty when they are equal. While ``CTRL.SEQ_EN`` is
+1, the sequencer is not stopped and the ring is not empty, it fetches the
+descriptor at ``DESC_HEAD`` with one 4-beat read burst and advances
+``DESC_HEAD`` by one (modulo ``DESC_COUNT``) when the fetch has completed.
+``DESC_TAIL`` is sampled when the sequencer decides whether to fetch, so a tail
+write during a fetch is seen at the next decision. Software must write only
+descriptors between ``DESC_TAIL`` and ``DESC_HEAD`` and must never move the tail
+backwards. The next descriptor is fetched and checked while pass 4 of the
+running job runs.
+
+5.2 Descriptor format
+---------------------
+
+The descriptor holds the fields in the following table. Multi-byte fields are
+little-endian. Addresses are 64-bit fields of which bits 39:0 are used and bits
+63:40 must be 0.
+
+====== ========== ==============================================================
+Offset Bits       Field
+====== ========== ==============================================================
+0x00   15:0       ACQ_NUM, acquisition number of the job's record
+0x00   16         FIRST, first angle of a frame
+0x00   17         LAST, last angle of a frame
+0x00   18         BMODE_EN, write the B-mode image at the end of the frame
+0x00   19         CPLX_EN, write the 16+16-bit complex image
+0x04   15:0       ANGLE, signed steering angle in units of 2^-16 turn
+0x04   31:16      SOUND_SPEED in m/s
+0x08   10:0       REC_LEN, record length L in output samples
+0x08   31:16      DEMOD, demodulation frequency as a fraction 2^-16 of the ADC rate
+0x0C   10:0       BAND_LO, signed lowest baseband bin of the band window
+0x0C   26:16      BAND_HI, signed highest baseband bin of the band window
+0x10   63:0       CH_MASK, channel x used when bit x is 1
+0x20   63:0       SCRATCH_A address
+0x28   31:0       SCRATCH_A size in bytes
+0x30   63:0       SCRATCH_B address
+0x38   31:0       SCRATCH_B size in bytes
+0x40   63:0       ACCUM address
+0x48   31:0       ACCUM size in bytes
+0x50   63:0       BMODE address
+0x58   31:0       BMODE size in bytes
+0x60   63:0       CPLX address
+0x68   31:0       CPLX size in bytes
+0x70   63:0       STATUS, written by the block (section 6.4)
+====== ========== ==============================================================
+
+5.3 Descriptor checks
+---------------------
+
+The sequencer checks every field before the job touches memory. The axial size
+``N`` is the smallest power of two at or above ``L`` and at least 64. The
+following table lists the checks in the order in which they are applied. The
+first failing check names the error, and the job ends without migrating.
+
+=============== ========================================================================
+Error           Condition
+=============== ========================================================================
+ERR_LEN         L below 64, above 2^FFT_MAX_LOG2 or not a multiple of 16
+ERR_ANGLE       abs(ANGLE) above 5461 (30 degrees)
+ERR_SPEED       SOUND_SPEED below 1000 or above 2000
+ERR_DEMOD       DEMOD equal to 0 or at or above 32768
+ERR_BAND        BAND_LO below -N/2, BAND_HI above N/2 - 1, or BAND_LO above BAND_HI
+ERR_MASK        fewer than two channels in CH_MASK
+ERR_ALIGN       a used buffer not aligned to 4 KiB, or address bits 63:40 not 0
+ERR_SMALL       a used buffer smaller than the job needs, or ending beyond 2^40
+ERR_OVERLAP     two used buffers overlap, or a used buffer overlaps the descriptor ring
+                or the raw-record ring
+=============== ========================================================================
+
+The buffers a job uses and the sizes it needs are listed in the following
+table. ``COMPOUND_EN`` is the build option.
+
+=========== =============================================== ===================
+Buffer      Used when                                       Size needed
+=========== =============================================== ===================
+SCRATCH_A   always                                          512 N bytes
+SCRATCH_B   always                                          512 N bytes
+ACCUM       COMPOUND_EN and not (FIRST and LAST)            1024 N bytes
+BMODE       COMPOUND_EN, BMODE_EN and LAST                  128 N bytes
+CPLX        CPLX_EN and (LAST or not COMPOUND_EN)           512 N bytes
+=========== =============================================== ===================
+
+6. Jobs
+=======
+
+6.1 Pairing with a record
+-------------------------
+
+A job that passes its checks looks for its record at the oldest used slot of
+the ring. The following rules are applied until one ends the search.
+
+1. If no slot is used and the acquisition counter has passed the job's number
+   (``ACQ_NEXT_NUM`` is newer than ``ACQ_NUM``), the record was dropped and the
+   job ends with ERR_NO_RECORD. If no slot is used and the number has not been
+   taken yet, the job waits.
+2. A slot with an older number belongs to no job. It is released and counted
+   in ``CNT_SLOT_STALE``, and the search goes on.
+3. A slot with the job's number that is FILLING makes the job wait. The wait is
+   bounded because an acquisition always ends within ``4 L`` sampling instants
+   plus the writer's drain.
+4. A slot with the job's number that is DAMAGED is released and the job ends
+   with ERR_DAMAGED. A FILLED slot whose record length differs from REC_LEN is
+   released and the job ends with ERR_REC_LEN. Otherwise the job takes the
+   slot.
+5. A slot with a newer number means that the record was dropped. The job ends
+   with ERR_NO_RECORD and takes nothing.
+
+Every job uses up its number, including one that is rejected by its checks or
+aborted. Since the search releases every older slot, one lost record never
+shifts the pairing of later jobs. A taken slot is released when pass 1 has read
+it or when the job ends.
+
+6.2 Frames
+----------
+
+A frame is the run of jobs from one with FIRST to one with LAST. A job without
+FIRST while no frame is open ends with ERR_FRAME. A job with FIRST while a frame
+is open abandons the open frame. After a job of a frame ends with an error,
+the later jobs of the same frame end with ERR_FRAME without migrating, and
+each still pairs with and releases its record.
+
+6.3 Passes
+----------
+
+A job runs four passes over its record. Pass ``P + 1`` reads nothing until
+every write of pass ``P`` has its response, because AXI orders neither reads
+after writes nor responses across IDs. The following table lists the passes
+for a record of ``L`` samples and axial size ``N``.
+
+==== ======================== ========= ================= ====================== =============================================
+Pass Reads                    Line      Transform         Writes                 Applied on the way
+==== ======================== ========= ================= ====================== =============================================
+1    record, rows (64 x L)    channel   N forward         M1 in A (64 x N)       zero padding L to N in; increasing-frequency
+                                                                                 order, steering ramp and band window out
+2    M1, columns              frequency 128 forward       M2 in B (N x 128)      channel mask in; aperture padding 64 to 128
+3    M2, columns              kx        N inverse         M3 in A (128 x N)      Stolt interpolation in; (-1)^n sign out
+4    M3, columns              depth     128 inverse       accumulator, images    lateral correction in; alignment to OUT_EXP
+==== ======================== ========= ================= ====================== =============================================
+
+M1 and M2 hold frequency in increasing order: row or column ``k`` is baseband
+bin ``k - N/2``. The kx axis of M2 and M3 stays in FFT order (0 to 63, then
+-64 to -1). The depth axis of M3 and of the image is ``z = 0`` to ``N - 1``.
+Without channel health, channels whose CH_MASK bit is 0 are zeroed in pass 2.
+
+6.4 Status word
+---------------
+
+Every job ends with a 64-bit status word. It is written into the STATUS field
+of the job's own descriptor entry (a single-beat write to the last 32 bytes of
+the entry, with the write strobes of bytes 16 to 23 of the beat only), then
+copied to ``LAST_STATUS_LO`` and ``LAST_STATUS_HI``. The following table lists
+its fields.
+
+======= ================================================================
+Bits    Field
+======= ================================================================
+7:0     CODE (section 6.5)
+10:8    PASS, the last pass started (0 when none)
+11      SAT, a saturation counter of the job's units was incremented
+15:12   reserved, 0
+31:16   ACQ_NUM of the descriptor
+63:32   CYCLES from the end of the descriptor fetch to the status write
+======= ================================================================
+
+6.5 Status codes
+----------------
+
+The codes are listed in the following table and in ``rdg_pkg``.
+
+====== ================= ==================================================
+Code   Name              Meaning
+====== ================= ==================================================
+0x00   DONE              The job completed
+0x01   ERR_LEN           Record length out of range
+0x02   ERR_ANGLE         Steering angle out of range
+0x03   ERR_SPEED         Sound speed out of range
+0x04   ERR_DEMOD         Demodulation frequency out of range
+0x05   ERR_BAND          Band window out of range
+0x06   ERR_MASK          Fewer than two channels
+0x07   ERR_ALIGN         Buffer misaligned
+0x08   ERR_SMALL         Buffer too small
+0x09   ERR_OVERLAP       Buffers overlap
+0x10   ERR_NO_RECORD     The record was dropped
+0x11   ERR_REC_LEN       The record length differs from REC_LEN
+0x12   ERR_DAMAGED       The record is damaged
+0x18   ERR_FRAME         No open frame, or an earlier job of the frame failed
+0x20   ERR_SLVERR        SLVERR on the job's traffic
+0x21   ERR_DECERR        DECERR on the job's traffic
+0x22   ERR_GUARD         A write burst outside its client's window
+0x30   ERR_ABORT         Aborted by CTRL.ABORT
+0x40   FATAL_FETCH       Error response on a descriptor fetch
+0x41   FATAL_STATUS      Error response on a status write
+====== ================= ==================================================
+
+6.6 Errors and the end bound
+----------------------------
+
+On an error response to the job's traffic, a guard fault or an abort, the
+sequencer stops issuing the job's requests, waits for every outstanding
+response of the job, clears the engine's control state and writes the status.
+The status write is presented on AXI within 256 cycles (``JOB_END_BOUND``) of
+the last response of the job's other traffic. A job rejected by its checks or
+by pairing writes its status within 256 cycles of the last beat of its
+descriptor fetch or of the pairing decision. The job ends when the status
+write's response arrives: ``LAST_STATUS``, ``JOB_CYCLES``, the counters and
+the interrupt are updated in that cycle.
+
+An error response on a descriptor fetch or on a status write is final. Its
+code and descriptor index go into ``FATAL_STATUS``, the SEQ_STOP interrupt is
+raised, it is never retried, and the sequencer stops until software writes
+``CTRL.SEQ_RESTART``. After a fatal fetch error ``DESC_HEAD`` still points at
+the failed descriptor.
+
+7. Memory formats
+=================
+
+7.1 Tiles
+---------
+
+Every matrix is stored as 16 x 16 tiles of 16+16-bit complex elements. The
+real part is in bits 15:0 of each 32-bit element and the imaginary part in bits
+31:16. A tile is 1 KiB, row-major inside, so element ``(r, q)`` of a tile is at
+byte ``64 r + 4 q``. Tiles are row-major in the matrix, so tile ``(R, Q)`` of a
+matrix with ``C`` columns is at ``base + (R C / 16 + Q) * 1 KiB``. Rows and
+columns are multiples of 16. A tile is always read or written as two 16-beat
+bursts.
+
+The matrices are the raw record (64 x L, channels by samples, after the slot
+header), M1 (64 x N in SCRATCH_A), M2 (N x 128 in SCRATCH_B) and M3 (128 x N in
+SCRATCH_A).
+
+7.2 Accumulator
+---------------
+
+The accumulator holds the coherent sum of the angles of a frame as 32+32-bit
+complex pixels, the real part in the lower word. Four consecutive depth rows
+are interleaved per pixel, so pixel ``(z, x)`` is at byte
+``((z div 4) * 128 + x) * 32 + (z mod 4) * 8``, and one 32-byte beat holds
+rows ``4g`` to ``4g + 3`` of column ``x``.
+
+7.3 B-mode image
+----------------
+
+The B-mode image has ``N`` rows of 128 8-bit pixels, row-major, so pixel
+``(z, x)`` is at byte ``128 z + x``. Four consecutive rows form one 16-beat
+burst.
+
+7.4 Complex image
+-----------------
+
+The complex image has ``N`` rows of 128 16+16-bit pixels, row-major, so pixel
+``(z, x)`` is at byte ``512 z + 4 x``. Each row is one 16-beat burst.
+
+8. Interrupts
+=============
+
+The interrupt sources are the bits of ``IRQ_STATUS`` in the following table.
+A bit is set by its event and cleared by writing 1. An event in the same cycle
+as the clear of its bit leaves the bit set.
+
+=== ============= =========================================================
+Bit Name          Event
+=== ============= =========================================================
+0   JOB_DONE      a job ended with DONE
+1   JOB_ERR       a job ended with an error code
+2   ACQ_DONE      a slot became FILLED
+3   ACQ_DROP      an acquisition was dropped on a full ring
+4   ACQ_DAMAGED   a slot became DAMAGED
+5   SEQ_STOP      the sequencer stopped on a fatal error
+6   AFE_SYNC      a short frame or lost sync
+7   SAT           a saturation counter was incremented
+8   DESC_EMPTY    the sequencer found the descriptor ring empty after a job
+=== ============= =========================================================
+
+9. Arithmetic
+=============
+
+The arithmetic of every stage is specified to the bit in the unit documents,
+which also fix the reset values marked "see 9" in section 3. The following
+table lists them.
+
+=========================== ==========================================================
+Document                    Content
+=========================== ==========================================================
+``doc/arith_ddc.rst``       AFE ingest, DC tracking, mixing, FIR, saturation
+``doc/arith_acq.rst``       acquisition writer bursts, slot table, AXI manager
+``doc/arith_dma.rst``       tile walks, padding, reorder and corner turns
+``doc/arith_fft.rst``       FFT stages, twiddles, schedules, output normalization,
+                            line exponents, input alignment, pass-4 alignment
+``doc/arith_stolt.rst``     NCO, sine and cosine, rotators, per-job constants,
+                            Stolt mapping, square root, reciprocal, interpolation
+=========================== ==========================================================
+
+10. Requests that meet
+======================
+
+Where two requests can meet on one address or resource, the outcome is fixed
+as the following table lists.
+
+============================================== ==============================================
+Case                                           Outcome
+============================================== ==============================================
+Register write in the cycle of a shadow load   The shadow takes the old value; the write
+                                               lands in the live register for the next load
+Counter increment in the cycle of CNT_CLEAR    The counter is cleared
+Interrupt event in the cycle of its W1C clear  The bit stays set
+ABORT while the job writes its status          No effect; the status reports the outcome
+                                               already reached
+ABORT with no job running                      No effect
+ABORT while a job waits for its record         The job ends with ERR_ABORT and its number
+                                               is used up
+Tail write during a descriptor fetch           Seen at the next fetch decision
+Acquisition start while the writer drains      The new acquisition takes the next slot; the
+                                               earlier one's bursts complete first
+Acquisition start during an acquisition        The running one ends DAMAGED (restarted)
+Release of a FILLING slot by the sequencer     Discard flag set; the writer frees it after
+                                               its last response
+Write bursts of two clients in one cycle       Fixed priority (section 2.5); no interleaving
+Read responses of two clients                  Routed by ID; order across IDs is free
+Reset with bursts outstanding                  Abandoned; the memory is reset with the block
+============================================== ==============================================

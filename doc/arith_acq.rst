@@ -1,0 +1,395 @@
+=================================================
+Acquisition writer, slot table and AXI manager
+=================================================
+
+1. Design
+=========
+
+The acquisition writer (``rdg_acq_writer``) stores each acquisition that the
+DDC delivers as one record in a slot of the raw-record ring. It collects 16
+output samples of all 64 channels in a double buffer, writes them as four
+tiles of eight 16-beat bursts, and after the last data burst writes the 1 KiB
+slot header. The slot table (``rdg_slot_table``, inside the writer) holds the
+state of every slot and is shared with the sequencer. The AXI manager
+(``rdg_axi_mgr``) connects the four write clients and three read clients of
+the block to the single AXI4 manager port, with fixed priority, fixed IDs,
+outstanding limits and a write guard.
+
+The writer is a write client of the manager like any other. It never stalls
+the DDC. When memory is too slow, the acquisition is abandoned instead.
+
+The slot format, header words and acquisition numbering are those of the
+interface datasheet (Raw-record ring). This document adds the exact order of
+the bursts, the rules that decide a slot's outcome, and the manager's
+arbitration, guard and response rules.
+
+2. Acquisition writer
+=====================
+
+2.1 Ports
+---------
+
+The writer has the ports in the following table. Widths come from ``rdg_pkg``.
+
+=================== ===== ====================== ===================================================
+Port                Dir   Width                  Description
+=================== ===== ====================== ===================================================
+i_clk               in    1                      Clock
+i_rst_n             in    1                      Synchronous reset, active low
+i_ring_base         in    AXI_ADDR_W             Ring base, bits 9:0 ignored
+i_ring_stride       in    AXI_ADDR_W             Slot stride, bits 9:0 ignored
+i_ring_slots        in    SLOT_W + 1             Slot count, 0 means no ring
+i_acq_start         in    1                      Acquisition start pulse
+i_acq_len           in    LEN_W                  Record length L, valid with i_acq_start
+i_smp_valid         in    1                      Sample beat
+i_smp_phase         in    2                      Channel phase p of the beat
+i_smp_index         in    LEN_W                  Output sample index m of the beat
+i_smp_data          in    16 x cplx16_t          Lane l carries channel 4l + p
+i_acq_end           in    1                      End of a complete record
+i_acq_abort         in    1                      The acquisition ended early
+i_acq_flags         in    acq_flags_t            Damage flags, valid with end or abort
+i_ovr_lanes         in    16                     Overrange pulse per lane
+i_ovr_phase         in    2                      Channel phase of i_ovr_lanes
+o_aw_valid          out   1                      Write request to the AXI manager
+o_aw                out   axi_ax_t               ID WR_ID_ACQ, address, length 15
+i_aw_ready          in    1
+o_w_valid           out   1                      Write data
+o_w                 out   axi_w_t                All strobes set
+i_w_ready           in    1
+i_b_valid           in    1                      Write response, always accepted
+i_b                 in    axi_b_t
+o_slots             out   MAX_SLOTS x            Every slot table entry
+                          slot_entry_t
+o_oldest            out   SLOT_W                 Oldest used slot
+o_used_count        out   SLOT_W + 1             Slots from the oldest to the newest
+o_next_num          out   ACQ_NUM_W              Number the next start takes
+i_release           in    1                      Release the oldest slot
+o_evt_filled        out   1                      A slot became FILLED
+o_evt_dropped       out   1                      An acquisition was dropped
+o_evt_damaged       out   1                      A slot became DAMAGED
+=================== ===== ====================== ===================================================
+
+2.2 Input stream
+----------------
+
+An acquisition is a start pulse, ``4 L`` sample beats and then one end or
+abort pulse. The beats come in the order ``m = 0 .. L-1``, and for each ``m``
+the phases ``p = 0 .. 3``. Two beats are never in consecutive cycles. The DDC
+delivers at most one beat every four cycles, so the writer has twice the
+margin it needs.
+
+A start pulse while an acquisition is still open ends the open one as if an
+abort had arrived with the ``restarted`` flag set, and then starts the new
+one. An abort or end in the same cycle as a start applies to the open
+acquisition. Beats outside an open, kept acquisition are ignored.
+
+2.3 Numbers, slots and drops
+----------------------------
+
+Every start takes the number ``o_next_num`` and increments it, modulo 2^16.
+The acquisition is kept when the slot at the newest pointer is FREE and
+``i_ring_slots`` is not 0. A kept acquisition turns that slot FILLING with its
+number and ``L``, clears its flags and discard bit, and moves the newest
+pointer on. Otherwise the acquisition is dropped: ``o_evt_dropped`` pulses,
+nothing is written and the slot table is unchanged apart from the number.
+
+The slot address is ``i_ring_base + s * i_ring_stride`` with ``s`` the slot
+index. Base, stride and ``L`` are taken at the start and held for the whole
+acquisition.
+
+2.4 Collection buffer
+---------------------
+
+Each half of the double buffer holds one group of 16 output samples of all
+64 channels (four tiles, 4 KiB). Halves are used alternately, and an
+acquisition continues with the half after the last one that the previous
+acquisition used. A half is busy from the beat that completes its group
+(``m mod 16 = 15``, ``p = 3``) until the last beat of its eighth burst has
+been read out.
+
+If a beat arrives for a busy half, the buffer would overflow. The acquisition
+is abandoned with the ``overflow`` flag and its remaining beats are ignored.
+
+The buffer is built from eight two-port banks of 256 x 32 bits. Element
+``(c, r, q)`` (channel group, tile row, tile column) of a half is in bank
+``(q + 4c + r div 4) mod 8`` so that a beat can be written in two cycles and a
+32-byte read of one tile row is one word from each bank.
+
+2.5 Burst order
+---------------
+
+Group ``t`` (samples ``16t`` to ``16t + 15``) is written as eight bursts in
+the order of the following table. Every burst has 16 beats of 32 bytes, with
+all strobes set, and ID ``WR_ID_ACQ``.
+
+====== ============== ======== =========================================================
+Burst  Channel group  Rows     Address
+====== ============== ======== =========================================================
+0      0              0 to 7   slot + 1 KiB + t KiB
+1      0              8 to 15  slot + 1 KiB + t KiB + 512
+2      1              0 to 7   slot + 1 KiB + (L/16 + t) KiB
+3      1              8 to 15  slot + 1 KiB + (L/16 + t) KiB + 512
+4, 5   2              as above slot + 1 KiB + (2 L/16 + t) KiB, + 512
+6, 7   3              as above slot + 1 KiB + (3 L/16 + t) KiB, + 512
+====== ============== ======== =========================================================
+
+Beat ``j`` of a burst carries tile row ``8 (k mod 2) + j div 2`` of burst
+``k`` and columns ``8 (j mod 2)`` to ``8 (j mod 2) + 7``, with column ``q``
+in bits ``32 (q mod 8)`` upwards. Groups are written in order ``t = 0`` to
+``L/16 - 1``. After the last group of an acquisition that ends with
+``i_acq_end``, the header is written as two 16-beat bursts, first to the slot
+address and then to slot + 512.
+
+AW requests run ahead of the write data. W beats follow the order of the AW
+requests. The writer keeps at most 16 of its own bursts waiting for a
+response.
+
+2.6 Header
+----------
+
+The header words are those of the interface datasheet. The writer fills them
+as the following table lists. Every other word is 0.
+
+========== ====================================================================
+Word       Value
+========== ====================================================================
+0          ``{5'b0, L, number}``
+1          ``i_acq_flags`` of the end pulse in bits 4:0
+72 to 103  overrange counts, channel ``2w`` in bits 15:0 of word ``72 + w``
+========== ====================================================================
+
+The dead and hot masks, the impulse threshold and the energies (words 2 to 71)
+are written as 0, because the writer has no input for channel health yet.
+
+An overrange pulse on lane ``l`` with phase ``p`` adds one to the count of
+channel ``4l + p``. Counts saturate at 65535. Every pulse up to and including
+the cycle of an end or abort counts toward that acquisition, and the counts
+restart at 0 in the next cycle. Pulses before a start therefore count toward
+the acquisition that the start opens, which covers the DDC's latency.
+
+The header values are captured in a snapshot at the end pulse, which is busy
+until the header has been read out. An end while the snapshot is still busy
+abandons the acquisition with the ``overflow`` flag. This can only happen
+after an earlier group overflow, because the two halves fill far more slowly
+than a header drains.
+
+2.7 Outcome of a slot
+---------------------
+
+A kept acquisition ends in one of the ways in the following table. "Stop"
+means that no further burst of the acquisition is issued. An AW request that
+is already presented is still completed, and every burst whose AW was accepted
+sends all its W beats.
+
+======================================== ====== ================= ===============
+Event                                    Header Flags added       Outcome
+======================================== ====== ================= ===============
+``i_acq_end`` with all flags 0           yes    none              FILLED
+``i_acq_end`` with a flag set            yes    ``i_acq_flags``   DAMAGED
+``i_acq_end`` with fewer than L/16       no     ``i_acq_flags``   DAMAGED
+groups collected
+``i_acq_abort``                          no     ``i_acq_flags``   DAMAGED
+Start during the acquisition             no     restarted         DAMAGED
+Beat for a busy half, or busy snapshot   no     overflow          DAMAGED
+Error response (SLVERR or DECERR)        no     bus error         DAMAGED
+======================================== ====== ================= ===============
+
+The slot takes its outcome when the acquisition has stopped or ended, none of
+its bursts is waiting to be issued, and every burst issued has its response.
+The outcome is FILLED only when every response was OKAY. A slot whose discard
+bit is set becomes FREE instead and never FILLED. An error response stops the
+acquisition at once, even when its end has not yet arrived. Later events of
+a stopped acquisition change nothing. The flags of the end or abort pulse of
+an acquisition that was stopped earlier are not recorded.
+
+2.8 Events
+----------
+
+The event outputs are one-cycle pulses, one cycle after the cause.
+``o_evt_dropped`` pulses for a dropped start. ``o_evt_filled`` pulses when a
+slot becomes FILLED. ``o_evt_damaged`` pulses when a slot becomes DAMAGED, and
+also when a discarded slot with a damaged outcome is freed. A discarded slot
+with a good outcome raises no event.
+
+3. Slot table
+=============
+
+3.1 Entries and pointers
+------------------------
+
+The table holds ``MAX_SLOTS`` entries of ``slot_entry_t`` in flip-flops, an
+oldest and a newest pointer and a used count. Pointers step from
+``i_ring_slots - 1`` back to 0. The used count is the number of slots from the
+oldest pointer up to, but not including, the newest. Every one of them is
+FILLING, FILLED or DAMAGED. A slot outside that range is FREE, or FILLING with
+its discard bit set while its acquisition drains.
+
+3.2 Changes
+-----------
+
+The changes are applied in the order of the following table when they meet in
+one cycle. Each row sees the result of the rows above it. A start is decided
+on the state at the start of the cycle, so a slot freed in the same cycle is
+not taken until the next start.
+
+===================== ==========================================================
+Event                 Change
+===================== ==========================================================
+Outcome of slot s     FILLING becomes FILLED or DAMAGED and the flags are ORed
+                      in, or FREE when the discard bit is set
+i_release             At the oldest slot, FILLED or DAMAGED becomes FREE and
+                      FILLING sets the discard bit. The oldest pointer moves on
+                      and the used count falls by one
+Kept start            The slot at the newest pointer becomes FILLING, the newest
+                      pointer moves on and the used count rises by one
+===================== ==========================================================
+
+A release with a used count of 0 is ignored. The sequencer must not issue one.
+A change of ``i_ring_slots`` moves both pointers to slot 0 and clears the used
+count. Software changes ``RING_SLOTS`` only while every slot is FREE.
+
+4. AXI manager
+==============
+
+4.1 Ports
+---------
+
+The manager has the ports in the following table. Client arrays are indexed by
+``wclient_e`` and ``rclient_e``.
+
+=================== ===== ============================ =====================================
+Port                Dir   Width                        Description
+=================== ===== ============================ =====================================
+i_clk, i_rst_n      in    1                            Clock and reset
+i_aw_valid          in    NUM_WCLIENTS                 Write request per client
+i_aw                in    NUM_WCLIENTS x axi_ax_t
+o_aw_ready          out   NUM_WCLIENTS
+i_w_valid           in    NUM_WCLIENTS                 Write data per client
+i_w                 in    NUM_WCLIENTS x axi_w_t
+o_w_ready           out   NUM_WCLIENTS
+o_b_valid           out   NUM_WCLIENTS                 Write response, no ready
+o_b                 out   NUM_WCLIENTS x axi_b_t
+i_guard             in    NUM_WCLIENTS x 3 x           Write windows per client
+                          guard_win_t
+o_guard_fault       out   1                            Pulse: a burst failed its guard
+o_guard_client      out   2                            Client of that burst
+i_ar_valid          in    NUM_RCLIENTS                 Read request per client
+i_ar                in    NUM_RCLIENTS x axi_ax_t
+o_ar_ready          out   NUM_RCLIENTS
+o_r_valid           out   NUM_RCLIENTS                 Read data, no ready
+o_r                 out   axi_r_t                      Shared by every read client
+o_axi_*, i_axi_*                                       AXI4 manager port of the top level
+=================== ===== ============================ =====================================
+
+4.2 Arbitration and IDs
+-----------------------
+
+Each cycle the manager accepts at most one write request and one read request,
+from the lowest-numbered client that presents one and is eligible. Priority is
+fixed and a lower client can be held off for as long as a higher one keeps
+requesting. A write client is eligible when fewer than 16 write bursts are
+outstanding and it has no guard fault waiting (section 4.5). A read client is
+eligible when fewer than 16 read bursts are outstanding.
+
+The write ID on AXI is the client's own ``WR_ID_*``. The read ID is the
+client's ``id`` field, which must be ``RD_ID_DESC`` for the descriptor client,
+``RD_ID_COMP`` for the compounder and ``RD_ID_DMA_BASE`` to 7 for the DMA.
+``AWSIZE`` and ``ARSIZE`` are 5 and ``AWBURST`` and ``ARBURST`` are INCR.
+The length is the client's. Clients must keep bursts within 16 beats and
+4 KiB pages.
+
+4.3 Outstanding bursts
+----------------------
+
+A write burst counts from the cycle its request is accepted from the client
+until its response is delivered to the client. A read burst counts from the
+cycle its request is accepted until its RLAST beat arrives. Each count stays
+at or below 16, so the AXI port never has more than 16 bursts outstanding in
+either direction.
+
+4.4 Write data order
+--------------------
+
+Accepted write bursts form one queue. W beats are taken only from the client
+of the burst at the head of the queue, and a burst's beats are all sent
+before the next burst's. The manager counts the beats and drives ``WLAST`` on
+beat ``len``. The client's ``last`` bit must agree, which an assertion checks.
+W beats may reach AXI before their AW request, as AXI allows.
+
+4.5 Write guard
+---------------
+
+A burst of ``len + 1`` beats at ``addr`` passes the guard when, for at least
+one of its client's windows, ``en`` is 1, ``addr >= base`` and
+``addr + 32 (len + 1) <= limit``. The sum is formed with one extra bit, so a
+burst that wraps past 2^40 fails. A burst that fails is never issued on AXI.
+The manager still takes its W beats from the client and drops them, pulses
+``o_guard_fault`` with the client number, and returns a B response with
+SLVERR to the client.
+
+That response keeps the client's response order. It is delivered only after
+the W beats of the burst have been taken and every earlier burst of the client
+has its response. Until then the client is not eligible, so at most one guard
+fault per client is waiting.
+
+4.6 Responses
+-------------
+
+A B response is routed by BID to the client of that write ID, and R beats by
+RID to the descriptor client (0), the compounder (1) or the DMA (2 to 7).
+Both are registered, so a client sees its response one cycle after AXI does.
+``o_r`` carries the beat to every read client, and only the addressed
+client's ``o_r_valid`` is high. A response with a write ID of 4 or more is
+dropped, and an assertion fires.
+
+4.7 Latency
+-----------
+
+The cycle counts of the following table hold with an idle manager and ready
+AXI. A request accepted from a client in cycle ``T`` appears on AXI in cycle
+``T + 2``.
+
+================================================ =========
+Path                                             Cycles
+================================================ =========
+Client AW or AR accepted to AXI valid            2
+Burst's AW accepted to its first client W ready  1
+Client W beat accepted to AXI WVALID             1
+AXI B or R beat to the client                    1
+Last W beat of a faulted burst to its B          2
+================================================ =========
+
+The manager sustains one AW, one W beat, one AR and one R beat per cycle.
+
+5. Reset
+========
+
+While ``i_rst_n`` is low, and in the cycle it is sampled low, every ready and
+valid output of the writer and the manager is low, and the writer ignores the
+DDC. Reset empties every queue, clears the slot table to FREE with both
+pointers at 0, and restarts the acquisition number at 0. Bursts in flight are
+abandoned, because the memory is reset with the block. The first cycle with
+``i_rst_n`` high is a normal cycle in which a client request can be accepted.
+
+6. Assertions
+=============
+
+The RTL carries the concurrent assertions in the following table, with
+assertions on in every test.
+
+================ ======================================================================
+Module           Property
+================ ======================================================================
+rdg_slot_table   Slots from oldest to newest are used and the used count matches the
+                 pointers. An outcome only reaches a FILLING slot. A start is only kept
+                 on a FREE slot. No release with an empty ring
+rdg_acq_writer   The input order of section 2.2. The slot of every issued burst is
+                 FILLING. The writer's outstanding count stays within 0 to 16 and a
+                 response never arrives with none outstanding. Handshake stability on
+                 its AW and W outputs. The job queue never overflows
+rdg_acq_collect  No beat in two consecutive cycles. No read of a half that is not busy
+rdg_axi_mgr      AXI valid held until ready with the payload stable (AW, W, AR). At
+                 most 16 bursts outstanding each way. The client's last bit agrees with
+                 the beat count. Client IDs, lengths and 4 KiB pages are legal. No
+                 response for an unknown write ID
+================ ======================================================================

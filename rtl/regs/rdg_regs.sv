@@ -1,0 +1,725 @@
+// =============================================================================
+// rdg_regs.sv : APB4 register file, shadows, counters and interrupt
+// =============================================================================
+
+module rdg_regs
+  import rdg_pkg::*;
+  import rdg_reg_pkg::*;
+#(
+    parameter int NUM_LANES    = 4,
+    parameter int FFT_MAX_LOG2 = 10,
+    parameter bit HEALTH_EN    = 1'b1,
+    parameter bit SINC_EN      = 1'b1,
+    parameter bit COMPOUND_EN  = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 completer
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [APB_STRB_W-1:0] i_apb_pstrb,
+    // PPROT carries no meaning for this completer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           2:0] i_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                  o_apb_pready,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pslverr,
+
+    // Shadow loads
+    input logic i_acq_start,
+    input logic i_frame_start,
+
+    // Events and status
+    input reg_events_t  i_events,
+    input sat_counts_t  i_sat,
+    input chan_events_t i_chan,
+    input reg_status_t  i_status,
+
+    // Configuration
+    output acq_cfg_t   o_acq_cfg,
+    output ring_cfg_t  o_ring_cfg,
+    output desc_cfg_t  o_desc_cfg,
+    output det_cfg_t   o_det_cfg,
+    output geom_cfg_t  o_geom_cfg,
+    output fft_sched_t o_fft_sched,
+
+    // Control pulses and interrupt
+    output logic o_abort,
+    output logic o_seq_restart,
+    output logic o_cnt_clear,
+    output logic o_irq
+);
+
+  localparam int FIR_IDX_W = $clog2(FIR_TAPS);
+  localparam int PASS_IDX_W = $clog2(NUM_PASSES);
+  localparam int GCNT_IDX_W = $clog2(NUM_GCNT);
+  localparam int CHCNT_IDX_W = 3;
+
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE =
+      (APB_DATA_W'(NUM_LANES) << BUILD_LANES_LSB) |
+      (APB_DATA_W'(FFT_MAX_LOG2) << BUILD_LOG2_LSB) |
+      (APB_DATA_W'(HEALTH_EN) << BUILD_HEALTH_BIT) |
+      (APB_DATA_W'(SINC_EN) << BUILD_SINC_BIT) |
+      (APB_DATA_W'(COMPOUND_EN) << BUILD_COMPOUND_BIT);
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  logic                                                apb_setup;
+  logic                                                apb_access;
+  logic                                                apb_capture;
+  logic                                                apb_done;
+  logic                                                write_now;
+  logic                                                held_r;
+  logic       [         APB_DATA_W-1:0]                rdata_r;
+  logic       [         APB_DATA_W-1:0]                rdata_nxt;
+  logic                                                slverr_r;
+  logic                                                slverr_nxt;
+
+  logic       [         APB_DATA_W-1:0]                strobe_mask;
+  logic       [         APB_DATA_W-1:0]                ones_written;
+  logic       [         APB_DATA_W-1:0]                read_value;
+  logic                                                addr_mapped;
+  logic                                                addr_read_only;
+  logic                                                addr_ring;
+  logic                                                word_aligned;
+  logic                                                fir_hit;
+  logic                                                sched_hit;
+  logic                                                gcnt_hit;
+  logic                                                chcnt_hit;
+  logic       [          FIR_IDX_W-1:0]                fir_index;
+  logic       [         PASS_IDX_W-1:0]                pass_index;
+  logic       [         GCNT_IDX_W-1:0]                gcnt_index;
+  logic       [        CHCNT_IDX_W-1:0]                chcnt_index;
+
+  logic                                                seq_en_r;
+  logic                                                seq_en_nxt;
+  logic                                                acq_en_r;
+  logic                                                acq_en_nxt;
+  logic       [            NUM_IRQ-1:0]                irq_status_r;
+  logic       [            NUM_IRQ-1:0]                irq_status_nxt;
+  logic       [            NUM_IRQ-1:0]                irq_enable_r;
+  logic       [            NUM_IRQ-1:0]                irq_enable_nxt;
+  logic       [            NUM_IRQ-1:0]                irq_event;
+  logic       [            NUM_IRQ-1:0]                irq_clear;
+  logic                                                irq_r;
+  logic       [AXI_ADDR_W-1:DESC_ALIGN]                desc_base_r;
+  logic       [AXI_ADDR_W-1:DESC_ALIGN]                desc_base_nxt;
+  logic       [         DESC_IDX_W-1:0]                desc_count_r;
+  logic       [         DESC_IDX_W-1:0]                desc_count_nxt;
+  logic       [         DESC_IDX_W-1:0]                desc_tail_r;
+  logic       [         DESC_IDX_W-1:0]                desc_tail_nxt;
+  logic       [AXI_ADDR_W-1:RING_ALIGN]                ring_base_r;
+  logic       [AXI_ADDR_W-1:RING_ALIGN]                ring_base_nxt;
+  logic       [  STRIDE_W-1:RING_ALIGN]                ring_stride_r;
+  logic       [  STRIDE_W-1:RING_ALIGN]                ring_stride_nxt;
+  logic       [       RING_SLOTS_W-1:0]                ring_slots_r;
+  logic       [       RING_SLOTS_W-1:0]                ring_slots_nxt;
+  acq_cfg_t                                            acq_live_r;
+  acq_cfg_t                                            acq_live_nxt;
+  acq_cfg_t                                            acq_shadow_r;
+  det_cfg_t                                            det_live_r;
+  det_cfg_t                                            det_live_nxt;
+  det_cfg_t                                            det_shadow_r;
+  geom_cfg_t                                           geom_r;
+  geom_cfg_t                                           geom_nxt;
+  fft_sched_t                                          sched_r;
+  fft_sched_t                                          sched_nxt;
+  logic       [               CH_W-1:0]                ch_sel_r;
+  logic       [               CH_W-1:0]                ch_sel_nxt;
+
+  logic                                                abort_r;
+  logic                                                restart_r;
+  logic                                                cnt_clear_r;
+  logic                                                ctrl_write;
+  logic                                                cnt_clear_now;
+
+  logic       [           NUM_GCNT-1:0][SAT_INC_W-1:0] gcnt_inc;
+  logic       [           NUM_GCNT-1:0][   GCNT_W-1:0] gcnt;
+  logic       [          NUM_CHCNT-1:0][ CH_CNT_W-1:0] ch_window;
+
+  // ---------------------------------------------------------------------------
+  // APB phases
+  // ---------------------------------------------------------------------------
+  // The address is decoded and the read data held in the setup phase. An
+  // access phase whose setup phase fell in reset is decoded in its first cycle
+  // instead and completes one cycle later.
+  assign apb_setup     = i_apb_psel & ~i_apb_penable;
+  assign apb_access    = i_apb_psel & i_apb_penable;
+  assign apb_capture   = apb_setup | (apb_access & ~held_r);
+  assign apb_done      = apb_access & held_r;
+  assign write_now     = apb_done & i_apb_pwrite & ~slverr_r;
+
+  // Ready is forced low in the cycles in which reset is sampled low
+  assign o_apb_pready  = held_r & i_rst_n;
+  assign o_apb_prdata  = rdata_r;
+  assign o_apb_pslverr = slverr_r;
+
+  always_comb begin
+    for (int b = 0; b < APB_STRB_W; b++) begin
+      strobe_mask[8*b+:8] = {8{i_apb_pstrb[b]}};
+    end
+  end
+
+  assign ones_written = i_apb_pwdata & strobe_mask;
+
+  // ---------------------------------------------------------------------------
+  // Address decode and read mux
+  // ---------------------------------------------------------------------------
+  assign word_aligned = i_apb_paddr[WORD_LSB-1:0] == '0;
+  assign fir_hit = word_aligned &&
+      (i_apb_paddr[APB_ADDR_W-1:WORD_LSB+FIR_IDX_W] ==
+       ADDR_FIR_COEF[APB_ADDR_W-1:WORD_LSB+FIR_IDX_W]);
+  assign sched_hit = word_aligned &&
+      (i_apb_paddr[APB_ADDR_W-1:WORD_LSB+PASS_IDX_W] ==
+       ADDR_FFT_SCHED[APB_ADDR_W-1:WORD_LSB+PASS_IDX_W]);
+  assign gcnt_hit = word_aligned &&
+      (i_apb_paddr[APB_ADDR_W-1:WORD_LSB+GCNT_IDX_W] ==
+       ADDR_CNT[APB_ADDR_W-1:WORD_LSB+GCNT_IDX_W]);
+  assign fir_index = i_apb_paddr[WORD_LSB+:FIR_IDX_W];
+  assign pass_index = i_apb_paddr[WORD_LSB+:PASS_IDX_W];
+  assign gcnt_index = i_apb_paddr[WORD_LSB+:GCNT_IDX_W];
+
+  // The window words follow CH_SEL, so word k of the window is counter k - 1
+  assign chcnt_index = i_apb_paddr[WORD_LSB+:CHCNT_IDX_W] - CHCNT_IDX_W'(1);
+  assign chcnt_hit = word_aligned &&
+      (i_apb_paddr[APB_ADDR_W-1:WORD_LSB+CHCNT_IDX_W] ==
+       ADDR_CH_CNT[APB_ADDR_W-1:WORD_LSB+CHCNT_IDX_W]) &&
+      (i_apb_paddr[WORD_LSB+:CHCNT_IDX_W] != '0) &&
+      (chcnt_index < CHCNT_IDX_W'(NUM_CHCNT));
+
+  always_comb begin
+    read_value     = '0;
+    addr_mapped    = 1'b1;
+    addr_read_only = 1'b0;
+    addr_ring      = 1'b0;
+
+    if (fir_hit) begin
+      read_value[COEF_W-1:0] = acq_live_r.fir[fir_index];
+    end else if (sched_hit) begin
+      read_value[SCHED_W-1:0] = sched_r[pass_index];
+    end else if (gcnt_hit) begin
+      read_value     = gcnt[gcnt_index];
+      addr_read_only = 1'b1;
+    end else if (chcnt_hit) begin
+      read_value[CH_CNT_W-1:0] = ch_window[chcnt_index];
+      addr_read_only = 1'b1;
+    end else begin
+      unique case (i_apb_paddr)
+        ADDR_ID: begin
+          read_value     = ID_VALUE;
+          addr_read_only = 1'b1;
+        end
+        ADDR_BUILD: begin
+          read_value     = BUILD_VALUE;
+          addr_read_only = 1'b1;
+        end
+        ADDR_CTRL: begin
+          read_value[CTRL_SEQ_EN_BIT] = seq_en_r;
+          read_value[CTRL_ACQ_EN_BIT] = acq_en_r;
+        end
+        ADDR_STATUS: begin
+          read_value[STATUS_BUSY_BIT]               = i_status.seq_busy;
+          read_value[STATUS_STOPPED_BIT]            = i_status.seq_stopped;
+          read_value[STATUS_ACQ_BIT]                = i_status.acq_active;
+          read_value[STATUS_PASS_LSB+:PASS_NUM_W]   = i_status.pass;
+          read_value[STATUS_ACQ_NUM_LSB+:ACQ_NUM_W] = i_status.job_acq_num;
+          addr_read_only                            = 1'b1;
+        end
+        ADDR_IRQ_STATUS: begin
+          read_value[NUM_IRQ-1:0] = irq_status_r;
+        end
+        ADDR_IRQ_ENABLE: begin
+          read_value[NUM_IRQ-1:0] = irq_enable_r;
+        end
+        ADDR_DESC_BASE_LO: begin
+          read_value[ADDR_HI_LSB-1:DESC_ALIGN] = desc_base_r[ADDR_HI_LSB-1:DESC_ALIGN];
+        end
+        ADDR_DESC_BASE_HI: begin
+          read_value[ADDR_HI_W-1:0] = desc_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
+        end
+        ADDR_DESC_COUNT: begin
+          read_value[DESC_IDX_W-1:0] = desc_count_r;
+        end
+        ADDR_DESC_HEAD: begin
+          read_value[DESC_IDX_W-1:0] = i_status.desc_head;
+          addr_read_only             = 1'b1;
+        end
+        ADDR_DESC_TAIL: begin
+          read_value[DESC_IDX_W-1:0] = desc_tail_r;
+        end
+        ADDR_RING_BASE_LO: begin
+          read_value[ADDR_HI_LSB-1:RING_ALIGN] = ring_base_r[ADDR_HI_LSB-1:RING_ALIGN];
+          addr_ring                            = 1'b1;
+        end
+        ADDR_RING_BASE_HI: begin
+          read_value[ADDR_HI_W-1:0] = ring_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
+          addr_ring                 = 1'b1;
+        end
+        ADDR_RING_STRIDE: begin
+          read_value[STRIDE_W-1:RING_ALIGN] = ring_stride_r;
+          addr_ring                         = 1'b1;
+        end
+        ADDR_RING_SLOTS: begin
+          read_value[RING_SLOTS_W-1:0] = ring_slots_r;
+          addr_ring                    = 1'b1;
+        end
+        ADDR_ACQ_LEN: begin
+          read_value[LEN_W-1:0] = acq_live_r.len;
+        end
+        ADDR_ACQ_BLANK: begin
+          read_value[BLANK_W-1:0] = acq_live_r.blank;
+        end
+        ADDR_ACQ_DC_SHIFT: begin
+          read_value[DC_SHIFT_W-1:0] = acq_live_r.dc_shift;
+        end
+        ADDR_ACQ_NEXT_NUM: begin
+          read_value[ACQ_NUM_W-1:0] = i_status.acq_next_num;
+          addr_read_only            = 1'b1;
+        end
+        ADDR_SLOT_STATE: begin
+          read_value     = i_status.slot_state;
+          addr_read_only = 1'b1;
+        end
+        ADDR_ARRAY_PITCH: begin
+          read_value[PITCH_W-1:0] = geom_r.pitch;
+        end
+        ADDR_ADC_RATE: begin
+          read_value[RATE_W-1:0] = geom_r.adc_rate;
+        end
+        ADDR_HEALTH_DEAD: begin
+          read_value[HEALTH_W-1:0] = acq_live_r.health_dead;
+        end
+        ADDR_HEALTH_HOT: begin
+          read_value[HEALTH_W-1:0] = acq_live_r.health_hot;
+        end
+        ADDR_HEALTH_IMPULSE: begin
+          read_value[HEALTH_W-1:0] = acq_live_r.health_impulse;
+        end
+        ADDR_DET_GAIN: begin
+          read_value[DET_W-1:0] = det_live_r.gain;
+        end
+        ADDR_DET_RANGE: begin
+          read_value[DET_W-1:0] = det_live_r.range;
+        end
+        ADDR_CPLX_SHIFT: begin
+          read_value[CPLX_SHIFT_W-1:0] = det_live_r.cplx_shift;
+        end
+        ADDR_OUT_EXP: begin
+          read_value[EXP_W-1:0] = det_live_r.out_exp;
+        end
+        ADDR_JOB_CYCLES: begin
+          read_value     = i_status.job_cycles;
+          addr_read_only = 1'b1;
+        end
+        ADDR_LAST_STATUS_LO: begin
+          read_value     = i_status.last_status[APB_DATA_W-1:0];
+          addr_read_only = 1'b1;
+        end
+        ADDR_LAST_STATUS_HI: begin
+          read_value     = i_status.last_status[2*APB_DATA_W-1:APB_DATA_W];
+          addr_read_only = 1'b1;
+        end
+        ADDR_FATAL_STATUS: begin
+          read_value[FATAL_CODE_W-1:0]            = i_status.fatal_code;
+          read_value[FATAL_INDEX_LSB+:DESC_IDX_W] = i_status.fatal_index;
+          addr_read_only                          = 1'b1;
+        end
+        ADDR_CH_SEL: begin
+          read_value[CH_W-1:0] = ch_sel_r;
+        end
+        default: begin
+          addr_mapped = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transfer capture
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rdata_nxt  = '0;
+    slverr_nxt = 1'b0;
+    if (apb_capture) begin
+      slverr_nxt = !addr_mapped ||
+          (i_apb_pwrite && addr_read_only) ||
+          (i_apb_pwrite && addr_ring && acq_en_r);
+      if (!i_apb_pwrite && addr_mapped) begin
+        rdata_nxt = read_value;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r   <= 1'b0;
+      rdata_r  <= '0;
+      slverr_r <= 1'b0;
+    end else begin
+      held_r   <= apb_capture;
+      rdata_r  <= rdata_nxt;
+      slverr_r <= slverr_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register writes
+  // ---------------------------------------------------------------------------
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_word,
+                                                  input logic [APB_DATA_W-1:0] new_word,
+                                                  input logic [APB_DATA_W-1:0] mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
+
+  always_comb begin
+    logic [APB_DATA_W-1:0] word;
+
+    seq_en_nxt      = seq_en_r;
+    acq_en_nxt      = acq_en_r;
+    irq_enable_nxt  = irq_enable_r;
+    desc_base_nxt   = desc_base_r;
+    desc_count_nxt  = desc_count_r;
+    desc_tail_nxt   = desc_tail_r;
+    ring_base_nxt   = ring_base_r;
+    ring_stride_nxt = ring_stride_r;
+    ring_slots_nxt  = ring_slots_r;
+    acq_live_nxt    = acq_live_r;
+    det_live_nxt    = det_live_r;
+    geom_nxt        = geom_r;
+    sched_nxt       = sched_r;
+    ch_sel_nxt      = ch_sel_r;
+    word            = '0;
+
+    if (write_now && fir_hit) begin
+      word = merge(APB_DATA_W'(acq_live_r.fir[fir_index]), i_apb_pwdata, strobe_mask);
+      acq_live_nxt.fir[fir_index] = word[COEF_W-1:0];
+    end else if (write_now && sched_hit) begin
+      word = merge(APB_DATA_W'(sched_r[pass_index]), i_apb_pwdata, strobe_mask);
+      sched_nxt[pass_index] = word[SCHED_W-1:0];
+    end else if (write_now) begin
+      unique case (i_apb_paddr)
+        ADDR_CTRL: begin
+          word = '0;
+          word[CTRL_SEQ_EN_BIT] = seq_en_r;
+          word[CTRL_ACQ_EN_BIT] = acq_en_r;
+          word = merge(word, i_apb_pwdata, strobe_mask);
+          seq_en_nxt = word[CTRL_SEQ_EN_BIT];
+          acq_en_nxt = word[CTRL_ACQ_EN_BIT];
+        end
+        ADDR_IRQ_ENABLE: begin
+          word           = merge(APB_DATA_W'(irq_enable_r), i_apb_pwdata, strobe_mask);
+          irq_enable_nxt = word[NUM_IRQ-1:0];
+        end
+        ADDR_DESC_BASE_LO: begin
+          word = merge({desc_base_r[ADDR_HI_LSB-1:DESC_ALIGN], DESC_ALIGN'(0)}, i_apb_pwdata,
+                       strobe_mask);
+          desc_base_nxt[ADDR_HI_LSB-1:DESC_ALIGN] = word[ADDR_HI_LSB-1:DESC_ALIGN];
+        end
+        ADDR_DESC_BASE_HI: begin
+          word =
+              merge(APB_DATA_W'(desc_base_r[AXI_ADDR_W-1:ADDR_HI_LSB]), i_apb_pwdata, strobe_mask);
+          desc_base_nxt[AXI_ADDR_W-1:ADDR_HI_LSB] = word[ADDR_HI_W-1:0];
+        end
+        ADDR_DESC_COUNT: begin
+          word           = merge(APB_DATA_W'(desc_count_r), i_apb_pwdata, strobe_mask);
+          desc_count_nxt = word[DESC_IDX_W-1:0];
+        end
+        ADDR_DESC_TAIL: begin
+          word          = merge(APB_DATA_W'(desc_tail_r), i_apb_pwdata, strobe_mask);
+          desc_tail_nxt = word[DESC_IDX_W-1:0];
+        end
+        ADDR_RING_BASE_LO: begin
+          word = merge({ring_base_r[ADDR_HI_LSB-1:RING_ALIGN], RING_ALIGN'(0)}, i_apb_pwdata,
+                       strobe_mask);
+          ring_base_nxt[ADDR_HI_LSB-1:RING_ALIGN] = word[ADDR_HI_LSB-1:RING_ALIGN];
+        end
+        ADDR_RING_BASE_HI: begin
+          word =
+              merge(APB_DATA_W'(ring_base_r[AXI_ADDR_W-1:ADDR_HI_LSB]), i_apb_pwdata, strobe_mask);
+          ring_base_nxt[AXI_ADDR_W-1:ADDR_HI_LSB] = word[ADDR_HI_W-1:0];
+        end
+        ADDR_RING_STRIDE: begin
+          word = merge(APB_DATA_W'({ring_stride_r, RING_ALIGN'(0)}), i_apb_pwdata, strobe_mask);
+          ring_stride_nxt = word[STRIDE_W-1:RING_ALIGN];
+        end
+        ADDR_RING_SLOTS: begin
+          word           = merge(APB_DATA_W'(ring_slots_r), i_apb_pwdata, strobe_mask);
+          ring_slots_nxt = word[RING_SLOTS_W-1:0];
+        end
+        ADDR_ACQ_LEN: begin
+          word             = merge(APB_DATA_W'(acq_live_r.len), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.len = word[LEN_W-1:0];
+        end
+        ADDR_ACQ_BLANK: begin
+          word               = merge(APB_DATA_W'(acq_live_r.blank), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.blank = word[BLANK_W-1:0];
+        end
+        ADDR_ACQ_DC_SHIFT: begin
+          word = merge(APB_DATA_W'(acq_live_r.dc_shift), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.dc_shift = word[DC_SHIFT_W-1:0];
+        end
+        ADDR_ARRAY_PITCH: begin
+          word           = merge(APB_DATA_W'(geom_r.pitch), i_apb_pwdata, strobe_mask);
+          geom_nxt.pitch = word[PITCH_W-1:0];
+        end
+        ADDR_ADC_RATE: begin
+          word              = merge(APB_DATA_W'(geom_r.adc_rate), i_apb_pwdata, strobe_mask);
+          geom_nxt.adc_rate = word[RATE_W-1:0];
+        end
+        ADDR_HEALTH_DEAD: begin
+          word = merge(APB_DATA_W'(acq_live_r.health_dead), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.health_dead = word[HEALTH_W-1:0];
+        end
+        ADDR_HEALTH_HOT: begin
+          word = merge(APB_DATA_W'(acq_live_r.health_hot), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.health_hot = word[HEALTH_W-1:0];
+        end
+        ADDR_HEALTH_IMPULSE: begin
+          word = merge(APB_DATA_W'(acq_live_r.health_impulse), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.health_impulse = word[HEALTH_W-1:0];
+        end
+        ADDR_DET_GAIN: begin
+          word              = merge(APB_DATA_W'(det_live_r.gain), i_apb_pwdata, strobe_mask);
+          det_live_nxt.gain = word[DET_W-1:0];
+        end
+        ADDR_DET_RANGE: begin
+          word               = merge(APB_DATA_W'(det_live_r.range), i_apb_pwdata, strobe_mask);
+          det_live_nxt.range = word[DET_W-1:0];
+        end
+        ADDR_CPLX_SHIFT: begin
+          word = merge(APB_DATA_W'(det_live_r.cplx_shift), i_apb_pwdata, strobe_mask);
+          det_live_nxt.cplx_shift = word[CPLX_SHIFT_W-1:0];
+        end
+        ADDR_OUT_EXP: begin
+          word = merge(APB_DATA_W'(unsigned'(det_live_r.out_exp)), i_apb_pwdata, strobe_mask);
+          det_live_nxt.out_exp = word[EXP_W-1:0];
+        end
+        ADDR_CH_SEL: begin
+          word       = merge(APB_DATA_W'(ch_sel_r), i_apb_pwdata, strobe_mask);
+          ch_sel_nxt = word[CH_W-1:0];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control pulses
+  // ---------------------------------------------------------------------------
+  // Counters are cleared at the edge that ends the access phase, so an
+  // increment in that cycle is lost. The pulse outputs follow one cycle later.
+  assign ctrl_write    = write_now && (i_apb_paddr == ADDR_CTRL);
+  assign cnt_clear_now = ctrl_write && ones_written[CTRL_CNT_CLEAR_BIT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r     <= 1'b0;
+      restart_r   <= 1'b0;
+      cnt_clear_r <= 1'b0;
+    end else begin
+      abort_r     <= ctrl_write && ones_written[CTRL_ABORT_BIT];
+      restart_r   <= ctrl_write && ones_written[CTRL_RESTART_BIT];
+      cnt_clear_r <= cnt_clear_now;
+    end
+  end
+
+  assign o_abort       = abort_r;
+  assign o_seq_restart = restart_r;
+  assign o_cnt_clear   = cnt_clear_r;
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    irq_event                  = '0;
+    irq_event[IRQ_JOB_DONE]    = i_events.job_done;
+    irq_event[IRQ_JOB_ERR]     = i_events.job_err;
+    irq_event[IRQ_ACQ_DONE]    = i_events.acq_done;
+    irq_event[IRQ_ACQ_DROP]    = i_events.acq_drop;
+    irq_event[IRQ_ACQ_DAMAGED] = i_events.acq_damaged;
+    irq_event[IRQ_SEQ_STOP]    = i_events.seq_stop;
+    irq_event[IRQ_AFE_SYNC]    = i_events.short_frame | i_events.lost_sync;
+    irq_event[IRQ_SAT]         = i_sat != '0;
+    irq_event[IRQ_DESC_EMPTY]  = i_events.desc_empty;
+  end
+
+  assign irq_clear = (write_now && (i_apb_paddr == ADDR_IRQ_STATUS)) ?
+      ones_written[NUM_IRQ-1:0] : '0;
+  assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
+
+  // ---------------------------------------------------------------------------
+  // Register state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_en_r      <= 1'b0;
+      acq_en_r      <= 1'b0;
+      irq_status_r  <= '0;
+      irq_enable_r  <= '0;
+      irq_r         <= 1'b0;
+      desc_base_r   <= '0;
+      desc_count_r  <= '0;
+      desc_tail_r   <= '0;
+      ring_base_r   <= '0;
+      ring_stride_r <= '0;
+      ring_slots_r  <= '0;
+      acq_live_r    <= ACQ_CFG_RESET;
+      acq_shadow_r  <= ACQ_CFG_RESET;
+      det_live_r    <= DET_CFG_RESET;
+      det_shadow_r  <= DET_CFG_RESET;
+      geom_r        <= GEOM_CFG_RESET;
+      sched_r       <= FFT_SCHED_RESET;
+      ch_sel_r      <= '0;
+    end else begin
+      seq_en_r      <= seq_en_nxt;
+      acq_en_r      <= acq_en_nxt;
+      irq_status_r  <= irq_status_nxt;
+      irq_enable_r  <= irq_enable_nxt;
+      irq_r         <= |(irq_status_r & irq_enable_r);
+      desc_base_r   <= desc_base_nxt;
+      desc_count_r  <= desc_count_nxt;
+      desc_tail_r   <= desc_tail_nxt;
+      ring_base_r   <= ring_base_nxt;
+      ring_stride_r <= ring_stride_nxt;
+      ring_slots_r  <= ring_slots_nxt;
+      acq_live_r    <= acq_live_nxt;
+      det_live_r    <= det_live_nxt;
+      geom_r        <= geom_nxt;
+      sched_r       <= sched_nxt;
+      ch_sel_r      <= ch_sel_nxt;
+
+      // A write in the cycle of a load reaches the live register only
+      if (i_acq_start) begin
+        acq_shadow_r <= acq_live_r;
+      end
+      if (i_frame_start) begin
+        det_shadow_r <= det_live_r;
+      end
+    end
+  end
+
+  assign o_irq = irq_r & i_rst_n;
+  assign o_acq_cfg = acq_shadow_r;
+  assign o_det_cfg = det_shadow_r;
+  assign o_geom_cfg = geom_r;
+  assign o_fft_sched = sched_r;
+
+  assign o_ring_cfg = '{
+          base: {ring_base_r, RING_ALIGN'(0)},
+          stride: {ring_stride_r, RING_ALIGN'(0)},
+          slots: ring_slots_r,
+          acq_en: acq_en_r
+      };
+
+  assign o_desc_cfg = '{
+          base: {desc_base_r, DESC_ALIGN'(0)},
+          count: desc_count_r,
+          tail: desc_tail_r,
+          seq_en: seq_en_r
+      };
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    gcnt_inc                   = '0;
+    gcnt_inc[GCNT_JOBS_DONE]   = SAT_INC_W'(i_events.job_done);
+    gcnt_inc[GCNT_JOBS_ERR]    = SAT_INC_W'(i_events.job_err);
+    gcnt_inc[GCNT_ACQ_DONE]    = SAT_INC_W'(i_events.acq_done);
+    gcnt_inc[GCNT_ACQ_DROP]    = SAT_INC_W'(i_events.acq_drop);
+    gcnt_inc[GCNT_ACQ_DAMAGED] = SAT_INC_W'(i_events.acq_damaged);
+    gcnt_inc[GCNT_SLOT_STALE]  = SAT_INC_W'(i_events.slot_stale);
+    gcnt_inc[GCNT_SHORT_FRAME] = SAT_INC_W'(i_events.short_frame);
+    gcnt_inc[GCNT_LOST_SYNC]   = SAT_INC_W'(i_events.lost_sync);
+    gcnt_inc[GCNT_DC_SAT]      = i_sat.dc;
+    gcnt_inc[GCNT_DDC_SAT]     = i_sat.ddc;
+    gcnt_inc[GCNT_FFT_SAT]     = i_sat.fft;
+    gcnt_inc[GCNT_STEER_SAT]   = i_sat.steer;
+    gcnt_inc[GCNT_STOLT_SAT]   = i_sat.stolt;
+    gcnt_inc[GCNT_ALIGN_SAT]   = i_sat.align;
+    gcnt_inc[GCNT_COMP_SAT]    = i_sat.comp;
+    gcnt_inc[GCNT_DET_SAT]     = i_sat.det;
+  end
+
+  for (genvar index = 0; index < NUM_GCNT; index++) begin : g_gcnt
+    rdg_regs_counter #(
+        .WIDTH(GCNT_W),
+        .INC_W(SAT_INC_W)
+    ) u_counter (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_clear(cnt_clear_now),
+        .i_inc  (gcnt_inc[index]),
+        .o_count(gcnt[index])
+    );
+  end
+
+  rdg_regs_chan_counters #(
+      .HEALTH_EN(HEALTH_EN)
+  ) u_chan_counters (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (cnt_clear_now),
+      .i_chan  (i_chan),
+      .i_ch_sel(ch_sel_r),
+      .o_window(ch_window)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apb_pready);
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_setup |=> apb_access);
+
+  a_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_access |-> $past(
+      apb_setup
+  ) || $past(
+      apb_access && !o_apb_pready
+  ));
+
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_access && $past(
+      i_apb_psel
+  ) |-> $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  ) && (!i_apb_pwrite || ($stable(
+      i_apb_pwdata
+  ) && $stable(
+      i_apb_pstrb
+  ))));
+
+  a_response_only_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !held_r |-> !o_apb_pslverr && (o_apb_prdata == '0));
+
+  a_no_write_on_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    apb_done && o_apb_pslverr |-> !write_now);
+
+  a_pulse_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_abort || o_seq_restart || o_cnt_clear) |=> !(o_abort || o_seq_restart || o_cnt_clear));
+
+  a_ring_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_en_r && $past(
+      acq_en_r
+  ) |-> $stable(
+      o_ring_cfg
+  ));
+`endif
+
+endmodule

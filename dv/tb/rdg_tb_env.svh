@@ -1,0 +1,78 @@
+// =============================================================================
+// rdg_tb_env.svh : testbench components, reset and watchdog
+// =============================================================================
+
+class rdg_tb_env;
+
+  virtual rdg_tb_ctl_if ctl;
+  rdg_axi_mem           mem;
+  rdg_apb_drv           apb;
+  rdg_afe_drv           afe;
+  rdg_scoreboard        sb;
+  longint               max_cycles = 200_000;
+  int                   resets;
+
+  function new(virtual rdg_tb_ctl_if control, virtual rdg_axi_if axi, virtual rdg_apb_if apb_vif,
+               virtual rdg_afe_if afe_vif);
+    ctl      = control;
+    sb       = new();
+    mem      = new(axi);
+    mem.sb   = sb;
+    apb      = new(apb_vif);
+    afe      = new(afe_vif);
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Reset is asserted and released right after a clock edge, so a caller that
+  // returns from reset() is in the first cycle out of reset.
+  task reset(int cycles = 8);
+    ctl.rst_n <= 1'b0;
+    repeat (cycles) @(posedge ctl.i_clk);
+    ctl.rst_n <= 1'b1;
+    resets++;
+  endtask
+
+  task wait_cycles(int cycles);
+    repeat (cycles) @(posedge ctl.i_clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Watchdog and result
+  // ---------------------------------------------------------------------------
+  task watchdog();
+    wait (ctl.cycle >= max_cycles);
+    $display("TEST FAILED: watchdog expired after %0d cycles", max_cycles);
+    $fatal(1, "cycle watchdog");
+  endtask
+
+  function int error_count();
+    return sb.errors + apb.errors + mem.errors + assert_fails;
+  endfunction
+
+  function void finish(int extra_errors = 0);
+    int total = error_count() + extra_errors;
+    sb.report();
+    $display("AXI memory: %0d read and %0d write bursts (%0d and %0d with error responses)",
+             mem.rd_bursts, mem.wr_bursts, mem.rd_err_bursts, mem.wr_err_bursts);
+    if (total == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", total);
+      $fatal(1, "test failed");
+    end
+  endfunction
+
+  task start();
+    apb.drive_idle();
+    fork
+      mem.run();
+      afe.run();
+      watchdog();
+    join_none
+  endtask
+
+endclass

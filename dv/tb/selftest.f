@@ -1,0 +1,10 @@
+rtl/rdg_pkg.sv
++incdir+dv/tb
+dv/tb/rdg_tb_ctl_if.sv
+dv/tb/rdg_axi_if.sv
+dv/tb/rdg_apb_if.sv
+dv/tb/rdg_afe_if.sv
+dv/tb/rdg_tb_pkg.sv
+dv/tb/rdg_axi_checker.sv
+dv/tb/rdg_apb_checker.sv
+dv/tb/tb_selftest.sv

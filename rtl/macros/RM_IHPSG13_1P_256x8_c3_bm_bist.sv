@@ -1,0 +1,44 @@
+// =============================================================================
+// RM_IHPSG13_1P_256x8_c3_bm_bist.sv : simulation model of the 256x8 one-port SRAM macro
+// =============================================================================
+
+module RM_IHPSG13_1P_256x8_c3_bm_bist (
+    input  logic       A_CLK,
+    input  logic       A_MEN,
+    input  logic       A_WEN,
+    input  logic       A_REN,
+    input  logic [7:0] A_ADDR,
+    input  logic [7:0] A_DIN,
+    input  logic       A_DLY,
+    output logic [7:0] A_DOUT,
+    input  logic [7:0] A_BM,
+    // BIST pins are tied off by the wrappers and not modelled beyond the enable
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       A_BIST_CLK,
+    input  logic       A_BIST_EN,
+    input  logic       A_BIST_MEN,
+    input  logic       A_BIST_WEN,
+    input  logic       A_BIST_REN,
+    input  logic [7:0] A_BIST_ADDR,
+    input  logic [7:0] A_BIST_DIN,
+    input  logic [7:0] A_BIST_BM
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  rdg_sram_1p_model #(
+      .WIDTH (8),
+      .ADDR_W(8)
+  ) u_core (
+      .i_clk    (A_CLK),
+      .i_men    (A_MEN),
+      .i_wen    (A_WEN),
+      .i_ren    (A_REN),
+      .i_addr   (A_ADDR),
+      .i_din    (A_DIN),
+      .i_bm     (A_BM),
+      .i_dly    (A_DLY),
+      .i_bist_en(A_BIST_EN),
+      .o_dout   (A_DOUT)
+  );
+
+endmodule

@@ -14,6 +14,7 @@ typedef struct {
 class rdg_afe_drv;
 
   virtual rdg_afe_if vif;
+  virtual rdg_tb_ctl_if ctl;
   afe_instant_t      pending[$];
   afe_instant_t      played [$];
   bit                keep_log = 1'b1;
@@ -59,7 +60,7 @@ class rdg_afe_drv;
   // Drive
   // ---------------------------------------------------------------------------
   task play(afe_instant_t instant);
-    instant.cycle = cycle;
+    instant.cycle = (ctl != null) ? ctl.cycle : cycle;
     for (int phase = 0; phase < instant.frame_cycles; phase++) begin
       for (int lane = 0; lane < AFE_LANES; lane++) begin
         vif.data[lane] <= instant.sample[AFE_PHASES*lane+phase];

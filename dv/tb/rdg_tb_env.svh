@@ -11,6 +11,7 @@ class rdg_tb_env;
   rdg_scoreboard        sb;
   longint               max_cycles = 200_000;
   int                   resets;
+  longint               release_cycle;
 
   function new(virtual rdg_tb_ctl_if control, virtual rdg_axi_if axi, virtual rdg_apb_if apb_vif,
                virtual rdg_afe_if afe_vif);
@@ -20,6 +21,7 @@ class rdg_tb_env;
     mem.sb   = sb;
     apb      = new(apb_vif);
     afe      = new(afe_vif);
+    afe.ctl  = control;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
   endfunction
 
@@ -32,6 +34,7 @@ class rdg_tb_env;
     ctl.rst_n <= 1'b0;
     repeat (cycles) @(posedge ctl.i_clk);
     ctl.rst_n <= 1'b1;
+    release_cycle = ctl.cycle;
     resets++;
   endtask
 

@@ -1,0 +1,12 @@
+// =============================================================================
+// rdg_model_pkg.sv : transaction-level reference model
+// =============================================================================
+
+package rdg_model_pkg;
+
+  import rdg_pkg::*;
+  import rdg_tb_pkg::*;
+
+  `include "rdg_acq_model.svh"
+
+endpackage

@@ -1,0 +1,203 @@
+// =============================================================================
+// tb_top.sv : top-level testbench of rdg_top
+// =============================================================================
+
+module tb_top;
+
+  import rdg_pkg::*;
+  import rdg_tb_pkg::*;
+  import rdg_model_pkg::*;
+
+  typedef bit [AXI_ADDR_W-1:0] addr_t;
+
+  // ---------------------------------------------------------------------------
+  // Register addresses
+  // ---------------------------------------------------------------------------
+  localparam bit [11:0] REG_ID           = 12'h000;
+  localparam bit [11:0] REG_BUILD        = 12'h004;
+  localparam bit [11:0] REG_CTRL         = 12'h008;
+  localparam bit [11:0] REG_STATUS       = 12'h00C;
+  localparam bit [11:0] REG_IRQ_STATUS   = 12'h010;
+  localparam bit [11:0] REG_IRQ_ENABLE   = 12'h014;
+  localparam bit [11:0] REG_RING_BASE_LO = 12'h040;
+  localparam bit [11:0] REG_RING_BASE_HI = 12'h044;
+  localparam bit [11:0] REG_RING_STRIDE  = 12'h048;
+  localparam bit [11:0] REG_RING_SLOTS   = 12'h04C;
+  localparam bit [11:0] REG_ACQ_LEN      = 12'h050;
+  localparam bit [11:0] REG_ACQ_BLANK    = 12'h054;
+  localparam bit [11:0] REG_ACQ_DC_SHIFT = 12'h058;
+  localparam bit [11:0] REG_ACQ_NEXT_NUM = 12'h05C;
+  localparam bit [11:0] REG_SLOT_STATE   = 12'h060;
+  localparam bit [11:0] REG_FIR_COEF     = 12'h100;
+  localparam bit [11:0] REG_CNT_ACQ_DONE = 12'h208;
+  localparam bit [11:0] REG_CNT_ACQ_DROP = 12'h20C;
+  localparam bit [11:0] REG_CNT_ACQ_DMG  = 12'h210;
+  localparam bit [11:0] REG_CNT_SHORT    = 12'h218;
+  localparam bit [11:0] REG_CNT_LOST     = 12'h21C;
+  localparam bit [11:0] REG_CNT_DC_SAT   = 12'h220;
+  localparam bit [11:0] REG_CNT_DDC_SAT  = 12'h224;
+  localparam bit [11:0] REG_CH_SEL       = 12'h300;
+  localparam bit [11:0] REG_CH_OVR       = 12'h304;
+  localparam bit [11:0] REG_CH_DDC_SAT   = 12'h308;
+  localparam bit [11:0] REG_CH_DC_SAT    = 12'h30C;
+
+  localparam bit [31:0] CTRL_ACQ_EN      = 32'h0000_0002;
+  localparam bit [31:0] CTRL_CNT_CLEAR   = 32'h0000_0400;
+
+  // ---------------------------------------------------------------------------
+  // Clock, interfaces and DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  initial clk = 1'b0;
+  always #6.25ns clk = ~clk;
+
+  rdg_tb_ctl_if ctl (.i_clk(clk));
+  rdg_axi_if axi (
+      .i_clk  (clk),
+      .i_rst_n(ctl.rst_n)
+  );
+  rdg_apb_if apb (
+      .i_clk  (clk),
+      .i_rst_n(ctl.rst_n)
+  );
+  rdg_afe_if afe (
+      .i_clk  (clk),
+      .i_rst_n(ctl.rst_n)
+  );
+  logic irq;
+
+  rdg_top u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (ctl.rst_n),
+      .i_afe_data     (afe.data),
+      .i_afe_ovr      (afe.ovr),
+      .i_afe_frame    (afe.frame),
+      .i_afe_acq_start(afe.acq_start),
+      .i_apb_psel     (apb.psel),
+      .i_apb_penable  (apb.penable),
+      .i_apb_pwrite   (apb.pwrite),
+      .i_apb_paddr    (apb.paddr),
+      .i_apb_pwdata   (apb.pwdata),
+      .i_apb_pstrb    (apb.pstrb),
+      .i_apb_pprot    (apb.pprot),
+      .o_apb_pready   (apb.pready),
+      .o_apb_prdata   (apb.prdata),
+      .o_apb_pslverr  (apb.pslverr),
+      .o_axi_awid     (axi.awid),
+      .o_axi_awaddr   (axi.awaddr),
+      .o_axi_awlen    (axi.awlen),
+      .o_axi_awsize   (axi.awsize),
+      .o_axi_awburst  (axi.awburst),
+      .o_axi_awvalid  (axi.awvalid),
+      .i_axi_awready  (axi.awready),
+      .o_axi_wdata    (axi.wdata),
+      .o_axi_wstrb    (axi.wstrb),
+      .o_axi_wlast    (axi.wlast),
+      .o_axi_wvalid   (axi.wvalid),
+      .i_axi_wready   (axi.wready),
+      .i_axi_bid      (axi.bid),
+      .i_axi_bresp    (axi.bresp),
+      .i_axi_bvalid   (axi.bvalid),
+      .o_axi_bready   (axi.bready),
+      .o_axi_arid     (axi.arid),
+      .o_axi_araddr   (axi.araddr),
+      .o_axi_arlen    (axi.arlen),
+      .o_axi_arsize   (axi.arsize),
+      .o_axi_arburst  (axi.arburst),
+      .o_axi_arvalid  (axi.arvalid),
+      .i_axi_arready  (axi.arready),
+      .i_axi_rid      (axi.rid),
+      .i_axi_rdata    (axi.rdata),
+      .i_axi_rresp    (axi.rresp),
+      .i_axi_rlast    (axi.rlast),
+      .i_axi_rvalid   (axi.rvalid),
+      .o_axi_rready   (axi.rready),
+      .o_irq          (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Checkers
+  // ---------------------------------------------------------------------------
+  rdg_axi_checker u_axi_checker (
+      .i_clk    (clk),
+      .i_rst_n  (ctl.rst_n),
+      .i_awid   (axi.awid),
+      .i_awaddr (axi.awaddr),
+      .i_awlen  (axi.awlen),
+      .i_awsize (axi.awsize),
+      .i_awburst(axi.awburst),
+      .i_awvalid(axi.awvalid),
+      .i_awready(axi.awready),
+      .i_wdata  (axi.wdata),
+      .i_wstrb  (axi.wstrb),
+      .i_wlast  (axi.wlast),
+      .i_wvalid (axi.wvalid),
+      .i_wready (axi.wready),
+      .i_bid    (axi.bid),
+      .i_bresp  (axi.bresp),
+      .i_bvalid (axi.bvalid),
+      .i_bready (axi.bready),
+      .i_arid   (axi.arid),
+      .i_araddr (axi.araddr),
+      .i_arlen  (axi.arlen),
+      .i_arsize (axi.arsize),
+      .i_arburst(axi.arburst),
+      .i_arvalid(axi.arvalid),
+      .i_arready(axi.arready),
+      .i_rid    (axi.rid),
+      .i_rdata  (axi.rdata),
+      .i_rresp  (axi.rresp),
+      .i_rlast  (axi.rlast),
+      .i_rvalid (axi.rvalid),
+      .i_rready (axi.rready)
+  );
+
+  rdg_apb_checker u_apb_checker (
+      .i_clk    (clk),
+      .i_rst_n  (ctl.rst_n),
+      .i_psel   (apb.psel),
+      .i_penable(apb.penable),
+      .i_pwrite (apb.pwrite),
+      .i_paddr  (apb.paddr),
+      .i_pwdata (apb.pwdata),
+      .i_pstrb  (apb.pstrb),
+      .i_pready (apb.pready),
+      .i_pslverr(apb.pslverr)
+  );
+
+  // Port rules of the top level
+  a_irq_in_reset :
+  assert property (@(posedge clk) !ctl.rst_n |=> !irq)
+  else begin
+    rdg_tb_pkg::assert_fails++;
+    $error("TOP: o_irq high after a reset edge");
+  end
+  a_ready_out_of_reset :
+  assert property (@(posedge clk) ctl.rst_n && $past(ctl.rst_n) |-> axi.rready && axi.bready)
+  else begin
+    rdg_tb_pkg::assert_fails++;
+    $error("TOP: RREADY or BREADY low out of reset");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  rdg_tb_env    env;
+  rdg_acq_model acq;
+  int           errors;
+  string        test_name;
+
+  `include "rdg_top_tests.svh"
+
+  initial begin
+    ctl.rst_n = 1'b0;
+    env = new(ctl, axi, apb, afe);
+    acq = new();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";
+    env.start();
+    env.reset(8);
+    run_test(test_name);
+    env.finish(errors);
+  end
+
+endmodule

@@ -1,0 +1,405 @@
+// =============================================================================
+// rdg_dma_rd.sv : tiled DMA read side
+// =============================================================================
+
+module rdg_dma_rd
+  import rdg_pkg::*;
+  import rdg_dma_pkg::*;
+#(
+    parameter int NUM_LANES = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Pass control
+    input  logic [AXI_ADDR_W-1:0] i_rd_base,
+    input  logic [     LEN_W-1:0] i_rd_rows,
+    input  logic [     LEN_W-1:0] i_rd_cols,
+    input  logic                  i_rd_by_col,
+    input  logic [     LEN_W-1:0] i_rd_line_len,
+    input  logic                  i_rd_start,
+    output logic                  o_rd_done,
+    input  logic                  i_flush,
+    input  logic                  i_stop,
+    output logic                  o_idle,
+    output logic                  o_err,
+    output logic [           1:0] o_err_resp,
+
+    // AXI read client
+    output logic    o_ar_valid,
+    output axi_ax_t o_ar,
+    input  logic    i_ar_ready,
+    input  logic    i_r_valid,
+    input  axi_r_t  i_r,
+
+    // Element stream
+    output logic                    o_valid,
+    input  logic                    i_ready,
+    output cplx16_t [NUM_LANES-1:0] o_data,
+    output logic    [  STRIP_W-1:0] o_strip,
+    output logic    [   LINE_W-1:0] o_line,
+    output logic    [    POS_W-1:0] o_pos,
+    output logic                    o_last
+);
+
+  localparam int SLOTS = TILE_DIM / NUM_LANES;
+  localparam int LANE_W = $clog2(NUM_LANES);
+  localparam int LINE_SLOT_W = $clog2(SLOTS);
+
+  typedef logic [TILE_CNT_W-1:0] tile_t;
+  typedef logic [STRIP_W-1:0] strip_t;
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+
+  // ---------------------------------------------------------------------------
+  // Pass state and configuration
+  // ---------------------------------------------------------------------------
+  dma_state_e             state_r;
+  dma_state_e             state_nxt;
+  logic                   by_col_r;
+  strip_t                 strips_m1_r;
+  tile_t                  ext_tiles_m1_r;
+  tile_t                  len_tiles_m1_r;
+  addr_t                  step_line_r;
+  addr_t                  step_strip_r;
+  logic                   err_r;
+  logic                   start;
+  logic                   out_end;
+  logic                   rob_empty;
+  logic                   ar_valid_r;
+
+  logic       [LEN_W-1:0] lines;
+  logic       [LEN_W-1:0] extent;
+  addr_t                  row_bytes;
+
+  assign start     = i_rd_start && (state_r == DMA_IDLE) && !i_flush;
+  assign lines     = i_rd_by_col ? i_rd_cols : i_rd_rows;
+  assign extent    = i_rd_by_col ? i_rd_rows : i_rd_cols;
+  assign row_bytes = addr_t'(i_rd_cols) << (TILE_W + 2);
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      DMA_IDLE: begin
+        if (i_flush) begin
+          state_nxt = DMA_FLUSH;
+        end else if (start) begin
+          state_nxt = DMA_RUN;
+        end
+      end
+      DMA_RUN: begin
+        if (i_flush) begin
+          state_nxt = DMA_FLUSH;
+        end else if (out_end) begin
+          state_nxt = DMA_IDLE;
+        end
+      end
+      DMA_FLUSH: begin
+        if (!i_flush && rob_empty && !ar_valid_r) begin
+          state_nxt = DMA_IDLE;
+        end
+      end
+      default: state_nxt = DMA_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= DMA_IDLE;
+      o_rd_done <= 1'b0;
+    end else begin
+      state_r   <= state_nxt;
+      o_rd_done <= (state_r == DMA_RUN) && out_end && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      by_col_r       <= 1'b0;
+      strips_m1_r    <= '0;
+      ext_tiles_m1_r <= '0;
+      len_tiles_m1_r <= '0;
+      step_line_r    <= '0;
+      step_strip_r   <= '0;
+    end else if (start) begin
+      by_col_r       <= i_rd_by_col;
+      strips_m1_r    <= strip_t'((lines >> TILE_W) - 1'b1);
+      ext_tiles_m1_r <= tile_t'((extent >> TILE_W) - 1'b1);
+      len_tiles_m1_r <= tile_t'((i_rd_line_len >> TILE_W) - 1'b1);
+      step_line_r    <= i_rd_by_col ? row_bytes : addr_t'(TILE_BYTES);
+      step_strip_r   <= i_rd_by_col ? addr_t'(TILE_BYTES) : row_bytes;
+    end
+  end
+
+  assign o_idle = (state_r == DMA_IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Burst issue walk
+  // ---------------------------------------------------------------------------
+  strip_t                iss_strip_r;
+  tile_t                 iss_tile_r;
+  logic                  iss_burst_r;
+  logic                  iss_done_r;
+  addr_t                 iss_strip_addr_r;
+  addr_t                 iss_tile_addr_r;
+  logic   [RD_IDX_W-1:0] iss_id_r;
+  logic                  rob_alloc_ready;
+  logic                  rob_err;
+  logic                  iss_load;
+  logic                  iss_tile_end;
+  logic                  iss_strip_end;
+
+  assign iss_load = (state_r == DMA_RUN) && !i_flush && !iss_done_r && !err_r && !rob_err &&
+                    !i_stop &&
+                    rob_alloc_ready && (!ar_valid_r || i_ar_ready);
+  assign iss_tile_end = iss_burst_r;
+  assign iss_strip_end = iss_tile_end && (iss_tile_r == ext_tiles_m1_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+      iss_done_r <= 1'b0;
+      iss_id_r   <= '0;
+    end else begin
+      if (iss_load) begin
+        ar_valid_r <= 1'b1;
+      end else if (i_ar_ready) begin
+        ar_valid_r <= 1'b0;
+      end
+      if (start) begin
+        iss_done_r <= 1'b0;
+        iss_id_r   <= '0;
+      end else if (iss_load) begin
+        iss_done_r <= iss_strip_end && (iss_strip_r == strips_m1_r);
+        iss_id_r   <= (iss_id_r == RD_IDX_W'(RD_DMA_IDS - 1)) ? '0 : iss_id_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_strip_r      <= '0;
+      iss_tile_r       <= '0;
+      iss_burst_r      <= 1'b0;
+      iss_strip_addr_r <= '0;
+      iss_tile_addr_r  <= '0;
+    end else if (start) begin
+      iss_strip_r      <= '0;
+      iss_tile_r       <= '0;
+      iss_burst_r      <= 1'b0;
+      iss_strip_addr_r <= i_rd_base;
+      iss_tile_addr_r  <= i_rd_base;
+    end else if (iss_load) begin
+      iss_burst_r <= !iss_burst_r;
+      if (iss_strip_end) begin
+        iss_strip_r      <= iss_strip_r + 1'b1;
+        iss_tile_r       <= '0;
+        iss_strip_addr_r <= iss_strip_addr_r + step_strip_r;
+        iss_tile_addr_r  <= iss_strip_addr_r + step_strip_r;
+      end else if (iss_tile_end) begin
+        iss_tile_r      <= iss_tile_r + 1'b1;
+        iss_tile_addr_r <= iss_tile_addr_r + step_line_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (iss_load) begin
+      o_ar.id   <= RD_ID_DMA_BASE + AXI_ID_W'(iss_id_r);
+      o_ar.addr <= {iss_tile_addr_r[AXI_ADDR_W-1:TILE_SHIFT], iss_burst_r, {BURST_SHIFT{1'b0}}};
+      o_ar.len  <= AXI_LEN_W'(BURST_BEATS - 1);
+    end
+  end
+
+  assign o_ar_valid = ar_valid_r && i_rst_n;
+
+  // ---------------------------------------------------------------------------
+  // Reorder buffer
+  // ---------------------------------------------------------------------------
+  logic                  rob_avail;
+  logic                  rob_drain;
+  logic                  rob_beat_valid;
+  logic [AXI_DATA_W-1:0] rob_beat_data;
+
+  rdg_dma_rob u_rob (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_discard    (state_r == DMA_FLUSH),
+      .o_alloc_ready(rob_alloc_ready),
+      .i_alloc      (iss_load),
+      .i_alloc_id   (iss_id_r),
+      .i_r_valid    (i_r_valid),
+      .i_r          (i_r),
+      .o_drain_avail(rob_avail),
+      .i_drain      (rob_drain),
+      .o_beat_valid (rob_beat_valid),
+      .o_beat_data  (rob_beat_data),
+      .o_empty      (rob_empty),
+      .o_err        (rob_err),
+      .o_err_resp   (o_err_resp)
+  );
+
+  assign o_err = rob_err;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r <= 1'b0;
+    end else if (start) begin
+      err_r <= 1'b0;
+    end else if (rob_err || i_stop) begin
+      err_r <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain into the corner turn
+  // ---------------------------------------------------------------------------
+  logic [TILE_BEAT_W-1:0] drain_count_r;
+  logic                   drain_tile_end_r;
+  logic                   ct_in_ready;
+  logic                   ct_in_valid;
+
+  // A beat is read from the reorder buffer one cycle ahead of its write into
+  // the corner turn. No read is issued behind a tile's last beat, because the
+  // next buffer may still be owned by the reader.
+  assign rob_drain = (state_r == DMA_RUN) && !i_flush && rob_avail && ct_in_ready &&
+                     !(rob_beat_valid && drain_tile_end_r);
+  assign ct_in_valid = rob_beat_valid && (state_r == DMA_RUN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || start) begin
+      drain_count_r    <= '0;
+      drain_tile_end_r <= 1'b0;
+    end else if (rob_drain) begin
+      drain_count_r    <= drain_count_r + 1'b1;
+      drain_tile_end_r <= (drain_count_r == TILE_BEAT_W'(TILE_BEATS - 1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Corner turn
+  // ---------------------------------------------------------------------------
+  logic                    ct_out_valid;
+  logic                    ct_out_ready;
+  cplx16_t [NUM_LANES-1:0] ct_out_data;
+  logic                    ct_empty;
+
+  rdg_corner_turn #(
+      .NUM_LANES(NUM_LANES),
+      .LANES_IN (1'b0)
+  ) u_turn (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush || start),
+      .i_transpose(by_col_r),
+      .i_in_valid (ct_in_valid),
+      .o_in_ready (ct_in_ready),
+      .i_in_data  (beat_elems_t'(rob_beat_data)),
+      .o_out_valid(ct_out_valid),
+      .i_out_ready(ct_out_ready),
+      .o_out_data (ct_out_data),
+      .o_empty    (ct_empty)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Element stream with padding
+  // ---------------------------------------------------------------------------
+  strip_t                   out_strip_r;
+  tile_t                    out_tile_r;
+  logic   [     TILE_W-1:0] out_pos_r;
+  logic   [LINE_SLOT_W-1:0] out_slot_r;
+  logic                     pad;
+  logic                     out_fire;
+  logic                     beat_end;
+  logic                     line_end;
+
+  assign pad = (out_tile_r > ext_tiles_m1_r);
+  assign o_valid = i_rst_n && (state_r == DMA_RUN) && (pad || ct_out_valid);
+  assign out_fire = o_valid && i_ready;
+  assign ct_out_ready = (state_r == DMA_RUN) && i_ready && !pad;
+  assign beat_end = (out_slot_r == LINE_SLOT_W'(SLOTS - 1));
+  assign line_end = beat_end && (out_pos_r == TILE_W'(TILE_DIM - 1)) &&
+                    (out_tile_r == len_tiles_m1_r);
+  assign out_end = out_fire && line_end && (out_strip_r == strips_m1_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      out_strip_r <= '0;
+      out_tile_r  <= '0;
+      out_pos_r   <= '0;
+      out_slot_r  <= '0;
+    end else if (out_fire) begin
+      out_slot_r <= out_slot_r + 1'b1;
+      if (beat_end) begin
+        out_pos_r <= out_pos_r + 1'b1;
+        if (out_pos_r == TILE_W'(TILE_DIM - 1)) begin
+          out_tile_r <= line_end ? '0 : out_tile_r + 1'b1;
+        end
+      end
+      if (line_end) begin
+        out_strip_r <= out_strip_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_data  = pad ? '0 : ct_out_data;
+  assign o_strip = out_strip_r;
+  assign o_line  = LINE_W'({out_slot_r, {LANE_W{1'b0}}});
+  assign o_pos   = {out_tile_r, out_pos_r};
+  assign o_last  = line_end;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_start |-> (state_r == DMA_IDLE));
+
+  a_base_align :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start |-> (i_rd_base[TILE_SHIFT-1:0] == '0));
+
+  a_sizes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start |-> (i_rd_rows[TILE_W-1:0] == '0) && (i_rd_cols[TILE_W-1:0] == '0) &&
+                (i_rd_rows != '0) && (i_rd_cols != '0) &&
+                (i_rd_line_len >= extent) && (i_rd_line_len <= LEN_W'(1 << POS_W)) &&
+                (lines <= LEN_W'(1 << (STRIP_W + TILE_W))));
+
+  a_ar_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_ar_valid && !i_ar_ready) |=> (o_ar_valid && $stable(
+      o_ar
+  )));
+
+  a_ar_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ar_valid |-> (o_ar.addr[11:0] + 13'(BURST_BYTES) <= 13'h1000));
+
+  a_stream_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && !i_ready && !i_flush) |=> (o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_pos
+  ) && $stable(
+      o_line
+  ) && $stable(
+      o_strip
+  )));
+
+  a_ct_accepts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ct_in_valid |-> ct_in_ready);
+
+  a_end_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_end |-> rob_empty && iss_done_r && !ar_valid_r);
+
+  a_done_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_done |-> ct_empty);
+
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DMA_FLUSH) |-> !o_valid && !iss_load);
+`endif
+
+endmodule

@@ -1,0 +1,251 @@
+// =============================================================================
+// rdg_dma_rob.sv : read reorder buffer of eight bursts
+// =============================================================================
+
+module rdg_dma_rob
+  import rdg_pkg::*;
+  import rdg_dma_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_discard,
+    output logic                    o_alloc_ready,
+    input  logic                    i_alloc,
+    input  logic   [  RD_IDX_W-1:0] i_alloc_id,
+    input  logic                    i_r_valid,
+    input  axi_r_t                  i_r,
+    output logic                    o_drain_avail,
+    input  logic                    i_drain,
+    output logic                    o_beat_valid,
+    output logic   [AXI_DATA_W-1:0] o_beat_data,
+    output logic                    o_empty,
+    output logic                    o_err,
+    output logic   [           1:0] o_err_resp
+);
+
+  typedef logic [ROB_SLOT_W-1:0] tag_t;
+  typedef logic [ROB_SLOT_W:0] ptr_t;
+  typedef logic [BURST_BEAT_W-1:0] beat_t;
+  typedef logic [$clog2(TAG_DEPTH+1)-1:0] tag_count_t;
+
+  // ---------------------------------------------------------------------------
+  // Slot reservation
+  // ---------------------------------------------------------------------------
+  ptr_t                 alloc_ptr_r;
+  ptr_t                 drain_ptr_r;
+  ptr_t                 occupancy;
+  logic [ROB_SLOTS-1:0] filled_r;
+  logic [ROB_SLOTS-1:0] filled_nxt;
+  tag_t                 head;
+  logic                 head_filled;
+  logic                 slot_done;
+  logic                 slot_drop;
+
+  assign occupancy     = alloc_ptr_r - drain_ptr_r;
+  assign o_alloc_ready = (occupancy != ptr_t'(ROB_SLOTS));
+  assign o_empty       = (occupancy == '0);
+  assign head          = drain_ptr_r[ROB_SLOT_W-1:0];
+  assign head_filled   = (occupancy != '0) && filled_r[head];
+
+  // ---------------------------------------------------------------------------
+  // Read data stage
+  // ---------------------------------------------------------------------------
+  logic                  r_valid_r;
+  logic [  RD_IDX_W-1:0] r_idx_r;
+  logic [AXI_DATA_W-1:0] r_data_r;
+  logic [           1:0] r_resp_r;
+  logic                  r_last_r;
+  logic [  AXI_ID_W-1:0] r_id_offset;
+
+  assign r_id_offset = i_r.id - RD_ID_DMA_BASE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else begin
+      r_valid_r <= i_r_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_r_valid) begin
+      r_idx_r  <= r_id_offset[RD_IDX_W-1:0];
+      r_data_r <= i_r.data;
+      r_resp_r <= i_r.resp;
+      r_last_r <= i_r.last;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag queues, one per read ID
+  // ---------------------------------------------------------------------------
+  tag_t             tag_q_r    [RD_DMA_IDS] [TAG_DEPTH];
+  logic             tag_wr_r   [RD_DMA_IDS];
+  logic             tag_rd_r   [RD_DMA_IDS];
+  tag_count_t       tag_count_r[RD_DMA_IDS];
+  beat_t            beat_r     [RD_DMA_IDS];
+  logic       [1:0] resp_r     [RD_DMA_IDS];
+  tag_t             wr_tag;
+  beat_t            wr_beat;
+  logic       [1:0] burst_resp;
+  logic             burst_end;
+
+  assign wr_tag     = tag_q_r[r_idx_r][tag_rd_r[r_idx_r]];
+  assign wr_beat    = beat_r[r_idx_r];
+  assign burst_end  = r_valid_r && (wr_beat == beat_t'(BURST_BEATS - 1));
+  assign burst_resp = (resp_r[r_idx_r] != AXI_RESP_OKAY) ? resp_r[r_idx_r] : r_resp_r;
+
+  for (genvar i = 0; i < RD_DMA_IDS; i++) begin : g_id
+    logic push;
+    logic beat_in;
+    logic pop;
+
+    assign push    = i_alloc && (i_alloc_id == RD_IDX_W'(i));
+    assign beat_in = r_valid_r && (r_idx_r == RD_IDX_W'(i));
+    assign pop     = burst_end && (r_idx_r == RD_IDX_W'(i));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        tag_wr_r[i]    <= 1'b0;
+        tag_rd_r[i]    <= 1'b0;
+        tag_count_r[i] <= '0;
+        beat_r[i]      <= '0;
+        resp_r[i]      <= AXI_RESP_OKAY;
+      end else begin
+        if (push) begin
+          tag_wr_r[i] <= !tag_wr_r[i];
+        end
+        if (pop) begin
+          tag_rd_r[i] <= !tag_rd_r[i];
+        end
+        tag_count_r[i] <= tag_count_r[i] + tag_count_t'(push) - tag_count_t'(pop);
+        if (beat_in) begin
+          beat_r[i] <= beat_r[i] + 1'b1;
+          resp_r[i] <= pop ? AXI_RESP_OKAY : burst_resp;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (push) begin
+        tag_q_r[i][tag_wr_r[i]] <= alloc_ptr_r[ROB_SLOT_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drain in slot order
+  // ---------------------------------------------------------------------------
+  beat_t drain_beat_r;
+  logic  beat_valid_r;
+
+  assign o_drain_avail = head_filled && !i_discard;
+  assign slot_done     = i_drain && (drain_beat_r == beat_t'(BURST_BEATS - 1));
+  assign slot_drop     = i_discard && head_filled;
+
+  always_comb begin
+    filled_nxt = filled_r;
+    if (burst_end) begin
+      filled_nxt[wr_tag] = 1'b1;
+    end
+    if (slot_done || slot_drop) begin
+      filled_nxt[head] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ptr_r  <= '0;
+      drain_ptr_r  <= '0;
+      filled_r     <= '0;
+      drain_beat_r <= '0;
+      beat_valid_r <= 1'b0;
+    end else begin
+      filled_r     <= filled_nxt;
+      beat_valid_r <= i_drain;
+      if (i_alloc) begin
+        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      end
+      if (slot_done || slot_drop) begin
+        drain_ptr_r <= drain_ptr_r + 1'b1;
+      end
+      if (slot_drop) begin
+        drain_beat_r <= '0;
+      end else if (i_drain) begin
+        drain_beat_r <= drain_beat_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_beat_valid = beat_valid_r;
+
+  // ---------------------------------------------------------------------------
+  // Storage
+  // ---------------------------------------------------------------------------
+  rdg_ram_2p #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(ROB_DEPTH)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (r_valid_r),
+      .i_wr_addr({wr_tag, wr_beat}),
+      .i_wdata  (r_data_r),
+      .i_rd_en  (i_drain),
+      .i_rd_addr({head, drain_beat_r}),
+      .o_rdata  (o_beat_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Error report, once per burst
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_err      <= 1'b0;
+      o_err_resp <= AXI_RESP_OKAY;
+    end else begin
+      o_err <= burst_end && (burst_resp != AXI_RESP_OKAY);
+      if (burst_end) begin
+        o_err_resp <= burst_resp;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  function automatic logic reserved(input tag_t slot);
+    return ptr_t'(tag_t'(slot - head)) < occupancy;
+  endfunction
+
+  a_alloc_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> o_alloc_ready);
+
+  // Read data lands only in a reserved slot that has not been filled
+  a_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_valid_r |-> (tag_count_r[r_idx_r] != '0) && reserved(
+      wr_tag
+  ) && !filled_r[wr_tag]);
+
+  a_drain_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain |-> head_filled && !i_discard);
+
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc |-> (tag_count_r[i_alloc_id] != tag_count_t'(TAG_DEPTH)));
+
+  a_r_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_r_valid |-> (r_id_offset < AXI_ID_W'(RD_DMA_IDS)));
+
+  a_r_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_valid_r |-> (r_last_r == (wr_beat == beat_t'(BURST_BEATS - 1))));
+
+  a_alloc_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_alloc |-> (i_alloc_id < RD_IDX_W'(RD_DMA_IDS)));
+`endif
+
+endmodule

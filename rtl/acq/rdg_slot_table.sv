@@ -1,0 +1,201 @@
+// =============================================================================
+// rdg_slot_table.sv : raw-record ring slot states and pointers
+// =============================================================================
+
+module rdg_slot_table
+  import rdg_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic        [     SLOT_W:0] i_ring_slots,
+    input  logic                        i_start,
+    input  logic        [    LEN_W-1:0] i_start_len,
+    output logic                        o_start_keep,
+    output logic        [   SLOT_W-1:0] o_newest,
+    input  logic                        i_outcome,
+    input  logic        [   SLOT_W-1:0] i_outcome_slot,
+    input  logic                        i_outcome_damaged,
+    input  acq_flags_t                  i_outcome_flags,
+    output slot_entry_t                 o_slots          [MAX_SLOTS],
+    output logic        [   SLOT_W-1:0] o_oldest,
+    output logic        [     SLOT_W:0] o_used_count,
+    output logic        [ACQ_NUM_W-1:0] o_next_num,
+    input  logic                        i_release,
+    output logic                        o_evt_filled,
+    output logic                        o_evt_dropped,
+    output logic                        o_evt_damaged
+);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SLOT_W:0] count_t;
+
+  slot_entry_t                 slots_r       [MAX_SLOTS];
+  slot_entry_t                 slots_nxt     [MAX_SLOTS];
+  slot_t                       oldest_r;
+  slot_t                       oldest_nxt;
+  slot_t                       newest_r;
+  slot_t                       newest_nxt;
+  count_t                      used_r;
+  count_t                      used_nxt;
+  count_t                      ring_slots_r;
+  logic        [ACQ_NUM_W-1:0] next_num_r;
+  slot_t                       last_slot;
+  logic                        ring_changed;
+  logic                        keep;
+  logic                        release_ok;
+  logic                        evt_filled_r;
+  logic                        evt_dropped_r;
+  logic                        evt_damaged_r;
+
+  // ---------------------------------------------------------------------------
+  // Ring geometry
+  // ---------------------------------------------------------------------------
+  assign last_slot    = (i_ring_slots == '0) ? '0 : slot_t'(i_ring_slots - count_t'(1));
+  assign ring_changed = (i_ring_slots != ring_slots_r);
+
+  function automatic slot_t step(input slot_t ptr, input slot_t last);
+    return (ptr >= last) ? '0 : ptr + slot_t'(1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Start decision
+  // ---------------------------------------------------------------------------
+  assign keep = (i_ring_slots != '0) && !ring_changed && (slots_r[newest_r].state == SLOT_FREE);
+  assign o_start_keep = keep;
+  assign o_newest = newest_r;
+  assign release_ok = i_release && (used_r != '0) && !ring_changed;
+
+  // ---------------------------------------------------------------------------
+  // Entry and pointer update
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    slots_nxt  = slots_r;
+    oldest_nxt = oldest_r;
+    newest_nxt = newest_r;
+    used_nxt   = used_r;
+
+    // Outcome from the writer
+    if (i_outcome) begin
+      slots_nxt[i_outcome_slot].flags = slots_r[i_outcome_slot].flags | i_outcome_flags;
+      if (slots_r[i_outcome_slot].discard) begin
+        slots_nxt[i_outcome_slot].state   = SLOT_FREE;
+        slots_nxt[i_outcome_slot].discard = 1'b0;
+      end else if (i_outcome_damaged) begin
+        slots_nxt[i_outcome_slot].state = SLOT_DAMAGED;
+      end else begin
+        slots_nxt[i_outcome_slot].state = SLOT_FILLED;
+      end
+    end
+
+    // Release by the sequencer
+    if (release_ok) begin
+      if (slots_nxt[oldest_r].state == SLOT_FILLING) begin
+        slots_nxt[oldest_r].discard = 1'b1;
+      end else begin
+        slots_nxt[oldest_r].state   = SLOT_FREE;
+        slots_nxt[oldest_r].discard = 1'b0;
+      end
+      oldest_nxt = step(oldest_r, last_slot);
+      used_nxt   = used_nxt - count_t'(1);
+    end
+
+    // Kept start
+    if (i_start && keep) begin
+      slots_nxt[newest_r].state   = SLOT_FILLING;
+      slots_nxt[newest_r].discard = 1'b0;
+      slots_nxt[newest_r].acq_num = next_num_r;
+      slots_nxt[newest_r].rec_len = i_start_len;
+      slots_nxt[newest_r].flags   = '0;
+      newest_nxt                  = step(newest_r, last_slot);
+      used_nxt                    = used_nxt + count_t'(1);
+    end
+
+    // A new ring size restarts both pointers
+    if (ring_changed) begin
+      oldest_nxt = '0;
+      newest_nxt = '0;
+      used_nxt   = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < MAX_SLOTS; s++) begin
+        slots_r[s] <= '0;
+      end
+      oldest_r      <= '0;
+      newest_r      <= '0;
+      used_r        <= '0;
+      ring_slots_r  <= '0;
+      next_num_r    <= '0;
+      evt_filled_r  <= 1'b0;
+      evt_dropped_r <= 1'b0;
+      evt_damaged_r <= 1'b0;
+    end else begin
+      slots_r       <= slots_nxt;
+      oldest_r      <= oldest_nxt;
+      newest_r      <= newest_nxt;
+      used_r        <= used_nxt;
+      ring_slots_r  <= i_ring_slots;
+      next_num_r    <= i_start ? next_num_r + ACQ_NUM_W'(1) : next_num_r;
+      evt_filled_r  <= i_outcome && !slots_r[i_outcome_slot].discard && !i_outcome_damaged;
+      evt_dropped_r <= i_start && !keep;
+      evt_damaged_r <= i_outcome && i_outcome_damaged;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_slots       = slots_r;
+  assign o_oldest      = oldest_r;
+  assign o_used_count  = used_r;
+  assign o_next_num    = next_num_r;
+  assign o_evt_filled  = evt_filled_r;
+  assign o_evt_dropped = evt_dropped_r;
+  assign o_evt_damaged = evt_damaged_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // Position of a slot counted from the oldest pointer
+  function automatic int ring_offset(input int slot, input int oldest, input int size);
+    return (slot >= oldest) ? slot - oldest : slot + size - oldest;
+  endfunction
+
+  for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot_check
+    a_ring_used :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!ring_changed && (s < int'(i_ring_slots)) &&
+         (ring_offset(
+        s, int'(oldest_r), int'(i_ring_slots)
+    ) < int'(used_r))) |-> (slots_r[s].state != SLOT_FREE))
+    else $error("%m: slot %0d inside the used range is free", s);
+
+    a_discard_filling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slots_r[s].discard |-> (slots_r[s].state == SLOT_FILLING))
+    else $error("%m: discard bit on slot %0d that is not filling", s);
+  end
+
+  a_used_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ring_changed |-> (used_r <= i_ring_slots))
+  else $error("%m: used count %0d above the ring size", used_r);
+
+  a_pointers_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!ring_changed && (i_ring_slots != '0)) |->
+      ((int'(oldest_r) + int'(used_r)) % int'(i_ring_slots) == int'(newest_r)))
+  else $error("%m: oldest %0d plus used %0d does not reach newest %0d", oldest_r, used_r, newest_r);
+
+  a_outcome_filling :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_outcome |-> (slots_r[i_outcome_slot].state == SLOT_FILLING))
+  else $error("%m: outcome for slot %0d that is not filling", i_outcome_slot);
+
+  a_release_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (used_r != '0))
+  else $error("%m: release with no used slot");
+
+endmodule

@@ -1,0 +1,381 @@
+// =============================================================================
+// rdg_axi_wr.sv : write arbitration, guard, W order and B routing
+// =============================================================================
+
+module rdg_axi_wr
+  import rdg_pkg::*;
+  import rdg_axi_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // Clients
+    input  logic       [NUM_WCLIENTS-1:0] i_aw_valid,
+    input  axi_ax_t                       i_aw          [NUM_WCLIENTS],
+    output logic       [NUM_WCLIENTS-1:0] o_aw_ready,
+    input  logic       [NUM_WCLIENTS-1:0] i_w_valid,
+    input  axi_w_t                        i_w           [NUM_WCLIENTS],
+    output logic       [NUM_WCLIENTS-1:0] o_w_ready,
+    output logic       [NUM_WCLIENTS-1:0] o_b_valid,
+    output axi_b_t                        o_b           [NUM_WCLIENTS],
+    input  guard_win_t                    i_guard       [NUM_WCLIENTS][GUARD_WINS],
+    output logic                          o_guard_fault,
+    output wclient_e                      o_guard_client,
+    // AXI
+    output logic       [    AXI_ID_W-1:0] o_axi_awid,
+    output logic       [  AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic       [   AXI_LEN_W-1:0] o_axi_awlen,
+    output logic       [             2:0] o_axi_awsize,
+    output logic       [             1:0] o_axi_awburst,
+    output logic                          o_axi_awvalid,
+    input  logic                          i_axi_awready,
+    output logic       [  AXI_DATA_W-1:0] o_axi_wdata,
+    output logic       [  AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                          o_axi_wlast,
+    output logic                          o_axi_wvalid,
+    input  logic                          i_axi_wready,
+    input  logic       [    AXI_ID_W-1:0] i_axi_bid,
+    input  logic       [             1:0] i_axi_bresp,
+    input  logic                          i_axi_bvalid,
+    output logic                          o_axi_bready
+);
+
+  typedef logic [WCLIENT_W-1:0] client_t;
+  typedef logic [OUT_W-1:0] out_count_t;
+
+  // Queue occupancies are not needed, the full flags hold requests back
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [   $clog2(AX_QUEUE+1)-1:0] awq_count;
+  logic       [$clog2(ORDER_QUEUE+1)-1:0] order_count;
+  logic       [    $clog2(W_QUEUE+1)-1:0] wq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Request arbitration
+  // ---------------------------------------------------------------------------
+  logic       [         NUM_WCLIENTS-1:0] fault_hold_r;
+  logic       [         NUM_WCLIENTS-1:0] eligible;
+  logic                                   any_eligible;
+  client_t                                grant;
+  // The AXI ID is fixed per client, so the client's own ID field is only checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  axi_ax_t                                grant_aw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  out_count_t                             wr_out_r;
+  logic                                   awq_full;
+  logic                                   order_full;
+  logic                                   accept_ok;
+  logic                                   aw_fire;
+
+  assign eligible = i_aw_valid & ~fault_hold_r;
+  assign any_eligible = (eligible != '0);
+  assign accept_ok    = i_rst_n && (wr_out_r < out_count_t'(MAX_OUTSTANDING)) && !awq_full &&
+                        !order_full;
+  assign aw_fire = accept_ok && any_eligible;
+
+  // Fixed priority, client 0 first
+  always_comb begin
+    grant = '0;
+    for (int c = NUM_WCLIENTS - 1; c >= 0; c--) begin
+      if (eligible[c]) begin
+        grant = client_t'(c);
+      end
+    end
+    grant_aw = i_aw[grant];
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      o_aw_ready[c] = accept_ok && any_eligible && (grant == client_t'(c));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write guard
+  // ---------------------------------------------------------------------------
+  logic [AXI_ADDR_W:0] burst_end;
+  logic                guard_pass;
+
+  assign burst_end = {1'b0, grant_aw.addr} +
+                     ((AXI_ADDR_W + 1)'(grant_aw.len) + (AXI_ADDR_W + 1)'(1) << BEAT_SHIFT);
+
+  always_comb begin
+    guard_pass = 1'b0;
+    for (int g = 0; g < GUARD_WINS; g++) begin
+      if (i_guard[grant][g].en && (grant_aw.addr >= i_guard[grant][g].base) &&
+          (burst_end <= {1'b0, i_guard[grant][g].limit})) begin
+        guard_pass = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // AW queue
+  // ---------------------------------------------------------------------------
+  axi_ax_t awq_wdata;
+  axi_ax_t awq_head;
+  logic    awq_empty;
+
+  assign awq_wdata = '{id: write_id(grant), addr: grant_aw.addr, len: grant_aw.len};
+
+  rdg_fifo #(
+      .WIDTH($bits(axi_ax_t)),
+      .DEPTH(AX_QUEUE)
+  ) u_awq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_fire && guard_pass),
+      .i_wdata(awq_wdata),
+      .o_full (awq_full),
+      .i_pop  (o_axi_awvalid && i_axi_awready),
+      .o_rdata(awq_head),
+      .o_empty(awq_empty),
+      .o_count(awq_count)
+  );
+
+  assign o_axi_awvalid = !awq_empty && i_rst_n;
+  assign o_axi_awid    = awq_head.id;
+  assign o_axi_awaddr  = awq_head.addr;
+  assign o_axi_awlen   = awq_head.len;
+  assign o_axi_awsize  = AXI_SIZE_32B;
+  assign o_axi_awburst = AXI_BURST_INCR;
+
+  // ---------------------------------------------------------------------------
+  // W order queue
+  // ---------------------------------------------------------------------------
+  w_order_t order_wdata;
+  w_order_t order_head;
+  logic     order_empty;
+  logic     order_pop;
+
+  assign order_wdata = '{client: grant, fault: !guard_pass, len: grant_aw.len};
+
+  rdg_fifo #(
+      .WIDTH($bits(w_order_t)),
+      .DEPTH(ORDER_QUEUE)
+  ) u_order (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (aw_fire),
+      .i_wdata(order_wdata),
+      .o_full (order_full),
+      .i_pop  (order_pop),
+      .o_rdata(order_head),
+      .o_empty(order_empty),
+      .o_count(order_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // W beats
+  // ---------------------------------------------------------------------------
+  logic   [AXI_LEN_W-1:0] wbeat_r;
+  logic                   wq_full;
+  logic                   wq_empty;
+  logic                   w_take;
+  logic                   w_fire;
+  logic                   w_last;
+  axi_w_t                 w_sel;
+  axi_w_t                 wq_wdata;
+  axi_w_t                 wq_head;
+
+  assign w_take    = i_rst_n && !order_empty && (order_head.fault || !wq_full);
+  assign w_sel     = i_w[order_head.client];
+  assign w_fire    = w_take && i_w_valid[order_head.client];
+  assign w_last    = (wbeat_r == order_head.len);
+  assign order_pop = w_fire && w_last;
+
+  always_comb begin
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      o_w_ready[c] = w_take && (order_head.client == client_t'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbeat_r <= '0;
+    end else if (w_fire) begin
+      wbeat_r <= w_last ? '0 : wbeat_r + AXI_LEN_W'(1);
+    end
+  end
+
+  // WLAST comes from the beat count, not from the client
+  assign wq_wdata = '{data: w_sel.data, strb: w_sel.strb, last: w_last};
+
+  rdg_fifo #(
+      .WIDTH($bits(axi_w_t)),
+      .DEPTH(W_QUEUE)
+  ) u_wq (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (w_fire && !order_head.fault),
+      .i_wdata(wq_wdata),
+      .o_full (wq_full),
+      .i_pop  (o_axi_wvalid && i_axi_wready),
+      .o_rdata(wq_head),
+      .o_empty(wq_empty),
+      .o_count(wq_count)
+  );
+
+  assign o_axi_wvalid = !wq_empty && i_rst_n;
+  assign o_axi_wdata  = wq_head.data;
+  assign o_axi_wstrb  = wq_head.strb;
+  assign o_axi_wlast  = wq_head.last;
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  logic       [NUM_WCLIENTS-1:0] b_hit;
+  logic       [NUM_WCLIENTS-1:0] fault_wdone_r;
+  logic       [NUM_WCLIENTS-1:0] fault_send;
+  out_count_t                    axi_out_r      [NUM_WCLIENTS];
+  logic       [NUM_WCLIENTS-1:0] b_valid_r;
+  axi_b_t                        b_r            [NUM_WCLIENTS];
+  logic                          guard_fault_r;
+  client_t                       guard_client_r;
+  out_count_t                    delivered;
+
+  assign o_axi_bready = i_rst_n;
+
+  always_comb begin
+    delivered = '0;
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      b_hit[c] = i_axi_bvalid && (i_axi_bid == write_id(WCLIENT_W'(c)));
+      // A guard fault answers only after every older burst of its client
+      fault_send[c] = fault_hold_r[c] && fault_wdone_r[c] && (axi_out_r[c] == '0);
+      delivered = delivered + out_count_t'(b_hit[c]) + out_count_t'(fault_send[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_hold_r   <= '0;
+      fault_wdone_r  <= '0;
+      b_valid_r      <= '0;
+      guard_fault_r  <= 1'b0;
+      guard_client_r <= '0;
+      wr_out_r       <= '0;
+      for (int c = 0; c < NUM_WCLIENTS; c++) begin
+        axi_out_r[c] <= '0;
+      end
+    end else begin
+      wr_out_r      <= wr_out_r + out_count_t'(aw_fire) - delivered;
+      guard_fault_r <= aw_fire && !guard_pass;
+      if (aw_fire) begin
+        guard_client_r <= grant;
+      end
+      for (int c = 0; c < NUM_WCLIENTS; c++) begin
+        axi_out_r[c] <= axi_out_r[c] + out_count_t'(aw_fire && guard_pass && (grant == client_t'(c)))
+                        - out_count_t'(b_hit[c]);
+        if (aw_fire && !guard_pass && (grant == client_t'(c))) begin
+          fault_hold_r[c] <= 1'b1;
+        end else if (fault_send[c]) begin
+          fault_hold_r[c] <= 1'b0;
+        end
+        if (w_fire && w_last && order_head.fault && (order_head.client == client_t'(c))) begin
+          fault_wdone_r[c] <= 1'b1;
+        end else if (fault_send[c]) begin
+          fault_wdone_r[c] <= 1'b0;
+        end
+        b_valid_r[c] <= b_hit[c] || fault_send[c];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      if (b_hit[c]) begin
+        b_r[c] <= '{id: i_axi_bid, resp: i_axi_bresp};
+      end else if (fault_send[c]) begin
+        b_r[c] <= '{id: write_id(WCLIENT_W'(c)), resp: AXI_RESP_SLVERR};
+      end
+    end
+  end
+
+  assign o_b_valid      = b_valid_r & {NUM_WCLIENTS{i_rst_n}};
+  assign o_b            = b_r;
+  assign o_guard_fault  = guard_fault_r;
+  assign o_guard_client = wclient_e'(guard_client_r);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_awvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_axi_awvalid && !i_axi_awready) |=> o_axi_awvalid &&
+      $stable(
+      {o_axi_awid, o_axi_awaddr, o_axi_awlen}
+  ))
+  else $error("%m: AWVALID dropped or AW payload changed before AWREADY");
+
+  a_wvalid_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_axi_wvalid && !i_axi_wready) |=> o_axi_wvalid &&
+      $stable(
+      {o_axi_wdata, o_axi_wstrb, o_axi_wlast}
+  ))
+  else $error("%m: WVALID dropped or W payload changed before WREADY");
+
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_out_r <= out_count_t'(MAX_OUTSTANDING))
+  else $error("%m: %0d write bursts outstanding", wr_out_r);
+
+  a_client_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |-> (w_sel.last == w_last))
+  else
+    $error(
+        "%m: client %0d W last disagrees with beat %0d of %0d",
+        order_head.client,
+        wbeat_r,
+        order_head.len
+    );
+
+  a_known_bid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> (b_hit != '0))
+  else $error("%m: B response with unknown ID %0d", i_axi_bid);
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_axi_bvalid |-> (axi_out_r[int'(i_axi_bid) % NUM_WCLIENTS] != '0))
+  else $error("%m: B response for ID %0d with no burst outstanding", i_axi_bid);
+
+  for (genvar c = 0; c < NUM_WCLIENTS; c++) begin : g_client_check
+    axi_ax_t client_aw;
+    axi_w_t  client_w;
+
+    assign client_aw = i_aw[c];
+    assign client_w  = i_w[c];
+
+    a_client_id :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_aw_valid[c] |-> (i_aw[c].id == write_id(
+        WCLIENT_W'(c)
+    )))
+    else $error("%m: write client %0d uses ID %0d", c, i_aw[c].id);
+
+    a_client_burst :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_aw_valid[c] |-> (i_aw[c].len <= AXI_LEN_W'(MAX_LEN)) &&
+        (i_aw[c].addr[BEAT_SHIFT-1:0] == '0) &&
+        ((32'(i_aw[c].addr[11:0]) + ((32'(i_aw[c].len) + 1) << BEAT_SHIFT)) <= PAGE_BYTES))
+    else
+      $error(
+          "%m: write client %0d burst at %h length %0d is not legal", c, i_aw[c].addr, i_aw[c].len
+      );
+
+    a_client_aw_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_aw_valid[c] && !o_aw_ready[c]) |=> i_aw_valid[c] && $stable(
+        client_aw
+    ))
+    else $error("%m: write client %0d withdrew or changed its AW request", c);
+
+    a_client_w_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_w_valid[c] && !o_w_ready[c]) |=> i_w_valid[c] && $stable(
+        client_w
+    ))
+    else $error("%m: write client %0d withdrew or changed its W beat", c);
+
+    a_fault_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_hold_r[c] |-> !o_aw_ready[c])
+    else $error("%m: write client %0d accepted while a guard fault waits", c);
+  end
+
+endmodule

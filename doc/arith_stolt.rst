@@ -1,0 +1,544 @@
+==========================================
+Steering, Stolt and per-job constants
+==========================================
+
+1. Design
+=========
+
+Three units turn the transforms of the FFT engine into a steered f-k
+migration. The steering unit ``rdg_steer`` rotates every element by a phase
+from one NCO. In pass 1 it sits after the FFT output buffer and applies the
+per-channel delay of the steered transmission and the band window. In pass 4
+it sits in front of the FFT lanes and applies the depth-dependent lateral
+correction. The Stolt interpolator ``rdg_stolt`` sits between the input
+aligner and the FFT lanes in pass 3. It maps every output bin of a kx column
+to its source frequency, interpolates the column linearly, weights the result
+by the obliquity factor and removes the centring phase (section 2.4). The sign
+stage ``rdg_stolt_sign`` follows the FFT output buffer in pass 3. The per-job
+constant datapath ``rdg_job_const`` derives every constant of these units at
+job start. It borrows the sine and cosine generator of steering lane 0 and the
+reciprocal of Stolt lane 0, which are idle at that time.
+
+Every value in this document is a two's complement or unsigned integer. A
+value ``v`` with ``f`` fractional bits stands for ``v / 2^f``. Two operators
+are used throughout, as in the FFT arithmetic. The rounding shift is
+``rnd(v, k) = floor((v + 2^(k-1)) / 2^k)`` for ``k >= 1``. The saturation
+``sat16(v)`` clamps ``v`` to ``[-32768, 32767]``. ``v >> k`` is
+``floor(v / 2^k)`` for signed and unsigned values alike, and ``mod`` is the
+non-negative remainder.
+
+2. Geometry
+===========
+
+2.1 Conventions
+---------------
+
+The array has 64 elements at ``x_e = e * p`` (``e = 0..63``). A plane wave is
+transmitted at angle ``theta`` (positive towards increasing ``e``). Time zero
+is the moment at which the wave front passes the first element to fire, the
+reference element ``e_ref = 0`` for ``theta >= 0`` and ``e_ref = 63`` for
+``theta < 0``. A scatterer at ``(x_s, z)`` returns its echo to element ``e`` at
+
+``t_e = (z cos(theta) + (x_s - x_ref) sin(theta) + sqrt((x_e - x_s)^2 + z^2)) / c``.
+
+The DDC mixes by ``fs/4`` and decimates by four, so the record is complex
+baseband at ``fb = fs/4``. Every FFT is forward ``e^(-j 2 pi k n / N)`` and
+inverse ``e^(+j 2 pi k n / N)``. Pass 1 writes its lines in increasing
+frequency, so row ``k`` of M1 and M2 (``k = 0..N-1``) is baseband bin ``k -
+N/2``. In units of the bin spacing ``fb/N`` its absolute frequency is
+
+``F(k) = F_base + k`` with ``F_base = N * DEMOD / 16384 - N/2``.
+
+The lateral transform has 128 points over the 64 elements and 64 zeros. Line
+``q`` of pass 3 (position ``q`` of pass 4) is the kx index in FFT order,
+``m = q`` for ``q < 64`` and ``m = q - 128`` otherwise, with ``kx = m / (128
+p)``. A delay of ``tau`` seconds multiplies bin ``F`` by
+``e^(-j 2 pi F tau fb / N)``, so every rotation in this document is a
+multiplication by ``e^(+j 2 pi phi)`` with ``phi`` in turns.
+
+2.2 Steered exploding-reflector model
+-------------------------------------
+
+Pass 1 advances channel ``e`` by ``(x_e - x_ref) sin(theta) / c``. The echo
+time then depends only on ``u = x_e - x_s``:
+
+``t'(u) = (z cos(theta) - u sin(theta) + sqrt(u^2 + z^2)) / c``.
+
+This curve is replaced by the hyperbola of an exploding reflector at lateral
+offset ``Delta`` and depth ``z_hat`` in a medium of speed ``v``,
+``t_E(u) = sqrt((u - Delta)^2 + z_hat^2) / v``. Matching value, slope and
+curvature of the two curves at ``u = 0`` gives
+
+``v = c / sqrt(1 + cos(theta) + sin^2(theta))``,
+``Delta = z sin(theta) / (2 - cos(theta))``,
+``z_hat = z sqrt(1 + cos(theta)) / (2 - cos(theta))``.
+
+This is the steered model of Stolt's f-k migration for plane wave ultrasound
+imaging (Garcia et al., IEEE TUFFC 2013, section II). Note that
+``1 + cos(theta) + sin^2(theta) = (1 + cos(theta)) (2 - cos(theta))``.
+
+2.3 Stolt mapping
+-----------------
+
+Migration with speed ``v`` maps the wavenumbers ``(kx, kz_hat)`` of the
+image in ``z_hat`` to the frequency ``f = v sqrt(kx^2 + kz_hat^2)``. The
+image is wanted on the true depth axis ``z = n c / (2 fb)``, which is the
+inverse axial FFT grid of output bin ``k`` with ``kz = 2 F(k) fb / (N c)``.
+Because ``z_hat = gamma z`` with ``gamma = sqrt(1 + cos) / (2 - cos)``,
+``kz_hat = kz / gamma``, and the source frequency of output bin ``k`` of
+column ``m`` in bins is
+
+``F_src = sqrt(a F_out^2 + m^2 B)`` with ``F_out = F(k)``,
+
+``a = 4 (2 - cos(theta)) / (1 + cos(theta))^2`` and
+``B = (N / (128 rho))^2 / (1 + cos(theta) + sin^2(theta))``,
+
+where ``rho = p fb / c`` is the pitch in baseband samples. At ``theta = 0``
+``a = 1`` and ``B = (N / (128 rho))^2 / 2``. The following table lists ``a``
+at a few angles. The float model ``dv/py/stolt_float.py --check`` migrates
+point targets at 0, 10, -20, 20 and 30 degrees with this mapping and places
+every peak within one pixel of its true position. With the alternative scale
+``2 (1 + cos + sin^2)^2 / (1 + cos)^3`` the same run places them up to 9
+pixels too deep at 30 degrees.
+
+========= ========== ============================
+Angle     ``a``      Source advance ``sqrt(a)``
+========= ========== ============================
+0         1.0000     1.000 bins per output bin
+10        1.0296     1.015
+20        1.1273     1.062
+30        1.3027     1.141
+========= ========== ============================
+
+Because ``a >= 1`` and ``B >= 0``, ``F_src >= F_out`` for ``F_out > 0``, and
+``F_src`` rises monotonically with ``k`` by less than two bins per output
+bin. The obliquity weight is ``w = F_out / F_src``, so ``0 < w <= 1``.
+
+The image after the inverse axial FFT of pass 3 is demodulated by
+``kz0 = 2 f0 / c`` when every depth sample ``n`` is multiplied by ``(-1)^n``,
+which the sign stage does (section 7). The ERM image places a scatterer at
+``x_s + Delta``, so pass 4 shifts depth row ``n`` by ``-Delta``. In bins of
+the lateral transform this is the rotation
+
+``phi4(n, m) = m n S`` turns with ``S = sin(theta) / (256 rho (2 - cos(theta)))``.
+
+2.4 Centred time origin
+-----------------------
+
+Pass 1 also advances every channel by ``L/2`` samples, half the record, and
+the Stolt interpolator multiplies each output by ``e^(-j 2 pi F_src L / (2N))``
+at the fractional source frequency, which removes that advance exactly. The
+interpolation then works on a spectrum whose phase turns by at most
+``180 L / N`` degrees per bin rather than ``360 L / N`` (section 10).
+
+3. Registers
+============
+
+The registers that the constants read have the encodings listed in the
+following table. Both are RW, 16 bits in ``[15:0]``, and their reset values
+describe a 0.3 mm array sampled at 20 MHz.
+
+============ ====== ============================================= ===========
+Register     Offset Encoding                                      Reset value
+============ ====== ============================================= ===========
+ARRAY_PITCH  0x064  element pitch ``p`` in units of 2^-24 m         5033
+ADC_RATE     0x068  ADC sample rate ``fs`` in units of 2^10 Hz      19531
+============ ====== ============================================= ===========
+
+With these encodings ``rho = ARRAY_PITCH * ADC_RATE / (SOUND_SPEED * 2^16)``.
+The constants are exact to the formats of section 8 for ``1/4 <= rho < 4``.
+Outside that range the image is wrong but the passes end normally. The
+descriptor checks of the sequencer already limit the angle to 30 degrees,
+the sound speed to 1000..2000 m/s and DEMOD to 1..32767, and the arithmetic
+relies on these limits.
+
+4. Phase, sine and cosine
+=========================
+
+4.1 Phase
+---------
+
+Phases are unsigned 40-bit fractions of a turn. Every phase sum is taken
+``mod 2^40``.
+
+4.2 Sine and cosine
+-------------------
+
+``rdg_sincos`` returns ``(C, S)``, approximately ``2^18 (cos, sin)`` of a
+40-bit phase ``P``, as 20-bit signed values. The quarter-wave table holds
+``T[i] = round(2^18 sin(2 pi i / 4096))`` for ``i = 0..1024`` (so
+``T[1024] = 2^18``). It is generated by ``scripts/gen_sincos_rom.py`` into
+``rtl/steer/rdg_sincos_rom.sv``. The arithmetic is as follows.
+
+1. ``u = (P >> 16) + 2048 mod 2^24``, index ``i = u >> 12`` (12 bits),
+   residual ``r = (u mod 4096) - 2048`` (signed, units of 2^-24 turn).
+2. Quadrant ``h = i >> 10`` and ``j = i mod 1024``. The coarse pair
+   ``(C0, S0)`` is ``(T[1024-j], T[j])`` for ``h = 0``, ``(-T[j], T[1024-j])``
+   for ``h = 1``, ``(-T[1024-j], -T[j])`` for ``h = 2`` and
+   ``(T[j], -T[1024-j])`` for ``h = 3``.
+3. The residual angle is ``e = rnd(r * 25736, 12)``, in units of 2^-24 rad
+   (``25736 = round(2 pi 2^12)``).
+4. ``S = S0 + rnd(e * C0, 24)`` and ``C = C0 - rnd(e * S0, 24)``.
+
+The error of ``(C, S)`` against ``2^18 (cos, sin)`` is below 1.2 LSB.
+
+5. Rotator
+==========
+
+``rdg_rotator`` multiplies an element ``x`` (``cplx16_t``) by ``(C + jS) /
+2^18`` with a shift ``h`` of 0 or 1 and saturates:
+
+``y.re = sat16(rnd(x.re C - x.im S, 18 + h))``,
+``y.im = sat16(rnd(x.re S + x.im C, 18 + h))``.
+
+Each component changed by ``sat16`` counts one saturation event.
+
+6. Steering unit
+================
+
+6.1 NCO
+-------
+
+The NCO keeps one phase accumulator and one increment for each of the 16
+lines in flight and delivers one phase per lane per element. For global line
+``l = 16 strip + line`` (channel ``x`` in pass 1, depth row ``n`` in pass 4)
+and position ``q``, the phase is
+
+``phi(l, q) = start(l) + q inc(l) - J(q) 128 inc(l) mod 2^40``,
+
+``start(l) = P1_START0 + l P1_START_STEP`` and
+``inc(l) = P1_INC0 + l P1_INC_STEP`` in pass 1, with ``J(q) = 0``, and
+``start(l) = 0`` and ``inc(l) = l P4_SLOPE`` in pass 4, with ``J(q) = 1`` for
+``q >= 64`` and 0 otherwise. The jump ``-128 inc(l)`` turns the ramp over
+``q`` into the ramp over the signed kx index ``m``. The NCO computes these
+phases incrementally, which is exact because all terms are integers
+``mod 2^40``.
+
+6.2 Pass 1
+----------
+
+Element ``(x, k)`` of the output buffer is rotated by ``phi(x, k)`` with
+``h = 0``. Its phase equals ``F(k) (d_x + L/2) / N`` turns with ``d_x = (x -
+x_ref) rho sin(theta)`` (sections 2.2 and 2.4). The element is replaced by 0
+when ``k < ROW_LO`` or ``k > ROW_HI``, where ``ROW_LO = BAND_LO + N/2`` and
+``ROW_HI = BAND_HI + N/2``. A replaced element counts no saturation. The FFT
+output buffer fills pass-1 lines to 15 bits, so the rotation cannot saturate.
+
+6.3 Pass 4
+----------
+
+Element ``(n, q)`` is rotated by ``phi(n, q)`` with ``h = 1``. The halving
+keeps the rotation of a full-scale element from saturating, because pass-3
+lines leave the output buffer filled to 16 bits. It scales every image by
+1/2, which the exponent bookkeeping does not see and the reference model must
+apply.
+
+6.4 Ports
+---------
+
+``rdg_steer`` has the ports in the following table. The element stream
+follows the engine's conventions. The configuration inputs are stable from
+``i_start`` to ``o_done``.
+
+=================== === ============== =================================================
+Port                Dir Width          Meaning
+=================== === ============== =================================================
+i_clk, i_rst_n      in  1              Clock, synchronous active-low reset
+i_start             in  1              Pass start pulse
+i_pass              in  pass_e         PASS_AXIAL or PASS_INV_LAT
+i_const             in  job_const_t    Per-job constants (section 8)
+i_flush             in  1              Clears all control state in one cycle
+o_done              out 1              One-cycle pulse when the last element has left
+i_valid, o_ready    in, out 1          Input handshake
+i_data              in  NUM_LANES x 32 One ``cplx16_t`` per lane
+i_strip, i_line     in  6, 4           Strip and lane-0 line of the beat
+i_pos, i_last       in  10, 1          Position and last beat of the strip
+o_valid, i_ready    out, in 1          Output handshake, same fields as the input
+o_sat_inc           out 3              Saturated components in this cycle
+i_share_valid       in  1              Shared sine and cosine request (idle only)
+i_share_phase       in  40             Phase of the request
+o_share_valid       out 1              Result valid, a fixed latency later
+o_share_cos, _sin   out 20, 20         ``(C, S)`` of section 4.2
+=================== === ============== =================================================
+
+The unit computes 1 element per lane per cycle. Its latency is 12 cycles
+from input to output register when not stalled. A shared request made while
+a pass is running is ignored, and an assertion flags it.
+
+7. Stolt interpolator
+=====================
+
+7.1 Mapping
+-----------
+
+For output position ``k`` of line ``q`` (kx index ``m``), with the constants
+of section 8:
+
+1. ``Fo = F_BASE + 256 k`` (8 fractional bits, signed).
+2. ``R = ((A * Fo^2) >> 16) + m^2 B_FACTOR`` (24 fractional bits, 50 bits).
+3. ``Fs = floor(sqrt(R))`` (12 fractional bits, 25 bits), the exact integer
+   square root computed by ``rdg_sqrt``.
+4. ``js = Fs - 16 F_BASE``, ``j0 = js >> 12`` and ``mu = js mod 4096``.
+5. The bin is valid when ``Fo > 0`` and ``ROW_LO <= j0 <= ROW_HI``. A bin with
+   ``Fo <= 0`` has no propagating source and is evanescent. An invalid bin is
+   output as 0 and counts no saturation.
+
+7.2 Obliquity weight
+--------------------
+
+The reciprocal ``rdg_recip`` takes a mantissa ``M`` with ``2^24 <= M < 2^25``
+and returns the exact quotient ``Y = floor(2^49 / M)``, so ``2^24 < Y <=
+2^25``. For a valid bin, ``e`` is the index of the leading one of ``Fs``,
+``M = Fs << (24 - e)`` and
+
+``W = (Fo * Y) >> (4 + e)``,
+
+which is ``w`` with 17 fractional bits (``W <= 2^17``).
+
+7.3 Interpolation and output
+----------------------------
+
+The two source samples are ``x0 = column[j0]`` and ``x1 = column[j0 + 1]``,
+with ``x1 = 0`` when ``j0 + 1 > ROW_HI``. Per component:
+
+1. ``t = 4096 x0 + (x1 - x0) mu`` (29 bits).
+2. ``u = rnd(t W, 30)``, which is ``w (x0 + (x1 - x0) mu / 4096) / 2``.
+   The factor 1/2 leaves room for the rotation that follows, and
+   ``|u| <= 16384``.
+3. The centring phase is ``Pr = -(Fs * RSTEP) * 2^17 mod 2^40`` with
+   ``RSTEP = L / (2N)`` in 11 fractional bits (section 8).
+4. The output is the rotation of ``u`` by ``sincos(Pr)`` with ``h = 0``
+   (section 5).
+
+7.4 Column buffer and order
+---------------------------
+
+Each lane holds its ``I = 16 / NUM_LANES`` source columns in two RAMs of ``I
+2^(FFT_MAX_LOG2-1)`` 32-bit words, one for even and one for odd rows. Row
+``r`` of slot ``s`` is at address ``s 2^(FFT_MAX_LOG2-1) + (r >> 1)`` of the
+bank ``r mod 2``. Rows ``j0`` and ``j0 + 1`` are always in different banks,
+so both samples of an output are read in one cycle.
+
+Input beats of pass 3 are written into the buffer as they arrive, and the
+output stream has the order of the input stream (position-major,
+slot-minor). Two rules keep one buffer enough.
+
+* A beat of strip ``g + 1`` at row ``r`` is accepted only after the
+  interpolation of strip ``g`` has read an output position above ``r``, or
+  has finished. Every later read of strip ``g`` is at a row above ``r``,
+  because ``j0 >= k``.
+* A valid output of strip ``g`` at ``(s, k)`` is read only when strip ``g``
+  has been loaded beyond row ``j0 + 1`` of slot ``s`` (or ``j0`` when ``j0 + 1
+  > ROW_HI``). An invalid output reads nothing and never waits, so a column
+  whose bins are all invalid (an entirely evanescent column, or one pushed off
+  the band window) streams zeros at once and never holds back the load.
+
+An assertion checks that ``j0`` never decreases along ``k`` for valid bins of
+a column. The unit computes 1 output per lane per cycle. The latency from the
+issue of an output position to the output register is 46 cycles. Loading of
+strip ``g + 1`` trails strip ``g`` by a few positions, so the first strip
+costs one strip of load time and later strips overlap.
+
+7.5 Ports
+---------
+
+``rdg_stolt`` has the ports in the following table, with the element stream
+and per-pass control of the engine.
+
+=================== === ============== =================================================
+Port                Dir Width          Meaning
+=================== === ============== =================================================
+i_clk, i_rst_n      in  1              Clock, synchronous active-low reset
+i_start             in  1              Pass start pulse
+i_const             in  job_const_t    Per-job constants (section 8)
+i_flush             in  1              Clears all control state in one cycle
+o_done              out 1              One-cycle pulse when the last output has left
+i_valid, o_ready    in, out 1          Input element stream (M2 columns)
+i_data ... i_last   in                 As the engine stream
+o_valid, i_ready    out, in 1          Output element stream to the FFT lanes
+o_data ... o_last   out                As the engine stream
+o_sat_inc           out 4              Saturated components in this cycle
+i_share_valid       in  1              Shared reciprocal request (idle only)
+i_share_mant        in  25             ``M``, ``2^24 <= M < 2^25``
+o_share_valid       out 1              Result valid, a fixed latency later
+o_share_recip       out 26             ``Y = floor(2^49 / M)``
+=================== === ============== =================================================
+
+7.6 Sign stage
+--------------
+
+``rdg_stolt_sign`` follows the FFT output buffer in pass 3. When ``i_en`` is 1
+it replaces every element at an odd position ``n`` by ``sat16(-x)`` per
+component and counts a saturation for each ``-32768``. When ``i_en`` is 0 it
+passes elements unchanged. It has one register stage and the element stream
+ports of the engine, with ``o_sat_inc`` (3 bits).
+
+8. Per-job constants
+====================
+
+8.1 Results
+-----------
+
+``rdg_job_const`` produces the structure ``rdg_stolt_pkg::job_const_t`` with
+the fields in the following table.
+
+================ ====== ======== ===============================================
+Field            Bits   Frac     Value
+================ ====== ======== ===============================================
+p1_start0        40     40       ``g D0 mod 1`` turns
+p1_start_step    40     40       ``g d mod 1``
+p1_inc0          40     40       ``D0 / N mod 1``
+p1_inc_step      40     40       ``d / N mod 1``
+p4_slope         40     40       ``S mod 1``
+a                26     24       ``a``
+b_factor         34     24       ``B``
+f_base           22     8        ``F_base`` (signed)
+row_lo, row_hi   11     0        band window rows (signed)
+rstep            12     11       ``L / (2N)``
+log2_n           4      0        ``n``, ``N = 2^n``
+================ ====== ======== ===============================================
+
+Here ``d = rho sin(theta)``, ``D0 = L/2 - x_ref d / p`` (the advance of
+element 0 in samples, ``x_ref / p`` being 0 or 63) and ``g = DEMOD / 16384 -
+1/2 = F_base / N``.
+
+8.2 Steps
+---------
+
+The datapath has one signed 48 x 28-bit multiplier, an adder, the shared
+sine and cosine (section 4.2) and the shared reciprocal (section 7.2). The
+helper ``rcp(x)`` normalizes an unsigned ``x > 0`` with leading one at bit
+``e``: ``M = x << (24 - e)`` for ``e <= 24`` and ``M = x >> (e - 24)``
+otherwise, and returns ``Y = floor(2^49 / M)`` and ``e``, so that ``1/x``
+is about ``Y 2^-(25+e)``. The steps run in the order of the following table,
+one at a time. ``N = 2^n`` with ``n = max(6, ceil(log2(L)))``.
+
+==== ================================================ =========================
+Step Operation                                        Meaning
+==== ================================================ =========================
+1    ``(CS, SN) = sincos(ANGLE << 24)``                cos, sin, 18 frac bits
+2    ``PR = ARRAY_PITCH * ADC_RATE``                   unsigned, 32 bits
+3    ``(YC, eC) = rcp(SOUND_SPEED)``                   ``1/c``
+4    ``RHO = (PR * YC) >> (9 + eC)``                   ``rho``, 32 frac bits
+5    ``D = (RHO * SN) >> 16``                          ``d``, 34 frac bits
+6    ``D0 = L 2^33 - XREF * D``                        ``D0``, 34 frac bits
+7    ``GD = 2 DEMOD - 16384``                          ``g``, 15 frac bits
+8    ``p1_inc_step = D >> (n - 6) mod 2^40``
+9    ``p1_inc0 = D0 >> (n - 6) mod 2^40``
+10   ``p1_start_step = (GD * D) >> 9 mod 2^40``
+11   ``p1_start0 = (GD * D0) >> 9 mod 2^40``
+12   ``U = 2^18 + CS + ((SN * SN) >> 18)``             ``1 + cos + sin^2``
+13   ``(YU, eU) = rcp(U)``
+14   ``V = 2^18 + CS``, ``(YV, eV) = rcp(V)``           ``1 + cos``
+15   ``G = 2^19 - CS``, ``(YG, eG) = rcp(G)``           ``2 - cos``
+16   ``(YR, eR) = rcp(RHO)``                           ``1 / rho``
+17   ``T1 = (YV * YV) >> 24``
+18   ``a = (G * T1) >> (2 eV - 18)``
+19   ``T2 = (YR * YR) >> 25``
+20   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 42)``
+21   ``T3 = (YR * YG) >> 25``
+22   ``p4_slope = (SN * T3) >> (eR + eG - 39) mod 2^40``
+23   ``f_base = (GD << n) >> 7``                        exact
+24   ``row_lo = BAND_LO + 2^(n-1)``, ``row_hi = BAND_HI + 2^(n-1)``
+25   ``rstep = L << (10 - n)``                          exact
+==== ================================================ =========================
+
+``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
+of section 1. A ``mod 2^40`` takes the low 40 bits of the two's complement
+result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
+19, ``eG = 18`` and ``eR`` is 30 to 33, so every shift count is positive.
+
+8.3 Ports
+---------
+
+``rdg_job_const`` has the ports in the following table. The sequencer pulses
+``i_start`` with the descriptor fields and registers stable, waits for
+``o_done`` and keeps ``o_const`` stable for the job.
+
+=================== === ============== =================================================
+Port                Dir Width          Meaning
+=================== === ============== =================================================
+i_clk, i_rst_n      in  1              Clock, synchronous active-low reset
+i_start             in  1              Start pulse, steering and Stolt must be idle
+i_flush             in  1              Abandons the computation
+i_angle             in  16             Descriptor ANGLE (signed)
+i_sound_speed       in  16             Descriptor SOUND_SPEED
+i_rec_len           in  11             Descriptor REC_LEN
+i_demod             in  16             Descriptor DEMOD
+i_band_lo, _hi      in  11, 11         Descriptor BAND_LO, BAND_HI (signed)
+i_pitch, i_rate     in  16, 16         ARRAY_PITCH, ADC_RATE
+o_busy              out 1              High from ``i_start`` to ``o_done``
+o_done              out 1              One-cycle pulse, ``o_const`` valid from then on
+o_const             out job_const_t    Results (section 8.1)
+o_sin_valid         out 1              Request to the steering unit's shared port
+o_sin_phase         out 40
+i_sin_valid         in  1
+i_sin_cos, _sin     in  20, 20
+o_rcp_valid         out 1              Request to the Stolt unit's shared port
+o_rcp_mant          out 25
+i_rcp_valid         in  1
+i_rcp_recip         in  26
+=================== === ============== =================================================
+
+The computation takes about 150 cycles.
+
+9. Saturation
+=============
+
+The steering unit counts the components saturated by its rotator into
+CNT_STEER_SAT. The Stolt interpolator and the sign stage count theirs into
+CNT_STOLT_SAT. No other step of these units can overflow.
+
+10. Interpolation with a full-length record
+===========================================
+
+An echo at sample ``n0`` of the record turns the phase of its spectrum by
+``360 n0 / N`` degrees per bin. Linear interpolation between two bins follows
+a turn of up to about 90 degrees with a loss of a few dB, and it fails near 180
+degrees, where two bins of opposite phase cancel. With ``L = N = 512`` an
+echo at sample 384 turns by 270 degrees per bin, which the interpolation
+takes as -90 degrees with the wrong sense, so the echo is both attenuated and
+misplaced.
+
+The design centres the time origin (section 2.4). The pass-1 advance of
+``L/2`` is free in the NCO ramp, and its removal costs one sine and cosine
+and one rotation per lane in the Stolt interpolator. The turn per bin then
+lies within ``+-180 L / N`` degrees, so with ``L = N`` the echo at 384 turns
+by 90 degrees and the worst case moves to the ends of the record, which are
+usually blanked or outside the region of interest. The following table was
+measured by ``python3 dv/py/stolt_float.py --centring`` for a point target in
+a 512-sample record, against the same migration of the record zero-padded to
+8N. Error is the image error energy relative to the reference peak.
+
+========= ====== ================= ================= ================= =================
+Angle     Echo   Plain peak        Plain error       Centred peak      Centred error
+========= ====== ================= ================= ================= =================
+0         128    -1.8 dB           -10.0 dB          -1.7 dB           -10.8 dB
+0         256    -6.9 dB           +2.1 dB           0.0 dB            -71.4 dB
+0         384    -12.5 dB          +7.2 dB           -1.6 dB           -7.2 dB
+0         480    -11.0 dB          +8.8 dB           -4.6 dB           +1.7 dB
+20        16     +0.1 dB           -24.9 dB          -6.9 dB           +9.7 dB
+20        384    -14.8 dB          +9.3 dB           -1.4 dB           -7.0 dB
+========= ====== ================= ================= ================= =================
+
+The full fix is a source spectrum of ``2N`` bins, which halves every turn per
+bin. It needs two N-point FFTs per channel in pass 1, the second on the record
+rotated by half a bin (``e^(-j pi n / N)``), twice the M1 and M2 storage, a
+pass 2 over ``2N`` rows and a column buffer of ``2 I N_max`` words per lane.
+At 64 x 512 this adds about 8,000 cycles to pass 1, 17,000 to pass 2 and
+8,192 read beats to pass 3, which takes one angle beyond the 90,000-cycle
+target. A record with ``L <= N/2`` keeps every turn below 90 degrees with the
+centred origin and is the recommended setting when accuracy matters more than
+depth.
+
+11. Limitations
+===============
+
+* The advance of pass 1 is circular, so up to ``63 rho |sin(theta)| + L/2``
+  samples at the end of a channel wrap to its start. With ``L < N`` the wrap
+  lands in the zero padding for ``L/2`` of them only.
+* The lateral shift of pass 4 is circular over 128 columns. At 30 degrees and
+  a depth of 80 mm it exceeds the 64 columns of padding, and deep content
+  wraps onto the far side of the image.
+* The exploding-reflector model is exact at 0 degrees only. Its error grows
+  with the angle and the aperture, which the float model measures.

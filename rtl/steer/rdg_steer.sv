@@ -1,0 +1,310 @@
+// =============================================================================
+// rdg_steer.sv : steering ramp, band window and lateral correction
+// =============================================================================
+
+module rdg_steer
+  import rdg_pkg::*;
+  import rdg_stolt_pkg::*;
+#(
+    parameter  int NUM_LANES = 4,
+    localparam int SAT_W     = $clog2(2 * NUM_LANES + 1)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Pass control
+    input  logic                       i_start,
+    input  pass_e                      i_pass,
+    // The Stolt fields of the shared constants are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_const_t                 i_const,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_flush,
+    output logic                       o_done,
+    // Element stream in
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  cplx16_t    [NUM_LANES-1:0] i_data,
+    input  logic       [  STRIP_W-1:0] i_strip,
+    input  logic       [   LINE_W-1:0] i_line,
+    input  logic       [    POS_W-1:0] i_pos,
+    input  logic                       i_last,
+    // Element stream out
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output cplx16_t    [NUM_LANES-1:0] o_data,
+    output logic       [  STRIP_W-1:0] o_strip,
+    output logic       [   LINE_W-1:0] o_line,
+    output logic       [    POS_W-1:0] o_pos,
+    output logic                       o_last,
+    output logic       [    SAT_W-1:0] o_sat_inc,
+    // Shared sine and cosine
+    input  logic                       i_share_valid,
+    input  phase_t                     i_share_phase,
+    output logic                       o_share_valid,
+    output trig_t                      o_share_cos,
+    output trig_t                      o_share_sin
+);
+
+  localparam int SINCOS_LAT = 6;
+  localparam int ROT_LAT = 4;
+  localparam int PIPE_LAT = 1 + SINCOS_LAT + ROT_LAT;
+  localparam int FIFO_DEPTH = 4;
+  localparam int META_W = STRIP_W + LINE_W + POS_W + 1;
+  localparam int ELEM_W = NUM_LANES * 2 * SAMPLE_W;
+  localparam int FIFO_W = ELEM_W + META_W + SAT_W;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+
+  // ---------------------------------------------------------------------------
+  // Pass state
+  // ---------------------------------------------------------------------------
+  logic                    active_r;
+  logic                    lateral_r;
+  logic    [  STRIP_W-1:0] strips_m1_r;
+  logic    [      POS_W:0] row_lo;
+  logic    [      POS_W:0] row_hi;
+  logic                    en;
+  logic                    beat;
+  logic    [  COUNT_W-1:0] fifo_count;
+  logic                    pop;
+  logic                    pop_end;
+  cplx16_t [NUM_LANES-1:0] out_data;
+  logic    [  STRIP_W-1:0] out_strip;
+  logic    [   LINE_W-1:0] out_line;
+  logic    [    POS_W-1:0] out_pos;
+  logic                    out_last;
+  logic    [    SAT_W-1:0] out_sat;
+  logic                    fifo_empty;
+  logic                    fifo_full;
+
+  assign en      = (fifo_count < COUNT_W'(FIFO_DEPTH - 1));
+  assign o_ready = active_r && en;
+  assign beat    = i_valid && o_ready;
+  assign pop     = o_valid && i_ready;
+  assign pop_end = pop && out_last && (out_strip == strips_m1_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      active_r    <= 1'b0;
+      lateral_r   <= 1'b0;
+      strips_m1_r <= '0;
+    end else if (i_start) begin
+      active_r <= 1'b1;
+      lateral_r <= (i_pass == PASS_INV_LAT);
+      strips_m1_r <= (i_pass == PASS_INV_LAT)
+          ? STRIP_W'((1 << (i_const.log2_n - LOG2N_W'(4))) - 1)
+          : STRIP_W'(NUM_CH / LINES_IN_FLIGHT - 1);
+    end else if (pop_end) begin
+      active_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_done <= 1'b0;
+    end else begin
+      o_done <= pop_end;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // NCO and window
+  // ---------------------------------------------------------------------------
+  phase_t  [NUM_LANES-1:0] nco_phase;
+  logic                    window_zero;
+  logic                    zero_r;
+  cplx16_t [NUM_LANES-1:0] data_r;
+  logic    [   META_W-1:0] meta_r;
+
+  assign row_lo = (POS_W + 1)'(i_const.row_lo);
+  assign row_hi = (POS_W + 1)'(i_const.row_hi);
+  assign window_zero = !lateral_r && (({1'b0, i_pos} < row_lo) || ({1'b0, i_pos} > row_hi));
+
+  rdg_nco #(
+      .NUM_LANES(NUM_LANES)
+  ) u_nco (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (en),
+      .i_start     (i_start),
+      .i_start0    ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start0),
+      .i_start_step((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start_step),
+      .i_inc0      ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_inc0),
+      .i_inc_step  ((i_pass == PASS_INV_LAT) ? i_const.p4_slope : i_const.p1_inc_step),
+      .i_jump      (lateral_r),
+      .i_beat      (beat),
+      .i_line      (i_line),
+      .i_pos       (i_pos),
+      .o_phase     (nco_phase)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (en) begin
+      data_r <= i_data;
+      zero_r <= window_zero;
+      meta_r <= {i_strip, i_line, i_pos, i_last};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sine, cosine and rotators
+  // ---------------------------------------------------------------------------
+  cplx16_t [NUM_LANES-1:0]      rot_in;
+  cplx16_t [NUM_LANES-1:0]      rot_out;
+  trig_t   [NUM_LANES-1:0]      lane_cos;
+  trig_t   [NUM_LANES-1:0]      lane_sin;
+  logic    [NUM_LANES-1:0][1:0] lane_sat;
+  logic                         half;
+
+  assign half = lateral_r;
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    phase_t sincos_phase;
+
+    if (l == 0) begin : g_shared
+      assign sincos_phase = active_r ? nco_phase[l] : i_share_phase;
+    end else begin : g_own
+      assign sincos_phase = nco_phase[l];
+    end
+
+    rdg_sincos u_sincos (
+        .i_clk  (i_clk),
+        .i_en   (en),
+        .i_phase(sincos_phase),
+        .o_cos  (lane_cos[l]),
+        .o_sin  (lane_sin[l])
+    );
+
+    rdg_en_delay #(
+        .WIDTH(2 * SAMPLE_W),
+        .DEPTH(SINCOS_LAT)
+    ) u_data_delay (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (en),
+        .i_data (data_r[l]),
+        .o_data (rot_in[l])
+    );
+
+    rdg_rotator u_rotator (
+        .i_clk      (i_clk),
+        .i_en       (en),
+        .i_data     (rot_in[l]),
+        .i_cos      (lane_cos[l]),
+        .i_sin      (lane_sin[l]),
+        .i_half     (half),
+        .o_data     (rot_out[l]),
+        .o_sat_count(lane_sat[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Control delay
+  // ---------------------------------------------------------------------------
+  logic              valid_out;
+  logic              zero_out;
+  logic [META_W-1:0] meta_out;
+  logic              share_out;
+
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(PIPE_LAT),
+      .RESET(1'b1)
+  ) u_valid_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_en   (en),
+      .i_data (beat),
+      .o_data (valid_out)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(1 + META_W),
+      .DEPTH(PIPE_LAT - 1)
+  ) u_meta_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en),
+      .i_data ({zero_r, meta_r}),
+      .o_data ({zero_out, meta_out})
+  );
+
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(SINCOS_LAT),
+      .RESET(1'b1)
+  ) u_share_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en),
+      .i_data (i_share_valid && !active_r),
+      .o_data (share_out)
+  );
+
+  assign o_share_valid = share_out;
+  assign o_share_cos   = lane_cos[0];
+  assign o_share_sin   = lane_sin[0];
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------
+  cplx16_t [NUM_LANES-1:0] push_data;
+  logic    [    SAT_W-1:0] push_sat;
+
+  always_comb begin
+    push_sat = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      push_data[l] = zero_out ? '0 : rot_out[l];
+      if (!zero_out) begin
+        push_sat = push_sat + SAT_W'(lane_sat[l]);
+      end
+    end
+  end
+
+  rdg_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_push (en && valid_out),
+      .i_wdata({push_sat, push_data, meta_out}),
+      .o_full (fifo_full),
+      .i_pop  (pop),
+      .o_rdata({out_sat, out_data, out_strip, out_line, out_pos, out_last}),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
+  );
+
+  assign o_valid   = !fifo_empty;
+  assign o_data    = out_data;
+  assign o_strip   = out_strip;
+  assign o_line    = out_line;
+  assign o_pos     = out_pos;
+  assign o_last    = out_last;
+  assign o_sat_inc = pop ? out_sat : '0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (en && valid_out) |-> !fifo_full);
+
+  a_beat_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> active_r);
+
+  a_share_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (o_valid && !i_ready) |=> (o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_pos
+  )));
+
+  a_first_line_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (beat && (i_pos == '0)) |-> (i_line % LINE_W'(NUM_LANES) == '0));
+`endif
+
+endmodule

@@ -1,0 +1,49 @@
+// =============================================================================
+// rdg_stolt_pkg.sv : steering and Stolt constants and types
+// =============================================================================
+
+// Each unit uses its own subset of the formats
+// verilator lint_off UNUSEDPARAM
+package rdg_stolt_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Number formats
+  // ---------------------------------------------------------------------------
+  localparam int STRIP_W = 6;
+  localparam int PHASE_W = 40;
+  localparam int TRIG_W = 20;
+  localparam int TRIG_FRAC = 18;
+  localparam int A_W = 26;
+  localparam int B_W = 34;
+  localparam int FBASE_W = 22;
+  localparam int ROW_W = 11;
+  localparam int RSTEP_W = 12;
+  localparam int LOG2N_W = 4;
+  localparam int RADICAND_W = 50;
+  localparam int ROOT_W = 25;
+  localparam int MANT_W = 25;
+  localparam int RECIP_W = 26;
+
+  typedef logic [PHASE_W-1:0] phase_t;
+  typedef logic signed [TRIG_W-1:0] trig_t;
+
+  // ---------------------------------------------------------------------------
+  // Per-job constants
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    phase_t                    p1_start0;
+    phase_t                    p1_start_step;
+    phase_t                    p1_inc0;
+    phase_t                    p1_inc_step;
+    phase_t                    p4_slope;
+    logic [A_W-1:0]            a;
+    logic [B_W-1:0]            b_factor;
+    logic signed [FBASE_W-1:0] f_base;
+    logic signed [ROW_W-1:0]   row_lo;
+    logic signed [ROW_W-1:0]   row_hi;
+    logic [RSTEP_W-1:0]        rstep;
+    logic [LOG2N_W-1:0]        log2_n;
+  } job_const_t;
+
+endpackage
+// verilator lint_on UNUSEDPARAM

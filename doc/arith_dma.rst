@@ -1,0 +1,298 @@
+==============================
+Tiled DMA
+==============================
+
+1. Design
+=========
+
+The tiled DMA moves one matrix per pass between memory and the element stream
+of the engine. It has two independent sides. The read side (``rdg_dma_rd``)
+walks the tiles of its source matrix, issues two 16-beat read bursts per tile,
+puts the returning beats in order in a reorder buffer (``rdg_dma_rob``) and
+passes each tile through a double-buffered corner turn (``rdg_corner_turn``)
+that delivers the element stream, with zeros after the matrix extent. The
+write side (``rdg_dma_wr``) takes the element stream of the pass, collects
+16 lines by 16 positions in a second corner turn and writes each of these
+tiles as two 16-beat bursts.
+
+.. code-block:: text
+
+   AR <-- walk --> tag queues      corner turn          stream out
+   R  ------------> reorder buffer ---> (rows in, lanes out) ---> + zeros
+                    8 x 16 beats
+
+   stream in ---> corner turn (lanes in, rows out) ---> W
+                  tile counter ---> AW              B ---> done
+
+The matrices use the tile format of the interface datasheet (section 7.1).
+Element ``(r, q)`` of tile ``(R, Q)`` of a matrix with ``C`` columns is at
+``base + (R C / 16 + Q) * 1024 + 64 r + 4 q``. A beat holds eight elements of
+one tile row, so beat ``k`` of a tile (``0 <= k < 32``) holds row ``k div 2``
+and columns ``8 (k mod 2)`` to ``8 (k mod 2) + 7``. Burst 0 of a tile holds
+rows 0 to 7 and burst 1 rows 8 to 15.
+
+Both sides follow the per-pass control convention of the engine units. The
+configuration inputs must be stable from the start pulse until the done pulse.
+A start pulse is taken only while the side is idle.
+
+2. Read walk
+============
+
+2.1 Lines and tiles
+-------------------
+
+The read side derives the walk from its configuration as the following table
+lists. ``i_rd_by_col`` selects whether a line is a row or a column of the
+matrix.
+
+=================== ==================== ======================
+Quantity            Lines are rows       Lines are columns
+=================== ==================== ======================
+Lines               ``i_rd_rows``        ``i_rd_cols``
+Extent of a line    ``i_rd_cols``        ``i_rd_rows``
+Strip ``s``         rows 16s to 16s+15   columns 16s to 16s+15
+Tile ``t`` of strip tile ``(s, t)``      tile ``(t, s)``
+Tile step           1 KiB                ``64 i_rd_cols`` bytes
+Strip step          ``64 i_rd_cols``     1 KiB
+=================== ==================== ======================
+
+A pass has ``S = lines / 16`` strips. Each strip has ``T = extent / 16`` real
+tiles and ``P = i_rd_line_len / 16`` tiles in all. Tiles ``T`` to ``P - 1``
+are padding. They are never read and deliver zeros.
+
+2.2 Bursts
+----------
+
+Bursts are issued strip by strip in increasing order, and within a strip tile
+by tile in increasing position, burst 0 before burst 1. Burst ``k`` of the
+pass (counted from 0) is at the tile address plus ``512 b`` for burst ``b`` of
+its tile, has ``len`` 15, and uses ID ``RD_ID_DMA_BASE + (k mod 6)``. Addresses
+are computed by adding the steps, with no multiplier. Because the base is
+1 KiB aligned, no burst crosses a 4 KiB boundary. A pass issues exactly
+``S T 2`` read bursts.
+
+A burst is loaded into the AR register only when a slot of the reorder buffer
+is free, and the slot is reserved in that cycle. The first AR is presented two
+cycles after the start pulse. One burst can be loaded every cycle, so the
+eight slots (128 beats, four tiles) cover a 32-cycle read latency with
+bursts still in flight.
+
+3. Reorder buffer
+=================
+
+The reorder buffer holds eight slots of 16 beats of 256 bits in one
+``rdg_ram_2p`` (128 words). Slots are reserved and drained in issue order
+through two 4-bit pointers. Each of the six read IDs has a queue of the slots
+that its bursts own, in issue order. Eight consecutive bursts put at most two
+bursts on one ID, so each queue has two entries.
+
+Read data is registered once on arrival. A beat with ID ``i`` is written at
+word ``16 slot + beat``, where ``slot`` is the head of queue ``i`` and
+``beat`` counts the beats of that ID's current burst. Beats of different IDs
+may be interleaved at any beat. On the sixteenth beat the slot is marked
+filled and the queue pops. The drain reads the oldest slot, one beat per
+cycle, once it is filled, and frees it after its last beat. Read data is
+therefore never refused, and the memory may return bursts of different IDs in
+any order.
+
+The drain reads a beat one cycle before it is written into the corner turn.
+It does not read behind the last beat of a tile, because the other corner-turn
+buffer may still be owned by the reader. The drain therefore moves 32 beats
+in 33 cycles, which is faster than the stream consumes a tile.
+
+4. Corner turns
+===============
+
+4.1 Banks
+---------
+
+Each corner turn has two tile buffers in 16 banks. A bank is an
+``rdg_ram_2p`` of 32 words of 32 bits, and word ``16 u + r`` of bank
+``(r + q) mod 16`` holds element ``(r, q)`` of the tile in buffer ``u``. The
+eight elements of a beat, and ``NUM_LANES`` elements along a row or a column,
+then always lie in distinct banks, so one port per bank serves either side in
+one cycle.
+
+A corner turn has a row port (one beat per cycle) and a lane port
+(``NUM_LANES`` elements per cycle). The read side writes rows and reads lanes,
+and the write side writes lanes and reads rows. On the lane port, beat ``k``
+of a tile carries slot ``j = k mod I`` and tile position ``p = k div I``,
+where ``I = 16 / NUM_LANES``, and lane ``l`` carries line ``j NUM_LANES + l``.
+Its element is chosen as the following table lists.
+
+=========================== ======================= =====================
+Use                         Element of lane ``l``   Tile coordinates
+=========================== ======================= =====================
+Read, lines are rows        line ``L``, position p  ``(L, p)``
+Read, lines are columns     line ``L``, position p  ``(p, L)``
+Write                       line ``L``, position p  ``(L, p)``
+=========================== ======================= =====================
+
+4.2 Ownership
+-------------
+
+The writer fills buffer ``u`` from its first beat to its last and then marks
+it full. The reader drains a full buffer from its first beat to its last and
+then marks it empty. Each side then moves to the other buffer. The writer
+never writes a full buffer, and the reader never reads one that is not full,
+so both can run in the same cycle on different buffers. The reader keeps a
+two-entry output register and issues a bank read only when the register has
+room, which gives one beat per cycle with a one-cycle RAM read.
+
+5. Element stream
+=================
+
+The read side delivers ``S P 16 I`` beats per pass. Strip ``s`` comes before
+strip ``s + 1``. Within a strip, beat ``k`` carries position ``k div I`` and
+slot ``k mod I``. The stream fields are the following.
+
+============ ===========================================================
+Field        Value
+============ ===========================================================
+``o_strip``  ``s``
+``o_line``   ``j NUM_LANES`` for slot ``j``
+``o_pos``    position along the line, ``0`` to ``i_rd_line_len - 1``
+``o_last``   1 on the beat of position ``i_rd_line_len - 1``, slot ``I - 1``
+``o_data``   lane ``l``: element of line ``16 s + j NUM_LANES + l``
+============ ===========================================================
+
+Positions at or beyond the extent carry zero in every lane. ``o_rd_done``
+pulses one cycle after the last beat of the pass is accepted. The stream
+moves one beat per cycle while the memory keeps up.
+
+6. Write side
+=============
+
+The write side expects the stream order of section 5 for a matrix of
+``i_wr_rows`` lines of ``i_wr_cols`` positions, and line ``L`` position ``p``
+becomes element ``(L, p)`` of the output matrix at ``i_wr_base``. Assertions
+check ``i_strip``, ``i_line``, ``i_pos`` and ``i_last`` against that order.
+Strip ``s`` fills output tiles ``(s, 0)`` to ``(s, i_wr_cols / 16 - 1)``, so
+the tiles of a pass are written in address order. Burst ``k`` of the pass is
+at ``i_wr_base + 512 k``, and the pass writes exactly
+``i_wr_rows i_wr_cols / 128`` bursts.
+
+Both AWs of a tile are loaded only once the whole tile is in the corner turn,
+so write data is never awaited by the AXI manager. W beats of a burst move
+only after its AW has been accepted. At most 16 write bursts of the side are
+outstanding, counted from the AW load to the B response. ``o_wr_done`` pulses
+once every B response of the pass has been received, one cycle after the
+last one. It is the barrier after which the next pass may read.
+
+7. Errors, flush and reset
+==========================
+
+A read burst with any beat whose response is not OKAY is reported once, when
+its last beat arrives, by a one-cycle ``o_err`` pulse with the first non-OKAY
+response in ``o_err_resp``. A write response that is not OKAY is reported in
+the same way one cycle after it arrives. From the cycle of its own error, or
+of ``i_stop``, a side loads no new burst. An AR or AW already presented is
+held until it is accepted, write data for accepted AWs is sent, and every
+outstanding response is still taken. The read side keeps delivering the data
+of its reserved bursts. The top level connects each side's ``o_err`` to the
+other side's ``i_stop``, so an error on either side stops both.
+
+``i_flush`` stops both the walk and the stream at once. The read side drops
+the contents of the corner turn and frees each slot of the reorder buffer as
+its burst completes. The write side takes no more stream beats, sends the
+write data of every accepted AW, and clears its corner turn once that is done.
+``o_idle`` rises no later than four cycles after the last read beat or write
+response of that side, or two cycles after ``i_flush`` when nothing is
+outstanding. A new start must wait for ``o_idle``.
+
+During reset every valid and ready output of both sides is low, including the
+first cycle of reset, and all control state returns to idle. A start in the
+first cycle after reset is accepted.
+
+8. Ports
+========
+
+The read side has the ports in the following table. ``NUM_LANES`` is a
+parameter (4 or 2).
+
+================= ===== ============ ===========================================
+Port              Dir   Width        Meaning
+================= ===== ============ ===========================================
+``i_clk``         in    1            clock
+``i_rst_n``       in    1            synchronous reset, active low
+``i_rd_base``     in    40           matrix base, 1 KiB aligned
+``i_rd_rows``     in    11           matrix rows, multiple of 16
+``i_rd_cols``     in    11           matrix columns, multiple of 16
+``i_rd_by_col``   in    1            lines are columns
+``i_rd_line_len`` in    11           padded line length, at least the extent
+``i_rd_start``    in    1            start pulse
+``o_rd_done``     out   1            last beat delivered (pulse)
+``i_flush``       in    1            abandon the pass
+``i_stop``        in    1            load no new burst
+``o_idle``        out   1            idle, nothing outstanding
+``o_err``         out   1            error response (pulse)
+``o_err_resp``    out   2            response of the error
+``o_ar_valid``    out   1            read request
+``o_ar``          out   axi_ax_t     ID, address, length
+``i_ar_ready``    in    1            read request accepted
+``i_r_valid``     in    1            read data, never refused
+``i_r``           in    axi_r_t      ID, data, response, last
+``o_valid``       out   1            element beat valid
+``i_ready``       in    1            element beat accepted
+``o_data``        out   NUM_LANES    one ``cplx16_t`` per lane
+``o_strip``       out   6            strip number
+``o_line``        out   4            line of lane 0 within the strip
+``o_pos``         out   10           position along the line
+``o_last``        out   1            last beat of the strip
+================= ===== ============ ===========================================
+
+The write side has the ports in the following table.
+
+================= ===== ============ ===========================================
+Port              Dir   Width        Meaning
+================= ===== ============ ===========================================
+``i_wr_base``     in    40           output base, 1 KiB aligned
+``i_wr_rows``     in    11           lines of the pass (output rows)
+``i_wr_cols``     in    11           line length (output columns)
+``i_wr_start``    in    1            start pulse
+``o_wr_done``     out   1            every B response received (pulse)
+``i_flush``       in    1            abandon the pass
+``i_stop``        in    1            load no new burst
+``o_idle``        out   1            idle, nothing outstanding
+``o_err``         out   1            error response (pulse)
+``o_err_resp``    out   2            response of the error
+``i_valid`` ...   in    ...          element stream as on the read side
+``o_ready``       out   1            element beat accepted
+``o_aw_valid``    out   1            write request, ID ``WR_ID_DMA``
+``o_aw``          out   axi_ax_t     ID, address, length
+``i_aw_ready``    in    1            write request accepted
+``o_w_valid``     out   1            write data
+``o_w``           out   axi_w_t      data, all strobes, last
+``i_w_ready``     in    1            write data accepted
+``i_b_valid``     in    1            write response, never refused
+``i_b``           in    axi_b_t      ID and response
+================= ===== ============ ===========================================
+
+9. Verification
+===============
+
+The testbench (``dv/units/dma``) connects the read side to the write side
+through a gate with random stalls and serves both from a memory model with
+random ready and latency that returns bursts of different IDs in random
+order, optionally interleaving their beats. It checks every stream beat's
+fields and every lane's value against the source matrix, the whole output
+matrix after the pass, the exact number of bursts, that every burst lies in
+its matrix, that nothing moves in reset, that no burst is loaded after an
+error, and that each side is idle within four cycles of its last response
+after a flush. Each test then runs a clean pass to show that the unit
+recovers.
+
+The throughput tests use a fixed 32-cycle read latency and 80% ready on
+every channel. They require the read pass to take at most one cycle per
+stream beat plus 256 cycles of start-up, which covers a first tile that waits
+behind eight bursts returned out of order. The figures below were measured by
+the ``dma_perf_*`` tests under ``make test``.
+
+====================== ===== ============ ============================
+Test                   Lanes Stream beats Read cycles (two passes)
+====================== ===== ============ ============================
+dma_perf_row_64x512    4     8,192        8,330 and 8,412
+dma_perf_col_64x128    4     4,096        4,263 and 4,255
+dma_perf_col_512x128   4     16,384       16,539 (one pass)
+dma_l2_perf_col_128x64 2     4,096        4,191 and 4,194
+====================== ===== ============ ============================

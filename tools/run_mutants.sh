@@ -1,0 +1,110 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_mutants.sh : run mutant rows against their tests on Poppy
+# =============================================================================
+# Usage: tools/run_mutants.sh <table> <unit>...
+# Each row is applied to its own copy of the tree. A failing test or its
+# cycle watchdog kills the mutant; a build error or a wall-clock limit does not.
+set -euo pipefail
+
+table=$1
+shift
+units=" $* "
+out=${MUTANT_OUT:-build/mutants}
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIMEOUT:-1200}
+
+command -v poppy >/dev/null || { echo "error: simulator 'poppy' is not on PATH"; exit 1; }
+[ -f "$table" ] || { echo "error: mutant table $table is missing"; exit 1; }
+[ -n "${*:-}" ] || { echo "error: no units given"; exit 1; }
+
+rm -rf "$out"
+mkdir -p "$out"
+root=$(pwd)
+
+# -----------------------------------------------------------------------------
+# One test in one tree: pass, fail, build or timeout
+# -----------------------------------------------------------------------------
+run_test() {
+  local tree=$1 unit=$2 name=$3 log=$4 entry status=0
+  entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree/dv/units/$unit/tests.list")
+  [ -n "$entry" ] || { echo "missing"; return; }
+  read -r top filelist seed plusargs <<< "$entry"
+  cd "$tree"
+  poppy sim --lint-only -f "$filelist" --top "$top" > "$log.build" 2>&1 || { echo "build"; return; }
+  # shellcheck disable=SC2086
+  timeout "$TEST_LIMIT" poppy sim -f "$filelist" --top "$top" --seed "$seed" $plusargs > "$log" 2>&1 || status=$?
+  if [ $status -eq 124 ]; then
+    echo "timeout"
+  elif [ $status -ne 0 ] || grep -q 'TEST FAILED' "$log" || ! grep -q '^TEST PASSED' "$log"; then
+    echo "fail"
+  else
+    echo "pass"
+  fi
+}
+
+# -----------------------------------------------------------------------------
+# One mutant
+# -----------------------------------------------------------------------------
+run_row() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 tree verdict
+  tree=$MUTANT_OUT_DIR/$id
+  mkdir -p "$tree"
+  tar -C "$MUTANT_ROOT" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
+  if ! OLD="$old" NEW="$new" awk -v n="$line" '
+      NR == n {
+        match($0, /^[[:space:]]*/)
+        indent = substr($0, 1, RLENGTH)
+        text = substr($0, RLENGTH + 1)
+        sub(/[[:space:]]+$/, "", text)
+        if (text == ENVIRON["OLD"]) { print indent ENVIRON["NEW"]; found = 1; next }
+      }
+      { print }
+      END { exit !found }' "$tree/$file" > "$tree/$file.mutant"; then
+    verdict="not run (line $line of $file no longer matches)"
+  else
+    mv "$tree/$file.mutant" "$tree/$file"
+    case $(run_test "$tree" "$unit" "$test" "$MUTANT_OUT_DIR/$id.log") in
+      fail)    verdict="killed" ;;
+      pass)    verdict="survived" ;;
+      build)   verdict="not run (build error)" ;;
+      timeout) verdict="not run (wall-clock limit)" ;;
+      *)       verdict="not run (test $test not in dv/units/$unit/tests.list)" ;;
+    esac
+  fi
+  rm -rf "$tree"
+  echo "$id $unit $test: $verdict" > "$MUTANT_OUT_DIR/$id.result"
+}
+export -f run_test run_row
+export MUTANT_OUT_DIR=$root/$out MUTANT_ROOT=$root TEST_LIMIT=$limit
+
+# -----------------------------------------------------------------------------
+# Rows of the enabled units, after each test passes unmutated
+# -----------------------------------------------------------------------------
+rows=$out/rows.txt
+: > "$rows"
+baseline_failed=0
+while IFS=$'\t' read -r id unit file line old new test; do
+  [[ $id =~ ^M[0-9]+$ ]] || continue
+  [[ $units == *" $unit "* ]] || continue
+  if [ ! -f "$out/baseline_$unit.$test" ]; then
+    result=$(run_test "$root" "$unit" "$test" "$root/$out/baseline_$unit.$test.log")
+    echo "$result" > "$out/baseline_$unit.$test"
+    [ "$result" = pass ] || { echo "baseline $unit/$test: $result"; baseline_failed=1; }
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >> "$rows"
+done < "$table"
+[ $baseline_failed -eq 0 ] || { echo "error: a test fails without its mutant"; exit 1; }
+[ -s "$rows" ] || { echo "error: no rows for units:$units"; exit 1; }
+
+xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _ < "$rows"
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+cat "$out"/*.result
+killed=$(cat "$out"/*.result | grep -c ': killed$' || true)
+survived=$(cat "$out"/*.result | grep -c ': survived$' || true)
+not_run=$(cat "$out"/*.result | grep -c ': not run' || true)
+echo "$killed killed, $survived survived, $not_run not run"
+[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]

@@ -1,0 +1,77 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis of one build at the slow corner
+# =============================================================================
+# Arguments: top, file list, output folder, SDC file, reset port (or -), then
+# NAME=VALUE parameters
+
+lassign $argv top file_list out_dir sdc_file reset_port
+set parameters [lrange $argv 5 end]
+
+set pdk       $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set std_lib   $pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+set tech_lef  $pdk/sg13g2_stdcell/lef/sg13g2_tech.lef
+set cell_lef  $pdk/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+set sram      $pdk/sg13g2_sram
+
+# -----------------------------------------------------------------------------
+# File list
+# -----------------------------------------------------------------------------
+proc read_file_list {path} {
+  set files {}
+  set handle [open $path r]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*$|#.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-[fF]\s+(\S+)$} $line -> nested]} {
+      lappend files {*}[read_file_list $nested]
+    } elseif {[string index $line 0] eq "-" || [string index $line 0] eq "+"} {
+      error "synth.tcl: option '$line' in $path is not supported"
+    } else {
+      lappend files $line
+    }
+  }
+  close $handle
+  return $files
+}
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+# The standard cells come first because the first library sets the units
+read_liberty $std_lib
+foreach lib [lsort [glob $sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib]] {
+  read_liberty $lib
+}
+read_lef -tech $tech_lef
+read_lef -library $cell_lef
+foreach lef [lsort [glob $sram/lef/RM_IHPSG13_*.lef]] {
+  read_lef -library $lef
+}
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+set rtl_options [list -top $top]
+foreach parameter $parameters {
+  lappend rtl_options -parameter $parameter
+}
+read_rtl {*}$rtl_options {*}[read_file_list $file_list]
+
+set_design_rules -same_polarity
+if {$reset_port ne "-"} {
+  set_reset_inputs $reset_port
+}
+set_keep_hierarchy -all -across -min_size 200
+set_thread_count 8
+read_sdc $sdc_file
+
+# -----------------------------------------------------------------------------
+# Build and reports
+# -----------------------------------------------------------------------------
+synthesize
+write_netlist $out_dir/$top.v
+report_cell_usage > $out_dir/cells.rpt
+report_results > $out_dir/results.rpt
+report_results

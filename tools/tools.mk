@@ -1,0 +1,30 @@
+# =============================================================================
+# tools.mk : commands of the simulator, synthesis, router and equivalence tools
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Simulation (Poppy)
+# -----------------------------------------------------------------------------
+TEST_RUN     = tools/run_tests.sh
+MUTANT_RUN   = tools/run_mutants.sh
+
+# -----------------------------------------------------------------------------
+# Elaboration check and synthesis (gatesyn)
+# -----------------------------------------------------------------------------
+ELAB_RUN     = tools/elab.sh
+SYNTH_TOOL   = gatesyn
+SYNTH_SCRIPT = tools/synth.tcl
+
+# $(call SYNTH_RUN,top,filelist,out_dir,reset,parameters)
+define SYNTH_RUN
+	@command -v $(SYNTH_TOOL) >/dev/null || { echo "error: synthesis tool '$(SYNTH_TOOL)' is not on PATH"; exit 1; }
+	@test -f $(2) || { echo "error: file list $(2) is missing"; exit 1; }
+	@mkdir -p $(3)
+	$(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) syn/constraints.sdc $(4) $(5) > $(3)/synth.log 2>&1 \
+	  || { tail -20 $(3)/synth.log; echo "synth: failed, see $(3)/synth.log"; exit 1; }
+	@grep -E '^Note: \[FLOW-04[0-2]\]' $(3)/synth.log
+	@awk '/^=== .* ===$$/ { module = $$2 } \
+	  / cells$$/ && module != "" { printf "%-40s %8d cells %14.1f um2\n", module, $$1, $$2; module = "" }' \
+	  $(3)/cells.rpt | tee $(3)/cells_per_unit.txt
+	@test -s $(3)/cells_per_unit.txt || { echo "synth: no cell counts in $(3)/cells.rpt"; exit 1; }
+endef

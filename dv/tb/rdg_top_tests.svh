@@ -408,6 +408,39 @@ task automatic test_acq_slverr_header();
   run_acq_bus_error(1'b1);
 endtask
 
+// Plane-wave channel data from the stimulus generator, DDC taps included
+task automatic test_acq_planewave(string case_name);
+  localparam int SAMPLES = AFE_PHASES * 64 * NUM_CH;
+  logic [ADC_W-1:0] stream[SAMPLES];
+  logic [15:0]      taps[FIR_TAPS];
+  afe_instant_t     instant;
+  $readmemh({"dv/tests/cases/", case_name, "_afe.hex"}, stream);
+  $readmemh("dv/tests/cases/fir_taps.hex", taps);
+  if ($isunknown(stream[SAMPLES-1]) || $isunknown(taps[FIR_TAPS-1])) begin
+    fail($sformatf("case %s could not be read", case_name));
+    return;
+  end
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  for (int k = 0; k < FIR_TAPS; k++) begin
+    acq.fir_coef[k] = shortint'(taps[k]);
+    env.apb.write(12'(REG_FIR_COEF + 4 * k), 32'(taps[k]));
+  end
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  instant = rdg_afe_drv::quiet();
+  instant.start_phase = 0;
+  env.afe.push(instant);
+  for (int n = 0; n < AFE_PHASES * 64; n++) begin
+    instant = rdg_afe_drv::quiet();
+    for (int ch = 0; ch < NUM_CH; ch++) instant.sample[ch] = stream[n*NUM_CH+ch];
+    env.afe.push(instant);
+  end
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+endtask
+
 // Reset in mid-acquisition, then a clean acquisition into the same ring
 task automatic test_acq_reset();
   afe_instant_t instant;
@@ -471,6 +504,8 @@ task automatic run_test(string name);
     "acq_slverr_data":   test_acq_slverr_data();
     "acq_slverr_header": test_acq_slverr_header();
     "acq_reset":         test_acq_reset();
+    "acq_planewave":     test_acq_planewave("points_10");
+    "acq_speckle":       test_acq_planewave("speckle_0");
     default:             test_not_modelled(name);
   endcase
 endtask

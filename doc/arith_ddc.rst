@@ -343,4 +343,5 @@ in the cycle in which it is sampled low, the port is ignored and no output
 pulses. An acquisition in progress is dropped without an abort, because the
 acquisition writer and the register file are reset by the same signal. The
 first cycle after reset is a normal cycle. The port is out of sync until the
-first strobe, so a start pulse in that cycle counts as lost sync.
+first strobe, so a start pulse before it counts as lost sync, while a start
+pulse together with the first strobe is accepted.

@@ -1,0 +1,3 @@
+rtl/rdg_pkg.sv
+rtl/afe/rdg_afe_pkg.sv
+rtl/afe/rdg_afe_ingest.sv

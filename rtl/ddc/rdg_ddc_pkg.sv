@@ -1,0 +1,72 @@
+// =============================================================================
+// rdg_ddc_pkg.sv : DDC widths, scaling and side-band format
+// =============================================================================
+
+// Each module picks the constants it needs
+// verilator lint_off UNUSEDPARAM
+package rdg_ddc_pkg;
+
+  import rdg_pkg::*;
+  import rdg_afe_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Polyphase branch
+  // ---------------------------------------------------------------------------
+  localparam int BRANCH_TAPS = FIR_TAPS / DECIM;
+  localparam int HIST_DEPTH = AFE_PHASES * DECIM;
+  localparam int HIST_ADDR_W = $clog2(HIST_DEPTH);
+  localparam int HIST_W = (BRANCH_TAPS - 1) * ADC_W;
+
+  // ---------------------------------------------------------------------------
+  // Multiplier split and sum widths
+  // ---------------------------------------------------------------------------
+  localparam int COEF_LO_W = 8;
+  localparam int COEF_HI_W = COEF_W - COEF_LO_W;
+  localparam int PART_HI_W = ADC_W + COEF_HI_W;
+  localparam int PART_LO_W = ADC_W + COEF_LO_W + 1;
+  localparam int PROD_W = ADC_W + COEF_W;
+  localparam int PAIR_W = PROD_W + 1;
+  localparam int BRANCH_W = PROD_W + $clog2(BRANCH_TAPS);
+  localparam int DDC_ACC_W = BRANCH_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Output scaling
+  // ---------------------------------------------------------------------------
+  localparam int OUT_SHIFT = 13;
+  localparam int SCALED_W = DDC_ACC_W - OUT_SHIFT;
+  localparam int DDC_SAT_COUNT_W = $clog2(2 * AFE_LANES + 1);
+
+  localparam logic signed [SAMPLE_W-1:0] OUT_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam logic signed [SAMPLE_W-1:0] OUT_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
+
+  // ---------------------------------------------------------------------------
+  // Accumulator steps (input index mod 4)
+  // ---------------------------------------------------------------------------
+  localparam logic [STEP_W-1:0] STEP_LOAD_RE = 2'd0;
+  localparam logic [STEP_W-1:0] STEP_LOAD_IM = 2'd1;
+  localparam logic [STEP_W-1:0] STEP_SUB_RE = 2'd2;
+  localparam logic [STEP_W-1:0] STEP_ADD_IM = 2'd3;
+
+  typedef struct packed {
+    logic signed [DDC_ACC_W-1:0] im;
+    logic signed [DDC_ACC_W-1:0] re;
+  } acc_t;
+
+  // ---------------------------------------------------------------------------
+  // Side band that travels beside the samples
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 valid;
+    logic [PHASE_W-1:0]   phase;
+    logic [STEP_W-1:0]    step;
+    logic [GROUP_W-1:0]   group;
+    logic [AFE_LANES-1:0] ovr;
+    logic                 first;
+    logic [LEN_W-1:0]     len;
+    logic                 last;
+    logic                 aborted;
+    acq_flags_t           flags;
+  } side_t;
+
+endpackage
+// verilator lint_on UNUSEDPARAM

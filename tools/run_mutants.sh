@@ -30,6 +30,9 @@ run_test() {
   entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree/dv/units/$unit/tests.list")
   [ -n "$entry" ] || { echo "missing"; return; }
   read -r top filelist seed plusargs <<< "$entry"
+  if [[ " $plusargs " == *" +random_init "* ]]; then
+    plusargs="$plusargs --two-state=random:$seed"
+  fi
   cd "$tree"
   poppy sim --lint-only -f "$filelist" --top "$top" > "$log.build" 2>&1 || { echo "build"; return; }
   # shellcheck disable=SC2086

@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: tools/run_tests.sh [unit]. Lines are <name> <top> <filelist> <seed>
 # [+plusargs]; a trailing "# KNOWN-ISSUE: reason" runs the test without
-# counting it as a failure.
+# counting it as a failure. The plusarg +random_init starts every variable
+# from a random two-state value drawn from the seed.
 set -euo pipefail
 
 out=${TEST_OUT:-build/test}
@@ -33,7 +34,7 @@ jobfile=$out/jobs.txt
 for list in "${lists[@]}"; do
   case $list in
     dv/units/*) group=$(basename "$(dirname "$list")") ;;
-    *)          group=top_$(basename "$list" .list) ;;
+    *)          group=tests/$(basename "$list" .list) ;;
   esac
   mkdir -p "$out/$group"
   number=0
@@ -73,11 +74,15 @@ run_one() {
   local plusargs_line
   { read -r known; read -r top filelist seed plusargs_line; } < "$base.job"
   read -r -a plusargs <<< "${plusargs_line:-}"
+  if [[ " ${plusargs[*]} " == *" +random_init "* ]]; then
+    plusargs+=("--two-state=random:$seed")
+  fi
   if [ ! -f "$filelist" ]; then
     verdict="FAIL file list $filelist is missing"
   else
+    echo "poppy sim -f $filelist --top $top --seed $seed ${plusargs[*]}" > "$base.log"
     timeout "$TEST_LIMIT" poppy sim -f "$filelist" --top "$top" --seed "$seed" "${plusargs[@]}" \
-      > "$base.log" 2>&1 || status=$?
+      >> "$base.log" 2>&1 || status=$?
     if [ $status -eq 124 ]; then
       verdict="FAIL wall-clock limit of ${TEST_LIMIT} s"
     elif [ $status -ne 0 ]; then

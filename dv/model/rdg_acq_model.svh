@@ -20,6 +20,8 @@ class rdg_acq_model;
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
+  // Read by the tests through the class handle, which the usage check does not follow
+  /* verilator lint_off UNUSEDSIGNAL */
   slot_state_e     state  [MAX_SLOTS];
   int              number [MAX_SLOTS];
   int              newest;
@@ -34,6 +36,7 @@ class rdg_acq_model;
   int              cnt_short_frame;
   int              cnt_lost_sync;
   bit [NUM_IRQ-1:0] irq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 
   function new();
@@ -169,7 +172,7 @@ class rdg_acq_model;
   endfunction
 
   // One DC-corrected sample; returns e and updates the channel state
-  function int dc_correct(int channel, int x, int shift, ref bit saturated);
+  function int dc_correct(bit [CH_W-1:0] channel, int x, int shift, ref bit saturated);
     longint d  = dc_state[channel];
     longint dc = (d + (64'sd1 <<< 14)) >>> 15;
     longint v  = longint'(x) - dc;
@@ -180,7 +183,7 @@ class rdg_acq_model;
   endfunction
 
   // Decimating FIR of one channel over its corrected samples
-  function void fir(int channel, int e[$], int len, int delivered_m, ref cplx16_t out[$]);
+  function void fir(bit [CH_W-1:0] channel, int e[$], int len, int delivered_m, ref cplx16_t out[$]);
     out.delete();
     for (int m = 0; m < len; m++) begin
       longint acc_re = 0;
@@ -248,7 +251,6 @@ class rdg_acq_model;
       bit short_frame = 1'b0;
       bit lost = 1'b0;
       bit restart = 1'b0;
-      bit begin_now = 1'b0;
       int phase = 0;
 
       // Frame alignment
@@ -276,7 +278,7 @@ class rdg_acq_model;
         else begin
           restart    = active;
           pending    = 1'b1;
-          last_pulse = i;
+          last_pulse = longint'(i);
         end
       end
       if (lost) begin
@@ -299,11 +301,10 @@ class rdg_acq_model;
       if (pending && valid && phase == 0 && longint'(i) - last_pulse >= 2) begin
         pending           = 1'b0;
         active            = 1'b1;
-        begin_now         = 1'b1;
         short_seen        = 1'b0;
         slot              = 0;
         len               = len_in_force(acq_len);
-        current.begin_cycle = i;
+        current.begin_cycle = longint'(i);
         current.len       = len;
         current.complete  = 1'b0;
         current.flags     = '0;
@@ -316,7 +317,7 @@ class rdg_acq_model;
         int p = slot % AFE_PHASES;
         int n = slot / AFE_PHASES;
         for (int lane = 0; lane < AFE_LANES; lane++) begin
-          int ch = AFE_PHASES * lane + p;
+          bit [CH_W-1:0] ch = CH_W'(AFE_PHASES * lane + p);
           if (n < acq_blank) e_seq[ch].push_back(0);
           else begin
             bit saturated;
@@ -347,7 +348,7 @@ class rdg_acq_model;
         int delivered_m = results[$].slots / 16;
         for (int ch = 0; ch < NUM_CH; ch++) begin
           cplx16_t out[$];
-          fir(ch, e_seq[ch], results[$].len, delivered_m, out);
+          fir(CH_W'(ch), e_seq[ch], results[$].len, delivered_m, out);
           results[$].record[ch] = out;
         end
       end
@@ -359,14 +360,14 @@ class rdg_acq_model;
   // ---------------------------------------------------------------------------
   // Expected memory image
   // ---------------------------------------------------------------------------
-  function void expect_header(rdg_scoreboard sb, int slot, int num, bit [4:0] flags,
+  function void expect_header(rdg_scoreboard sb, int slot, bit [15:0] num, bit [4:0] flags,
                               int unsigned ovr_count[NUM_CH]);
     addr_t base = slot_addr(slot);
     for (int w = 0; w < SLOT_HDR_BYTES / 4; w++) begin
       int offset = 4 * w;
       sb.expect_word(base + addr_t'(offset), 32'd0);
     end
-    sb.expect_word(base, {5'd0, 11'(acq_len), 16'(num)});
+    sb.expect_word(base, {5'd0, 11'(acq_len), num});
     sb.expect_word(base + 4, {27'd0, flags});
     for (int w = 0; w < NUM_CH / 2; w++) begin
       bit [15:0] low  = 16'(ovr_count[2*w] > 65535 ? 65535 : ovr_count[2*w]);

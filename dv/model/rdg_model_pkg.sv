@@ -8,5 +8,6 @@ package rdg_model_pkg;
   import rdg_tb_pkg::*;
 
   `include "rdg_acq_model.svh"
+  `include "rdg_job_model.svh"
 
 endpackage

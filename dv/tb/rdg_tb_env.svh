@@ -11,7 +11,10 @@ class rdg_tb_env;
   rdg_scoreboard        sb;
   longint               max_cycles = 200_000;
   int                   resets;
+  // Read by the tests through the class handle
+  /* verilator lint_off UNUSEDSIGNAL */
   longint               release_cycle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function new(virtual rdg_tb_ctl_if control, virtual rdg_axi_if axi, virtual rdg_apb_if apb_vif,
                virtual rdg_afe_if afe_vif);

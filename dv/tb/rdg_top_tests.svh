@@ -150,7 +150,7 @@ function automatic void predict();
     if (slot >= 0) begin
       acq.expect_record(env.sb, slot, results[mapped].record);
       if (results[mapped].complete)
-        acq.expect_header(env.sb, slot, acq.number[slot], results[mapped].flags, results[mapped].ovr);
+        acq.expect_header(env.sb, slot, 16'(acq.number[slot]), results[mapped].flags, results[mapped].ovr);
     end
     mapped++;
   end
@@ -214,7 +214,10 @@ endtask
 // Register tests
 // -----------------------------------------------------------------------------
 task automatic test_reg_reset();
+  // Read data of an access that must fail is not checked
+  /* verilator lint_off UNUSEDSIGNAL */
   bit [31:0] value;
+  /* verilator lint_on UNUSEDSIGNAL */
   build_reg_table();
   env.apb.read_check(REG_BUILD, 32'h0000_07A4, '1, 1'b0, "BUILD of the default build");
   check_reset_values("after reset");
@@ -383,7 +386,7 @@ task automatic run_acq_bus_error(bit on_header);
   predict();
   if (!on_header) begin
     // Bursts after the failed one are not issued, so the header is never written
-    env.sb.forget(acq.slot_addr(0), acq.slot_addr(0) + SLOT_HDR_BYTES);
+    env.sb.forget(acq.slot_addr(0), acq.slot_addr(0) + addr_t'(SLOT_HDR_BYTES));
   end
   env.afe.drain();
   settle_acquisitions();
@@ -483,6 +486,113 @@ endtask
 // -----------------------------------------------------------------------------
 // Job path
 // -----------------------------------------------------------------------------
+localparam addr_t DESC_BASE  = 40'h00_1000_0000;
+localparam addr_t BUF_REGION = 40'h00_2000_0000;
+
+function automatic rdg_job_model::desc_t valid_desc(rdg_job_model job, bit [15:0] acq_num);
+  rdg_job_model::desc_t desc;
+  desc.acq_num     = acq_num;
+  desc.first       = 1'b1;
+  desc.last        = 1'b1;
+  desc.bmode_en    = 1'b1;
+  desc.cplx_en     = 1'b0;
+  desc.angle       = 16'sd0;
+  desc.sound_speed = 16'd1540;
+  desc.rec_len     = 11'd64;
+  desc.demod       = 16'd16384;
+  desc.band_lo     = -11'sd32;
+  desc.band_hi     = 11'sd31;
+  desc.ch_mask     = '1;
+  for (int b = 0; b < 5; b++) begin
+    desc.buf_addr[b] = 64'(BUF_REGION) + 64'(b) * 64'h10_0000;
+    desc.buf_size[b] = 32'h10_0000;
+  end
+  return desc;
+endfunction
+
+// One fault per descriptor, drawn from the check table
+function automatic rdg_job_model::desc_t faulty_desc(rdg_job_model job, bit [15:0] acq_num, int kind);
+  rdg_job_model::desc_t desc = valid_desc(job, acq_num);
+  case (kind)
+    0: desc.rec_len = 11'($urandom_range(1, 0) != 0 ? $urandom_range(63, 0) : 64 + 16 * $urandom_range(60, 0) + $urandom_range(15, 1));
+    1: desc.rec_len = 11'd1040;
+    2: desc.angle = $urandom_range(1, 0) != 0 ? 16'sd5462 : -16'sd5462;
+    3: desc.sound_speed = $urandom_range(1, 0) != 0 ? 16'd999 : 16'd2001;
+    4: desc.demod = $urandom_range(1, 0) != 0 ? 16'd0 : 16'd32768;
+    5: begin
+      desc.band_lo = 11'sd5;
+      desc.band_hi = 11'sd4;
+    end
+    6: desc.band_hi = 11'sd32;
+    7: desc.ch_mask = 64'd1 << $urandom_range(63, 0);
+    8: begin
+      bit [2:0] b = 3'($urandom_range(1, 0));
+      desc.buf_addr[b] = desc.buf_addr[b] + 64'h800;
+    end
+    9: desc.buf_addr[1][40] = 1'b1;
+    10: desc.buf_size[$urandom_range(1, 0)] = 32'(512 * 64 - 1);
+    11: desc.buf_addr[1] = desc.buf_addr[0] + 64'h1000;
+    12: desc.buf_addr[0] = 64'(DESC_BASE);
+    13: desc.buf_addr[3] = desc.buf_addr[1];
+    14: begin
+      desc.last        = 1'b0;
+      desc.buf_addr[2] = desc.buf_addr[0];
+    end
+    default: begin
+      desc.rec_len = 11'd65;
+      desc.angle   = 16'sd6000;
+    end
+  endcase
+  return desc;
+endfunction
+
+// Descriptors that fail their checks end with the named error, without
+// touching memory beyond their own status field
+task automatic test_job_desc_checks();
+  rdg_job_model job = new();
+  int count = 24;
+  bit [31:0] head;
+  bit [31:0] expected_low[$];
+  int waited = 0;
+  job.desc_base  = DESC_BASE;
+  job.desc_count = 32;
+  env.apb.write(12'h020, DESC_BASE[31:0]);
+  env.apb.write(12'h024, 32'(DESC_BASE[39:32]));
+  env.apb.write(12'h028, 32'(job.desc_count));
+  for (int i = 0; i < count; i++) begin
+    rdg_job_model::desc_t desc = faulty_desc(job, 16'(i), i < 16 ? i : $urandom_range(15, 0));
+    status_code_e code = job.check(desc);
+    addr_t entry = DESC_BASE + addr_t'(DESC_BYTES * i);
+    if (code == ST_DONE) begin
+      fail($sformatf("descriptor %0d: the test built a descriptor that passes its checks", i));
+      continue;
+    end
+    job.write_desc(env.mem, entry, desc);
+    expected_low.push_back(rdg_job_model::status_low(code, 0, 1'b0, desc.acq_num));
+    env.sb.expect_word(entry + addr_t'(DESC_STATUS_OFS), expected_low[$]);
+    env.sb.allow(entry + addr_t'(DESC_STATUS_OFS) + 4, entry + addr_t'(DESC_STATUS_OFS) + 8, "status cycle count");
+  end
+  env.apb.write(12'h030, 32'(count));
+  env.apb.write(REG_CTRL, 32'h1);
+  do begin
+    env.wait_cycles(64);
+    waited += 64;
+    env.apb.read(12'h02C, head);
+  end while (head != 32'(count) && waited < 200 * count);
+  env.wait_cycles(300);
+  env.apb.read_check(12'h02C, 32'(count), '1, 1'b0, "DESC_HEAD");
+  for (int i = 0; i < count; i++)
+  begin
+    int offset = DESC_BYTES * i + DESC_STATUS_OFS;
+    void'(env.sb.check_complete(DESC_BASE + addr_t'(offset), DESC_BASE + addr_t'(offset) + 4,
+                                $sformatf("status of descriptor %0d", i)));
+  end
+  env.apb.read_check(12'h204, 32'(count), '1, 1'b0, "CNT_JOBS_ERR");
+  env.apb.read_check(12'h200, 32'h0, '1, 1'b0, "CNT_JOBS_DONE");
+  env.apb.read_check(12'h0A8, expected_low[$], '1, 1'b0, "LAST_STATUS_LO");
+  env.apb.read_check(REG_IRQ_STATUS, 32'h0000_0002, 32'h0000_0003, 1'b0, "IRQ_STATUS job bits");
+endtask
+
 task automatic test_not_modelled(string name);
   fail($sformatf("test %s needs the job-path model, which is not written yet", name));
 endtask
@@ -506,6 +616,7 @@ task automatic run_test(string name);
     "acq_reset":         test_acq_reset();
     "acq_planewave":     test_acq_planewave("points_10");
     "acq_speckle":       test_acq_planewave("speckle_0");
+    "job_desc_checks":   test_job_desc_checks();
     default:             test_not_modelled(name);
   endcase
 endtask

@@ -1,0 +1,133 @@
+// =============================================================================
+// rdg_job_model.svh : descriptor format, checks and status word
+// =============================================================================
+
+class rdg_job_model;
+
+  typedef bit [AXI_ADDR_W-1:0] addr_t;
+
+  typedef struct {
+    bit [15:0]        acq_num;
+    bit               first;
+    bit               last;
+    bit               bmode_en;
+    bit               cplx_en;
+    bit signed [15:0] angle;
+    bit [15:0]        sound_speed;
+    bit [10:0]        rec_len;
+    bit [15:0]        demod;
+    bit signed [10:0] band_lo;
+    bit signed [10:0] band_hi;
+    bit [63:0]        ch_mask;
+    bit [63:0]        buf_addr[5];
+    bit [31:0]        buf_size[5];
+  } desc_t;
+
+  localparam int BUF_SCRATCH_A = 0;
+  localparam int BUF_SCRATCH_B = 1;
+  localparam int BUF_ACCUM     = 2;
+  localparam int BUF_BMODE     = 3;
+  localparam int BUF_CPLX      = 4;
+
+  int    fft_max_log2 = 10;
+  bit    compound_en  = 1'b1;
+
+  // Set by the tests through the class handle, which the usage check does not follow
+  /* verilator lint_off UNDRIVEN */
+  addr_t desc_base;
+  int    desc_count;
+  addr_t ring_base;
+  addr_t ring_bytes;
+  /* verilator lint_on UNDRIVEN */
+
+  // ---------------------------------------------------------------------------
+  // Format
+  // ---------------------------------------------------------------------------
+  function void write_desc(rdg_axi_mem mem, addr_t addr, desc_t desc);
+    mem.poke32(addr + 'h00, {12'd0, desc.cplx_en, desc.bmode_en, desc.last, desc.first, desc.acq_num});
+    mem.poke32(addr + 'h04, {desc.sound_speed, desc.angle});
+    mem.poke32(addr + 'h08, {desc.demod, 5'd0, desc.rec_len});
+    mem.poke32(addr + 'h0C, {5'd0, desc.band_hi, 5'd0, desc.band_lo});
+    mem.poke64(addr + 'h10, desc.ch_mask);
+    for (int b = 0; b < 5; b++) begin
+      int offset = 'h20 + 16 * b;
+      mem.poke64(addr + addr_t'(offset), desc.buf_addr[b]);
+      mem.poke64(addr + addr_t'(offset) + 8, {32'd0, desc.buf_size[b]});
+    end
+    mem.poke64(addr + 'h70, 64'd0);
+  endfunction
+
+  static function int axial_size(int len);
+    int size = REC_LEN_MIN;
+    while (size < len) size *= 2;
+    return size;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Buffers of a job
+  // ---------------------------------------------------------------------------
+  function bit buffer_used(desc_t desc, int b);
+    case (b)
+      BUF_SCRATCH_A, BUF_SCRATCH_B: return 1'b1;
+      BUF_ACCUM: return compound_en && !(desc.first && desc.last);
+      BUF_BMODE: return compound_en && desc.bmode_en && desc.last;
+      BUF_CPLX:  return desc.cplx_en && (desc.last || !compound_en);
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function longint buffer_need(int n, int b);
+    case (b)
+      BUF_SCRATCH_A, BUF_SCRATCH_B: return 512 * longint'(n);
+      BUF_ACCUM: return 1024 * longint'(n);
+      BUF_BMODE: return 128 * longint'(n);
+      default:   return 512 * longint'(n);
+    endcase
+  endfunction
+
+  static function bit overlap(bit [63:0] base_a, bit [63:0] size_a, bit [63:0] base_b, bit [63:0] size_b);
+    return base_a < base_b + size_b && base_b < base_a + size_a;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks in their specified order
+  // ---------------------------------------------------------------------------
+  function status_code_e check(desc_t desc);
+    int     len = int'(desc.rec_len);
+    int     n;
+    int     channels = $countones(desc.ch_mask);
+    longint limit = longint'(1) << AXI_ADDR_W;
+
+    if (len < REC_LEN_MIN || len > (1 << fft_max_log2) || len % 16 != 0) return ST_ERR_LEN;
+    n = axial_size(len);
+    if (desc.angle > 5461 || desc.angle < -5461) return ST_ERR_ANGLE;
+    if (desc.sound_speed < 1000 || desc.sound_speed > 2000) return ST_ERR_SPEED;
+    if (desc.demod == 0 || desc.demod >= 32768) return ST_ERR_DEMOD;
+    if (int'(desc.band_lo) < -n / 2 || int'(desc.band_hi) > n / 2 - 1 || desc.band_lo > desc.band_hi)
+      return ST_ERR_BAND;
+    if (channels < 2) return ST_ERR_MASK;
+    for (int b = 0; b < 5; b++)
+      if (buffer_used(desc, b) && (desc.buf_addr[b][11:0] != 0 || desc.buf_addr[b][63:40] != 0))
+        return ST_ERR_ALIGN;
+    for (int b = 0; b < 5; b++)
+      if (buffer_used(desc, b) && (longint'(desc.buf_size[b]) < buffer_need(n, b) ||
+                                   longint'(desc.buf_addr[b]) + longint'(desc.buf_size[b]) > limit))
+        return ST_ERR_SMALL;
+    for (int b = 0; b < 5; b++) begin
+      if (!buffer_used(desc, b)) continue;
+      for (int o = b + 1; o < 5; o++)
+        if (buffer_used(desc, o) && overlap(desc.buf_addr[b], 64'(desc.buf_size[b]), desc.buf_addr[o], 64'(desc.buf_size[o])))
+          return ST_ERR_OVERLAP;
+      if (overlap(desc.buf_addr[b], 64'(desc.buf_size[b]), 64'(desc_base), 64'(DESC_BYTES * desc_count)) ||
+          overlap(desc.buf_addr[b], 64'(desc.buf_size[b]), 64'(ring_base), 64'(ring_bytes)))
+        return ST_ERR_OVERLAP;
+    end
+    return ST_DONE;
+  endfunction
+
+  // Status word without the cycle count
+  static function bit [31:0] status_low(status_code_e code, bit [2:0] pass, bit sat, bit [15:0] acq_num);
+    return {acq_num, 4'd0, sat, pass, 8'(code)};
+  endfunction
+
+endclass

@@ -42,6 +42,9 @@ module rdg_slot_table
   slot_t                       last_slot;
   logic                        ring_changed;
   logic                        keep;
+  slot_t                       oldest;
+  slot_t                       newest;
+  count_t                      used;
   logic                        release_ok;
   logic                        evt_filled_r;
   logic                        evt_dropped_r;
@@ -53,6 +56,12 @@ module rdg_slot_table
   assign last_slot    = (i_ring_slots == '0) ? '0 : slot_t'(i_ring_slots - count_t'(1));
   assign ring_changed = (i_ring_slots != ring_slots_r);
 
+  // A new ring size restarts both pointers in the cycle it is seen, so that a
+  // start in that cycle, such as the first one after reset, is not lost
+  assign oldest = ring_changed ? '0 : oldest_r;
+  assign newest = ring_changed ? '0 : newest_r;
+  assign used = ring_changed ? '0 : used_r;
+
   function automatic slot_t step(input slot_t ptr, input slot_t last);
     return (ptr >= last) ? '0 : ptr + slot_t'(1);
   endfunction
@@ -60,19 +69,19 @@ module rdg_slot_table
   // ---------------------------------------------------------------------------
   // Start decision
   // ---------------------------------------------------------------------------
-  assign keep = (i_ring_slots != '0) && !ring_changed && (slots_r[newest_r].state == SLOT_FREE);
+  assign keep = (i_ring_slots != '0) && (slots_r[newest].state == SLOT_FREE);
   assign o_start_keep = keep;
-  assign o_newest = newest_r;
-  assign release_ok = i_release && (used_r != '0) && !ring_changed;
+  assign o_newest = newest;
+  assign release_ok = i_release && (used != '0);
 
   // ---------------------------------------------------------------------------
   // Entry and pointer update
   // ---------------------------------------------------------------------------
   always_comb begin
     slots_nxt  = slots_r;
-    oldest_nxt = oldest_r;
-    newest_nxt = newest_r;
-    used_nxt   = used_r;
+    oldest_nxt = oldest;
+    newest_nxt = newest;
+    used_nxt   = used;
 
     // Outcome from the writer
     if (i_outcome) begin
@@ -89,32 +98,25 @@ module rdg_slot_table
 
     // Release by the sequencer
     if (release_ok) begin
-      if (slots_nxt[oldest_r].state == SLOT_FILLING) begin
-        slots_nxt[oldest_r].discard = 1'b1;
+      if (slots_nxt[oldest].state == SLOT_FILLING) begin
+        slots_nxt[oldest].discard = 1'b1;
       end else begin
-        slots_nxt[oldest_r].state   = SLOT_FREE;
-        slots_nxt[oldest_r].discard = 1'b0;
+        slots_nxt[oldest].state   = SLOT_FREE;
+        slots_nxt[oldest].discard = 1'b0;
       end
-      oldest_nxt = step(oldest_r, last_slot);
+      oldest_nxt = step(oldest, last_slot);
       used_nxt   = used_nxt - count_t'(1);
     end
 
     // Kept start
     if (i_start && keep) begin
-      slots_nxt[newest_r].state   = SLOT_FILLING;
-      slots_nxt[newest_r].discard = 1'b0;
-      slots_nxt[newest_r].acq_num = next_num_r;
-      slots_nxt[newest_r].rec_len = i_start_len;
-      slots_nxt[newest_r].flags   = '0;
-      newest_nxt                  = step(newest_r, last_slot);
-      used_nxt                    = used_nxt + count_t'(1);
-    end
-
-    // A new ring size restarts both pointers
-    if (ring_changed) begin
-      oldest_nxt = '0;
-      newest_nxt = '0;
-      used_nxt   = '0;
+      slots_nxt[newest].state   = SLOT_FILLING;
+      slots_nxt[newest].discard = 1'b0;
+      slots_nxt[newest].acq_num = next_num_r;
+      slots_nxt[newest].rec_len = i_start_len;
+      slots_nxt[newest].flags   = '0;
+      newest_nxt                = step(newest, last_slot);
+      used_nxt                  = used_nxt + count_t'(1);
     end
   end
 
@@ -148,8 +150,8 @@ module rdg_slot_table
   // Outputs
   // ---------------------------------------------------------------------------
   assign o_slots       = slots_r;
-  assign o_oldest      = oldest_r;
-  assign o_used_count  = used_r;
+  assign o_oldest      = oldest;
+  assign o_used_count  = used;
   assign o_next_num    = next_num_r;
   assign o_evt_filled  = evt_filled_r;
   assign o_evt_dropped = evt_dropped_r;
@@ -159,8 +161,8 @@ module rdg_slot_table
   // Assertions
   // ---------------------------------------------------------------------------
   // Position of a slot counted from the oldest pointer
-  function automatic int ring_offset(input int slot, input int oldest, input int size);
-    return (slot >= oldest) ? slot - oldest : slot + size - oldest;
+  function automatic int ring_offset(input int slot, input int first, input int size);
+    return (slot >= first) ? slot - first : slot + size - first;
   endfunction
 
   for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot_check
@@ -195,7 +197,7 @@ module rdg_slot_table
   else $error("%m: outcome for slot %0d that is not filling", i_outcome_slot);
 
   a_release_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (used_r != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (used != '0))
   else $error("%m: release with no used slot");
 
 endmodule

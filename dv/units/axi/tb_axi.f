@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/axi/axi.f
+dv/units/axi/tb_axi_mgr.sv

@@ -63,6 +63,11 @@ module rdg_ram_1p #(
     logic [       ROW_W-1:0] read_row_r;
     logic [   PAD_WIDTH-1:0] row_rdata  [ROWS];
 
+    // Padding bits above WIDTH are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [   PAD_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Address split
     if (ROWS > 1) begin : g_rows
       assign row        = ROW_W'(i_addr >> MACRO_ADDR_W);
@@ -97,11 +102,6 @@ module rdg_ram_1p #(
         read_row_r <= row;
       end
     end
-
-    // Padding bits above WIDTH are never read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_WIDTH-1:0] rdata_pad;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
       rdata_pad = '0;

@@ -70,7 +70,13 @@ module rdg_ram_2p #(
     logic [       ROW_W-1:0] wr_row;
     logic [       ROW_W-1:0] rd_row;
     logic [       ROW_W-1:0] read_row_r;
+    logic [       WIDTH-1:0] bypass_data_r;
     logic [   PAD_WIDTH-1:0] row_rdata     [ROWS];
+
+    // Padding bits above WIDTH are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [   PAD_WIDTH-1:0] rdata_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Write stage
     // The macro has no collision handling, so a write is held one cycle and a
@@ -126,8 +132,6 @@ module rdg_ram_2p #(
     end
 
     // Read data select
-    logic [WIDTH-1:0] bypass_data_r;
-
     always_ff @(posedge i_clk) begin
       if (i_rd_en) begin
         read_row_r <= rd_row;
@@ -140,11 +144,6 @@ module rdg_ram_2p #(
         bypass_data_r <= wr_data_r;
       end
     end
-
-    // Padding bits above WIDTH are never read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PAD_WIDTH-1:0] rdata_pad;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     always_comb begin
       rdata_pad = '0;

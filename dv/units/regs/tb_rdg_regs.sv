@@ -774,6 +774,11 @@ module tb_rdg_regs #(
     rate_status       = 0;
     rate_start        = 0;
     watchdog_limit    = 400_000;
+    cycle             = 0;
+    tb_errors         = 0;
+    abort_pulses      = 0;
+    restart_pulses    = 0;
+    clear_pulses      = 0;
 
     if (!$value$plusargs("TEST=%s", test)) test = "random";
     if (test == "chan_saturation") watchdog_limit = CHAN_FULL_CYCLES + 20_000;

@@ -66,10 +66,13 @@ module tb_rdg_regs_counter;
   // Main
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n    = 1'b0;
-    clear    = 1'b0;
-    inc      = '0;
-    expected = 0;
+    rst_n        = 1'b0;
+    clear        = 1'b0;
+    inc          = '0;
+    expected     = 0;
+    errors       = 0;
+    cycle        = 0;
+    held_at_full = 0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
 

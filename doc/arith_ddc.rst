@@ -138,7 +138,8 @@ cycles after the last accepted pulse. So a pulse in phase 3 skips the phase-0
 cycle that follows it, and a further pulse while the start is pending moves
 the start on in the same way. The two-cycle gap keeps the end or abort of one
 record and the start of the next in separate cycles at the DDC output. Lost
-sync drops a pending start.
+sync drops a pending start. Clearing ``i_acq_en`` ignores later pulses but
+neither drops a pending start nor ends an acquisition in progress.
 
 ``o_acq_begin`` is high in the cycle in which the acquisition begins. It is
 driven from registers through a few gates, so that the register file loads its
@@ -319,8 +320,9 @@ valid with the end or the abort and is 0 otherwise.
 
 The DDC delays every event by the same latency as the samples. The following
 table gives the cycle of each output relative to the cycle in which the pins
-carry the input of the slot concerned. These figures are checked by the
-testbench of ``dv/units/ddc`` (``make test``).
+carry the input of the slot concerned. The testbench of ``dv/units/ddc``
+checks the cycles of the record events and sample beats (``make test``). The
+cycles of the counter pulses are not checked, only their totals.
 
 ============================== ==========================================
 Output                         Cycle after the pins
@@ -345,3 +347,38 @@ acquisition writer and the register file are reset by the same signal. The
 first cycle after reset is a normal cycle. The port is out of sync until the
 first strobe, so a start pulse before it counts as lost sync, while a start
 pulse together with the first strobe is accepted.
+
+10. Verification
+================
+
+The testbench in ``dv/units/ddc`` drives the AFE port cycle by cycle and runs
+the ingest and the DDC together against a reference model written from this
+document. The model computes every output from the direct form of section 7.1,
+not from the polyphase structure, and the testbench compares every output bit,
+the cycle of every event against section 8.2 and, at the end, every per-channel
+count and every global count. The tests in the following table run under
+``make test``.
+
+================= ===================================================================
+Test              Content
+================= ===================================================================
+ddc_random        Random data with channel offsets and a tone at fs/4, random
+                  coefficients, lengths (including 3 and 2,000, which are limited),
+                  blanking and loop shifts, two seeds
+ddc_fullscale     Full-scale input, large offsets and coefficients of alternating
+                  sign, so both the DC stage and the FIR saturate
+ddc_restart       Start pulses inside records, while a start is pending and next to a
+                  strobe
+ddc_reset         Reset inside a record, then a strobe and a start pulse in the first
+                  cycle after reset
+afe_ingest        Short frames and lost sync inside and outside records, a start out
+                  of sync, blanking past the record end, overrange at a high rate and
+                  starts with ``i_acq_en`` at 0, two seeds
+================= ===================================================================
+
+The following points are not covered. A register write in the cycle of
+``o_acq_begin`` is left to the register file tests, because the testbench
+models the shadow itself. The tests have not been run from a random initial
+state in CI, although a manual run with a random two-state start of each unit
+passed.
+

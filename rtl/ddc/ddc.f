@@ -1,6 +1,5 @@
 -f rtl/afe/afe.f
 -f rtl/common/common.f
--f rtl/macros/macros.f
 rtl/ddc/rdg_ddc_pkg.sv
 rtl/ddc/rdg_ddc_lane.sv
 rtl/ddc/rdg_ddc.sv

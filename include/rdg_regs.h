@@ -169,13 +169,13 @@
 
 /* ARRAY_PITCH */
 #define RDG_ARRAY_PITCH_OFFSET                   0x064u
-#define RDG_ARRAY_PITCH_RESET                    0x00000000u
+#define RDG_ARRAY_PITCH_RESET                    0x000013A9u
 #define RDG_ARRAY_PITCH_PITCH_SHIFT              0u
 #define RDG_ARRAY_PITCH_PITCH_MASK               0x0000FFFFu
 
 /* ADC_RATE */
 #define RDG_ADC_RATE_OFFSET                      0x068u
-#define RDG_ADC_RATE_RESET                       0x00000000u
+#define RDG_ADC_RATE_RESET                       0x00004C4Bu
 #define RDG_ADC_RATE_RATE_SHIFT                  0u
 #define RDG_ADC_RATE_RATE_MASK                   0x0000FFFFu
 
@@ -223,25 +223,25 @@
 
 /* FFT_SCHED_P1 */
 #define RDG_FFT_SCHED_P1_OFFSET                  0x090u
-#define RDG_FFT_SCHED_P1_RESET                   0x000003FFu
+#define RDG_FFT_SCHED_P1_RESET                   0x000003FEu
 #define RDG_FFT_SCHED_P1_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P1_SCHED_MASK              0x000003FFu
 
 /* FFT_SCHED_P2 */
 #define RDG_FFT_SCHED_P2_OFFSET                  0x094u
-#define RDG_FFT_SCHED_P2_RESET                   0x000003FFu
+#define RDG_FFT_SCHED_P2_RESET                   0x000003FEu
 #define RDG_FFT_SCHED_P2_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P2_SCHED_MASK              0x000003FFu
 
 /* FFT_SCHED_P3 */
 #define RDG_FFT_SCHED_P3_OFFSET                  0x098u
-#define RDG_FFT_SCHED_P3_RESET                   0x000003FFu
+#define RDG_FFT_SCHED_P3_RESET                   0x000003FEu
 #define RDG_FFT_SCHED_P3_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P3_SCHED_MASK              0x000003FFu
 
 /* FFT_SCHED_P4 */
 #define RDG_FFT_SCHED_P4_OFFSET                  0x09Cu
-#define RDG_FFT_SCHED_P4_RESET                   0x000003FFu
+#define RDG_FFT_SCHED_P4_RESET                   0x000003FEu
 #define RDG_FFT_SCHED_P4_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P4_SCHED_MASK              0x000003FFu
 

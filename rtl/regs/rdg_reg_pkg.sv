@@ -144,14 +144,14 @@ package rdg_reg_pkg;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5244_4746;
   localparam logic [LEN_W-1:0] RST_ACQ_LEN = LEN_W'(REC_LEN_MIN);
   localparam logic [DC_SHIFT_W-1:0] RST_DC_SHIFT = 4'd8;
-  localparam logic [PITCH_W-1:0] RST_ARRAY_PITCH = '0;
-  localparam logic [RATE_W-1:0] RST_ADC_RATE = '0;
+  localparam logic [PITCH_W-1:0] RST_ARRAY_PITCH = 16'd5033;
+  localparam logic [RATE_W-1:0] RST_ADC_RATE = 16'd19531;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_DEAD = '0;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_HOT = '0;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_IMP = '0;
   localparam logic [DET_W-1:0] RST_DET_GAIN = '0;
   localparam logic [DET_W-1:0] RST_DET_RANGE = '0;
-  localparam logic [SCHED_W-1:0] RST_FFT_SCHED = '1;
+  localparam logic [SCHED_W-1:0] RST_FFT_SCHED = 10'h3FE;
 
   // ---------------------------------------------------------------------------
   // Configuration outputs

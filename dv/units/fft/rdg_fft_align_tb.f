@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/fft/fft.f
+dv/units/fft/rdg_fft_model_pkg.sv
+dv/units/fft/rdg_fft_align_tb.sv

@@ -1,0 +1,291 @@
+// =============================================================================
+// rdg_fft_align_tb.sv : input aligner testbench with random exponent tables
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module rdg_fft_align_tb #(
+    parameter int NUM_LANES = 4
+);
+
+  import rdg_pkg::*;
+  import rdg_fft_pkg::*;
+  import rdg_fft_model_pkg::*;
+
+  localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES;
+
+  int                       stall_in = 0;
+  int                       stall_out = 0;
+  int                       errors = 0;
+  longint                   cycle = 0;
+  longint                   watchdog_limit = 0;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic                     start = 1'b0;
+  logic                     flush = 1'b0;
+  pass_e                    pass = PASS_AXIAL;
+  logic                     in_valid = 1'b0;
+  logic                     in_ready;
+  cplx16_t                  in_data            [NUM_LANES];
+  logic    [   STRIP_W-1:0] in_strip = '0;
+  logic    [    LINE_W-1:0] in_line = '0;
+  logic    [     POS_W-1:0] in_pos = '0;
+  logic                     in_last = 1'b0;
+  logic                     out_valid;
+  logic                     out_ready = 1'b0;
+  cplx16_t                  out_data           [NUM_LANES];
+  logic    [   STRIP_W-1:0] out_strip;
+  logic    [    LINE_W-1:0] out_line;
+  logic    [     POS_W-1:0] out_pos;
+  logic                     out_last;
+  logic                     exp_valid = 1'b0;
+  logic    [LOG2_N_MAX-1:0] exp_line = '0;
+  exp_t                     exp_value = '0;
+  exp_t                     align_exp;
+  exp_t                     pass_exp_max;
+
+  always #5 clk = !clk;
+
+  rdg_fft_align #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_flush       (flush),
+      .i_pass        (pass),
+      .i_valid       (in_valid),
+      .o_ready       (in_ready),
+      .i_data        (in_data),
+      .i_strip       (in_strip),
+      .i_line        (in_line),
+      .i_pos         (in_pos),
+      .i_last        (in_last),
+      .o_valid       (out_valid),
+      .i_ready       (out_ready),
+      .o_data        (out_data),
+      .o_strip       (out_strip),
+      .o_line        (out_line),
+      .o_pos         (out_pos),
+      .o_last        (out_last),
+      .i_exp_valid   (exp_valid),
+      .i_exp_line    (exp_line),
+      .i_exp         (exp_value),
+      .o_align_exp   (align_exp),
+      .o_pass_exp_max(pass_exp_max)
+  );
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if ((watchdog_limit > 0) && (cycle > watchdog_limit)) begin
+      $display("TEST FAILED: cycle watchdog expired at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n && (in_ready || out_valid)) begin
+      error("handshake offered while in reset");
+    end
+  end
+
+  function automatic void error(string message);
+    errors++;
+    $error("%s", message);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One pass: stream lines of `size` positions while the engine side writes
+  // `next_lines` random exponents; `table_prev` holds the previous pass
+  // ---------------------------------------------------------------------------
+  task automatic run_pass(input int pass_number, input int lines, input int size,
+                          input int prev_lines, input int table_prev[], input int next_lines,
+                          output int table_next[]);
+    int    beats = lines * size / NUM_LANES;
+    int    strip_beats = INTERLEAVE * size;
+    int    common = 0;
+    cval_t sent                             [$] [NUM_LANES];
+    int    sent_pos                         [$];
+    int    received = 0;
+    int    next_max;
+    int    dummy_sats = 0;
+
+    // Common exponent of this pass
+    if (pass_number != 1) begin
+      for (int l = 0; l < prev_lines; l++) begin
+        if ((l == 0) || (table_prev[l] > common)) common = table_prev[l];
+      end
+    end
+
+    table_next = new[next_lines];
+    foreach (table_next[l]) table_next[l] = $urandom_range(40) - 25;
+    next_max = 0;
+    foreach (table_next[l]) begin
+      if ((l == 0) || (table_next[l] > next_max)) next_max = table_next[l];
+    end
+
+    @(negedge clk);
+    pass  = pass_e'(pass_number - 1);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    #1;
+    if (int'(align_exp) != common) begin
+      error($sformatf("pass %0d: common exponent %0d, expected %0d", pass_number, align_exp, common
+            ));
+    end
+    watchdog_limit = cycle + 20 * beats + 2000;
+
+    fork
+      // Input beats
+      begin
+        int beat;
+        int position;
+        bit accepted;
+        beat = 0;
+        while (beat < beats) begin
+          position = (beat % strip_beats) / INTERLEAVE;
+          if (!in_valid) in_valid = ($urandom_range(99) >= stall_in);
+          if (!accepted) begin
+            for (int l = 0; l < NUM_LANES; l++) begin
+              in_data[l].re = 16'($urandom);
+              in_data[l].im = 16'($urandom);
+            end
+          end
+          in_strip = STRIP_W'(beat / strip_beats);
+          in_line  = LINE_W'((beat % INTERLEAVE) * NUM_LANES);
+          in_pos   = POS_W'(position);
+          in_last  = ((beat % strip_beats) == strip_beats - 1);
+          #1;
+          accepted = in_valid && in_ready;
+          if (accepted) begin
+            cval_t element[NUM_LANES];
+            for (int l = 0; l < NUM_LANES; l++) begin
+              element[l].re = longint'(in_data[l].re);
+              element[l].im = longint'(in_data[l].im);
+            end
+            sent.push_back(element);
+            sent_pos.push_back(position);
+          end
+          @(negedge clk);
+          if (accepted) begin
+            beat++;
+            in_valid = 1'b0;
+          end
+        end
+        in_valid = 1'b0;
+      end
+
+      // Output beats
+      begin
+        while (received < beats) begin
+          out_ready = ($urandom_range(99) >= stall_out);
+          #1;
+          if (out_valid && out_ready) begin
+            int    position;
+            int    shift;
+            cval_t element[NUM_LANES];
+            position = sent_pos.pop_front();
+            element = sent.pop_front();
+            shift = 0;
+            if ((pass_number != 1) && (position < prev_lines)) begin
+              shift = common - table_prev[position];
+              if (shift > 16) shift = 16;
+            end
+            if (out_pos != POS_W'(position)) begin
+              error($sformatf("beat %0d: position %0d, expected %0d", received, out_pos, position));
+            end
+            for (int l = 0; l < NUM_LANES; l++) begin
+              longint expected_re = sat(rnd(element[l].re, shift), 16, dummy_sats);
+              longint expected_im = sat(rnd(element[l].im, shift), 16, dummy_sats);
+              if ((longint'(out_data[l].re) != expected_re) ||
+                  (longint'(out_data[l].im) != expected_im)) begin
+                error($sformatf(
+                      "beat %0d lane %0d pos %0d: got (%0d, %0d), expected (%0d, %0d)",
+                      received,
+                      l,
+                      position,
+                      out_data[l].re,
+                      out_data[l].im,
+                      expected_re,
+                      expected_im
+                      ));
+              end
+            end
+            received++;
+          end
+          @(negedge clk);
+        end
+        out_ready = 1'b0;
+      end
+
+      // Exponent writes of this pass, in strip order with random gaps
+      begin
+        int line;
+        line = 0;
+        while (line < next_lines) begin
+          exp_valid = ($urandom_range(3) == 0);
+          exp_line  = LOG2_N_MAX'(line);
+          exp_value = exp_t'(table_next[line]);
+          @(negedge clk);
+          if (exp_valid) line++;
+        end
+        exp_valid = 1'b0;
+      end
+    join
+
+    watchdog_limit = 0;
+    if (dummy_sats != 0) error("aligned value left the 16-bit range");
+    if (int'(pass_exp_max) != next_max) begin
+      error($sformatf(
+            "pass %0d: largest exponent %0d, expected %0d", pass_number, pass_exp_max, next_max));
+    end
+    $display("pass %0d: %0d beats, common exponent %0d, largest written %0d", pass_number, beats,
+             common, next_max);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int table_1[];
+    int table_2[];
+    int table_3[];
+    int table_4[];
+    int n;
+
+    void'($value$plusargs("stall_in=%d", stall_in));
+    void'($value$plusargs("stall_out=%d", stall_out));
+    n = 6;
+    void'($value$plusargs("log2n=%d", n));
+
+    for (int l = 0; l < NUM_LANES; l++) in_data[l] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // The four passes of a job: 64 channels of N, N rows of 128 with
+    // aperture padding, 128 columns of N, N rows of 128
+    run_pass(1, 64, 1 << n, 0, table_4, 64, table_1);
+    run_pass(2, 1 << n, 128, 64, table_1, 1 << n, table_2);
+    run_pass(3, 128, 1 << n, 1 << n, table_2, 128, table_3);
+    run_pass(4, 1 << n, 128, 128, table_3, 0, table_4);
+
+    repeat (10) @(negedge clk);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "mismatches");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,10 @@
+rtl/rdg_pkg.sv
+rtl/fft/rdg_fft_pkg.sv
+rtl/fft/rdg_fft_twiddle_rom.sv
+rtl/fft/rdg_fft_bfly.sv
+rtl/fft/rdg_fft_twmul.sv
+rtl/fft/rdg_fft_lane.sv
+rtl/fft/rdg_fft_ctrl.sv
+rtl/fft/rdg_fft_obuf.sv
+rtl/fft/rdg_fft_engine.sv
+rtl/fft/rdg_fft_align.sv

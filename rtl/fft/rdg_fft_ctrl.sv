@@ -1,0 +1,437 @@
+// =============================================================================
+// rdg_fft_ctrl.sv : FFT step control, stage sequencing and twiddles
+// =============================================================================
+
+module rdg_fft_ctrl
+  import rdg_pkg::*;
+  import rdg_fft_pkg::*;
+#(
+    parameter  int NUM_LANES  = 4,
+    parameter  int MAX_LOG2   = 10,
+    localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES,
+    localparam int LOG2_I     = $clog2(INTERLEAVE),
+    localparam int NUM_TW     = num_twiddles(MAX_LOG2),
+    localparam int ADDR_W     = $clog2(stage_delay(MAX_LOG2, INTERLEAVE, 0) - 1),
+    localparam int ENTRY_W    = 3
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_start,
+    input  logic                       i_flush,
+    input  logic        [LOG2_N_W-1:0] i_log2_n,
+    input  logic                       i_inverse,
+    input  logic        [ SCHED_W-1:0] i_sched,
+    input  logic        [ LINES_W-1:0] i_lines,
+    input  logic                       i_valid,
+    input  logic        [ STRIP_W-1:0] i_strip,
+    input  logic        [  LINE_W-1:0] i_line,
+    input  logic        [   POS_W-1:0] i_pos,
+    input  logic                       i_last,
+    input  logic                       i_obuf_wr_ok,
+    input  logic                       i_obuf_idle,
+    output logic                       o_ready,
+    output logic                       o_step,
+    output logic                       o_inverse,
+    output logic        [ ENTRY_W-1:0] o_entry,
+    output stage_ctrl_t                o_stage_ctrl[MAX_LOG2],
+    output logic        [  ADDR_W-1:0] o_stage_addr[MAX_LOG2],
+    output twiddle_t                   o_twiddle   [  NUM_TW],
+    output logic                       o_tw_count  [  NUM_TW],
+    output logic                       o_wr_en,
+    output logic                       o_done
+);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_FEED,
+    ST_DRAIN,
+    ST_FINISH
+  } state_e;
+
+  state_e                     state_r;
+  state_e                     state_nxt;
+  logic        [LOG2_N_W-1:0] log2_n_r;
+  logic                       inverse_r;
+  logic        [ ENTRY_W-1:0] entry_r;
+  logic        [MAX_LOG2-1:0] shift_mask_r;
+  step_t                      total_r;
+  step_t                      in_count_r;
+  step_t                      out_count_r;
+  logic                       out_real_r;
+  step_t                      stage_count_r[MAX_LOG2];
+  stage_ctrl_t                stage_ctrl_r [MAX_LOG2];
+  logic        [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
+  logic                       step;
+  logic                       feed_ready;
+  logic                       done_r;
+
+  // ---------------------------------------------------------------------------
+  // Offsets for the entry stage
+  // ---------------------------------------------------------------------------
+  function automatic int entry_base(logic [ENTRY_W-1:0] entry);
+    int base;
+    base = 0;
+    for (int u = 0; u <= MAX_LOG2 - LOG2_N_MIN; u++) begin
+      if (int'(entry) == u) begin
+        base = stage_base(MAX_LOG2, INTERLEAVE, u);
+      end
+    end
+    return base;
+  endfunction
+
+  // Beat index at the input of stage t when the first beat enters
+  function automatic step_t stage_start(logic [ENTRY_W-1:0] entry, int t);
+    return step_t'(entry_base(entry) - stage_base(MAX_LOG2, INTERLEAVE, t) - 1);
+  endfunction
+
+  function automatic logic in_pass(step_t count, step_t total);
+    return (count >= 0) && (count < total);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pass configuration
+  // ---------------------------------------------------------------------------
+  logic  [ ENTRY_W-1:0] start_entry;
+  step_t                start_total;
+  logic  [MAX_LOG2-1:0] start_mask;
+
+  assign start_entry = ENTRY_W'(MAX_LOG2 - int'(i_log2_n));
+  assign start_total = step_t'((STEP_W'(i_lines) << i_log2_n) >> $clog2(NUM_LANES));
+
+  always_comb begin
+    start_mask = '0;
+    for (int t = 0; t < MAX_LOG2; t++) begin
+      if ((t >= int'(start_entry)) && (t - int'(start_entry) < SCHED_W)) begin
+        start_mask[t] = i_sched[t-int'(start_entry)];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log2_n_r     <= LOG2_N_W'(MAX_LOG2);
+      inverse_r    <= 1'b0;
+      entry_r      <= '0;
+      shift_mask_r <= '0;
+      total_r      <= '0;
+    end else if (i_start) begin
+      log2_n_r     <= i_log2_n;
+      inverse_r    <= i_inverse;
+      entry_r      <= start_entry;
+      shift_mask_r <= start_mask;
+      total_r      <= start_total;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass state
+  // ---------------------------------------------------------------------------
+  assign feed_ready = !out_real_r || i_obuf_wr_ok;
+
+  always_comb begin
+    step = 1'b0;
+    unique case (state_r)
+      ST_FEED:  step = i_valid && feed_ready;
+      ST_DRAIN: step = feed_ready;
+      default:  step = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_IDLE: begin
+        if (i_start) begin
+          state_nxt = ST_FEED;
+        end
+      end
+      ST_FEED: begin
+        if (step && (in_count_r == total_r - 1)) begin
+          state_nxt = ST_DRAIN;
+        end
+      end
+      ST_DRAIN: begin
+        if (step && out_real_r && (out_count_r == total_r - 1)) begin
+          state_nxt = ST_FINISH;
+        end
+      end
+      ST_FINISH: begin
+        if (i_obuf_idle) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+      default: state_nxt = ST_IDLE;
+    endcase
+    if (i_flush) begin
+      state_nxt = ST_IDLE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      done_r  <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      done_r  <= (state_r == ST_FINISH) && (state_nxt == ST_IDLE) && !i_flush;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat counters
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_count_r  <= '0;
+      out_count_r <= '0;
+      out_real_r  <= 1'b0;
+    end else if (i_start) begin
+      in_count_r <= '0;
+      out_count_r <= step_t'(entry_base(
+          start_entry
+      ) - stage_base(
+          MAX_LOG2, INTERLEAVE, MAX_LOG2
+      ) - 1);
+      out_real_r <= 1'b0;
+    end else if (step) begin
+      in_count_r  <= in_count_r + step_t'(state_r == ST_FEED);
+      out_count_r <= out_count_r + 1;
+      out_real_r  <= in_pass(out_count_r + 1, total_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage counters and controls
+  // ---------------------------------------------------------------------------
+  for (genvar t = 0; t < MAX_LOG2; t++) begin : g_stage
+    localparam int R = MAX_LOG2 - t;
+    localparam int PHASE_BIT = R - 1 + LOG2_I;
+    localparam int DELAY = stage_delay(MAX_LOG2, INTERLEAVE, t);
+
+    step_t                      count_nxt;
+    stage_ctrl_t                ctrl_nxt;
+    logic        [LOG2_N_W-1:0] log2_n_use;
+
+    assign log2_n_use = i_start ? i_log2_n : log2_n_r;
+
+    always_comb begin
+      if (i_start) begin
+        count_nxt = stage_start(start_entry, t);
+      end else begin
+        count_nxt = stage_count_r[t] + 1;
+      end
+      ctrl_nxt.fill  = !count_nxt[PHASE_BIT];
+      ctrl_nxt.shift = i_start ? start_mask[t] : shift_mask_r[t];
+      ctrl_nxt.count = in_pass(count_nxt, i_start ? start_total : total_r);
+      if ((R % 2 == 1) && (R < MAX_LOG2)) begin
+        ctrl_nxt.rotate = count_nxt[PHASE_BIT] && count_nxt[PHASE_BIT+1] && (R < int'(log2_n_use));
+      end else begin
+        ctrl_nxt.rotate = 1'b0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stage_count_r[t] <= '0;
+        stage_ctrl_r[t]  <= '0;
+      end else if (i_start || step) begin
+        stage_count_r[t] <= count_nxt;
+        stage_ctrl_r[t]  <= ctrl_nxt;
+      end
+    end
+
+    // Delay line address
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stage_addr_r[t] <= '0;
+      end else if (step) begin
+        if (stage_addr_r[t] == ADDR_W'(DELAY - 2)) begin
+          stage_addr_r[t] <= '0;
+        end else begin
+          stage_addr_r[t] <= stage_addr_r[t] + 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Twiddle generators
+  // ---------------------------------------------------------------------------
+  for (genvar t = 0; t < MAX_LOG2; t++) begin : g_twiddle
+    if (has_twiddle(MAX_LOG2, t)) begin : g_present
+      localparam int R = MAX_LOG2 - t;
+      localparam int TW = twiddle_index(MAX_LOG2, t);
+      localparam int DELAY = stage_delay(MAX_LOG2, INTERLEAVE, t);
+
+      step_t                     lead_r;
+      step_t                     lead_nxt;
+      logic     [     POS_W-1:0] position;
+      logic     [         R-2:0] n3;
+      logic     [           1:0] multiple;
+      logic     [  TW_EXP_W-1:0] exponent;
+      logic     [  TW_EXP_W-1:0] exponent_r;
+      logic                      count1_r;
+      logic                      count2_r;
+      logic                      count3_r;
+      logic     [           1:0] quadrant_r;
+      logic     [TW_VALUE_W-1:0] cos_value;
+      logic     [TW_VALUE_W-1:0] sin_value;
+      twiddle_t                  twiddle_r;
+      logic     [TW_INDEX_W-1:0] rom_index;
+
+      // The lead counter runs TW_LEAD steps ahead of the multiplier input
+      always_comb begin
+        if (i_start) begin
+          lead_nxt = stage_start(start_entry, t) - step_t'(DELAY + 1 - TW_LEAD);
+        end else begin
+          lead_nxt = lead_r + 1;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          lead_r <= '0;
+        end else if (i_start || step) begin
+          lead_r <= lead_nxt;
+        end
+      end
+
+      // Exponent on the 1,024-point circle
+      assign position = POS_W'(lead_r >>> LOG2_I) & POS_W'((1 << log2_n_r) - 1);
+      assign n3 = position[R-2:0];
+      assign multiple = {position[R-1], (R < LOG2_N_MAX) ? position[R] : 1'b0};
+
+      always_comb begin
+        unique case (multiple)
+          2'd0: exponent = '0;
+          2'd1: exponent = TW_EXP_W'(n3);
+          2'd2: exponent = TW_EXP_W'(n3) << 1;
+          default: exponent = TW_EXP_W'(n3) + (TW_EXP_W'(n3) << 1);
+        endcase
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (step) begin
+          exponent_r <= exponent << (TW_TABLE_LOG2 - 1 - R);
+          quadrant_r <= exponent_r[TW_EXP_W-1-:2];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          count1_r <= 1'b0;
+          count2_r <= 1'b0;
+          count3_r <= 1'b0;
+        end else if (i_start) begin
+          count1_r <= 1'b0;
+          count2_r <= 1'b0;
+          count3_r <= 1'b0;
+        end else if (step) begin
+          count1_r <= in_pass(lead_r, total_r);
+          count2_r <= count1_r;
+          count3_r <= count2_r;
+        end
+      end
+
+      // Table
+      assign rom_index = exponent_r[TW_INDEX_W-1:0];
+
+      rdg_fft_twiddle_rom u_rom (
+          .i_clk  (i_clk),
+          .i_en   (step),
+          .i_index(rom_index),
+          .o_cos  (cos_value),
+          .o_sin  (sin_value)
+      );
+
+      // Quadrant fold and conjugate
+      always_ff @(posedge i_clk) begin
+        if (step) begin
+          unique case (quadrant_r)
+            2'd0: begin
+              twiddle_r.re <= TW_W'(cos_value);
+              twiddle_r.im <= inverse_r ? TW_W'(sin_value) : -TW_W'(sin_value);
+            end
+            2'd1: begin
+              twiddle_r.re <= -TW_W'(sin_value);
+              twiddle_r.im <= inverse_r ? TW_W'(cos_value) : -TW_W'(cos_value);
+            end
+            default: begin
+              twiddle_r.re <= -TW_W'(cos_value);
+              twiddle_r.im <= inverse_r ? -TW_W'(sin_value) : TW_W'(sin_value);
+            end
+          endcase
+        end
+      end
+
+      assign o_twiddle[TW]  = twiddle_r;
+      assign o_tw_count[TW] = count3_r;
+
+      a_quadrant :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          step && count2_r |-> (quadrant_r != 2'd3))
+      else $error("%m: twiddle exponent past three quadrants");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_ready      = i_rst_n && (state_r == ST_FEED) && feed_ready;
+  assign o_step       = step;
+  assign o_inverse    = inverse_r;
+  assign o_entry      = entry_r;
+  assign o_stage_ctrl = stage_ctrl_r;
+  assign o_stage_addr = stage_addr_r;
+  assign o_wr_en      = step && out_real_r;
+  assign o_done       = done_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  logic [POS_W-1:0] expect_pos;
+  logic [LINE_W-1:0] expect_line;
+  logic [STRIP_W-1:0] expect_strip;
+  logic expect_last;
+
+  assign expect_pos = POS_W'((in_count_r >>> LOG2_I) & step_t'((1 << log2_n_r) - 1));
+  assign expect_line = LINE_W'(32'(in_count_r[LOG2_I-1:0]) * NUM_LANES);
+  assign expect_strip = STRIP_W'(in_count_r >>> (LOG2_I + int'(log2_n_r)));
+  assign expect_last = (expect_pos == POS_W'((1 << log2_n_r) - 1)) &&
+      (in_count_r[LOG2_I-1:0] == LOG2_I'(INTERLEAVE - 1));
+
+  a_input_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_FEED) && step |->
+      (i_pos == expect_pos) && (i_line == expect_line) && (i_strip == expect_strip) &&
+      (i_last == expect_last))
+  else
+    $error(
+        "%m: input beat out of order (pos %0d line %0d strip %0d, expected %0d %0d %0d)",
+        i_pos,
+        i_line,
+        i_strip,
+        expect_pos,
+        expect_line,
+        expect_strip
+    );
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE))
+  else $error("%m: pass started while busy");
+
+  a_size_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> (int'(i_log2_n) >= LOG2_N_MIN) && (int'(i_log2_n) <= MAX_LOG2))
+  else $error("%m: transform size 2^%0d out of range", i_log2_n);
+
+  a_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start |-> (i_lines != 0) && (i_lines[LINE_W-1:0] == '0) && (int'(i_lines) <= 1024))
+  else $error("%m: line count %0d is not a multiple of 16 up to 1024", i_lines);
+
+  a_no_write_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_obuf_wr_ok)
+  else $error("%m: lane output written into a full output buffer");
+
+endmodule

@@ -1,0 +1,222 @@
+// =============================================================================
+// rdg_fft_engine.sv : FFT engine, lanes with output buffers
+// =============================================================================
+
+module rdg_fft_engine
+  import rdg_pkg::*;
+  import rdg_fft_pkg::*;
+#(
+    parameter int NUM_LANES    = 4,
+    parameter int FFT_MAX_LOG2 = 10
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // Pass control
+    input  logic                      i_start,
+    input  logic                      i_flush,
+    input  pass_e                     i_pass,
+    input  logic    [   LOG2_N_W-1:0] i_log2_n,
+    input  logic                      i_inverse,
+    input  logic    [    SCHED_W-1:0] i_sched,
+    input  exp_t                      i_out_exp,
+    input  exp_t                      i_align_exp,
+    input  logic    [    LINES_W-1:0] i_lines,
+    output logic                      o_done,
+    // Element stream in
+    input  logic                      i_valid,
+    output logic                      o_ready,
+    input  cplx16_t                   i_data           [NUM_LANES],
+    input  logic    [    STRIP_W-1:0] i_strip,
+    input  logic    [     LINE_W-1:0] i_line,
+    input  logic    [      POS_W-1:0] i_pos,
+    input  logic                      i_last,
+    // Element stream out
+    output logic                      o_valid,
+    input  logic                      i_ready,
+    output cplx16_t                   o_data           [NUM_LANES],
+    output logic    [    STRIP_W-1:0] o_strip,
+    output logic    [     LINE_W-1:0] o_line,
+    output logic    [      POS_W-1:0] o_pos,
+    output logic                      o_last,
+    // Line exponents
+    output logic                      o_exp_valid,
+    output logic    [ LOG2_N_MAX-1:0] o_exp_line,
+    output exp_t                      o_exp,
+    // Saturation events
+    output logic    [SAT_COUNT_W-1:0] o_sat_count,
+    output logic    [ALIGN_SAT_W-1:0] o_align_sat_count
+);
+
+  localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES;
+  localparam int NUM_TW = num_twiddles(FFT_MAX_LOG2);
+  localparam int ADDR_W = $clog2(stage_delay(FFT_MAX_LOG2, INTERLEAVE, 0) - 1);
+  localparam int ENTRY_W = 3;
+  localparam int LANE_SAT_W = 6;
+
+  logic                          step;
+  logic                          inverse;
+  logic        [    ENTRY_W-1:0] entry;
+  stage_ctrl_t                   stage_ctrl  [FFT_MAX_LOG2];
+  logic        [     ADDR_W-1:0] stage_addr  [FFT_MAX_LOG2];
+  twiddle_t                      twiddle     [      NUM_TW];
+  logic                          tw_count    [      NUM_TW];
+  logic                          wr_en;
+  logic                          wr_ok;
+  logic                          obuf_idle;
+  cplx18_t                       lane_data   [   NUM_LANES];
+  logic        [ LANE_SAT_W-1:0] lane_sat    [   NUM_LANES];
+  logic        [SAT_COUNT_W-1:0] obuf_sat;
+  logic        [SAT_COUNT_W-1:0] sat_sum;
+  logic        [SAT_COUNT_W-1:0] sat_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Control
+  // ---------------------------------------------------------------------------
+  rdg_fft_ctrl #(
+      .NUM_LANES(NUM_LANES),
+      .MAX_LOG2 (FFT_MAX_LOG2)
+  ) u_ctrl (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_flush     (i_flush),
+      .i_log2_n    (i_log2_n),
+      .i_inverse   (i_inverse),
+      .i_sched     (i_sched),
+      .i_lines     (i_lines),
+      .i_valid     (i_valid),
+      .i_strip     (i_strip),
+      .i_line      (i_line),
+      .i_pos       (i_pos),
+      .i_last      (i_last),
+      .i_obuf_wr_ok(wr_ok),
+      .i_obuf_idle (obuf_idle),
+      .o_ready     (o_ready),
+      .o_step      (step),
+      .o_inverse   (inverse),
+      .o_entry     (entry),
+      .o_stage_ctrl(stage_ctrl),
+      .o_stage_addr(stage_addr),
+      .o_twiddle   (twiddle),
+      .o_tw_count  (tw_count),
+      .o_wr_en     (wr_en),
+      .o_done      (o_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    rdg_fft_lane #(
+        .MAX_LOG2  (FFT_MAX_LOG2),
+        .INTERLEAVE(INTERLEAVE)
+    ) u_lane (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_step      (step),
+        .i_inverse   (inverse),
+        .i_entry     (entry),
+        .i_stage_ctrl(stage_ctrl),
+        .i_stage_addr(stage_addr),
+        .i_twiddle   (twiddle),
+        .i_tw_count  (tw_count),
+        .i_data      (i_data[l]),
+        .o_data      (lane_data[l]),
+        .o_sat_count (lane_sat[l])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output buffers
+  // ---------------------------------------------------------------------------
+  rdg_fft_obuf #(
+      .NUM_LANES(NUM_LANES),
+      .MAX_LOG2 (FFT_MAX_LOG2)
+  ) u_obuf (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (i_start),
+      .i_flush          (i_flush),
+      .i_pass           (i_pass),
+      .i_log2_n         (i_log2_n),
+      .i_sched          (i_sched),
+      .i_lines          (i_lines),
+      .i_align_exp      (i_align_exp),
+      .i_out_exp        (i_out_exp),
+      .i_wr_en          (wr_en),
+      .i_wr_data        (lane_data),
+      .o_wr_ok          (wr_ok),
+      .o_idle           (obuf_idle),
+      .o_valid          (o_valid),
+      .i_ready          (i_ready),
+      .o_data           (o_data),
+      .o_strip          (o_strip),
+      .o_line           (o_line),
+      .o_pos            (o_pos),
+      .o_last           (o_last),
+      .o_exp_valid      (o_exp_valid),
+      .o_exp_line       (o_exp_line),
+      .o_exp            (o_exp),
+      .o_sat_count      (obuf_sat),
+      .o_align_sat_count(o_align_sat_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Saturation count
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    sat_sum = obuf_sat;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      sat_sum += SAT_COUNT_W'(lane_sat[l]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_count_r <= '0;
+    end else begin
+      sat_count_r <= sat_sum;
+    end
+  end
+
+  assign o_sat_count = sat_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  if ((NUM_LANES != 4) && (NUM_LANES != 2)) begin : g_bad_lanes
+    $error("rdg_fft_engine: NUM_LANES must be 4 or 2");
+  end
+
+  if ((FFT_MAX_LOG2 != 10) && (FFT_MAX_LOG2 != 9)) begin : g_bad_size
+    $error("rdg_fft_engine: FFT_MAX_LOG2 must be 10 or 9");
+  end
+
+  a_ready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_ready && !o_valid)
+  else $error("%m: handshake offered during reset");
+
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_valid && !o_ready |=> i_valid)
+  else $error("%m: input valid dropped before it was accepted");
+
+  logic busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else if (i_flush || o_done) begin
+      busy_r <= 1'b0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+    end
+  end
+
+  a_config_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) busy_r && !o_done |-> $stable(
+      {i_pass, i_log2_n, i_inverse, i_sched, i_out_exp, i_align_exp, i_lines}
+  ))
+  else $error("%m: configuration changed during a pass");
+
+endmodule

@@ -1,0 +1,165 @@
+// =============================================================================
+// rdg_fft_pkg.sv : FFT engine types, widths and pipeline offsets
+// =============================================================================
+
+// Not every module of the unit uses every constant
+// verilator lint_off UNUSEDPARAM
+package rdg_fft_pkg;
+
+  import rdg_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Datapath widths
+  // ---------------------------------------------------------------------------
+  localparam int SUM_W = DATA_W + 2;
+  localparam int MAG_W = DATA_W - 1;
+  localparam int BITS_W = $clog2(MAG_W + 1);
+  localparam int LOG2_N_W = 4;
+  localparam int LINES_W = LOG2_N_MAX + 1;
+  localparam int STRIP_W = 6;
+  localparam int SCHED_W = 10;
+
+  // ---------------------------------------------------------------------------
+  // Twiddles
+  // ---------------------------------------------------------------------------
+  localparam int TW_INDEX_W = 8;
+  localparam int TW_VALUE_W = 17;
+  localparam int TW_W = 18;
+  localparam int TW_FRAC = 16;
+  localparam int TW_EXP_W = 10;
+  localparam int TW_TABLE_LOG2 = 10;
+  localparam int TW_LEAD = 3;
+  localparam int PROD_W = DATA_W + TW_W;
+
+  typedef struct packed {
+    logic signed [TW_W-1:0] im;
+    logic signed [TW_W-1:0] re;
+  } twiddle_t;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+  // Step counters are signed: a stage counts from minus its latency
+  localparam int STEP_W = 21;
+  localparam int STAGE_SAT_W = 3;
+  localparam int SAT_COUNT_W = 8;
+  localparam int ALIGN_SAT_W = 4;
+  localparam int SHIFT_W = 6;
+  localparam int SCALE_W = 2 * DATA_W;
+
+  typedef logic signed [STEP_W-1:0] step_t;
+
+  typedef struct packed {
+    logic fill;
+    logic rotate;
+    logic shift;
+    logic count;
+  } stage_ctrl_t;
+
+  // ---------------------------------------------------------------------------
+  // Stage geometry
+  // ---------------------------------------------------------------------------
+  // Delay of stage t in steps
+  function automatic int stage_delay(int max_log2, int interleave, int t);
+    return interleave << (max_log2 - 1 - t);
+  endfunction
+
+  // A twiddle multiplier follows stage t when r = max_log2 - t is odd and >= 3
+  function automatic bit has_twiddle(int max_log2, int t);
+    int r;
+    r = max_log2 - t;
+    return (r % 2 == 1) && (r >= 3);
+  endfunction
+
+  // Steps from the lane input register of stage 0 to the input of stage t
+  function automatic int stage_base(int max_log2, int interleave, int t);
+    int total;
+    total = 0;
+    for (int u = 0; u < t; u++) begin
+      total += stage_delay(max_log2, interleave, u) + 1;
+      if (has_twiddle(max_log2, u)) begin
+        total += 2;
+      end
+    end
+    return total;
+  endfunction
+
+  // Twiddle multipliers in the pipeline, and the index of the one after stage t
+  function automatic int num_twiddles(int max_log2);
+    int count;
+    count = 0;
+    for (int t = 0; t < max_log2; t++) begin
+      if (has_twiddle(max_log2, t)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int twiddle_index(int max_log2, int t);
+    int count;
+    count = 0;
+    for (int u = 0; u < t; u++) begin
+      if (has_twiddle(max_log2, u)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Number of significant magnitude bits of a one's-complement magnitude
+  function automatic logic [BITS_W-1:0] bit_length(logic [MAG_W-1:0] value);
+    logic [BITS_W-1:0] length;
+    length = '0;
+    for (int b = 0; b < MAG_W; b++) begin
+      if (value[b]) begin
+        length = BITS_W'(b + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  // One's-complement magnitude of an 18-bit component
+  function automatic logic [MAG_W-1:0] magnitude(logic signed [DATA_W-1:0] value);
+    return value[DATA_W-1] ? ~value[MAG_W-1:0] : value[MAG_W-1:0];
+  endfunction
+
+  // Reverse the low log2_n bits of a position
+  function automatic logic [POS_W-1:0] reverse_bits(logic [POS_W-1:0] value,
+                                                    logic [LOG2_N_W-1:0] log2_n);
+    logic [POS_W-1:0] reversed;
+    for (int b = 0; b < POS_W; b++) begin
+      reversed[b] = value[POS_W-1-b];
+    end
+    return reversed >> (POS_W - int'(log2_n));
+  endfunction
+
+  // Shift by a signed amount (left when positive) with rounding, saturated
+  // to 16 bits; the flag reports a saturation
+  function automatic logic [SAMPLE_W:0] scale_component(logic signed [DATA_W-1:0] value,
+                                                        logic signed [SHIFT_W-1:0] amount);
+    logic signed [SCALE_W-1:0] wide;
+    logic signed [SCALE_W-1:0] scaled;
+    logic signed [SAMPLE_W-1:0] result;
+    logic saturated;
+    wide = SCALE_W'(value);
+    if (amount >= 0) begin
+      scaled = wide <<< amount;
+    end else begin
+      scaled = (wide + (SCALE_W'(1) <<< (-amount - 1))) >>> (-amount);
+    end
+    saturated = 1'b0;
+    if (scaled > SCALE_W'(32767)) begin
+      result = 16'sh7fff;
+      saturated = 1'b1;
+    end else if (scaled < -SCALE_W'(32768)) begin
+      result = 16'sh8000;
+      saturated = 1'b1;
+    end else begin
+      result = SAMPLE_W'(scaled);
+    end
+    return {saturated, result};
+  endfunction
+
+endpackage
+// verilator lint_on UNUSEDPARAM

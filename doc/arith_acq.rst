@@ -163,8 +163,8 @@ are written as 0, because the writer has no input for channel health yet.
 
 An overrange pulse on lane ``l`` with phase ``p`` adds one to the count of
 channel ``4l + p``. Counts saturate at 65535. Every pulse up to and including
-the cycle of an end or abort counts toward that acquisition, and the counts
-restart at 0 in the next cycle. Pulses before a start therefore count toward
+the cycle that closes an acquisition (its end, its abort or a new start)
+counts toward it, and the counts restart at 0 in the next cycle. Pulses before a start therefore count toward
 the acquisition that the start opens, which covers the DDC's latency.
 
 The header values are captured in a snapshot at the end pulse, which is busy
@@ -246,7 +246,9 @@ Kept start            The slot at the newest pointer becomes FILLING, the newest
 
 A release with a used count of 0 is ignored. The sequencer must not issue one.
 A change of ``i_ring_slots`` moves both pointers to slot 0 and clears the used
-count. Software changes ``RING_SLOTS`` only while every slot is FREE.
+count in the cycle in which it is seen, so a start in that cycle (such as the
+first cycle after reset) takes slot 0. Software changes ``RING_SLOTS`` only
+while every slot is FREE.
 
 4. AXI manager
 ==============
@@ -285,7 +287,8 @@ o_axi_*, i_axi_*                                       AXI4 manager port of the 
 -----------------------
 
 Each cycle the manager accepts at most one write request and one read request,
-from the lowest-numbered client that presents one and is eligible. Priority is
+from the lowest-numbered client that presents one and is eligible. The write
+guard (section 4.5) is evaluated in the cycle of acceptance. Priority is
 fixed and a lower client can be held off for as long as a higher one keeps
 requesting. A write client is eligible when fewer than 16 write bursts are
 outstanding and it has no guard fault waiting (section 4.5). A read client is
@@ -347,12 +350,12 @@ dropped, and an assertion fires.
 
 The cycle counts of the following table hold with an idle manager and ready
 AXI. A request accepted from a client in cycle ``T`` appears on AXI in cycle
-``T + 2``.
+``T + 1``.
 
 ================================================ =========
 Path                                             Cycles
 ================================================ =========
-Client AW or AR accepted to AXI valid            2
+Client AW or AR accepted to AXI valid            1
 Burst's AW accepted to its first client W ready  1
 Client W beat accepted to AXI WVALID             1
 AXI B or R beat to the client                    1
@@ -381,15 +384,75 @@ assertions on in every test.
 Module           Property
 ================ ======================================================================
 rdg_slot_table   Slots from oldest to newest are used and the used count matches the
-                 pointers. An outcome only reaches a FILLING slot. A start is only kept
-                 on a FREE slot. No release with an empty ring
-rdg_acq_writer   The input order of section 2.2. The slot of every issued burst is
-                 FILLING. The writer's outstanding count stays within 0 to 16 and a
+                 pointers. Only a FILLING slot carries the discard bit. An outcome only
+                 reaches a FILLING slot. No release with an empty ring
+rdg_acq_writer   The input order of section 2.2, with every beat inside the record and
+                 never in the cycle of a start, end or abort. Legal L. The slot of every
+                 issued burst is FILLING. A slot is only taken when the writer no longer
+                 tracks it. The writer's outstanding count stays within 0 to 16 and a
                  response never arrives with none outstanding. Handshake stability on
-                 its AW and W outputs. The job queue never overflows
-rdg_acq_collect  No beat in two consecutive cycles. No read of a half that is not busy
+                 its AW and W outputs. The job queue never overflows, and no job is
+                 queued before its slot address is known
+rdg_acq_collect  No beat in two consecutive cycles
 rdg_axi_mgr      AXI valid held until ready with the payload stable (AW, W, AR). At
                  most 16 bursts outstanding each way. The client's last bit agrees with
                  the beat count. Client IDs, lengths and 4 KiB pages are legal. No
                  response for an unknown write ID
 ================ ======================================================================
+
+7. Unit tests
+=============
+
+The writer testbench (``dv/units/acq``) drives the DDC interface and plays
+the AXI manager with random ready, in-order responses of random latency and
+injected error responses. It acts as the sequencer and releases the oldest
+slot once it has an outcome. For every FILLED slot it compares every word of
+the record and of the header in its memory model with values computed from
+the acquisition number, channel and sample index and from the overrange pulses
+it drove. For every outcome it checks the state, flags, number and length of
+the entry, that the acquisition had ended or stopped, and that no response was
+still missing. It counts the three events against its own expectation. The
+manager testbench (``dv/units/axi``) runs four random write clients and three
+random read clients against an AXI memory that reorders responses across IDs,
+and checks data, response codes, routing, per-client order, priority, guard
+pulses, the outstanding peak and reset behaviour. The tests are listed in the
+following table. All of them passed when this document was last revised.
+
+=================== ===================================================================
+Test                Case
+=================== ===================================================================
+acq_basic           Eight acquisitions of random L, 80 % ready, latency up to 40
+acq_basic_fast      Ready always high, short latency
+acq_basic_slow      60 % AW ready, 70 % W ready, latency up to 120
+acq_long_1024       Three records of 1,024 samples
+acq_one_slot        A ring of one slot, released quickly
+acq_drop            Two slots and no release, so two starts are dropped, then recovery
+acq_abort           Abort with lost sync, restart by a start, short frame at the end,
+                    abort right after a start
+acq_overflow        AW held off until the double buffer overflows
+acq_slverr          SLVERR on a data burst and DECERR on a header burst
+acq_release_filling Release of a FILLING slot that then fills, and of one that aborts
+acq_reset           Reset in mid-acquisition, then a start in the first cycle after it
+axi_random          Random traffic on every client, 10 % guard faults, error responses
+axi_random_slow     40 % ready, latency up to 100
+axi_full_ready      Ready always high
+axi_outstanding     Latency of 150 to 250 cycles, so 16 bursts are outstanding each way
+axi_faults          40 % guard faults
+axi_no_errors       No guard faults and no error responses
+axi_reset           Reset in mid-traffic, then a write request in the first cycle after it
+=================== ===================================================================
+
+8. Limits
+=========
+
+The following points are known and accepted for this revision.
+
+* The header words for channel health (2 to 71) are written as 0, because the
+  writer has no input for them yet.
+* The flags of the end or abort pulse of an acquisition that was already
+  stopped are not recorded in its slot.
+* After an acquisition stops, W beats of its bursts that were already accepted
+  can carry data of the next acquisition, because its halves are released at
+  once. Only the stopped slot, which ends DAMAGED, receives them.
+* The writer issues at most one AW request every two cycles. A group needs one
+  every 32 cycles, so this does not limit throughput.

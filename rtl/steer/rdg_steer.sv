@@ -297,7 +297,7 @@ module rdg_steer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);
 
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (o_valid && !i_ready) |=> (o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (o_valid && !i_ready && !i_flush) |=> (o_valid && $stable(
       o_data
   ) && $stable(
       o_pos

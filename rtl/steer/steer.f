@@ -1,3 +1,4 @@
+rtl/rdg_pkg.sv
 rtl/stolt/rdg_stolt_pkg.sv
 rtl/steer/rdg_en_delay.sv
 rtl/steer/rdg_sincos_rom.sv

@@ -1,0 +1,5 @@
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/stolt/stolt.f
+dv/units/stolt/rdg_stolt_model_pkg.sv
+dv/units/stolt/tb_stolt.sv

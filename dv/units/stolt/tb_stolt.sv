@@ -1,0 +1,407 @@
+// =============================================================================
+// tb_stolt.sv : Stolt interpolator testbench against the bit-exact model
+// =============================================================================
+
+module tb_stolt;
+  import rdg_pkg::*;
+  import rdg_stolt_pkg::*;
+  import rdg_stolt_model_pkg::*;
+
+  localparam int NUM_LANES = 4;
+  localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
+  localparam int SAT_W = $clog2(2 * NUM_LANES + 1);
+  localparam int WATCHDOG = 400000;
+  localparam real PI = 3.14159265358979323846;
+
+  logic                          clk;
+  logic                          rst_n;
+  logic                          start;
+  logic                          flush;
+  logic                          done;
+  job_const_t                    jc;
+  logic                          in_valid;
+  logic                          in_ready;
+  cplx16_t    [NUM_LANES-1:0]    in_data;
+  logic       [  STRIP_W-1:0]    in_strip;
+  logic       [   LINE_W-1:0]    in_line;
+  logic       [    POS_W-1:0]    in_pos;
+  logic                          in_last;
+  logic                          out_valid;
+  logic                          out_ready;
+  cplx16_t    [NUM_LANES-1:0]    out_data;
+  logic       [  STRIP_W-1:0]    out_strip;
+  logic       [   LINE_W-1:0]    out_line;
+  logic       [    POS_W-1:0]    out_pos;
+  logic                          out_last;
+  logic       [    SAT_W-1:0]    sat_inc;
+  logic                          share_valid;
+  logic       [   MANT_W-1:0]    share_mant;
+  logic                          share_out_valid;
+  logic       [  RECIP_W-1:0]    share_recip;
+
+  rdg_stolt #(
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_start      (start),
+      .i_const      (jc),
+      .i_flush      (flush),
+      .o_done       (done),
+      .i_valid      (in_valid),
+      .o_ready      (in_ready),
+      .i_data       (in_data),
+      .i_strip      (in_strip),
+      .i_line       (in_line),
+      .i_pos        (in_pos),
+      .i_last       (in_last),
+      .o_valid      (out_valid),
+      .i_ready      (out_ready),
+      .o_data       (out_data),
+      .o_strip      (out_strip),
+      .o_line       (out_line),
+      .o_pos        (out_pos),
+      .o_last       (out_last),
+      .o_sat_inc    (sat_inc),
+      .i_share_valid(share_valid),
+      .i_share_mant (share_mant),
+      .o_share_valid(share_out_valid),
+      .o_share_recip(share_recip)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Clock, watchdog, settings
+  // ---------------------------------------------------------------------------
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  int    cycles;
+  int    errors;
+  int    log2_n;
+  int    n_points;
+  int    in_stall;
+  int    out_stall;
+  string test_case;
+  stolt_const_t model_const;
+  cplx_t column[LAT_SIZE][];
+  int    expected_sat;
+  int    seen_sat;
+  int    valid_bins;
+  int    evanescent_columns;
+  int    max_refill;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) begin
+      $display("watchdog expired after %0d cycles", cycles);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Constants of a case
+  // ---------------------------------------------------------------------------
+  task automatic set_case(input real angle_deg, input real rho, input int demod, input int band_lo,
+                          input int band_hi, input int rec_len);
+    real theta;
+    real a_real;
+    real b_real;
+    theta  = angle_deg * PI / 180.0;
+    a_real = 4.0 * (2.0 - $cos(theta)) / ((1.0 + $cos(theta)) ** 2);
+    b_real = ((n_points / (128.0 * rho)) ** 2) / (1.0 + $cos(theta) + $sin(theta) ** 2);
+    jc = '0;
+    jc.a = A_W'(longint'($floor(a_real * 16777216.0 + 0.5)));
+    jc.b_factor = B_W'(longint'($floor(b_real * 16777216.0 + 0.5)));
+    jc.f_base = FBASE_W'((longint'(2 * demod - 16384) <<< log2_n) >>> 7);
+    jc.row_lo = ROW_W'(band_lo + n_points / 2);
+    jc.row_hi = ROW_W'(band_hi + n_points / 2);
+    jc.rstep = RSTEP_W'(rec_len << (10 - log2_n));
+    jc.log2_n = LOG2N_W'(log2_n);
+    model_const.a = longint'(jc.a);
+    model_const.b_factor = longint'(jc.b_factor);
+    model_const.f_base = longint'($signed(jc.f_base));
+    model_const.row_lo = int'($signed(jc.row_lo));
+    model_const.row_hi = int'($signed(jc.row_hi));
+    model_const.rstep = longint'(jc.rstep);
+    $display("case %s: a %0d b %0d f_base %0d rows %0d..%0d rstep %0d", test_case, jc.a,
+             jc.b_factor, $signed(jc.f_base), model_const.row_lo, model_const.row_hi, jc.rstep);
+  endtask
+
+  task automatic fill_columns(input int full_scale);
+    for (int q = 0; q < LAT_SIZE; q++) begin
+      column[q] = new[n_points];
+      for (int r = 0; r < n_points; r++) begin
+        if (full_scale != 0 && ($urandom_range(3) == 0)) begin
+          column[q][r].re = $urandom_range(1) ? 32767 : -32768;
+          column[q][r].im = $urandom_range(1) ? 32767 : -32768;
+        end else begin
+          column[q][r].re = $signed($urandom_range(40000)) - 20000;
+          column[q][r].im = $signed($urandom_range(40000)) - 20000;
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Driver
+  // ---------------------------------------------------------------------------
+  task automatic drive_pass();
+    for (int g = 0; g < LAT_SIZE / LINES_IN_FLIGHT; g++) begin
+      for (int r = 0; r < n_points; r++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          while ($urandom_range(99) < in_stall) begin
+            in_valid <= 1'b0;
+            @(posedge clk);
+          end
+          in_valid <= 1'b1;
+          in_strip <= STRIP_W'(g);
+          in_line  <= LINE_W'(s * NUM_LANES);
+          in_pos   <= POS_W'(r);
+          in_last  <= (r == n_points - 1) && (s == SLOTS - 1);
+          for (int l = 0; l < NUM_LANES; l++) begin
+            in_data[l].re <= SAMPLE_W'(column[g*16+s*NUM_LANES+l][r].re);
+            in_data[l].im <= SAMPLE_W'(column[g*16+s*NUM_LANES+l][r].im);
+          end
+          @(posedge clk);
+          while (!in_ready) @(posedge clk);
+        end
+      end
+    end
+    in_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitor
+  // ---------------------------------------------------------------------------
+  int beats_seen;
+  int last_j0[LAT_SIZE];
+
+  task automatic check_pass();
+    int total;
+    total = LAT_SIZE * n_points / NUM_LANES;
+    beats_seen = 0;
+    while (beats_seen < total) begin
+      out_ready <= ($urandom_range(99) >= out_stall);
+      @(posedge clk);
+      if (sat_inc != 0) seen_sat += int'(sat_inc);
+      if (out_valid && out_ready) begin
+        int g;
+        int s;
+        int k;
+        g = beats_seen / (n_points * SLOTS);
+        k = (beats_seen / SLOTS) % n_points;
+        s = beats_seen % SLOTS;
+        if (out_strip != STRIP_W'(g) || out_line != LINE_W'(s * NUM_LANES) ||
+            out_pos != POS_W'(k) || out_last != ((k == n_points - 1) && (s == SLOTS - 1))) begin
+          errors++;
+          $error("beat %0d: order strip %0d line %0d pos %0d, expected %0d %0d %0d", beats_seen,
+                 out_strip, out_line, out_pos, g, s * NUM_LANES, k);
+        end
+        for (int l = 0; l < NUM_LANES; l++) begin
+          int q;
+          int kx;
+          stolt_bin_t bin;
+          q   = g * 16 + s * NUM_LANES + l;
+          kx  = (q < 64) ? q : q - 128;
+          bin = stolt_bin(model_const, k, kx, column[q], expected_sat);
+          if (bin.valid) begin
+            valid_bins++;
+            if (k > 0 && last_j0[q] >= 0 && bin.j0 - last_j0[q] > max_refill) begin
+              max_refill = bin.j0 - last_j0[q];
+            end
+            last_j0[q] = bin.j0;
+          end else if (k == 0) begin
+            last_j0[q] = -1;
+          end
+          if ($signed(out_data[l].re) != bin.y.re || $signed(out_data[l].im) != bin.y.im) begin
+            errors++;
+            if (errors < 20) begin
+              $error("line %0d pos %0d: got %0d %0d, expected %0d %0d (valid %0d)", q, k,
+                     $signed(out_data[l].re), $signed(out_data[l].im), bin.y.re, bin.y.im,
+                     bin.valid);
+            end
+          end
+        end
+        beats_seen++;
+      end
+    end
+    out_ready <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Shared reciprocal
+  // ---------------------------------------------------------------------------
+  task automatic check_share();
+    longint unsigned mant;
+    for (int i = 0; i < 16; i++) begin
+      mant = (64'd1 << 24) + (i == 0 ? 0 : {$urandom} % (64'd1 << 24));
+      share_valid <= 1'b1;
+      share_mant  <= MANT_W'(mant);
+      @(posedge clk);
+      share_valid <= 1'b0;
+      while (!share_out_valid) @(posedge clk);
+      if (longint'(share_recip) != recip(mant)) begin
+        errors++;
+        $error("shared reciprocal of %0d: got %0d, expected %0d", mant, share_recip, recip(mant));
+      end
+    end
+  endtask
+
+  task automatic run_pass();
+    int done_seen;
+    expected_sat = 0;
+    seen_sat = 0;
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    fork
+      drive_pass();
+      check_pass();
+    join
+    done_seen = 0;
+    repeat (4) begin
+      if (done) done_seen++;
+      @(posedge clk);
+    end
+    if (done_seen != 1) begin
+      errors++;
+      $error("o_done seen %0d times", done_seen);
+    end
+    if (seen_sat != expected_sat) begin
+      errors++;
+      $error("saturations: counted %0d, expected %0d", seen_sat, expected_sat);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    cycles = 0;
+    errors = 0;
+    valid_bins = 0;
+    max_refill = 0;
+    rst_n = 1'b0;
+    start = 1'b0;
+    flush = 1'b0;
+    in_valid = 1'b0;
+    out_ready = 1'b0;
+    share_valid = 1'b0;
+    share_mant = '0;
+    jc = '0;
+    in_data = '0;
+    in_strip = '0;
+    in_line = '0;
+    in_pos = '0;
+    in_last = 1'b0;
+    if (!$value$plusargs("case=%s", test_case)) test_case = "unit";
+    if (!$value$plusargs("log2_n=%d", log2_n)) log2_n = 6;
+    if (!$value$plusargs("in_stall=%d", in_stall)) in_stall = 20;
+    if (!$value$plusargs("out_stall=%d", out_stall)) out_stall = 20;
+    n_points = 1 << log2_n;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_share();
+
+    case (test_case)
+      "unit":  set_case(0.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points);
+      "steer": set_case(20.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points / 2);
+      "steep": set_case(30.0, 0.974, 16384, -n_points / 4, n_points / 4, n_points);
+      "evanescent": set_case(30.0, 0.25, 16384, -n_points / 2, n_points / 4, n_points);
+      "lowdemod": set_case(10.0, 0.974, 4096, -n_points / 2, n_points / 2 - 1, n_points);
+      default: $fatal(1, "unknown case %s", test_case);
+    endcase
+    fill_columns(test_case == "steer");
+
+    // Offer a beat in the first cycle after reset: it must not be taken
+    in_valid <= 1'b1;
+    @(posedge clk);
+    if (in_ready) begin
+      errors++;
+      $error("input accepted before the pass started");
+    end
+    in_valid <= 1'b0;
+
+    run_pass();
+
+    // Reset in the middle of a pass, then a full pass
+    if ($test$plusargs("reset_mid")) begin
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      fork
+        begin
+          drive_pass();
+        end
+        begin
+          repeat (n_points * 3) @(posedge clk);
+        end
+      join_any
+      disable fork;
+      rst_n <= 1'b0;
+      in_valid <= 1'b0;
+      repeat (2) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      if (out_valid || in_ready) begin
+        errors++;
+        $error("state left after reset");
+      end
+      run_pass();
+    end
+
+    // Flush in the middle of a pass, then a full pass
+    if ($test$plusargs("flush_mid")) begin
+      start <= 1'b1;
+      @(posedge clk);
+      start <= 1'b0;
+      fork
+        drive_pass();
+        repeat (n_points * 2) @(posedge clk);
+      join_any
+      disable fork;
+      flush <= 1'b1;
+      in_valid <= 1'b0;
+      @(posedge clk);
+      flush <= 1'b0;
+      @(posedge clk);
+      run_pass();
+    end
+
+    for (int q = 0; q < LAT_SIZE; q++) begin
+      int k;
+      k = 0;
+      while (k < n_points) begin
+        stolt_bin_t bin;
+        int dummy;
+        bin = stolt_bin(model_const, k, (q < 64) ? q : q - 128, column[q], dummy);
+        if (bin.valid) break;
+        k++;
+      end
+      if (k == n_points) evanescent_columns++;
+    end
+
+    $display("cycles %0d, valid bins %0d, largest source step %0d, all-invalid columns %0d",
+             cycles, valid_bins, max_refill, evanescent_columns);
+    if (test_case == "steep" && max_refill < 2) begin
+      errors++;
+      $error("no output needed a refill of two samples");
+    end
+    if (test_case == "evanescent" && evanescent_columns == 0) begin
+      errors++;
+      $error("no entirely evanescent column was exercised");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $error("mismatches");
+    end
+    $finish;
+  end
+
+endmodule

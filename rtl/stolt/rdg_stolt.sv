@@ -1,0 +1,425 @@
+// =============================================================================
+// rdg_stolt.sv : Stolt interpolator of pass 3
+// =============================================================================
+
+module rdg_stolt
+  import rdg_pkg::*;
+  import rdg_stolt_pkg::*;
+#(
+    parameter  int NUM_LANES      = 4,
+    parameter  int FFT_MAX_LOG2   = 10,
+    parameter  int ITER_PER_STAGE = 3,
+    localparam int SAT_W          = $clog2(2 * NUM_LANES + 1)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // Pass control
+    input  logic                       i_start,
+    // The steering fields of the shared constants are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  job_const_t                 i_const,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       i_flush,
+    output logic                       o_done,
+    // Element stream in
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  cplx16_t    [NUM_LANES-1:0] i_data,
+    input  logic       [  STRIP_W-1:0] i_strip,
+    input  logic       [   LINE_W-1:0] i_line,
+    input  logic       [    POS_W-1:0] i_pos,
+    input  logic                       i_last,
+    // Element stream out
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output cplx16_t    [NUM_LANES-1:0] o_data,
+    output logic       [  STRIP_W-1:0] o_strip,
+    output logic       [   LINE_W-1:0] o_line,
+    output logic       [    POS_W-1:0] o_pos,
+    output logic                       o_last,
+    output logic       [    SAT_W-1:0] o_sat_inc,
+    // Shared reciprocal
+    input  logic                       i_share_valid,
+    input  logic       [   MANT_W-1:0] i_share_mant,
+    output logic                       o_share_valid,
+    output logic       [  RECIP_W-1:0] o_share_recip
+);
+
+  localparam int LINE_SLOTS = LINES_IN_FLIGHT / NUM_LANES;
+  localparam int LINE_SLOT_W = $clog2(LINE_SLOTS);
+  localparam int STRIPS = LAT_SIZE / LINES_IN_FLIGHT;
+  localparam int STRIP_CNT_W = $clog2(STRIPS + 1);
+  localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
+  localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
+  localparam int ST_RD = 7 + SQRT_STAGES;
+  localparam int ST_OUT = ST_RD + RECIP_STAGES + 10;
+  localparam int Q_W = RADICAND_W - 1;
+  localparam int SQ_W = 40;
+  localparam int META_W = 3 + POS_W + LINE_SLOT_W + 2;
+  localparam int FIFO_DEPTH = 4;
+  localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int ELEM_W = NUM_LANES * 2 * SAMPLE_W;
+  localparam int FIFO_W = ELEM_W + META_W + SAT_W;
+  localparam logic [STRIP_CNT_W-1:0] END_STRIP = STRIP_CNT_W'(STRIPS);
+
+  // ---------------------------------------------------------------------------
+  // Pass state
+  // ---------------------------------------------------------------------------
+  logic               active_r;
+  logic [  POS_W-1:0] last_pos;
+  logic               en;
+  logic               wait_load;
+  logic [COUNT_W-1:0] fifo_count;
+  logic               fifo_empty;
+  logic               fifo_full;
+  logic               pop;
+  logic               pop_end;
+  logic               out_pass_end;
+
+  assign last_pos = POS_W'((1 << i_const.log2_n) - 1);
+  assign en       = (fifo_count < COUNT_W'(FIFO_DEPTH - 1)) && !wait_load;
+  assign pop      = o_valid && i_ready;
+  assign pop_end  = pop && out_pass_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      active_r <= 1'b0;
+      o_done   <= 1'b0;
+    end else begin
+      o_done <= pop_end;
+      if (i_start) begin
+        active_r <= 1'b1;
+      end else if (pop_end) begin
+        active_r <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Column load
+  // ---------------------------------------------------------------------------
+  logic [STRIP_CNT_W-1:0] ld_strip_r;
+  logic [      POS_W-1:0] ld_pos_r;
+  logic [LINE_SLOT_W-1:0] ld_slot_r;
+  logic [STRIP_CNT_W-1:0] rd_strip_r;
+  logic [      POS_W-1:0] rd_pos_r;
+  logic                   load_free;
+  logic                   beat;
+
+  assign load_free = (ld_strip_r == rd_strip_r)
+      || ((ld_strip_r == rd_strip_r + STRIP_CNT_W'(1)) && (ld_pos_r < rd_pos_r));
+  assign o_ready = active_r && (ld_strip_r != END_STRIP) && load_free;
+  assign beat = i_valid && o_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      ld_strip_r <= '0;
+      ld_pos_r   <= '0;
+      ld_slot_r  <= '0;
+    end else if (beat) begin
+      ld_slot_r <= ld_slot_r + LINE_SLOT_W'(1);
+      if (ld_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1)) begin
+        if (ld_pos_r == last_pos) begin
+          ld_pos_r   <= '0;
+          ld_strip_r <= ld_strip_r + STRIP_CNT_W'(1);
+        end else begin
+          ld_pos_r <= ld_pos_r + POS_W'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  logic [STRIP_CNT_W-1:0] is_strip_r;
+  logic [      POS_W-1:0] is_pos_r;
+  logic [LINE_SLOT_W-1:0] is_slot_r;
+  logic                   issue;
+  logic                   is_last_strip;
+  logic                   is_last_pass;
+
+  assign issue = en && active_r && (is_strip_r != END_STRIP);
+  assign is_last_strip = (is_pos_r == last_pos) && (is_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1));
+  assign is_last_pass = is_last_strip && (is_strip_r == STRIP_CNT_W'(STRIPS - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      is_strip_r <= '0;
+      is_pos_r   <= '0;
+      is_slot_r  <= '0;
+    end else if (issue) begin
+      is_slot_r <= is_slot_r + LINE_SLOT_W'(1);
+      if (is_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1)) begin
+        if (is_pos_r == last_pos) begin
+          is_pos_r   <= '0;
+          is_strip_r <= is_strip_r + STRIP_CNT_W'(1);
+        end else begin
+          is_pos_r <= is_pos_r + POS_W'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared term a Fo^2
+  // ---------------------------------------------------------------------------
+  logic signed [ FBASE_W-1:0] fo1_r;
+  logic        [    SQ_W-1:0] sq_r;
+  logic        [    SQ_W-1:0] sq2_r;
+  logic        [A_W+SQ_W-1:0] aq_r;
+  logic        [A_W+SQ_W-1:0] aq2_r;
+  logic        [     Q_W-1:0] q5;
+  logic        [  META_W-1:0] meta1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (en) begin
+      fo1_r   <= i_const.f_base + (FBASE_W'(is_pos_r) <<< 8);
+      meta1_r <= {is_strip_r[2:0], is_pos_r, is_slot_r, is_last_strip, is_last_pass};
+      sq_r    <= SQ_W'(fo1_r * fo1_r);
+      sq2_r   <= sq_r;
+      aq_r    <= i_const.a * sq2_r;
+      aq2_r   <= aq_r;
+    end
+  end
+
+  assign q5 = Q_W'(aq2_r >> 16);
+
+  // ---------------------------------------------------------------------------
+  // Control pipeline
+  // ---------------------------------------------------------------------------
+  logic              v1_r;
+  logic              v16;
+  logic [META_W-1:0] meta16;
+  logic              v_out;
+  logic [META_W-1:0] meta_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      v1_r <= 1'b0;
+    end else if (en) begin
+      v1_r <= issue;
+    end
+  end
+
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(ST_RD - 1),
+      .RESET(1'b1)
+  ) u_v16_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_en   (en),
+      .i_data (v1_r),
+      .o_data (v16)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(ST_OUT - ST_RD),
+      .RESET(1'b1)
+  ) u_vout_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_en   (en),
+      .i_data (v16),
+      .o_data (v_out)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(META_W),
+      .DEPTH(ST_RD - 1)
+  ) u_meta16_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en),
+      .i_data (meta1_r),
+      .o_data (meta16)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(META_W),
+      .DEPTH(ST_OUT - ST_RD)
+  ) u_meta_out_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en),
+      .i_data (meta16),
+      .o_data (meta_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------------
+  logic [            2:0] strip16;
+  logic [      POS_W-1:0] pos16;
+  logic [LINE_SLOT_W-1:0] slot16;
+  logic                   last_strip16;
+  // The pass end travels to the output FIFO and is not needed at the read stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   last_pass16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  NUM_LANES-1:0] lane_valid16;
+  logic [      POS_W-1:0] lane_need16  [NUM_LANES];
+
+  assign {strip16, pos16, slot16, last_strip16, last_pass16} = meta16;
+
+  always_comb begin
+    wait_load = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (v16 && lane_valid16[l]) begin
+        if (ld_strip_r == {1'b0, strip16}) begin
+          if ((ld_pos_r < lane_need16[l])
+              || ((ld_pos_r == lane_need16[l]) && (ld_slot_r <= slot16))) begin
+            wait_load = 1'b1;
+          end
+        end else if (ld_strip_r < {1'b0, strip16}) begin
+          wait_load = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      rd_strip_r <= '0;
+      rd_pos_r   <= '0;
+    end else if (en && v16) begin
+      if (last_strip16) begin
+        rd_strip_r <= {1'b0, strip16} + STRIP_CNT_W'(1);
+        rd_pos_r   <= '0;
+      end else begin
+        rd_pos_r <= pos16;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  cplx16_t [NUM_LANES-1:0]      lane_data;
+  logic    [NUM_LANES-1:0][1:0] lane_sat;
+  // Only lane 0 serves the shared reciprocal
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [  RECIP_W-1:0]      lane_recip[NUM_LANES];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    rdg_stolt_lane #(
+        .NUM_LANES     (NUM_LANES),
+        .FFT_MAX_LOG2  (FFT_MAX_LOG2),
+        .LANE          (l),
+        .ITER_PER_STAGE(ITER_PER_STAGE)
+    ) u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_en         (en),
+        .i_b_factor   (i_const.b_factor),
+        .i_f_base     (i_const.f_base),
+        .i_row_lo     (i_const.row_lo),
+        .i_row_hi     (i_const.row_hi),
+        .i_rstep      (i_const.rstep),
+        .i_strip1     (meta1_r[META_W-1-:3]),
+        .i_slot1      (meta1_r[2+:LINE_SLOT_W]),
+        .i_fo1        (fo1_r),
+        .i_q5         (q5),
+        .i_v16        (v16),
+        .i_pos16      (pos16),
+        .i_slot16     (slot16),
+        .o_bin_valid16(lane_valid16[l]),
+        .o_need_row16 (lane_need16[l]),
+        .i_wr_en      (beat),
+        .i_wr_row     (ld_pos_r),
+        .i_wr_slot    (ld_slot_r),
+        .i_wr_data    (i_data[l]),
+        .i_share_sel  ((l == 0) && !active_r),
+        .i_share_mant (i_share_mant),
+        .o_recip      (lane_recip[l]),
+        .o_data       (lane_data[l]),
+        .o_sat_count  (lane_sat[l])
+    );
+  end
+
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(RECIP_STAGES),
+      .RESET(1'b1)
+  ) u_share_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en),
+      .i_data (i_share_valid && !active_r),
+      .o_data (o_share_valid)
+  );
+
+  assign o_share_recip = lane_recip[0];
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO
+  // ---------------------------------------------------------------------------
+  logic [      SAT_W-1:0] push_sat;
+  logic [      SAT_W-1:0] out_sat;
+  logic [            2:0] out_strip;
+  logic [      POS_W-1:0] out_pos;
+  logic [LINE_SLOT_W-1:0] out_slot;
+  logic                   out_last;
+
+  always_comb begin
+    push_sat = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      push_sat = push_sat + SAT_W'(lane_sat[l]);
+    end
+  end
+
+  rdg_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_push (en && v_out),
+      .i_wdata({push_sat, lane_data, meta_out}),
+      .o_full (fifo_full),
+      .i_pop  (pop),
+      .o_rdata({out_sat, o_data, out_strip, out_pos, out_slot, out_last, out_pass_end}),
+      .o_empty(fifo_empty),
+      .o_count(fifo_count)
+  );
+
+  assign o_valid   = !fifo_empty;
+  assign o_strip   = STRIP_W'(out_strip);
+  assign o_line    = LINE_W'(32'(out_slot) * NUM_LANES);
+  assign o_pos     = out_pos;
+  assign o_last    = out_last;
+  assign o_sat_inc = pop ? out_sat : '0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (en && v_out) |-> !fifo_full);
+
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat |-> ((i_pos == ld_pos_r) && (i_line == LINE_W'(32'(ld_slot_r) * NUM_LANES))
+      && (i_strip == STRIP_W'(ld_strip_r)) && (i_last == ((ld_pos_r == last_pos)
+      && (ld_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1))))));
+
+  a_load_behind_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat |-> (ld_strip_r <= rd_strip_r + STRIP_CNT_W'(1)));
+
+  a_share_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_valid && !i_ready && !i_flush) |=> (o_valid && $stable(
+      o_data
+  ) && $stable(
+      o_pos
+  )));
+`endif
+
+endmodule

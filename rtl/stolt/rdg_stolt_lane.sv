@@ -1,0 +1,473 @@
+// =============================================================================
+// rdg_stolt_lane.sv : Stolt mapping, column buffer and interpolation of a lane
+// =============================================================================
+
+module rdg_stolt_lane
+  import rdg_pkg::*;
+  import rdg_stolt_pkg::*;
+#(
+    parameter  int NUM_LANES      = 4,
+    parameter  int FFT_MAX_LOG2   = 10,
+    parameter  int LANE           = 0,
+    parameter  int ITER_PER_STAGE = 3,
+    localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
+    localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),
+    localparam int Q_W            = RADICAND_W - 1
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_en,
+    // Constants
+    input  logic        [        B_W-1:0] i_b_factor,
+    input  logic signed [    FBASE_W-1:0] i_f_base,
+    input  logic signed [      ROW_W-1:0] i_row_lo,
+    input  logic signed [      ROW_W-1:0] i_row_hi,
+    input  logic        [    RSTEP_W-1:0] i_rstep,
+    // Issued position, stage 1
+    input  logic        [            2:0] i_strip1,
+    input  logic        [LINE_SLOT_W-1:0] i_slot1,
+    input  logic signed [    FBASE_W-1:0] i_fo1,
+    // Shared term a Fo^2, stage 5
+    input  logic        [        Q_W-1:0] i_q5,
+    // Read stage
+    input  logic                          i_v16,
+    input  logic        [      POS_W-1:0] i_pos16,
+    input  logic        [LINE_SLOT_W-1:0] i_slot16,
+    output logic                          o_bin_valid16,
+    output logic        [      POS_W-1:0] o_need_row16,
+    // Column load
+    input  logic                          i_wr_en,
+    input  logic        [      POS_W-1:0] i_wr_row,
+    input  logic        [LINE_SLOT_W-1:0] i_wr_slot,
+    input  cplx16_t                       i_wr_data,
+    // Shared reciprocal
+    input  logic                          i_share_sel,
+    input  logic        [     MANT_W-1:0] i_share_mant,
+    output logic        [    RECIP_W-1:0] o_recip,
+    // Result, stage 35
+    output cplx16_t                       o_data,
+    output logic        [            1:0] o_sat_count
+);
+
+  localparam int BTERM_W = B_W + 13;
+  localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
+  localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
+  localparam int SINCOS_LAT = 6;
+  localparam int ST_FS = 6 + SQRT_STAGES;
+  localparam int ST_RD = ST_FS + 1;
+  localparam int ST_T = ST_RD + 5;
+  localparam int ST_Y = ST_RD + RECIP_STAGES;
+  localparam int ST_W = ST_Y + 3;
+  localparam int ST_U = ST_W + 3;
+  localparam int ST_SC = ST_RD + 2 + SINCOS_LAT;
+  localparam int ST_OUT = ST_U + 4;
+  localparam int HALF_W = FFT_MAX_LOG2 - 1;
+  localparam int ADDR_W = LINE_SLOT_W + HALF_W;
+  localparam int BANK_DEPTH = LINE_SLOTS << HALF_W;
+  localparam int FO_W = 20;
+  localparam int MU_W = 12;
+  localparam int T_W = 30;
+  localparam int WGT_W = 19;
+  localparam int UPROD_W = T_W + WGT_W;
+  localparam int J_W = ROOT_W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Column term m^2 B
+  // ---------------------------------------------------------------------------
+  logic        [           6:0] line1;
+  logic signed [           7:0] kx1;
+  logic        [          12:0] kx_sq;
+  logic        [          12:0] kx_sq_r;
+  logic        [   BTERM_W-1:0] bterm_r;
+  logic        [   BTERM_W-1:0] bterm2_r;
+  logic        [   BTERM_W-1:0] bterm3_r;
+  logic        [RADICAND_W-1:0] radicand_r;
+
+  assign line1 = {i_strip1, 4'((32'(i_slot1) * NUM_LANES) + LANE)};
+  assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
+  assign kx_sq = 13'(kx1 * kx1);
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      kx_sq_r    <= kx_sq;
+      bterm_r    <= kx_sq_r * i_b_factor;
+      bterm2_r   <= bterm_r;
+      bterm3_r   <= bterm2_r;
+      radicand_r <= RADICAND_W'(i_q5) + RADICAND_W'(bterm3_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Source frequency
+  // ---------------------------------------------------------------------------
+  logic [ROOT_W-1:0] fs15;
+  logic signed [FBASE_W-1:0] fo15;
+
+  rdg_sqrt #(
+      .IN_W          (RADICAND_W),
+      .ITER_PER_STAGE(ITER_PER_STAGE)
+  ) u_sqrt (
+      .i_clk     (i_clk),
+      .i_en      (i_en),
+      .i_radicand(radicand_r),
+      .o_root    (fs15)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(FBASE_W),
+      .DEPTH(ST_FS - 1)
+  ) u_fo_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data (i_fo1),
+      .o_data (fo15)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Source row, validity and normalization
+  // ---------------------------------------------------------------------------
+  logic signed [J_W-1:0] js;
+  logic signed [J_W-13:0] j0;
+  logic [4:0] msb;
+  logic bin_valid;
+  logic has_next;
+
+  assign js = $signed({1'b0, fs15}) - (J_W'(i_f_base) <<< 4);
+  assign j0 = js[J_W-1:12];
+  assign bin_valid = (fo15 > 0) && (j0 >= $signed(
+      (J_W - 12)'(i_row_lo)
+  )) && (j0 <= $signed(
+      (J_W - 12)'(i_row_hi)
+  ));
+  assign has_next = (j0 < $signed((J_W - 12)'(i_row_hi)));
+
+  always_comb begin
+    msb = '0;
+    for (int b = 0; b < ROOT_W; b++) begin
+      if (fs15[b]) begin
+        msb = 5'(b);
+      end
+    end
+  end
+
+  logic [POS_W-1:0] j0_r;
+  logic [MU_W-1:0] mu_r;
+  logic bin_valid_r;
+  logic has_next_r;
+  logic [4:0] msb_r;
+  logic [MANT_W-1:0] mant_r;
+  logic [ROOT_W-1:0] fs_r;
+  logic [FO_W-1:0] fo_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      j0_r        <= POS_W'(j0);
+      mu_r        <= js[MU_W-1:0];
+      bin_valid_r <= bin_valid;
+      has_next_r  <= has_next;
+      msb_r       <= msb;
+      mant_r      <= MANT_W'(fs15) << (5'(MANT_W - 1) - msb);
+      fs_r        <= fs15;
+      fo_r        <= FO_W'(fo15);
+    end
+  end
+
+  assign o_bin_valid16 = bin_valid_r;
+  assign o_need_row16  = has_next_r ? (j0_r + POS_W'(1)) : j0_r;
+
+  // ---------------------------------------------------------------------------
+  // Column buffer, even and odd rows
+  // ---------------------------------------------------------------------------
+  logic                 rd_en;
+  logic    [ADDR_W-1:0] even_rd_addr;
+  logic    [ADDR_W-1:0] odd_rd_addr;
+  logic    [ADDR_W-1:0] wr_addr;
+  logic    [HALF_W-1:0] even_row;
+  cplx16_t              even_rdata;
+  cplx16_t              odd_rdata;
+  cplx16_t              even_hold_r;
+  cplx16_t              odd_hold_r;
+  logic                 rd_d1_r;
+
+  assign rd_en        = i_en && i_v16 && bin_valid_r;
+  assign even_row     = HALF_W'((j0_r + POS_W'(1)) >> 1);
+  assign even_rd_addr = {i_slot16, even_row};
+  assign odd_rd_addr  = {i_slot16, HALF_W'(j0_r >> 1)};
+  assign wr_addr      = {i_wr_slot, HALF_W'(i_wr_row >> 1)};
+
+  rdg_ram_2p #(
+      .WIDTH(2 * SAMPLE_W),
+      .DEPTH(BANK_DEPTH)
+  ) u_even_bank (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_wr_en && !i_wr_row[0]),
+      .i_wr_addr(wr_addr),
+      .i_wdata  (i_wr_data),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(even_rd_addr),
+      .o_rdata  (even_rdata)
+  );
+
+  rdg_ram_2p #(
+      .WIDTH(2 * SAMPLE_W),
+      .DEPTH(BANK_DEPTH)
+  ) u_odd_bank (
+      .i_clk    (i_clk),
+      .i_wr_en  (i_wr_en && i_wr_row[0]),
+      .i_wr_addr(wr_addr),
+      .i_wdata  (i_wr_data),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(odd_rd_addr),
+      .o_rdata  (odd_rdata)
+  );
+
+  // The RAM output is valid one cycle after the read only, so it is held
+  // for a stall that follows the read.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_d1_r <= 1'b0;
+    end else begin
+      rd_d1_r <= rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_d1_r) begin
+      even_hold_r <= even_rdata;
+      odd_hold_r  <= odd_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interpolation
+  // ---------------------------------------------------------------------------
+  logic odd17_r;
+  logic next17_r;
+  logic [MU_W-1:0] mu17_r;
+  logic [MU_W-1:0] mu18_r;
+  cplx16_t even_word;
+  cplx16_t odd_word;
+  cplx16_t x0_r;
+  cplx16_t x1_r;
+  cplx16_t x0_d[19:20];
+  logic signed [T_W-1:0] dprod_re_r;
+  logic signed [T_W-1:0] dprod_im_r;
+  logic signed [T_W-1:0] dprod2_re_r;
+  logic signed [T_W-1:0] dprod2_im_r;
+  logic signed [T_W-1:0] t_re_r;
+  logic signed [T_W-1:0] t_im_r;
+
+  assign even_word = rd_d1_r ? even_rdata : even_hold_r;
+  assign odd_word  = rd_d1_r ? odd_rdata : odd_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      odd17_r     <= j0_r[0];
+      next17_r    <= has_next_r;
+      mu17_r      <= mu_r;
+
+      x0_r        <= odd17_r ? odd_word : even_word;
+      x1_r        <= !next17_r ? '0 : (odd17_r ? even_word : odd_word);
+      mu18_r      <= mu17_r;
+
+      dprod_re_r  <= (T_W'(x1_r.re) - T_W'(x0_r.re)) * T_W'($signed({1'b0, mu18_r}));
+      dprod_im_r  <= (T_W'(x1_r.im) - T_W'(x0_r.im)) * T_W'($signed({1'b0, mu18_r}));
+      x0_d[19]    <= x0_r;
+
+      dprod2_re_r <= dprod_re_r;
+      dprod2_im_r <= dprod_im_r;
+      x0_d[20]    <= x0_d[19];
+
+      t_re_r      <= (T_W'(x0_d[20].re) <<< MU_W) + dprod2_re_r;
+      t_im_r      <= (T_W'(x0_d[20].im) <<< MU_W) + dprod2_im_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Obliquity weight
+  // ---------------------------------------------------------------------------
+  logic [MANT_W-1:0] recip_mant;
+  logic [RECIP_W-1:0] recip;
+  logic [FO_W-1:0] fo_y;
+  logic [4:0] msb_y;
+  logic [FO_W+RECIP_W-1:0] wprod_r;
+  logic [FO_W+RECIP_W-1:0] wprod2_r;
+  logic [4:0] msb_w1_r;
+  logic [4:0] msb_w2_r;
+  logic [WGT_W-1:0] weight_r;
+
+  assign recip_mant = i_share_sel ? i_share_mant : mant_r;
+
+  rdg_recip #(
+      .MANT_W        (MANT_W),
+      .ITER_PER_STAGE(ITER_PER_STAGE)
+  ) u_recip (
+      .i_clk  (i_clk),
+      .i_en   (i_en),
+      .i_mant (recip_mant),
+      .o_recip(recip)
+  );
+
+  assign o_recip = recip;
+
+  rdg_en_delay #(
+      .WIDTH(FO_W + 5),
+      .DEPTH(ST_Y - ST_RD)
+  ) u_fo_y_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data ({fo_r, msb_r}),
+      .o_data ({fo_y, msb_y})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      wprod_r  <= fo_y * recip;
+      msb_w1_r <= msb_y;
+      wprod2_r <= wprod_r;
+      msb_w2_r <= msb_w1_r;
+      weight_r <= WGT_W'(wprod2_r >> (msb_w2_r + 5'd4));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weighted sample
+  // ---------------------------------------------------------------------------
+  logic signed [T_W-1:0] t_re_w;
+  logic signed [T_W-1:0] t_im_w;
+  logic signed [UPROD_W-1:0] uprod_re_r;
+  logic signed [UPROD_W-1:0] uprod_im_r;
+  logic signed [UPROD_W-1:0] uprod2_re_r;
+  logic signed [UPROD_W-1:0] uprod2_im_r;
+  cplx16_t u_r;
+
+  rdg_en_delay #(
+      .WIDTH(2 * T_W),
+      .DEPTH(ST_W - ST_T)
+  ) u_t_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data ({t_re_r, t_im_r}),
+      .o_data ({t_re_w, t_im_w})
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      uprod_re_r  <= t_re_w * $signed({1'b0, weight_r});
+      uprod_im_r  <= t_im_w * $signed({1'b0, weight_r});
+      uprod2_re_r <= uprod_re_r;
+      uprod2_im_r <= uprod_im_r;
+      u_r.re      <= SAMPLE_W'((uprod2_re_r + UPROD_W'(1 << 29)) >>> 30);
+      u_r.im      <= SAMPLE_W'((uprod2_im_r + UPROD_W'(1 << 29)) >>> 30);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Centring phase and rotation
+  // ---------------------------------------------------------------------------
+  logic [ROOT_W+RSTEP_W-1:0] pprod_r;
+  logic [ROOT_W+RSTEP_W-1:0] pprod2_r;
+  phase_t restore_phase;
+  trig_t sc_cos;
+  trig_t sc_sin;
+  trig_t rot_cos;
+  trig_t rot_sin;
+  cplx16_t rot_data;
+  logic [1:0] rot_sat;
+  logic bin_valid_out;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      pprod_r  <= fs_r * i_rstep;
+      pprod2_r <= pprod_r;
+    end
+  end
+
+  assign restore_phase = PHASE_W'(-(PHASE_W'(pprod2_r) << 17));
+
+  rdg_sincos u_sincos (
+      .i_clk  (i_clk),
+      .i_en   (i_en),
+      .i_phase(restore_phase),
+      .o_cos  (sc_cos),
+      .o_sin  (sc_sin)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(2 * TRIG_W),
+      .DEPTH(ST_U - ST_SC)
+  ) u_trig_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data ({sc_cos, sc_sin}),
+      .o_data ({rot_cos, rot_sin})
+  );
+
+  rdg_rotator u_rotator (
+      .i_clk      (i_clk),
+      .i_en       (i_en),
+      .i_data     (u_r),
+      .i_cos      (rot_cos),
+      .i_sin      (rot_sin),
+      .i_half     (1'b0),
+      .o_data     (rot_data),
+      .o_sat_count(rot_sat)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Invalid bins
+  // ---------------------------------------------------------------------------
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(ST_OUT - ST_RD)
+  ) u_valid_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data (bin_valid_r),
+      .o_data (bin_valid_out)
+  );
+
+  assign o_data      = bin_valid_out ? rot_data : '0;
+  assign o_sat_count = bin_valid_out ? rot_sat : 2'd0;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [POS_W-1:0] last_j0_r[LINE_SLOTS];
+  logic [LINE_SLOTS-1:0] seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r <= '0;
+    end else if (i_en && i_v16) begin
+      if (i_pos16 == '0) begin
+        seen_r[i_slot16] <= bin_valid_r;
+      end else if (bin_valid_r) begin
+        seen_r[i_slot16] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en && i_v16 && bin_valid_r) begin
+      last_j0_r[i_slot16] <= j0_r;
+    end
+  end
+
+  a_source_not_below_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_en && i_v16 && bin_valid_r) |-> (j0_r >= i_pos16));
+
+  a_source_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_en && i_v16 && bin_valid_r && (i_pos16 != '0) && seen_r[i_slot16])
+      |-> (j0_r >= last_j0_r[i_slot16]));
+`endif
+
+endmodule

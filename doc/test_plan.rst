@@ -53,9 +53,9 @@ gap, blanking, DC tracking, fs/4 mixing, the 32-tap FIR with rounding and
 saturation, and the damage flags. It then maps each record onto the ring with
 the slot table rules and the tile format, and predicts the header, the slot
 states, the acquisition number, the counters, the per-channel counter window
-and the interrupt bits. The model is checked against the float DDC of
-``dv/py/planewave.py`` on the plane-wave case, where the two agree within one
-LSB.
+and the interrupt bits. On the plane-wave case of ``acq_planewave`` the
+model's record was compared once with the float DDC of ``dv/py/planewave.py``
+and differed by at most 0.7 LSB. That comparison is not part of ``make test``.
 
 The job path (descriptor checks, pairing, the four passes, compounding,
 detection and the status word) is not yet modelled, so the job tests fail
@@ -159,8 +159,9 @@ Reset in traffic        Reset with APB accesses and with AXI bursts in flight
 ======================= ==========================================================
 
 The cover points without a name are reached by construction of the tests that
-the previous section lists. Coverage is not yet collected: the coverage run
-under Verilator is not in place.
+the previous section lists. Coverage is not yet collected, because the
+coverage run is not in place. The self-test also builds and passes under
+Verilator 5.052, and ``tb_top`` builds there.
 
 5. Known gaps
 =============

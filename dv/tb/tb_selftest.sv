@@ -163,12 +163,12 @@ module tb_selftest;
       int len = $urandom_range(BURST_BEATS - 1, 0);
       req.queue_write(AXI_ID_W'($urandom), burst_addr(region, len), len, resp);
     end
-    wait (req.idle());
+    while (!req.idle()) @(posedge clk);
     for (int i = 0; i < bursts; i++) begin
       int len = $urandom_range(BURST_BEATS - 1, 0);
       req.queue_read(AXI_ID_W'($urandom), burst_addr(region, len), len, resp);
     end
-    wait (req.idle());
+    while (!req.idle()) @(posedge clk);
   endtask
 
   task automatic test_axi();
@@ -192,8 +192,8 @@ module tb_selftest;
       errors++;
       $error("self-test: no read in flight when reset was applied");
     end
-    req.clear();
     env.reset(4);
+    req.clear();
     env.wait_cycles(200);
     axi_round(REGION_OK, AXI_RESP_OKAY, 50);
     $display("AXI self-test: %0d writes, %0d reads, %0d responses out of issue order",

@@ -22,9 +22,6 @@ define SYNTH_RUN
 	@mkdir -p $(3)
 	$(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) syn/constraints.sdc $(4) $(5) > $(3)/synth.log 2>&1 \
 	  || { tail -20 $(3)/synth.log; echo "synth: failed, see $(3)/synth.log"; exit 1; }
-	@grep -E '^Note: \[FLOW-04[0-2]\]' $(3)/synth.log
-	@awk '/^=== .* ===$$/ { module = $$2 } \
-	  / cells$$/ && module != "" { printf "%-40s %8d cells %14.1f um2\n", module, $$1, $$2; module = "" }' \
-	  $(3)/cells.rpt | tee $(3)/cells_per_unit.txt
-	@test -s $(3)/cells_per_unit.txt || { echo "synth: no cell counts in $(3)/cells.rpt"; exit 1; }
+	@grep -E '^Note: \[FLOW-04[0-26]\]' $(3)/synth.log
+	@ls rtl/*/*.sv | awk -v top=$(1) -f tools/cells_per_unit.awk - $(3)/cells.rpt | tee $(3)/cells_per_unit.txt
 endef

@@ -11,68 +11,465 @@ module rdg_top
     parameter bit SINC_EN      = 1'b1,
     parameter bit COMPOUND_EN  = 1'b1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // AFE port
-    input  logic [AFE_LANES-1:0][ADC_W-1:0]      i_afe_data,
-    input  logic [AFE_LANES-1:0]                 i_afe_ovr,
-    input  logic                                 i_afe_frame,
-    input  logic                                 i_afe_acq_start,
+    input logic [AFE_LANES-1:0][ADC_W-1:0] i_afe_data,
+    input logic [AFE_LANES-1:0]            i_afe_ovr,
+    input logic                            i_afe_frame,
+    input logic                            i_afe_acq_start,
 
     // APB4 completer
-    input  logic                                 i_apb_psel,
-    input  logic                                 i_apb_penable,
-    input  logic                                 i_apb_pwrite,
-    input  logic [APB_ADDR_W-1:0]                i_apb_paddr,
-    input  logic [APB_DATA_W-1:0]                i_apb_pwdata,
-    input  logic [APB_DATA_W/8-1:0]              i_apb_pstrb,
-    input  logic [2:0]                           i_apb_pprot,
-    output logic                                 o_apb_pready,
-    output logic [APB_DATA_W-1:0]                o_apb_prdata,
-    output logic                                 o_apb_pslverr,
+    input  logic                    i_apb_psel,
+    input  logic                    i_apb_penable,
+    input  logic                    i_apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [  APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
+    input  logic [             2:0] i_apb_pprot,
+    output logic                    o_apb_pready,
+    output logic [  APB_DATA_W-1:0] o_apb_prdata,
+    output logic                    o_apb_pslverr,
 
     // AXI4 manager, write address
-    output logic [AXI_ID_W-1:0]                  o_axi_awid,
-    output logic [AXI_ADDR_W-1:0]                o_axi_awaddr,
-    output logic [AXI_LEN_W-1:0]                 o_axi_awlen,
-    output logic [2:0]                           o_axi_awsize,
-    output logic [1:0]                           o_axi_awburst,
-    output logic                                 o_axi_awvalid,
-    input  logic                                 i_axi_awready,
+    output logic [  AXI_ID_W-1:0] o_axi_awid,
+    output logic [AXI_ADDR_W-1:0] o_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_awlen,
+    output logic [           2:0] o_axi_awsize,
+    output logic [           1:0] o_axi_awburst,
+    output logic                  o_axi_awvalid,
+    input  logic                  i_axi_awready,
 
     // AXI4 manager, write data
-    output logic [AXI_DATA_W-1:0]                o_axi_wdata,
-    output logic [AXI_STRB_W-1:0]                o_axi_wstrb,
-    output logic                                 o_axi_wlast,
-    output logic                                 o_axi_wvalid,
-    input  logic                                 i_axi_wready,
+    output logic [AXI_DATA_W-1:0] o_axi_wdata,
+    output logic [AXI_STRB_W-1:0] o_axi_wstrb,
+    output logic                  o_axi_wlast,
+    output logic                  o_axi_wvalid,
+    input  logic                  i_axi_wready,
 
     // AXI4 manager, write response
-    input  logic [AXI_ID_W-1:0]                  i_axi_bid,
-    input  logic [1:0]                           i_axi_bresp,
-    input  logic                                 i_axi_bvalid,
-    output logic                                 o_axi_bready,
+    input  logic [AXI_ID_W-1:0] i_axi_bid,
+    input  logic [         1:0] i_axi_bresp,
+    input  logic                i_axi_bvalid,
+    output logic                o_axi_bready,
 
     // AXI4 manager, read address
-    output logic [AXI_ID_W-1:0]                  o_axi_arid,
-    output logic [AXI_ADDR_W-1:0]                o_axi_araddr,
-    output logic [AXI_LEN_W-1:0]                 o_axi_arlen,
-    output logic [2:0]                           o_axi_arsize,
-    output logic [1:0]                           o_axi_arburst,
-    output logic                                 o_axi_arvalid,
-    input  logic                                 i_axi_arready,
+    output logic [  AXI_ID_W-1:0] o_axi_arid,
+    output logic [AXI_ADDR_W-1:0] o_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] o_axi_arlen,
+    output logic [           2:0] o_axi_arsize,
+    output logic [           1:0] o_axi_arburst,
+    output logic                  o_axi_arvalid,
+    input  logic                  i_axi_arready,
 
     // AXI4 manager, read data
-    input  logic [AXI_ID_W-1:0]                  i_axi_rid,
-    input  logic [AXI_DATA_W-1:0]                i_axi_rdata,
-    input  logic [1:0]                           i_axi_rresp,
-    input  logic                                 i_axi_rlast,
-    input  logic                                 i_axi_rvalid,
-    output logic                                 o_axi_rready,
+    input  logic [  AXI_ID_W-1:0] i_axi_rid,
+    input  logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input  logic [           1:0] i_axi_rresp,
+    input  logic                  i_axi_rlast,
+    input  logic                  i_axi_rvalid,
+    output logic                  o_axi_rready,
 
     // Interrupt
-    output logic                                 o_irq
+    output logic o_irq
 );
+
+  import rdg_reg_pkg::*;
+
+  // ===========================================================================
+  // Client buses
+  // ===========================================================================
+  logic [NUM_WCLIENTS-1:0] aw_valid;
+  axi_ax_t aw_req[NUM_WCLIENTS];
+  logic [NUM_WCLIENTS-1:0] aw_ready;
+  logic [NUM_WCLIENTS-1:0] w_valid;
+  axi_w_t w_req[NUM_WCLIENTS];
+  logic [NUM_WCLIENTS-1:0] w_ready;
+  logic [NUM_WCLIENTS-1:0] b_valid;
+  axi_b_t b_resp[NUM_WCLIENTS];
+  guard_win_t guard[NUM_WCLIENTS][rdg_axi_pkg::GUARD_WINS];
+  logic guard_fault;
+  wclient_e guard_client;
+  logic [NUM_RCLIENTS-1:0] ar_valid;
+  axi_ax_t ar_req[NUM_RCLIENTS];
+  logic [NUM_RCLIENTS-1:0] ar_ready;
+  logic [NUM_RCLIENTS-1:0] r_valid;
+  axi_r_t r_resp;
+
+  guard_win_t job_guard_status[rdg_axi_pkg::GUARD_WINS];
+  guard_win_t job_guard_comp[rdg_axi_pkg::GUARD_WINS];
+  guard_win_t job_guard_dma[rdg_axi_pkg::GUARD_WINS];
+  reg_events_t job_events;
+  sat_counts_t job_sat;
+  reg_status_t job_status;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  acq_cfg_t acq_cfg;
+  ring_cfg_t ring_cfg;
+  desc_cfg_t desc_cfg;
+  det_cfg_t det_cfg;
+  geom_cfg_t geom_cfg;
+  fft_sched_t fft_sched;
+  reg_events_t reg_events;
+  sat_counts_t sat_counts;
+  chan_events_t chan_events;
+  reg_status_t reg_status;
+  logic ctl_abort;
+  logic ctl_seq_restart;
+  logic ctl_cnt_clear;
+  logic acq_begin;
+  logic frame_start;
+
+  rdg_regs #(
+      .NUM_LANES   (NUM_LANES),
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .HEALTH_EN   (HEALTH_EN),
+      .SINC_EN     (SINC_EN),
+      .COMPOUND_EN (COMPOUND_EN)
+  ) u_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_apb_psel   (i_apb_psel),
+      .i_apb_penable(i_apb_penable),
+      .i_apb_pwrite (i_apb_pwrite),
+      .i_apb_paddr  (i_apb_paddr),
+      .i_apb_pwdata (i_apb_pwdata),
+      .i_apb_pstrb  (i_apb_pstrb),
+      .i_apb_pprot  (i_apb_pprot),
+      .o_apb_pready (o_apb_pready),
+      .o_apb_prdata (o_apb_prdata),
+      .o_apb_pslverr(o_apb_pslverr),
+      .i_acq_start  (acq_begin),
+      .i_frame_start(frame_start),
+      .i_events     (reg_events),
+      .i_sat        (sat_counts),
+      .i_chan       (chan_events),
+      .i_status     (reg_status),
+      .o_acq_cfg    (acq_cfg),
+      .o_ring_cfg   (ring_cfg),
+      .o_desc_cfg   (desc_cfg),
+      .o_det_cfg    (det_cfg),
+      .o_geom_cfg   (geom_cfg),
+      .o_fft_sched  (fft_sched),
+      .o_abort      (ctl_abort),
+      .o_seq_restart(ctl_seq_restart),
+      .o_cnt_clear  (ctl_cnt_clear),
+      .o_irq        (o_irq)
+  );
+
+  // ===========================================================================
+  // AFE ingest
+  // ===========================================================================
+  logic                                                    slot_valid;
+  logic       [                    PHASE_W-1:0]            slot_phase;
+  logic       [        rdg_afe_pkg::STEP_W-1:0]            slot_step;
+  logic       [       rdg_afe_pkg::GROUP_W-1:0]            slot_group;
+  logic       [                  AFE_LANES-1:0][ADC_W-1:0] slot_data;
+  logic       [                  AFE_LANES-1:0]            slot_ovr;
+  logic                                                    ingest_first;
+  logic       [                      LEN_W-1:0]            ingest_len;
+  logic                                                    ingest_last;
+  logic                                                    ingest_abort;
+  acq_flags_t                                              ingest_flags;
+  logic                                                    evt_short_frame;
+  logic                                                    evt_lost_sync;
+  logic       [                  AFE_LANES-1:0]            dc_sat_lanes;
+  logic       [                    PHASE_W-1:0]            dc_sat_phase;
+  logic       [rdg_afe_pkg::DC_SAT_COUNT_W-1:0]            dc_sat_count;
+
+  rdg_afe_ingest u_afe_ingest (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_afe_data     (i_afe_data),
+      .i_afe_ovr      (i_afe_ovr),
+      .i_afe_frame    (i_afe_frame),
+      .i_afe_acq_start(i_afe_acq_start),
+      .i_acq_en       (ring_cfg.acq_en),
+      .i_acq_len      (acq_cfg.len),
+      .i_acq_blank    (acq_cfg.blank),
+      .i_acq_dc_shift (acq_cfg.dc_shift),
+      .o_acq_begin    (acq_begin),
+      .o_slot_valid   (slot_valid),
+      .o_slot_phase   (slot_phase),
+      .o_slot_step    (slot_step),
+      .o_slot_group   (slot_group),
+      .o_slot_data    (slot_data),
+      .o_slot_ovr     (slot_ovr),
+      .o_acq_first    (ingest_first),
+      .o_acq_len      (ingest_len),
+      .o_acq_last     (ingest_last),
+      .o_acq_abort    (ingest_abort),
+      .o_acq_flags    (ingest_flags),
+      .o_short_frame  (evt_short_frame),
+      .o_lost_sync    (evt_lost_sync),
+      .o_dc_sat_lanes (dc_sat_lanes),
+      .o_dc_sat_phase (dc_sat_phase),
+      .o_dc_sat_count (dc_sat_count)
+  );
+
+  // ===========================================================================
+  // DDC
+  // ===========================================================================
+  logic                                          ddc_start;
+  logic       [                       LEN_W-1:0] ddc_len;
+  logic                                          smp_valid;
+  logic       [                     PHASE_W-1:0] smp_phase;
+  logic       [                       LEN_W-1:0] smp_index;
+  cplx16_t    [                   AFE_LANES-1:0] smp_data;
+  logic                                          ddc_end;
+  logic                                          ddc_abort;
+  acq_flags_t                                    ddc_flags;
+  logic                                          acq_active;
+  logic       [                   AFE_LANES-1:0] ovr_lanes;
+  logic       [                     PHASE_W-1:0] ovr_phase;
+  logic       [                   AFE_LANES-1:0] ddc_sat_lanes;
+  logic       [                     PHASE_W-1:0] ddc_sat_phase;
+  logic       [rdg_ddc_pkg::DDC_SAT_COUNT_W-1:0] ddc_sat_count;
+
+  rdg_ddc u_ddc (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_slot_valid   (slot_valid),
+      .i_slot_phase   (slot_phase),
+      .i_slot_step    (slot_step),
+      .i_slot_group   (slot_group),
+      .i_slot_data    (slot_data),
+      .i_slot_ovr     (slot_ovr),
+      .i_acq_first    (ingest_first),
+      .i_acq_len      (ingest_len),
+      .i_acq_last     (ingest_last),
+      .i_acq_abort    (ingest_abort),
+      .i_acq_flags    (ingest_flags),
+      .i_fir_coef     (acq_cfg.fir),
+      .o_acq_start    (ddc_start),
+      .o_acq_len      (ddc_len),
+      .o_smp_valid    (smp_valid),
+      .o_smp_phase    (smp_phase),
+      .o_smp_index    (smp_index),
+      .o_smp_data     (smp_data),
+      .o_acq_end      (ddc_end),
+      .o_acq_abort    (ddc_abort),
+      .o_acq_flags    (ddc_flags),
+      .o_acq_active   (acq_active),
+      .o_ovr_lanes    (ovr_lanes),
+      .o_ovr_phase    (ovr_phase),
+      .o_ddc_sat_lanes(ddc_sat_lanes),
+      .o_ddc_sat_phase(ddc_sat_phase),
+      .o_ddc_sat_count(ddc_sat_count)
+  );
+
+  // ===========================================================================
+  // Acquisition writer and slot table
+  // ===========================================================================
+  cplx16_t                      smp_lanes       [AFE_LANES];
+  slot_entry_t                  slots           [MAX_SLOTS];
+  logic        [    SLOT_W-1:0] slot_oldest;
+  logic        [      SLOT_W:0] slot_used;
+  logic        [ ACQ_NUM_W-1:0] acq_next_num;
+  logic                         slot_release;
+  logic                         evt_acq_filled;
+  logic                         evt_acq_dropped;
+  logic                         evt_acq_damaged;
+  logic        [AXI_ADDR_W-1:0] ring_stride;
+
+  always_comb begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      smp_lanes[lane] = smp_data[lane];
+    end
+  end
+
+  assign ring_stride = AXI_ADDR_W'(ring_cfg.stride);
+
+  rdg_acq_writer u_acq_writer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ring_base  (ring_cfg.base),
+      .i_ring_stride(ring_stride),
+      .i_ring_slots (ring_cfg.slots),
+      .i_acq_start  (ddc_start),
+      .i_acq_len    (ddc_len),
+      .i_smp_valid  (smp_valid),
+      .i_smp_phase  (smp_phase),
+      .i_smp_index  (smp_index),
+      .i_smp_data   (smp_lanes),
+      .i_acq_end    (ddc_end),
+      .i_acq_abort  (ddc_abort),
+      .i_acq_flags  (ddc_flags),
+      .i_ovr_lanes  (ovr_lanes),
+      .i_ovr_phase  (ovr_phase),
+      .o_aw_valid   (aw_valid[WCLIENT_ACQ]),
+      .o_aw         (aw_req[WCLIENT_ACQ]),
+      .i_aw_ready   (aw_ready[WCLIENT_ACQ]),
+      .o_w_valid    (w_valid[WCLIENT_ACQ]),
+      .o_w          (w_req[WCLIENT_ACQ]),
+      .i_w_ready    (w_ready[WCLIENT_ACQ]),
+      .i_b_valid    (b_valid[WCLIENT_ACQ]),
+      .i_b          (b_resp[WCLIENT_ACQ]),
+      .o_slots      (slots),
+      .o_oldest     (slot_oldest),
+      .o_used_count (slot_used),
+      .o_next_num   (acq_next_num),
+      .i_release    (slot_release),
+      .o_evt_filled (evt_acq_filled),
+      .o_evt_dropped(evt_acq_dropped),
+      .o_evt_damaged(evt_acq_damaged)
+  );
+
+  // ===========================================================================
+  // Raw-ring write window
+  // ===========================================================================
+  // The ring size is a product of two registers; it is computed over two
+  // register stages and is only used for the acquisition writer's guard.
+  logic [AXI_ADDR_W-1:0] ring_bytes_r;
+  logic [AXI_ADDR_W-1:0] ring_bytes_q_r;
+  logic [AXI_ADDR_W-1:0] ring_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_bytes_r   <= '0;
+      ring_bytes_q_r <= '0;
+      ring_limit_r   <= '0;
+    end else begin
+      ring_bytes_r   <= ring_stride * AXI_ADDR_W'(ring_cfg.slots);
+      ring_bytes_q_r <= ring_bytes_r;
+      ring_limit_r   <= ring_cfg.base + ring_bytes_q_r;
+    end
+  end
+
+  // ===========================================================================
+  // AXI manager
+  // ===========================================================================
+  always_comb begin
+    for (int client = 0; client < NUM_WCLIENTS; client++) begin
+      for (int window = 0; window < rdg_axi_pkg::GUARD_WINS; window++) begin
+        guard[client][window] = '0;
+      end
+    end
+    guard[WCLIENT_ACQ][0] = '{en: 1'b1, base: ring_cfg.base, limit: ring_limit_r};
+    guard[WCLIENT_STATUS] = job_guard_status;
+    guard[WCLIENT_COMP]   = job_guard_comp;
+    guard[WCLIENT_DMA]    = job_guard_dma;
+  end
+
+  rdg_axi_mgr u_axi_mgr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_aw_valid    (aw_valid),
+      .i_aw          (aw_req),
+      .o_aw_ready    (aw_ready),
+      .i_w_valid     (w_valid),
+      .i_w           (w_req),
+      .o_w_ready     (w_ready),
+      .o_b_valid     (b_valid),
+      .o_b           (b_resp),
+      .i_guard       (guard),
+      .o_guard_fault (guard_fault),
+      .o_guard_client(guard_client),
+      .i_ar_valid    (ar_valid),
+      .i_ar          (ar_req),
+      .o_ar_ready    (ar_ready),
+      .o_r_valid     (r_valid),
+      .o_r           (r_resp),
+      .o_axi_awid    (o_axi_awid),
+      .o_axi_awaddr  (o_axi_awaddr),
+      .o_axi_awlen   (o_axi_awlen),
+      .o_axi_awsize  (o_axi_awsize),
+      .o_axi_awburst (o_axi_awburst),
+      .o_axi_awvalid (o_axi_awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_wdata   (o_axi_wdata),
+      .o_axi_wstrb   (o_axi_wstrb),
+      .o_axi_wlast   (o_axi_wlast),
+      .o_axi_wvalid  (o_axi_wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .i_axi_bid     (i_axi_bid),
+      .i_axi_bresp   (i_axi_bresp),
+      .i_axi_bvalid  (i_axi_bvalid),
+      .o_axi_bready  (o_axi_bready),
+      .o_axi_arid    (o_axi_arid),
+      .o_axi_araddr  (o_axi_araddr),
+      .o_axi_arlen   (o_axi_arlen),
+      .o_axi_arsize  (o_axi_arsize),
+      .o_axi_arburst (o_axi_arburst),
+      .o_axi_arvalid (o_axi_arvalid),
+      .i_axi_arready (i_axi_arready),
+      .i_axi_rid     (i_axi_rid),
+      .i_axi_rdata   (i_axi_rdata),
+      .i_axi_rresp   (i_axi_rresp),
+      .i_axi_rlast   (i_axi_rlast),
+      .i_axi_rvalid  (i_axi_rvalid),
+      .o_axi_rready  (o_axi_rready)
+  );
+
+  // ===========================================================================
+  // Counters, events and status
+  // ===========================================================================
+  always_comb begin
+    reg_events                = '0;
+    reg_events.acq_done       = evt_acq_filled;
+    reg_events.acq_drop       = evt_acq_dropped;
+    reg_events.acq_damaged    = evt_acq_damaged;
+    reg_events.short_frame    = evt_short_frame;
+    reg_events.lost_sync      = evt_lost_sync;
+    reg_events.job_done       = job_events.job_done;
+    reg_events.job_err        = job_events.job_err;
+    reg_events.slot_stale     = job_events.slot_stale;
+    reg_events.seq_stop       = job_events.seq_stop;
+    reg_events.desc_empty     = job_events.desc_empty;
+
+    sat_counts                = job_sat;
+    sat_counts.dc             = SAT_INC_W'(dc_sat_count);
+    sat_counts.ddc            = SAT_INC_W'(ddc_sat_count);
+
+    chan_events               = '0;
+    chan_events.ovr.lanes     = ovr_lanes;
+    chan_events.ovr.phase     = ovr_phase;
+    chan_events.ddc_sat.lanes = ddc_sat_lanes;
+    chan_events.ddc_sat.phase = ddc_sat_phase;
+    chan_events.dc_sat.lanes  = dc_sat_lanes;
+    chan_events.dc_sat.phase  = dc_sat_phase;
+
+    reg_status                = job_status;
+    reg_status.acq_active     = acq_active;
+    reg_status.acq_next_num   = acq_next_num;
+    for (int slot = 0; slot < MAX_SLOTS; slot++) begin
+      reg_status.slot_state[slot] = slots[slot].state;
+    end
+  end
+
+  // ===========================================================================
+  // Job side
+  // ===========================================================================
+  always_comb begin
+    for (int window = 0; window < rdg_axi_pkg::GUARD_WINS; window++) begin
+      job_guard_status[window] = '0;
+      job_guard_comp[window]   = '0;
+      job_guard_dma[window]    = '0;
+    end
+  end
+
+  assign job_events   = '0;
+  assign job_sat      = '0;
+  assign job_status   = '0;
+  assign frame_start  = 1'b0;
+  assign slot_release = 1'b0;
+
+  always_comb begin
+    for (int client = 0; client < NUM_WCLIENTS; client++) begin
+      if (client != int'(WCLIENT_ACQ)) begin
+        aw_valid[client] = 1'b0;
+        aw_req[client]   = '0;
+        w_valid[client]  = 1'b0;
+        w_req[client]    = '0;
+      end
+    end
+    ar_valid = '0;
+    for (int client = 0; client < NUM_RCLIENTS; client++) begin
+      ar_req[client] = '0;
+    end
+  end
 
 endmodule

@@ -430,6 +430,20 @@ module rdg_fft_ctrl
       i_start |-> (i_lines != 0) && (i_lines[LINE_W-1:0] == '0) && (int'(i_lines) <= 1024))
   else $error("%m: line count %0d is not a multiple of 16 up to 1024", i_lines);
 
+  // Lanes in lockstep: every stage keeps its fixed offset from the one before
+  for (genvar t = 1; t < MAX_LOG2; t++) begin : g_lockstep
+    localparam step_t OFFSET = step_t'(stage_base(
+        MAX_LOG2, INTERLEAVE, t
+    ) - stage_base(
+        MAX_LOG2, INTERLEAVE, t - 1
+    ));
+
+    a_stage_offset :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r != ST_IDLE) |-> (stage_count_r[t-1] - stage_count_r[t] == OFFSET))
+    else $error("%m: stage %0d out of step with stage %0d", t, t - 1);
+  end
+
   a_no_write_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_obuf_wr_ok)
   else $error("%m: lane output written into a full output buffer");

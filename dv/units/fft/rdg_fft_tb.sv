@@ -260,6 +260,7 @@ module rdg_fft_tb #(
     bit      stop = 1'b0;
     longint  first_in = -1;
     longint  first_out = -1;
+    longint  done_cycle = -1;
 
     model_pass(cfg, data, golden);
     result = new[cfg.lines];
@@ -394,7 +395,8 @@ module rdg_fft_tb #(
           fft_sats += int'(sat_count);
           align_sats += int'(align_sat_count);
           if (done) begin
-            done_seen = 1'b1;
+            done_seen  = 1'b1;
+            done_cycle = cycle;
             if (received != beats) begin
               error($sformatf("done after %0d of %0d beats", received, beats));
             end
@@ -460,10 +462,11 @@ module rdg_fft_tb #(
     if (cfg.pass == 4) begin
       foreach (result_exp[l]) result_exp[l] = cfg.out_exp;
     end
-    $display(
-        "pass %0d N=%0d lines=%0d inverse=%0b sched=%03h: %0d beats, first output %0d cycles after first input, FFT sat %0d, align sat %0d",
-        cfg.pass, size, cfg.lines, cfg.inverse, cfg.schedule, beats, first_out - first_in,
-        fft_sats, align_sats);
+    $display("pass %0d N=%0d lines=%0d inverse=%0b sched=%03h: %0d beats", cfg.pass, size,
+             cfg.lines, cfg.inverse, cfg.schedule, beats);
+    $display("  first output after %0d cycles, done after %0d cycles", first_out - first_in,
+             done_cycle - first_in);
+    $display("  FFT saturations %0d, alignment saturations %0d", fft_sats, align_sats);
   endtask
 
   // ---------------------------------------------------------------------------

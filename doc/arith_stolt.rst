@@ -254,15 +254,16 @@ i_data              in  NUM_LANES x 32 One ``cplx16_t`` per lane
 i_strip, i_line     in  6, 4           Strip and lane-0 line of the beat
 i_pos, i_last       in  10, 1          Position and last beat of the strip
 o_valid, i_ready    out, in 1          Output handshake, same fields as the input
-o_sat_inc           out 3              Saturated components in this cycle
+o_sat_inc           out 4              Saturated components in this cycle
 i_share_valid       in  1              Shared sine and cosine request (idle only)
 i_share_phase       in  40             Phase of the request
 o_share_valid       out 1              Result valid, a fixed latency later
 o_share_cos, _sin   out 20, 20         ``(C, S)`` of section 4.2
 =================== === ============== =================================================
 
-The unit computes 1 element per lane per cycle. Its latency is 12 cycles
-from input to output register when not stalled. A shared request made while
+The unit computes 1 element per lane per cycle. An element accepted at the
+input is offered at the output 12 cycles later when nothing stalls. A shared
+request returns its result 6 cycles later. A shared request made while
 a pass is running is ignored, and an assertion flags it.
 
 7. Stolt interpolator
@@ -334,8 +335,9 @@ slot-minor). Two rules keep one buffer enough.
   the band window) streams zeros at once and never holds back the load.
 
 An assertion checks that ``j0`` never decreases along ``k`` for valid bins of
-a column. The unit computes 1 output per lane per cycle. The latency from the
-issue of an output position to the output register is 46 cycles. Loading of
+a column. The unit computes 1 output per lane per cycle. An output position
+is offered at the output 36 cycles after it is issued when nothing stalls. A
+shared reciprocal request returns its result 9 cycles later. Loading of
 strip ``g + 1`` trails strip ``g`` by a few positions, so the first strip
 costs one strip of load time and later strips overlap.
 
@@ -371,7 +373,7 @@ o_share_recip       out 26             ``Y = floor(2^49 / M)``
 it replaces every element at an odd position ``n`` by ``sat16(-x)`` per
 component and counts a saturation for each ``-32768``. When ``i_en`` is 0 it
 passes elements unchanged. It has one register stage and the element stream
-ports of the engine, with ``o_sat_inc`` (3 bits).
+ports of the engine, with ``o_sat_inc`` (4 bits).
 
 8. Per-job constants
 ====================
@@ -480,7 +482,8 @@ i_rcp_valid         in  1
 i_rcp_recip         in  26
 =================== === ============== =================================================
 
-The computation takes about 150 cycles.
+The computation takes at most 120 cycles (``job_const_random`` in the Stolt
+unit tests measures 117).
 
 9. Saturation
 =============

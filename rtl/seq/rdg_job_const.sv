@@ -1,0 +1,437 @@
+// =============================================================================
+// rdg_job_const.sv : per-job steering and Stolt constants
+// =============================================================================
+
+module rdg_job_const
+  import rdg_pkg::*;
+  import rdg_stolt_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  logic                      i_flush,
+    // Descriptor fields and registers
+    input  logic signed [       15:0] i_angle,
+    input  logic        [       15:0] i_sound_speed,
+    input  logic        [  LEN_W-1:0] i_rec_len,
+    input  logic        [       15:0] i_demod,
+    input  logic signed [  LEN_W-1:0] i_band_lo,
+    input  logic signed [  LEN_W-1:0] i_band_hi,
+    input  logic        [       15:0] i_pitch,
+    input  logic        [       15:0] i_rate,
+    // Result
+    output logic                      o_busy,
+    output logic                      o_done,
+    output job_const_t                o_const,
+    // Steering unit sine and cosine
+    output logic                      o_sin_valid,
+    output phase_t                    o_sin_phase,
+    input  logic                      i_sin_valid,
+    input  trig_t                     i_sin_cos,
+    input  trig_t                     i_sin_sin,
+    // Stolt unit reciprocal
+    output logic                      o_rcp_valid,
+    output logic        [ MANT_W-1:0] o_rcp_mant,
+    input  logic                      i_rcp_valid,
+    input  logic        [RECIP_W-1:0] i_rcp_recip
+);
+
+  localparam int MUL_A_W = 48;
+  localparam int MUL_B_W = 28;
+  localparam int PROD_W = MUL_A_W + MUL_B_W;
+  localparam int MUL_LAT = 3;
+  localparam int MSB_W = 6;
+  localparam int NORM_POS = MANT_W - 1;
+
+  typedef logic signed [MUL_A_W-1:0] wide_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic [MSB_W-1:0] msb_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SINCOS,
+    ST_SINCOS_WAIT,
+    ST_ISSUE,
+    ST_MUL_WAIT,
+    ST_RCP_WAIT,
+    ST_FINISH
+  } state_e;
+
+  typedef enum logic [4:0] {
+    STEP_PR,
+    STEP_RCP_C,
+    STEP_RHO,
+    STEP_D,
+    STEP_D0,
+    STEP_START_STEP,
+    STEP_START0,
+    STEP_U,
+    STEP_RCP_U,
+    STEP_RCP_V,
+    STEP_RCP_G,
+    STEP_RCP_RHO,
+    STEP_T1,
+    STEP_A,
+    STEP_T2,
+    STEP_B,
+    STEP_T3,
+    STEP_SLOPE
+  } step_e;
+
+  // ---------------------------------------------------------------------------
+  // Job size
+  // ---------------------------------------------------------------------------
+  logic [LOG2N_W-1:0] log2_n;
+
+  always_comb begin
+    log2_n = LOG2N_W'(LOG2_N_MAX);
+    for (int i = LOG2_N_MAX; i >= LOG2_N_MIN; i--) begin
+      if ({1'b0, i_rec_len} <= (LEN_W + 1)'(1 << i)) begin
+        log2_n = LOG2N_W'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Working registers
+  // ---------------------------------------------------------------------------
+  state_e                    state_r;
+  step_e                     step_r;
+  logic        [        1:0] wait_r;
+  trig_t                     cs_r;
+  trig_t                     sn_r;
+  wide_t                     pr_r;
+  wide_t                     rho_r;
+  wide_t                     d_r;
+  wide_t                     d0_r;
+  wide_t                     u_r;
+  logic signed [MUL_B_W-1:0] t1_r;
+  logic signed [MUL_B_W-1:0] t2_r;
+  wide_t                     t3_r;
+  logic        [RECIP_W-1:0] yc_r;
+  logic        [RECIP_W-1:0] yu_r;
+  logic        [RECIP_W-1:0] yv_r;
+  logic        [RECIP_W-1:0] yg_r;
+  logic        [RECIP_W-1:0] yr_r;
+  msb_t                      ec_r;
+  msb_t                      eu_r;
+  msb_t                      ev_r;
+  msb_t                      eg_r;
+  msb_t                      er_r;
+  logic signed [       16:0] gd;
+  logic signed [MUL_B_W-1:0] xref;
+  wide_t                     v_term;
+  wide_t                     g_term;
+
+  assign gd     = $signed({i_demod, 1'b0}) - 17'sd16384;
+  assign xref   = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
+  assign v_term = (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r);
+  assign g_term = (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
+
+  // ---------------------------------------------------------------------------
+  // Step operands
+  // ---------------------------------------------------------------------------
+  logic                      step_is_rcp;
+  wide_t                     mul_a;
+  logic signed [MUL_B_W-1:0] mul_b;
+  wide_t                     rcp_x;
+  logic        [        6:0] shift;
+
+  always_comb begin
+    step_is_rcp = 1'b0;
+    mul_a       = '0;
+    mul_b       = '0;
+    rcp_x       = '0;
+    shift       = '0;
+    unique case (step_r)
+      STEP_PR: begin
+        mul_a = wide_t'(i_pitch);
+        mul_b = MUL_B_W'(i_rate);
+      end
+      STEP_RCP_C: begin
+        step_is_rcp = 1'b1;
+        rcp_x       = wide_t'(i_sound_speed);
+      end
+      STEP_RHO: begin
+        mul_a = pr_r;
+        mul_b = MUL_B_W'(yc_r);
+        shift = 7'(ec_r) + 7'd9;
+      end
+      STEP_D: begin
+        mul_a = rho_r;
+        mul_b = MUL_B_W'(sn_r);
+        shift = 7'd16;
+      end
+      STEP_D0: begin
+        mul_a = d_r;
+        mul_b = xref;
+      end
+      STEP_START_STEP: begin
+        mul_a = d_r;
+        mul_b = MUL_B_W'(gd);
+        shift = 7'd9;
+      end
+      STEP_START0: begin
+        mul_a = d0_r;
+        mul_b = MUL_B_W'(gd);
+        shift = 7'd9;
+      end
+      STEP_U: begin
+        mul_a = wide_t'(sn_r);
+        mul_b = MUL_B_W'(sn_r);
+        shift = 7'(TRIG_FRAC);
+      end
+      STEP_RCP_U: begin
+        step_is_rcp = 1'b1;
+        rcp_x       = u_r;
+      end
+      STEP_RCP_V: begin
+        step_is_rcp = 1'b1;
+        rcp_x       = v_term;
+      end
+      STEP_RCP_G: begin
+        step_is_rcp = 1'b1;
+        rcp_x       = g_term;
+      end
+      STEP_RCP_RHO: begin
+        step_is_rcp = 1'b1;
+        rcp_x       = rho_r;
+      end
+      STEP_T1: begin
+        mul_a = wide_t'(yv_r);
+        mul_b = MUL_B_W'(yv_r);
+        shift = 7'd24;
+      end
+      STEP_A: begin
+        mul_a = g_term;
+        mul_b = t1_r;
+        shift = 7'(2 * ev_r) - 7'd18;
+      end
+      STEP_T2: begin
+        mul_a = wide_t'(yr_r);
+        mul_b = MUL_B_W'(yr_r);
+        shift = 7'd25;
+      end
+      STEP_B: begin
+        mul_a = wide_t'(yu_r);
+        mul_b = t2_r;
+        shift = 7'(2 * er_r) + 7'(eu_r) - 7'(2 * log2_n) - 7'd42;
+      end
+      STEP_T3: begin
+        mul_a = wide_t'(yr_r);
+        mul_b = MUL_B_W'(yg_r);
+        shift = 7'd25;
+      end
+      default: begin
+        mul_a = t3_r;
+        mul_b = MUL_B_W'(sn_r);
+        shift = 7'(er_r) + 7'(eg_r) - 7'd39;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiplier, two register stages after the operand registers
+  // ---------------------------------------------------------------------------
+  wide_t                     mul_a_r;
+  logic signed [MUL_B_W-1:0] mul_b_r;
+  prod_t                     prod_r;
+  prod_t                     prod2_r;
+  logic        [        6:0] shift_r;
+  // Every step result fits 48 bits after its shift in the supported ranges
+  /* verilator lint_off UNUSEDSIGNAL */
+  prod_t                     result;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ISSUE) begin
+      mul_a_r <= mul_a;
+      mul_b_r <= mul_b;
+      shift_r <= shift;
+    end
+    prod_r  <= mul_a_r * mul_b_r;
+    prod2_r <= prod_r;
+  end
+
+  assign result = prod2_r >>> shift_r;
+
+  // ---------------------------------------------------------------------------
+  // Reciprocal normalization
+  // ---------------------------------------------------------------------------
+  msb_t rcp_msb;
+  msb_t rcp_msb_r;
+
+  always_comb begin
+    rcp_msb = '0;
+    for (int b = 0; b < MUL_A_W - 1; b++) begin
+      if (rcp_x[b]) begin
+        rcp_msb = MSB_W'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_rcp_valid <= 1'b0;
+      o_rcp_mant  <= '0;
+      rcp_msb_r   <= '0;
+    end else begin
+      o_rcp_valid <= (state_r == ST_ISSUE) && step_is_rcp;
+      if ((state_r == ST_ISSUE) && step_is_rcp) begin
+        rcp_msb_r <= rcp_msb;
+        if (rcp_msb > MSB_W'(NORM_POS)) begin
+          o_rcp_mant <= MANT_W'(rcp_x >> (rcp_msb - MSB_W'(NORM_POS)));
+        end else begin
+          o_rcp_mant <= MANT_W'(rcp_x << (MSB_W'(NORM_POS) - rcp_msb));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  logic last_step;
+
+  assign last_step = (step_r == STEP_SLOPE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r     <= ST_IDLE;
+      step_r      <= STEP_PR;
+      wait_r      <= '0;
+      o_sin_valid <= 1'b0;
+      o_done      <= 1'b0;
+    end else begin
+      o_sin_valid <= 1'b0;
+      o_done      <= 1'b0;
+      unique case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r <= ST_SINCOS;
+            step_r  <= STEP_PR;
+          end
+        end
+        ST_SINCOS: begin
+          o_sin_valid <= 1'b1;
+          state_r     <= ST_SINCOS_WAIT;
+        end
+        ST_SINCOS_WAIT: begin
+          if (i_sin_valid) begin
+            state_r <= ST_ISSUE;
+          end
+        end
+        ST_ISSUE: begin
+          wait_r  <= 2'(MUL_LAT - 1);
+          state_r <= step_is_rcp ? ST_RCP_WAIT : ST_MUL_WAIT;
+        end
+        ST_MUL_WAIT: begin
+          if (wait_r == '0) begin
+            state_r <= last_step ? ST_FINISH : ST_ISSUE;
+            step_r  <= step_e'(step_r + 1'b1);
+          end else begin
+            wait_r <= wait_r - 2'd1;
+          end
+        end
+        ST_RCP_WAIT: begin
+          if (i_rcp_valid) begin
+            state_r <= ST_ISSUE;
+            step_r  <= step_e'(step_r + 1'b1);
+          end
+        end
+        default: begin
+          o_done  <= 1'b1;
+          state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign o_busy      = (state_r != ST_IDLE);
+  assign o_sin_phase = PHASE_W'({i_angle, 24'd0});
+
+  // ---------------------------------------------------------------------------
+  // Results of the steps
+  // ---------------------------------------------------------------------------
+  logic mul_done;
+  logic rcp_done;
+
+  assign mul_done = (state_r == ST_MUL_WAIT) && (wait_r == '0);
+  assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_SINCOS_WAIT) && i_sin_valid) begin
+      cs_r <= i_sin_cos;
+      sn_r <= i_sin_sin;
+    end
+
+    if (mul_done) begin
+      unique case (step_r)
+        STEP_PR:         pr_r <= wide_t'(result);
+        STEP_RHO:        rho_r <= wide_t'(result);
+        STEP_D:          d_r <= wide_t'(result);
+        STEP_D0:         d0_r <= (wide_t'(i_rec_len) <<< 33) - wide_t'(result);
+        STEP_START_STEP: o_const.p1_start_step <= PHASE_W'(result);
+        STEP_START0:     o_const.p1_start0 <= PHASE_W'(result);
+        STEP_U:          u_r <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r) + wide_t'(result);
+        STEP_T1:         t1_r <= MUL_B_W'(result);
+        STEP_A:          o_const.a <= A_W'(result);
+        STEP_T2:         t2_r <= MUL_B_W'(result);
+        STEP_B:          o_const.b_factor <= B_W'(result);
+        STEP_T3:         t3_r <= wide_t'(result);
+        default:         o_const.p4_slope <= PHASE_W'(result);
+      endcase
+    end
+
+    if (rcp_done) begin
+      unique case (step_r)
+        STEP_RCP_C: begin
+          yc_r <= i_rcp_recip;
+          ec_r <= rcp_msb_r;
+        end
+        STEP_RCP_U: begin
+          yu_r <= i_rcp_recip;
+          eu_r <= rcp_msb_r;
+        end
+        STEP_RCP_V: begin
+          yv_r <= i_rcp_recip;
+          ev_r <= rcp_msb_r;
+        end
+        STEP_RCP_G: begin
+          yg_r <= i_rcp_recip;
+          eg_r <= rcp_msb_r;
+        end
+        default: begin
+          yr_r <= i_rcp_recip;
+          er_r <= rcp_msb_r;
+        end
+      endcase
+    end
+
+    if (state_r == ST_FINISH) begin
+      o_const.p1_inc_step <= PHASE_W'(d_r >>> (log2_n - LOG2N_W'(LOG2_N_MIN)));
+      o_const.p1_inc0     <= PHASE_W'(d0_r >>> (log2_n - LOG2N_W'(LOG2_N_MIN)));
+      o_const.f_base      <= FBASE_W'((wide_t'(gd) <<< log2_n) >>> 7);
+      o_const.row_lo      <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n - 1'b1));
+      o_const.row_hi      <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n - 1'b1));
+      o_const.rstep       <= RSTEP_W'(i_rec_len) << (LOG2N_W'(LOG2_N_MAX) - log2_n);
+      o_const.log2_n      <= log2_n;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE));
+
+  a_shift_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_ISSUE && !step_is_rcp) |-> (shift < 7'd64));
+
+  a_no_stray_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rcp_valid || i_sin_valid) |-> o_busy);
+`endif
+
+endmodule

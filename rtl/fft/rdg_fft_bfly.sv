@@ -7,7 +7,7 @@ module rdg_fft_bfly
   import rdg_fft_pkg::*;
 #(
     parameter  int DELAY  = 4,
-    localparam int DEPTH  = DELAY - 1,
+    localparam int DEPTH  = DELAY,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
     input  logic                          i_clk,
@@ -64,9 +64,10 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
-  // The RAM reads and writes one address per step and returns the old word,
-  // which is the one written DELAY steps before the step that uses it. The
-  // read word is held in a register so that it survives a stall.
+  // The RAM reads and writes one address per step and returns the old word.
+  // Addresses wrap after DELAY - 1 words, so that word was written DELAY steps
+  // before the step that uses it, and the last word of the RAM is never used.
+  // The read word is held in a register so that it survives a stall.
   rdg_ram_2p #(
       .WIDTH(2 * DATA_W),
       .DEPTH(DEPTH)
@@ -156,8 +157,8 @@ module rdg_fft_bfly
   end
 
   a_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < DEPTH))
-  else $error("%m: delay address %0d past depth %0d", i_addr, DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < DELAY - 1))
+  else $error("%m: delay address %0d past %0d", i_addr, DELAY - 2);
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !$isunknown(i_ctrl))

@@ -11,7 +11,7 @@ module rdg_fft_ctrl
     localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LOG2_I     = $clog2(INTERLEAVE),
     localparam int NUM_TW     = num_twiddles(MAX_LOG2),
-    localparam int ADDR_W     = $clog2(stage_delay(MAX_LOG2, INTERLEAVE, 0) - 1),
+    localparam int ADDR_W     = $clog2(stage_delay(MAX_LOG2, INTERLEAVE, 0)),
     localparam int ENTRY_W    = 3
 ) (
     input  logic                       i_clk,
@@ -98,14 +98,8 @@ module rdg_fft_ctrl
   assign start_entry = ENTRY_W'(MAX_LOG2 - int'(i_log2_n));
   assign start_total = step_t'((STEP_W'(i_lines) << i_log2_n) >> $clog2(NUM_LANES));
 
-  always_comb begin
-    start_mask = '0;
-    for (int t = 0; t < MAX_LOG2; t++) begin
-      if ((t >= int'(start_entry)) && (t - int'(start_entry) < SCHED_W)) begin
-        start_mask[t] = i_sched[t-int'(start_entry)];
-      end
-    end
-  end
+  // Bit t of the mask is schedule bit t - entry
+  assign start_mask  = MAX_LOG2'({{MAX_LOG2{1'b0}}, i_sched} << start_entry);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

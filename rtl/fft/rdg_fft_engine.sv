@@ -49,7 +49,7 @@ module rdg_fft_engine
 
   localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES;
   localparam int NUM_TW = num_twiddles(FFT_MAX_LOG2);
-  localparam int ADDR_W = $clog2(stage_delay(FFT_MAX_LOG2, INTERLEAVE, 0) - 1);
+  localparam int ADDR_W = $clog2(stage_delay(FFT_MAX_LOG2, INTERLEAVE, 0));
   localparam int ENTRY_W = 3;
   localparam int LANE_SAT_W = 6;
 

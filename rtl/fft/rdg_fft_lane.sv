@@ -9,7 +9,7 @@ module rdg_fft_lane
     parameter  int MAX_LOG2   = 10,
     parameter  int INTERLEAVE = 4,
     localparam int NUM_TW     = num_twiddles(MAX_LOG2),
-    localparam int ADDR_W     = $clog2(stage_delay(MAX_LOG2, INTERLEAVE, 0) - 1),
+    localparam int ADDR_W     = $clog2(stage_delay(MAX_LOG2, INTERLEAVE, 0)),
     localparam int ENTRY_W    = 3,
     localparam int LANE_SAT_W = 6
 ) (
@@ -51,7 +51,7 @@ module rdg_fft_lane
   // ---------------------------------------------------------------------------
   for (genvar t = 0; t < MAX_LOG2; t++) begin : g_stage
     localparam int DELAY = stage_delay(MAX_LOG2, INTERLEAVE, t);
-    localparam int STAGE_ADDR_W = $clog2(DELAY - 1);
+    localparam int STAGE_ADDR_W = $clog2(DELAY);
 
     // Entry point of the smaller sizes
     if (t == 0) begin : g_first

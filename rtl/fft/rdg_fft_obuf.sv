@@ -139,9 +139,8 @@ module rdg_fft_obuf
   logic                 wr_frame_end;
   index_t               rd_index_r;
   frame_t               rd_frame_r;
-  logic   [  MAG_W-1:0] width_r      [NUM_LANES][INTERLEAVE];
-  shift_t               norm_shift_r [NUM_LANES][INTERLEAVE];
-  exp_t                 line_exp_r   [NUM_LANES][INTERLEAVE];
+  shift_t               norm_shift   [NUM_LANES][INTERLEAVE];
+  exp_t                 line_exp     [NUM_LANES][INTERLEAVE];
 
   assign wr_position = POS_W'(wr_index_r >> LOG2_I);
   assign wr_mapped = (wr_reverse_r ? reverse_bits(wr_position, log2_n_r) : wr_position) ^ wr_xor_r;
@@ -211,39 +210,45 @@ module rdg_fft_obuf
   // ---------------------------------------------------------------------------
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_width
     for (genvar s = 0; s < INTERLEAVE; s++) begin : g_slot
+      logic      [ MAG_W-1:0] width_slot_r;
+      shift_t                 shift_slot_r;
+      exp_t                   exp_slot_r;
       logic      [BITS_W-1:0] width_bits;
       shift_t                 shift;
       exp_calc_t              exponent;
 
-      assign width_bits = bit_length(width_r[l][s]);
+      assign width_bits = bit_length(width_slot_r);
       assign shift      = fill_top_r - shift_t'(width_bits);
       assign exponent   = line_base_r - exp_calc_t'(shift);
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          width_r[l][s] <= '0;
+          width_slot_r <= '0;
         end else if (i_start || complete_r) begin
-          width_r[l][s] <= '0;
+          width_slot_r <= '0;
         end else if (i_wr_en && (wr_index_r[LOG2_I-1:0] == LOG2_I'(s))) begin
-          width_r[l][s] <= width_r[l][s] | magnitude(i_wr_data[l].re) | magnitude(i_wr_data[l].im);
+          width_slot_r <= width_slot_r | magnitude(i_wr_data[l].re) | magnitude(i_wr_data[l].im);
         end
       end
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
-          norm_shift_r[l][s] <= '0;
-          line_exp_r[l][s]   <= '0;
+          shift_slot_r <= '0;
+          exp_slot_r   <= '0;
         end else if (complete_r) begin
-          norm_shift_r[l][s] <= shift;
+          shift_slot_r <= shift;
           if (exponent > exp_calc_t'(127)) begin
-            line_exp_r[l][s] <= 8'sd127;
+            exp_slot_r <= 8'sd127;
           end else if (exponent < -exp_calc_t'(128)) begin
-            line_exp_r[l][s] <= -8'sd128;
+            exp_slot_r <= -8'sd128;
           end else begin
-            line_exp_r[l][s] <= exp_t'(exponent);
+            exp_slot_r <= exp_t'(exponent);
           end
         end
       end
+
+      assign norm_shift[l][s] = shift_slot_r;
+      assign line_exp[l][s]   = exp_slot_r;
     end
   end
 
@@ -278,7 +283,7 @@ module rdg_fft_obuf
   assign exp_slot    = exp_index_r[WRITES_W-1-:LOG2_I];
   assign o_exp_valid = exp_busy_r;
   assign o_exp_line  = {exp_strip_r, exp_index_r};
-  assign o_exp       = line_exp_r[exp_lane][exp_slot];
+  assign o_exp       = line_exp[exp_lane][exp_slot];
 
   // ---------------------------------------------------------------------------
   // Buffers
@@ -393,7 +398,7 @@ module rdg_fft_obuf
       stage1_info_r  <= rd_info;
       stage1_pass4_r <= pass4_r;
       for (int l = 0; l < NUM_LANES; l++) begin
-        stage1_shift_r[l] <= pass4_r ? pass4_shift_r : norm_shift_r[l][rd_slot];
+        stage1_shift_r[l] <= pass4_r ? pass4_shift_r : norm_shift[l][rd_slot];
       end
     end
   end

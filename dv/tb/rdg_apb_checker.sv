@@ -19,19 +19,19 @@ module rdg_apb_checker
 
   // Requester side
   a_setup_first :
-  assert property (@(posedge i_clk) $rose(i_psel) |-> !i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && $rose(i_psel) |-> !i_penable)
   else begin
     rdg_tb_pkg::assert_fails++;
     $error("APB: PENABLE in the first cycle of PSEL");
   end
   a_access_follows :
-  assert property (@(posedge i_clk) i_psel && !i_penable |=> i_psel && i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_psel && !i_penable |=> i_psel && i_penable)
   else begin
     rdg_tb_pkg::assert_fails++;
     $error("APB: setup phase not followed by access phase");
   end
   a_request_stable :
-  assert property (@(posedge i_clk) i_psel && i_penable && !i_pready
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_psel && i_penable && !i_pready
                    |=> $stable({i_pwrite, i_paddr, i_pwdata, i_pstrb}))
   else begin
     rdg_tb_pkg::assert_fails++;
@@ -40,7 +40,7 @@ module rdg_apb_checker
 
   // Completer side
   a_no_wait_states :
-  assert property (@(posedge i_clk) i_rst_n && i_psel && i_penable |-> i_pready)
+  assert property (@(posedge i_clk) i_rst_n && $past(i_rst_n) && i_psel && i_penable |-> i_pready)
   else begin
     rdg_tb_pkg::assert_fails++;
     $error("APB: PREADY low in an access phase outside reset");

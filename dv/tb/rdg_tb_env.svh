@@ -31,12 +31,22 @@ class rdg_tb_env;
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
-  // Reset is asserted and released right after a clock edge, so a caller that
-  // returns from reset() is in the first cycle out of reset.
+  // Reset is asserted and released right after a clock edge. release_reset()
+  // returns right after the edge that samples the reset high, so the caller
+  // drives the first normal cycle.
   task reset(int cycles = 8);
+    assert_reset();
+    release_reset(cycles);
+  endtask
+
+  function void assert_reset();
     ctl.rst_n <= 1'b0;
+  endfunction
+
+  task release_reset(int cycles);
     repeat (cycles) @(posedge ctl.i_clk);
     ctl.rst_n <= 1'b1;
+    @(posedge ctl.i_clk);
     release_cycle = ctl.cycle;
     resets++;
   endtask

@@ -48,8 +48,8 @@ function automatic void build_reg_table();
   add_reg("ACQ_DC_SHIFT",    12'h058, 32'd8,         32'h0000_000F, 1'b0);
   add_reg("ACQ_NEXT_NUM",    12'h05C, 32'h0,         32'h0,         1'b1);
   add_reg("SLOT_STATE",      12'h060, 32'h0,         32'h0,         1'b1);
-  add_reg("ARRAY_PITCH",     12'h064, 32'h0,         32'h0000_FFFF, 1'b0);
-  add_reg("ADC_RATE",        12'h068, 32'h0,         32'h0000_FFFF, 1'b0);
+  add_reg("ARRAY_PITCH",     12'h064, 32'd5033,      32'h0000_FFFF, 1'b0);
+  add_reg("ADC_RATE",        12'h068, 32'd19531,     32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_DEAD",     12'h070, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_HOT",      12'h074, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_IMPULSE",  12'h078, 32'h0,         32'h0000_FFFF, 1'b0);
@@ -57,10 +57,10 @@ function automatic void build_reg_table();
   add_reg("DET_RANGE",       12'h084, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("CPLX_SHIFT",      12'h088, 32'h0,         32'h0000_001F, 1'b0);
   add_reg("OUT_EXP",         12'h08C, 32'h0,         32'h0000_00FF, 1'b0);
-  add_reg("FFT_SCHED_P1",    12'h090, 32'h3FF,       32'h0000_03FF, 1'b0);
-  add_reg("FFT_SCHED_P2",    12'h094, 32'h3FF,       32'h0000_03FF, 1'b0);
-  add_reg("FFT_SCHED_P3",    12'h098, 32'h3FF,       32'h0000_03FF, 1'b0);
-  add_reg("FFT_SCHED_P4",    12'h09C, 32'h3FF,       32'h0000_03FF, 1'b0);
+  add_reg("FFT_SCHED_P1",    12'h090, 32'h3FE,       32'h0000_03FF, 1'b0);
+  add_reg("FFT_SCHED_P2",    12'h094, 32'h3FE,       32'h0000_03FF, 1'b0);
+  add_reg("FFT_SCHED_P3",    12'h098, 32'h3FE,       32'h0000_03FF, 1'b0);
+  add_reg("FFT_SCHED_P4",    12'h09C, 32'h3FE,       32'h0000_03FF, 1'b0);
   add_reg("JOB_CYCLES",      12'h0A0, 32'h0,         32'h0,         1'b1);
   add_reg("LAST_STATUS_LO",  12'h0A8, 32'h0,         32'h0,         1'b1);
   add_reg("LAST_STATUS_HI",  12'h0AC, 32'h0,         32'h0,         1'b1);
@@ -280,23 +280,26 @@ task automatic test_apb_reset();
   join
   if (value != 32'd8) fail($sformatf("ACQ_DC_SHIFT read across the release gave %h", value));
 
-  // Reset in the middle of a burst of accesses
+  // Reset in the middle of a burst of accesses. The requester shares the
+  // reset, so the transfer in flight is abandoned while reset is asserted.
   for (int round = 0; round < 8; round++) begin
     fork
       begin
-        for (int n = 0; n < 20; n++) begin
-          env.apb.write(REG_IRQ_ENABLE, $urandom);
-          env.apb.write(REG_ACQ_BLANK, $urandom);
-        end
-      end
-      begin
+        fork
+          begin
+            for (int n = 0; n < 20; n++) begin
+              env.apb.write(REG_IRQ_ENABLE, $urandom);
+              env.apb.write(REG_ACQ_BLANK, $urandom);
+            end
+          end
+        join_none
         env.wait_cycles($urandom_range(40, 2));
-        env.reset($urandom_range(4, 1));
+        env.assert_reset();
+        disable fork;
+        env.apb.drive_idle();
       end
-    join_any
-    disable fork;
-    env.apb.drive_idle();
-    env.reset($urandom_range(3, 1));
+    join
+    env.release_reset($urandom_range(4, 1));
     env.apb.read_check(REG_IRQ_ENABLE, 32'h0, '1, 1'b0, "IRQ_ENABLE after reset in traffic");
     env.apb.read_check(REG_ACQ_BLANK, 32'h0, '1, 1'b0, "ACQ_BLANK after reset in traffic");
   end

@@ -1,4 +1,5 @@
 -f rtl/rdg.f
+-f rtl/macros/macros.f
 +incdir+dv/tb
 +incdir+dv/model
 dv/tb/rdg_tb_ctl_if.sv

@@ -2,44 +2,45 @@
 // tb_steer.sv : steering unit testbench against the bit-exact model
 // =============================================================================
 
-module tb_steer;
+module tb_steer #(
+    parameter int NUM_LANES = 4
+);
   import rdg_pkg::*;
   import rdg_stolt_pkg::*;
   import rdg_stolt_model_pkg::*;
 
-  localparam int NUM_LANES = 4;
   localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int SAT_W = $clog2(2 * NUM_LANES + 1);
   localparam int WATCHDOG = 200000;
   localparam longint unsigned PHASE_MASK = 64'hFF_FFFF_FFFF;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          start;
-  pass_e                         pass;
-  logic                          flush;
-  logic                          done;
-  job_const_t                    jc;
-  logic                          in_valid;
-  logic                          in_ready;
-  cplx16_t    [NUM_LANES-1:0]    in_data;
-  logic       [  STRIP_W-1:0]    in_strip;
-  logic       [   LINE_W-1:0]    in_line;
-  logic       [    POS_W-1:0]    in_pos;
-  logic                          in_last;
-  logic                          out_valid;
-  logic                          out_ready;
-  cplx16_t    [NUM_LANES-1:0]    out_data;
-  logic       [  STRIP_W-1:0]    out_strip;
-  logic       [   LINE_W-1:0]    out_line;
-  logic       [    POS_W-1:0]    out_pos;
-  logic                          out_last;
-  logic       [    SAT_W-1:0]    sat_inc;
-  logic                          share_valid;
-  phase_t                        share_phase;
-  logic                          share_out_valid;
-  trig_t                         share_cos;
-  trig_t                         share_sin;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       start;
+  pass_e                      pass;
+  logic                       flush;
+  logic                       done;
+  job_const_t                 jc;
+  logic                       in_valid;
+  logic                       in_ready;
+  cplx16_t    [NUM_LANES-1:0] in_data;
+  logic       [  STRIP_W-1:0] in_strip;
+  logic       [   LINE_W-1:0] in_line;
+  logic       [    POS_W-1:0] in_pos;
+  logic                       in_last;
+  logic                       out_valid;
+  logic                       out_ready;
+  cplx16_t    [NUM_LANES-1:0] out_data;
+  logic       [  STRIP_W-1:0] out_strip;
+  logic       [   LINE_W-1:0] out_line;
+  logic       [    POS_W-1:0] out_pos;
+  logic                       out_last;
+  logic       [    SAT_W-1:0] sat_inc;
+  logic                       share_valid;
+  phase_t                     share_phase;
+  logic                       share_out_valid;
+  trig_t                      share_cos;
+  trig_t                      share_sin;
 
   rdg_steer #(
       .NUM_LANES(NUM_LANES)
@@ -165,7 +166,9 @@ module tb_steer;
     for (int g = 0; g < lines / LINES_IN_FLIGHT; g++) begin
       for (int k = 0; k < positions; k++) begin
         for (int s = 0; s < SLOTS; s++) begin
-          while ($urandom_range(99) < in_stall) begin
+          while ($urandom_range(
+              99
+          ) < in_stall) begin
             in_valid <= 1'b0;
             @(posedge clk);
           end
@@ -338,10 +341,10 @@ module tb_steer;
       end
       "tone": begin
         // Steering phases of 20 degrees on a 0.3 mm, 20 MHz array
-        jc.p1_inc_step = PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) *
-                                           (2.0 ** 40) / n_points));
-        jc.p1_start_step = PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.5 *
-                                             (2.0 ** 40)));
+        jc.p1_inc_step =
+            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * (2.0 ** 40) / n_points));
+        jc.p1_start_step =
+            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.5 * (2.0 ** 40)));
         jc.p1_start0 = '0;
         jc.p1_inc0 = PHASE_W'(longint'(0.5 * (2.0 ** 40)));
         jc.row_lo = '0;

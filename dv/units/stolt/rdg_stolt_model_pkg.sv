@@ -132,9 +132,9 @@ package rdg_stolt_model_pkg;
   } stolt_const_t;
 
   typedef struct {
-    bit     valid;
-    int     j0;
-    cplx_t  y;
+    bit    valid;
+    int    j0;
+    cplx_t y;
   } stolt_bin_t;
 
   function automatic stolt_bin_t stolt_bin(input stolt_const_t k, input int pos, input int kx,
@@ -160,22 +160,22 @@ package rdg_stolt_model_pkg;
     int sin_v;
     wide_t a_term;
 
-    fo       = k.f_base + 256 * pos;
-    a_term   = (wide_t'(k.a) * (wide_t'(fo) * wide_t'(fo))) >>> 16;
-    radicand = longint'(a_term) + longint'(kx * kx) * k.b_factor;
-    fs       = isqrt(radicand);
-    js       = longint'(fs) - 16 * k.f_base;
-    j0       = int'(js >>> 12);
-    mu       = int'(js & 4095);
-    result.j0 = j0;
+    fo           = k.f_base + 256 * pos;
+    a_term       = (wide_t'(k.a) * (wide_t'(fo) * wide_t'(fo))) >>> 16;
+    radicand     = longint'(a_term) + longint'(kx * kx) * k.b_factor;
+    fs           = isqrt(radicand);
+    js           = longint'(fs) - 16 * k.f_base;
+    j0           = int'(js >>> 12);
+    mu           = int'(js & 4095);
+    result.j0    = j0;
     result.valid = (fo > 0) && (j0 >= k.row_lo) && (j0 <= k.row_hi);
-    result.y = '{0, 0};
+    result.y     = '{0, 0};
     if (!result.valid) return result;
 
-    x0 = column[j0];
-    x1 = (j0 + 1 <= k.row_hi) ? column[j0+1] : '{0, 0};
-    t_re = 4096 * longint'(x0.re) + longint'(x1.re - x0.re) * mu;
-    t_im = 4096 * longint'(x0.im) + longint'(x1.im - x0.im) * mu;
+    x0     = column[j0];
+    x1     = (j0 + 1 <= k.row_hi) ? column[j0+1] : '{0, 0};
+    t_re   = 4096 * longint'(x0.re) + longint'(x1.re - x0.re) * mu;
+    t_im   = 4096 * longint'(x0.im) + longint'(x1.im - x0.im) * mu;
 
     e      = msb_index(fs);
     mant   = fs << (24 - e);

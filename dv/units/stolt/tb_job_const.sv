@@ -223,14 +223,19 @@ module tb_job_const;
     d_f = rho * sn / n_pts;
     slope_got = real'($signed(k.p4_slope)) / (2.0 ** 40);
     step_got = real'($signed(k.p1_inc_step)) / (2.0 ** 40);
-    if (rel_err(real'(k.a) / (2.0 ** 24), a_f) > 1e-5 ||
-        rel_err(real'(k.b_factor) / (2.0 ** 24), b_f) > 1e-5 ||
-        abs_err(slope_got, s_f, 1.0 / (256.0 * rho * (2.0 - cs))) > 2e-5 ||
-        abs_err(step_got, d_f, rho / n_pts) > 2e-5) begin
+    if (rel_err(
+            real'(k.a) / (2.0 ** 24), a_f
+        ) > 1e-5 || rel_err(
+            real'(k.b_factor) / (2.0 ** 24), b_f
+        ) > 1e-5 || abs_err(
+            slope_got, s_f, 1.0 / (256.0 * rho * (2.0 - cs))
+        ) > 2e-5 || abs_err(
+            step_got, d_f, rho / n_pts
+        ) > 2e-5) begin
       errors++;
       $error("angle %0d: float check a %f/%f b %f/%f slope %g/%g step %g/%g", angle,
-             real'(k.a) / (2.0 ** 24), a_f, real'(k.b_factor) / (2.0 ** 24), b_f, slope_got,
-             s_f, step_got, d_f);
+             real'(k.a) / (2.0 ** 24), a_f, real'(k.b_factor) / (2.0 ** 24), b_f, slope_got, s_f,
+             step_got, d_f);
     end
   endtask
 
@@ -240,16 +245,16 @@ module tb_job_const;
   initial begin
     job_const_t want;
     int longest;
-    cycles = 0;
-    errors = 0;
+    cycles  = 0;
+    errors  = 0;
     longest = 0;
-    rst_n = 1'b0;
-    start = 1'b0;
+    rst_n   = 1'b0;
+    start   = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     for (int job = 0; job < JOBS; job++) begin
-      int t0;
+      int  t0;
       real rho;
       case (job)
         0: begin
@@ -276,12 +281,12 @@ module tb_job_const;
             speed = 16'($urandom_range(2000, 1000));
             pitch = 16'($urandom_range(20000, 1000));
             rate  = 16'($urandom_range(60000, 4000));
-            rho = real'(pitch) * real'(rate) / (real'(speed) * 65536.0);
+            rho   = real'(pitch) * real'(rate) / (real'(speed) * 65536.0);
           end while (rho < 0.25 || rho >= 4.0);
         end
       endcase
       rec_len = LEN_W'(16 * $urandom_range(64, 4));
-      demod = 16'($urandom_range(32767, 1));
+      demod   = 16'($urandom_range(32767, 1));
       band_lo = -LEN_W'($urandom_range(32));
       band_hi = LEN_W'($urandom_range(31));
       start <= 1'b1;

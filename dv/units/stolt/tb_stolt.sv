@@ -2,45 +2,48 @@
 // tb_stolt.sv : Stolt interpolator testbench against the bit-exact model
 // =============================================================================
 
-module tb_stolt;
+module tb_stolt #(
+    parameter int NUM_LANES    = 4,
+    parameter int FFT_MAX_LOG2 = 10
+);
   import rdg_pkg::*;
   import rdg_stolt_pkg::*;
   import rdg_stolt_model_pkg::*;
 
-  localparam int NUM_LANES = 4;
   localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int SAT_W = $clog2(2 * NUM_LANES + 1);
   localparam int WATCHDOG = 400000;
   localparam real PI = 3.14159265358979323846;
 
-  logic                          clk;
-  logic                          rst_n;
-  logic                          start;
-  logic                          flush;
-  logic                          done;
-  job_const_t                    jc;
-  logic                          in_valid;
-  logic                          in_ready;
-  cplx16_t    [NUM_LANES-1:0]    in_data;
-  logic       [  STRIP_W-1:0]    in_strip;
-  logic       [   LINE_W-1:0]    in_line;
-  logic       [    POS_W-1:0]    in_pos;
-  logic                          in_last;
-  logic                          out_valid;
-  logic                          out_ready;
-  cplx16_t    [NUM_LANES-1:0]    out_data;
-  logic       [  STRIP_W-1:0]    out_strip;
-  logic       [   LINE_W-1:0]    out_line;
-  logic       [    POS_W-1:0]    out_pos;
-  logic                          out_last;
-  logic       [    SAT_W-1:0]    sat_inc;
-  logic                          share_valid;
-  logic       [   MANT_W-1:0]    share_mant;
-  logic                          share_out_valid;
-  logic       [  RECIP_W-1:0]    share_recip;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       start;
+  logic                       flush;
+  logic                       done;
+  job_const_t                 jc;
+  logic                       in_valid;
+  logic                       in_ready;
+  cplx16_t    [NUM_LANES-1:0] in_data;
+  logic       [  STRIP_W-1:0] in_strip;
+  logic       [   LINE_W-1:0] in_line;
+  logic       [    POS_W-1:0] in_pos;
+  logic                       in_last;
+  logic                       out_valid;
+  logic                       out_ready;
+  cplx16_t    [NUM_LANES-1:0] out_data;
+  logic       [  STRIP_W-1:0] out_strip;
+  logic       [   LINE_W-1:0] out_line;
+  logic       [    POS_W-1:0] out_pos;
+  logic                       out_last;
+  logic       [    SAT_W-1:0] sat_inc;
+  logic                       share_valid;
+  logic       [   MANT_W-1:0] share_mant;
+  logic                       share_out_valid;
+  logic       [  RECIP_W-1:0] share_recip;
 
   rdg_stolt #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES   (NUM_LANES),
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -107,7 +110,7 @@ module tb_stolt;
     real theta;
     real a_real;
     real b_real;
-    theta  = angle_deg * PI / 180.0;
+    theta = angle_deg * PI / 180.0;
     a_real = 4.0 * (2.0 - $cos(theta)) / ((1.0 + $cos(theta)) ** 2);
     b_real = ((n_points / (128.0 * rho)) ** 2) / (1.0 + $cos(theta) + $sin(theta) ** 2);
     jc = '0;
@@ -150,7 +153,9 @@ module tb_stolt;
     for (int g = 0; g < LAT_SIZE / LINES_IN_FLIGHT; g++) begin
       for (int r = 0; r < n_points; r++) begin
         for (int s = 0; s < SLOTS; s++) begin
-          while ($urandom_range(99) < in_stall) begin
+          while ($urandom_range(
+              99
+          ) < in_stall) begin
             in_valid <= 1'b0;
             @(posedge clk);
           end
@@ -308,7 +313,7 @@ module tb_stolt;
     check_share();
 
     case (test_case)
-      "unit":  set_case(0.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points);
+      "unit": set_case(0.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points);
       "steer": set_case(20.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points / 2);
       "steep": set_case(30.0, 0.974, 16384, -n_points / 4, n_points / 4, n_points);
       "evanescent": set_case(30.0, 0.25, 16384, -n_points / 2, n_points / 4, n_points);

@@ -294,8 +294,9 @@ with eight multipliers, and the accumulator of channel ``c`` takes
 ``Re = A`` for ``s = 0``, ``Im = -A`` for ``s = 1``, ``Re = Re - A`` for
 ``s = 2`` and ``Im = Im + A`` for ``s = 3``, which completes output
 ``m = q``. This equals section 7.1 term by term. Each multiplier spans two
-register stages (a 14 x 8 signed and a 14 x 8 unsigned partial product, then
-their sum), and the sum of eight products takes two more. The samples
+register stages. The first forms the products of the sample with the four
+4-bit digits of the coefficient (the top digit signed), and the second adds
+them with their weights. The sum of eight products takes two more stages. The samples
 ``e[n - 4 i]`` come from a 16-word by 98-bit two-port RAM per lane that is
 written once per slot, so no sample history is shifted.
 

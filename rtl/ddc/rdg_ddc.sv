@@ -54,6 +54,7 @@ module rdg_ddc
   localparam int SIDE_STAGES = 7;
   localparam int STAGE_WRITE = 1;
   localparam int STAGE_ACC = 5;
+  localparam int STAGE_PRE = STAGE_ACC - 1;
   localparam int STAGE_ROUND = 6;
   localparam int STAGE_OUT = 7;
 
@@ -138,8 +139,8 @@ module rdg_ddc
         .i_hist_wr_addr(hist_wr_addr_r),
         .i_coef        (coef_r),
         .i_tap_en      (tap_en_r),
-        .i_acc_en      (side_r[STAGE_ACC].valid),
-        .i_acc_step    (side_r[STAGE_ACC].step),
+        .i_acc_en      (side_r[STAGE_PRE].valid),
+        .i_acc_step    (side_r[STAGE_PRE].step),
         .i_out_en      (out_en),
         .o_data        (o_smp_data[lane]),
         .o_sat_re      (sat_re[lane]),

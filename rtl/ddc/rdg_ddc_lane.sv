@@ -21,7 +21,7 @@ module rdg_ddc_lane
     input logic [BRANCH_TAPS-1:0][COEF_W-1:0] i_coef,
     input logic [BRANCH_TAPS-1:0]             i_tap_en,
 
-    // Accumulator and output control
+    // Accumulator control one cycle ahead, output control
     input  logic                 i_acc_en,
     input  logic    [STEP_W-1:0] i_acc_step,
     input  logic                 i_out_en,
@@ -72,21 +72,33 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   // Multipliers, two stages
   // ---------------------------------------------------------------------------
-  logic signed [PART_HI_W-1:0] part_hi_r[BRANCH_TAPS];
-  logic signed [PART_LO_W-1:0] part_lo_r[BRANCH_TAPS];
-  logic signed [   PROD_W-1:0] prod_r   [BRANCH_TAPS];
+  // Each coefficient is split into four digits of 4 bits, the top one signed,
+  // which keeps the partial products of the first stage short enough for the
+  // slow corner
+  logic signed [PART_W-1:0] part_r  [BRANCH_TAPS] [DIGITS];
+  logic signed [PROD_W-1:0] prod_r  [BRANCH_TAPS];
+  logic signed [PROD_W-1:0] prod_sum[BRANCH_TAPS];
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < BRANCH_TAPS; i++) begin
-      part_hi_r[i] <= PART_HI_W'(tap[i] * $signed(i_coef[i][COEF_W-1:COEF_LO_W]));
-      part_lo_r[i] <= PART_LO_W'(tap[i] * $signed({1'b0, i_coef[i][COEF_LO_W-1:0]}));
+      for (int d = 0; d < DIGITS - 1; d++) begin
+        part_r[i][d] <= PART_W'(tap[i] * $signed({1'b0, i_coef[i][d*DIGIT_W+:DIGIT_W]}));
+      end
+      part_r[i][DIGITS-1] <= PART_W'(tap[i] * $signed(i_coef[i][COEF_W-1-:DIGIT_W]));
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < BRANCH_TAPS; i++) begin
+      prod_sum[i] = '0;
+      for (int d = 0; d < DIGITS; d++) begin
+        prod_sum[i] += PROD_W'(part_r[i][d]) <<< (d * DIGIT_W);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < BRANCH_TAPS; i++) begin
-      prod_r[i] <= (PROD_W'(part_hi_r[i]) <<< COEF_LO_W) + PROD_W'(part_lo_r[i]);
-    end
+    prod_r <= prod_sum;
   end
 
   // ---------------------------------------------------------------------------
@@ -111,8 +123,14 @@ module rdg_ddc_lane
     end
   end
 
+  // Steps 1 and 2 subtract, so the branch is stored inverted and the missing
+  // one enters as the carry of the accumulator adder
+  logic invert;
+
+  assign invert = (i_acc_step == STEP_LOAD_IM) || (i_acc_step == STEP_SUB_RE);
+
   always_ff @(posedge i_clk) begin
-    branch_r <= branch_sum;
+    branch_r <= invert ? ~branch_sum : branch_sum;
   end
 
   // ---------------------------------------------------------------------------
@@ -123,26 +141,42 @@ module rdg_ddc_lane
   acc_t                        acc_ring_r [AFE_PHASES];
   acc_t                        acc_in;
   acc_t                        acc_new;
-  logic signed [DDC_ACC_W-1:0] branch_ext;
+  logic signed [DDC_ACC_W-1:0] operand;
+  logic signed [DDC_ACC_W-1:0] sum_re;
+  logic signed [DDC_ACC_W-1:0] sum_im;
+  logic                        acc_en_r;
+  logic                        carry_r;
+  logic                        touch_re_r;
+  logic                        keep_re_r;
+  logic                        keep_im_r;
 
-  assign acc_in     = acc_ring_r[AFE_PHASES-1];
-  assign branch_ext = DDC_ACC_W'(branch_r);
+  always_ff @(posedge i_clk) begin
+    acc_en_r   <= i_acc_en;
+    carry_r    <= invert;
+    touch_re_r <= (i_acc_step == STEP_LOAD_RE) || (i_acc_step == STEP_SUB_RE);
+    keep_re_r  <= (i_acc_step == STEP_SUB_RE);
+    keep_im_r  <= (i_acc_step == STEP_ADD_IM);
+  end
+
+  assign acc_in  = acc_ring_r[AFE_PHASES-1];
+  assign operand = DDC_ACC_W'(branch_r);
+  assign sum_re  = (keep_re_r ? acc_in.re : '0) + operand + DDC_ACC_W'(carry_r);
+  assign sum_im  = (keep_im_r ? acc_in.im : '0) + operand + DDC_ACC_W'(carry_r);
 
   always_comb begin
     acc_new = acc_in;
-    case (i_acc_step)
-      STEP_LOAD_RE: begin
-        acc_new.re = branch_ext;
+    if (touch_re_r) begin
+      acc_new.re = sum_re;
+      if (!keep_re_r) begin
         acc_new.im = '0;
       end
-      STEP_LOAD_IM: acc_new.im = -branch_ext;
-      STEP_SUB_RE:  acc_new.re = acc_in.re - branch_ext;
-      default:      acc_new.im = acc_in.im + branch_ext;
-    endcase
+    end else begin
+      acc_new.im = sum_im;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_acc_en) begin
+    if (acc_en_r) begin
       acc_ring_r[0] <= acc_new;
       for (int i = 1; i < AFE_PHASES; i++) begin
         acc_ring_r[i] <= acc_ring_r[i-1];
@@ -212,7 +246,7 @@ module rdg_ddc_lane
   else $error("%m: sample unknown");
 
   a_acc_range :
-  assert property (@(posedge i_clk) i_acc_en |->
+  assert property (@(posedge i_clk) acc_en_r |->
                    (acc_new.re[DDC_ACC_W-1] == acc_new.re[DDC_ACC_W-2]) &&
                    (acc_new.im[DDC_ACC_W-1] == acc_new.im[DDC_ACC_W-2]))
   else $error("%m: accumulator left the range of +-2^32");

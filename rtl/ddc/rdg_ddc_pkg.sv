@@ -20,10 +20,9 @@ package rdg_ddc_pkg;
   // ---------------------------------------------------------------------------
   // Multiplier split and sum widths
   // ---------------------------------------------------------------------------
-  localparam int COEF_LO_W = 8;
-  localparam int COEF_HI_W = COEF_W - COEF_LO_W;
-  localparam int PART_HI_W = ADC_W + COEF_HI_W;
-  localparam int PART_LO_W = ADC_W + COEF_LO_W + 1;
+  localparam int DIGIT_W = 4;
+  localparam int DIGITS = COEF_W / DIGIT_W;
+  localparam int PART_W = ADC_W + DIGIT_W;
   localparam int PROD_W = ADC_W + COEF_W;
   localparam int PAIR_W = PROD_W + 1;
   localparam int BRANCH_W = PROD_W + $clog2(BRANCH_TAPS);

@@ -70,78 +70,84 @@ module rdg_regs
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  logic                                                apb_setup;
-  logic                                                apb_access;
-  logic                                                apb_capture;
-  logic                                                apb_done;
-  logic                                                write_now;
-  logic                                                held_r;
-  logic       [         APB_DATA_W-1:0]                rdata_r;
-  logic       [         APB_DATA_W-1:0]                rdata_nxt;
-  logic                                                slverr_r;
-  logic                                                slverr_nxt;
+  logic                                                  apb_setup;
+  logic                                                  apb_access;
+  logic                                                  apb_capture;
+  logic                                                  apb_done;
+  logic                                                  write_now;
+  logic                                                  held_r;
+  logic         [         APB_DATA_W-1:0]                rdata_r;
+  logic         [         APB_DATA_W-1:0]                rdata_nxt;
+  reg_addr_t                                             addr_r;
+  logic         [           CH_CNT_W-1:0]                window_r;
+  logic         [           CH_CNT_W-1:0]                window_nxt;
+  logic                                                  slverr_r;
+  logic                                                  slverr_nxt;
 
-  logic       [         APB_DATA_W-1:0]                strobe_mask;
-  logic       [         APB_DATA_W-1:0]                ones_written;
-  logic       [         APB_DATA_W-1:0]                read_value;
-  logic                                                addr_mapped;
-  logic                                                addr_read_only;
-  logic                                                addr_ring;
-  logic                                                word_aligned;
-  logic                                                fir_hit;
-  logic                                                sched_hit;
-  logic                                                gcnt_hit;
-  logic                                                chcnt_hit;
-  logic       [          FIR_IDX_W-1:0]                fir_index;
-  logic       [         PASS_IDX_W-1:0]                pass_index;
-  logic       [         GCNT_IDX_W-1:0]                gcnt_index;
-  logic       [        CHCNT_IDX_W-1:0]                chcnt_index;
+  logic         [         APB_DATA_W-1:0]                strobe_mask;
+  logic         [         APB_DATA_W-1:0]                ones_written;
+  logic         [         APB_DATA_W-1:0]                read_value;
+  logic                                                  addr_mapped;
+  logic                                                  addr_read_only;
+  logic                                                  addr_ring;
+  logic                                                  word_aligned;
+  logic                                                  fir_hit;
+  logic                                                  sched_hit;
+  logic                                                  gcnt_hit;
+  logic                                                  chcnt_hit;
+  logic         [          FIR_IDX_W-1:0]                fir_index;
+  logic         [         PASS_IDX_W-1:0]                pass_index;
+  logic         [         GCNT_IDX_W-1:0]                gcnt_index;
+  logic         [        CHCNT_IDX_W-1:0]                chcnt_index;
 
-  logic                                                seq_en_r;
-  logic                                                seq_en_nxt;
-  logic                                                acq_en_r;
-  logic                                                acq_en_nxt;
-  logic       [            NUM_IRQ-1:0]                irq_status_r;
-  logic       [            NUM_IRQ-1:0]                irq_status_nxt;
-  logic       [            NUM_IRQ-1:0]                irq_enable_r;
-  logic       [            NUM_IRQ-1:0]                irq_enable_nxt;
-  logic       [            NUM_IRQ-1:0]                irq_event;
-  logic       [            NUM_IRQ-1:0]                irq_clear;
-  logic                                                irq_r;
-  logic       [AXI_ADDR_W-1:DESC_ALIGN]                desc_base_r;
-  logic       [AXI_ADDR_W-1:DESC_ALIGN]                desc_base_nxt;
-  logic       [         DESC_IDX_W-1:0]                desc_count_r;
-  logic       [         DESC_IDX_W-1:0]                desc_count_nxt;
-  logic       [         DESC_IDX_W-1:0]                desc_tail_r;
-  logic       [         DESC_IDX_W-1:0]                desc_tail_nxt;
-  logic       [AXI_ADDR_W-1:RING_ALIGN]                ring_base_r;
-  logic       [AXI_ADDR_W-1:RING_ALIGN]                ring_base_nxt;
-  logic       [  STRIDE_W-1:RING_ALIGN]                ring_stride_r;
-  logic       [  STRIDE_W-1:RING_ALIGN]                ring_stride_nxt;
-  logic       [       RING_SLOTS_W-1:0]                ring_slots_r;
-  logic       [       RING_SLOTS_W-1:0]                ring_slots_nxt;
-  acq_cfg_t                                            acq_live_r;
-  acq_cfg_t                                            acq_live_nxt;
-  acq_cfg_t                                            acq_shadow_r;
-  det_cfg_t                                            det_live_r;
-  det_cfg_t                                            det_live_nxt;
-  det_cfg_t                                            det_shadow_r;
-  geom_cfg_t                                           geom_r;
-  geom_cfg_t                                           geom_nxt;
-  fft_sched_t                                          sched_r;
-  fft_sched_t                                          sched_nxt;
-  logic       [               CH_W-1:0]                ch_sel_r;
-  logic       [               CH_W-1:0]                ch_sel_nxt;
+  logic                                                  seq_en_r;
+  logic                                                  seq_en_nxt;
+  logic                                                  acq_en_r;
+  logic                                                  acq_en_nxt;
+  logic         [            NUM_IRQ-1:0]                irq_status_r;
+  logic         [            NUM_IRQ-1:0]                irq_status_nxt;
+  logic         [            NUM_IRQ-1:0]                irq_enable_r;
+  logic         [            NUM_IRQ-1:0]                irq_enable_nxt;
+  logic         [            NUM_IRQ-1:0]                irq_event;
+  logic         [            NUM_IRQ-1:0]                irq_clear;
+  logic                                                  irq_r;
+  logic         [AXI_ADDR_W-1:DESC_ALIGN]                desc_base_r;
+  logic         [AXI_ADDR_W-1:DESC_ALIGN]                desc_base_nxt;
+  logic         [         DESC_IDX_W-1:0]                desc_count_r;
+  logic         [         DESC_IDX_W-1:0]                desc_count_nxt;
+  logic         [         DESC_IDX_W-1:0]                desc_tail_r;
+  logic         [         DESC_IDX_W-1:0]                desc_tail_nxt;
+  logic         [AXI_ADDR_W-1:RING_ALIGN]                ring_base_r;
+  logic         [AXI_ADDR_W-1:RING_ALIGN]                ring_base_nxt;
+  logic         [  STRIDE_W-1:RING_ALIGN]                ring_stride_r;
+  logic         [  STRIDE_W-1:RING_ALIGN]                ring_stride_nxt;
+  logic         [       RING_SLOTS_W-1:0]                ring_slots_r;
+  logic         [       RING_SLOTS_W-1:0]                ring_slots_nxt;
+  acq_cfg_t                                              acq_live_r;
+  acq_cfg_t                                              acq_live_nxt;
+  acq_cfg_t                                              acq_shadow_r;
+  det_cfg_t                                              det_live_r;
+  det_cfg_t                                              det_live_nxt;
+  det_cfg_t                                              det_shadow_r;
+  geom_cfg_t                                             geom_r;
+  geom_cfg_t                                             geom_nxt;
+  fft_sched_t                                            sched_r;
+  fft_sched_t                                            sched_nxt;
+  logic         [               CH_W-1:0]                ch_sel_r;
+  logic         [               CH_W-1:0]                ch_sel_nxt;
 
-  logic                                                abort_r;
-  logic                                                restart_r;
-  logic                                                cnt_clear_r;
-  logic                                                ctrl_write;
-  logic                                                cnt_clear_now;
+  reg_events_t                                           events_r;
+  sat_counts_t                                           sat_r;
+  chan_events_t                                          chan_r;
+  logic                                                  abort_r;
+  logic                                                  restart_r;
+  logic                                                  cnt_clear_r;
+  logic                                                  ctrl_write;
+  logic                                                  cnt_clear_now;
 
-  logic       [           NUM_GCNT-1:0][SAT_INC_W-1:0] gcnt_inc;
-  logic       [           NUM_GCNT-1:0][   GCNT_W-1:0] gcnt;
-  logic       [          NUM_CHCNT-1:0][ CH_CNT_W-1:0] ch_window;
+  logic         [           NUM_GCNT-1:0][SAT_INC_W-1:0] gcnt_inc;
+  logic         [           NUM_GCNT-1:0][   GCNT_W-1:0] gcnt;
+  logic         [          NUM_CHCNT-1:0][ CH_CNT_W-1:0] ch_window;
 
   // ---------------------------------------------------------------------------
   // APB phases
@@ -157,7 +163,7 @@ module rdg_regs
 
   // Ready is forced low in the cycles in which reset is sampled low
   assign o_apb_pready  = held_r & i_rst_n;
-  assign o_apb_prdata  = rdata_r;
+  assign o_apb_prdata  = rdata_r | APB_DATA_W'(window_r);
   assign o_apb_pslverr = slverr_r;
 
   always_comb begin
@@ -207,7 +213,6 @@ module rdg_regs
       read_value     = gcnt[gcnt_index];
       addr_read_only = 1'b1;
     end else if (chcnt_hit) begin
-      read_value[CH_CNT_W-1:0] = ch_window[chcnt_index];
       addr_read_only = 1'b1;
     end else begin
       unique case (i_apb_paddr)
@@ -343,8 +348,11 @@ module rdg_regs
   // ---------------------------------------------------------------------------
   // Transfer capture
   // ---------------------------------------------------------------------------
+  // The channel window has its own read register, so its 64-way select does not
+  // pass through the main read mux. The two registers are ORed at the port.
   always_comb begin
     rdata_nxt  = '0;
+    window_nxt = '0;
     slverr_nxt = 1'b0;
     if (apb_capture) begin
       slverr_nxt = !addr_mapped ||
@@ -353,17 +361,24 @@ module rdg_regs
       if (!i_apb_pwrite && addr_mapped) begin
         rdata_nxt = read_value;
       end
+      if (!i_apb_pwrite && chcnt_hit) begin
+        window_nxt = ch_window[chcnt_index];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r   <= 1'b0;
+      addr_r   <= '0;
       rdata_r  <= '0;
+      window_r <= '0;
       slverr_r <= 1'b0;
     end else begin
       held_r   <= apb_capture;
+      addr_r   <= apb_capture ? i_apb_paddr : addr_r;
       rdata_r  <= rdata_nxt;
+      window_r <= window_nxt;
       slverr_r <= slverr_nxt;
     end
   end
@@ -371,6 +386,8 @@ module rdg_regs
   // ---------------------------------------------------------------------------
   // Register writes
   // ---------------------------------------------------------------------------
+  // Writes decode the address held from the setup phase, which keeps the APB
+  // inputs off the decode path. PADDR is stable across the transfer.
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_word,
                                                   input logic [APB_DATA_W-1:0] new_word,
                                                   input logic [APB_DATA_W-1:0] mask);
@@ -396,14 +413,22 @@ module rdg_regs
     ch_sel_nxt      = ch_sel_r;
     word            = '0;
 
-    if (write_now && fir_hit) begin
-      word = merge(APB_DATA_W'(acq_live_r.fir[fir_index]), i_apb_pwdata, strobe_mask);
-      acq_live_nxt.fir[fir_index] = word[COEF_W-1:0];
-    end else if (write_now && sched_hit) begin
-      word = merge(APB_DATA_W'(sched_r[pass_index]), i_apb_pwdata, strobe_mask);
-      sched_nxt[pass_index] = word[SCHED_W-1:0];
-    end else if (write_now) begin
-      unique case (i_apb_paddr)
+    for (int tap = 0; tap < FIR_TAPS; tap++) begin
+      if (write_now && (addr_r == ADDR_FIR_COEF + reg_addr_t'(4 * tap))) begin
+        word = merge(APB_DATA_W'(acq_live_r.fir[tap]), i_apb_pwdata, strobe_mask);
+        acq_live_nxt.fir[tap] = word[COEF_W-1:0];
+      end
+    end
+
+    for (int pass = 0; pass < NUM_PASSES; pass++) begin
+      if (write_now && (addr_r == ADDR_FFT_SCHED + reg_addr_t'(4 * pass))) begin
+        word = merge(APB_DATA_W'(sched_r[pass]), i_apb_pwdata, strobe_mask);
+        sched_nxt[pass] = word[SCHED_W-1:0];
+      end
+    end
+
+    if (write_now) begin
+      unique case (addr_r)
         ADDR_CTRL: begin
           word = '0;
           word[CTRL_SEQ_EN_BIT] = seq_en_r;
@@ -515,7 +540,7 @@ module rdg_regs
   // ---------------------------------------------------------------------------
   // Counters are cleared at the edge that ends the access phase, so an
   // increment in that cycle is lost. The pulse outputs follow one cycle later.
-  assign ctrl_write    = write_now && (i_apb_paddr == ADDR_CTRL);
+  assign ctrl_write    = write_now && (addr_r == ADDR_CTRL);
   assign cnt_clear_now = ctrl_write && ones_written[CTRL_CNT_CLEAR_BIT];
 
   always_ff @(posedge i_clk) begin
@@ -535,23 +560,40 @@ module rdg_regs
   assign o_cnt_clear   = cnt_clear_r;
 
   // ---------------------------------------------------------------------------
+  // Event inputs
+  // ---------------------------------------------------------------------------
+  // Every count and interrupt input is registered before it reaches a counter,
+  // so the 32-bit saturating adds start from a flop. Counters and IRQ_STATUS
+  // therefore see an event one cycle after its pulse.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      events_r <= '0;
+      sat_r    <= '0;
+      chan_r   <= '0;
+    end else begin
+      events_r <= i_events;
+      sat_r    <= i_sat;
+      chan_r   <= i_chan;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Interrupts
   // ---------------------------------------------------------------------------
   always_comb begin
     irq_event                  = '0;
-    irq_event[IRQ_JOB_DONE]    = i_events.job_done;
-    irq_event[IRQ_JOB_ERR]     = i_events.job_err;
-    irq_event[IRQ_ACQ_DONE]    = i_events.acq_done;
-    irq_event[IRQ_ACQ_DROP]    = i_events.acq_drop;
-    irq_event[IRQ_ACQ_DAMAGED] = i_events.acq_damaged;
-    irq_event[IRQ_SEQ_STOP]    = i_events.seq_stop;
-    irq_event[IRQ_AFE_SYNC]    = i_events.short_frame | i_events.lost_sync;
-    irq_event[IRQ_SAT]         = i_sat != '0;
-    irq_event[IRQ_DESC_EMPTY]  = i_events.desc_empty;
+    irq_event[IRQ_JOB_DONE]    = events_r.job_done;
+    irq_event[IRQ_JOB_ERR]     = events_r.job_err;
+    irq_event[IRQ_ACQ_DONE]    = events_r.acq_done;
+    irq_event[IRQ_ACQ_DROP]    = events_r.acq_drop;
+    irq_event[IRQ_ACQ_DAMAGED] = events_r.acq_damaged;
+    irq_event[IRQ_SEQ_STOP]    = events_r.seq_stop;
+    irq_event[IRQ_AFE_SYNC]    = events_r.short_frame | events_r.lost_sync;
+    irq_event[IRQ_SAT]         = sat_r != '0;
+    irq_event[IRQ_DESC_EMPTY]  = events_r.desc_empty;
   end
 
-  assign irq_clear = (write_now && (i_apb_paddr == ADDR_IRQ_STATUS)) ?
-      ones_written[NUM_IRQ-1:0] : '0;
+  assign irq_clear = (write_now && (addr_r == ADDR_IRQ_STATUS)) ? ones_written[NUM_IRQ-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_event;
 
   // ---------------------------------------------------------------------------
@@ -630,22 +672,22 @@ module rdg_regs
   // ---------------------------------------------------------------------------
   always_comb begin
     gcnt_inc                   = '0;
-    gcnt_inc[GCNT_JOBS_DONE]   = SAT_INC_W'(i_events.job_done);
-    gcnt_inc[GCNT_JOBS_ERR]    = SAT_INC_W'(i_events.job_err);
-    gcnt_inc[GCNT_ACQ_DONE]    = SAT_INC_W'(i_events.acq_done);
-    gcnt_inc[GCNT_ACQ_DROP]    = SAT_INC_W'(i_events.acq_drop);
-    gcnt_inc[GCNT_ACQ_DAMAGED] = SAT_INC_W'(i_events.acq_damaged);
-    gcnt_inc[GCNT_SLOT_STALE]  = SAT_INC_W'(i_events.slot_stale);
-    gcnt_inc[GCNT_SHORT_FRAME] = SAT_INC_W'(i_events.short_frame);
-    gcnt_inc[GCNT_LOST_SYNC]   = SAT_INC_W'(i_events.lost_sync);
-    gcnt_inc[GCNT_DC_SAT]      = i_sat.dc;
-    gcnt_inc[GCNT_DDC_SAT]     = i_sat.ddc;
-    gcnt_inc[GCNT_FFT_SAT]     = i_sat.fft;
-    gcnt_inc[GCNT_STEER_SAT]   = i_sat.steer;
-    gcnt_inc[GCNT_STOLT_SAT]   = i_sat.stolt;
-    gcnt_inc[GCNT_ALIGN_SAT]   = i_sat.align;
-    gcnt_inc[GCNT_COMP_SAT]    = i_sat.comp;
-    gcnt_inc[GCNT_DET_SAT]     = i_sat.det;
+    gcnt_inc[GCNT_JOBS_DONE]   = SAT_INC_W'(events_r.job_done);
+    gcnt_inc[GCNT_JOBS_ERR]    = SAT_INC_W'(events_r.job_err);
+    gcnt_inc[GCNT_ACQ_DONE]    = SAT_INC_W'(events_r.acq_done);
+    gcnt_inc[GCNT_ACQ_DROP]    = SAT_INC_W'(events_r.acq_drop);
+    gcnt_inc[GCNT_ACQ_DAMAGED] = SAT_INC_W'(events_r.acq_damaged);
+    gcnt_inc[GCNT_SLOT_STALE]  = SAT_INC_W'(events_r.slot_stale);
+    gcnt_inc[GCNT_SHORT_FRAME] = SAT_INC_W'(events_r.short_frame);
+    gcnt_inc[GCNT_LOST_SYNC]   = SAT_INC_W'(events_r.lost_sync);
+    gcnt_inc[GCNT_DC_SAT]      = sat_r.dc;
+    gcnt_inc[GCNT_DDC_SAT]     = sat_r.ddc;
+    gcnt_inc[GCNT_FFT_SAT]     = sat_r.fft;
+    gcnt_inc[GCNT_STEER_SAT]   = sat_r.steer;
+    gcnt_inc[GCNT_STOLT_SAT]   = sat_r.stolt;
+    gcnt_inc[GCNT_ALIGN_SAT]   = sat_r.align;
+    gcnt_inc[GCNT_COMP_SAT]    = sat_r.comp;
+    gcnt_inc[GCNT_DET_SAT]     = sat_r.det;
   end
 
   for (genvar index = 0; index < NUM_GCNT; index++) begin : g_gcnt
@@ -667,7 +709,7 @@ module rdg_regs
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_clear (cnt_clear_now),
-      .i_chan  (i_chan),
+      .i_chan  (chan_r),
       .i_ch_sel(ch_sel_r),
       .o_window(ch_window)
   );

@@ -13,22 +13,36 @@ module rdg_regs_counter #(
     output logic [WIDTH-1:0] o_count
 );
 
-  logic [WIDTH-1:0] count_r;
-  logic [WIDTH-1:0] count_nxt;
-  logic [  WIDTH:0] sum;
+  localparam int UPPER_W = WIDTH - INC_W;
+
+  logic [  WIDTH-1:0] count_r;
+  logic [  WIDTH-1:0] count_nxt;
+  logic [    INC_W:0] low_sum;
+  logic               low_carry;
+  logic [UPPER_W-1:0] upper;
+  logic [UPPER_W-1:0] upper_plus_one;
+  logic               upper_full;
 
   // ---------------------------------------------------------------------------
   // Saturating add
   // ---------------------------------------------------------------------------
-  assign sum = {1'b0, count_r} + (WIDTH + 1)'(i_inc);
+  // The upper part's increment and all-ones test depend on the register alone,
+  // so only the narrow low add lies on the path from the increment input.
+  assign upper          = count_r[WIDTH-1:INC_W];
+  assign upper_plus_one = upper + UPPER_W'(1);
+  assign upper_full     = &upper;
+  assign low_sum        = {1'b0, count_r[INC_W-1:0]} + (INC_W + 1)'(i_inc);
+  assign low_carry      = low_sum[INC_W];
 
   always_comb begin
     if (i_clear) begin
       count_nxt = '0;
-    end else if (sum[WIDTH]) begin
+    end else if (low_carry && upper_full) begin
       count_nxt = '1;
+    end else if (low_carry) begin
+      count_nxt = {upper_plus_one, low_sum[INC_W-1:0]};
     end else begin
-      count_nxt = sum[WIDTH-1:0];
+      count_nxt = {upper, low_sum[INC_W-1:0]};
     end
   end
 
@@ -47,8 +61,8 @@ module rdg_regs_counter #(
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   initial begin
-    assert (INC_W <= WIDTH)
-    else $fatal(1, "increment wider than the counter");
+    assert (INC_W < WIDTH)
+    else $fatal(1, "increment as wide as the counter");
   end
 
   a_never_wraps :

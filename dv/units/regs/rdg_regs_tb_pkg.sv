@@ -123,42 +123,45 @@ package rdg_regs_tb_pkg;
   // Word and channel indices are int, of which only the low bits select.
   /* verilator lint_off UNUSEDSIGNAL */
   class rdg_regs_model;
-    bit                 health_en;
-    logic        [31:0] build_value;
-    int                 errors;
-    int                 index_of[int unsigned];
+    bit                  health_en;
+    logic         [31:0] build_value;
+    int                  errors;
+    int                  index_of[int unsigned];
 
     // State
-    logic        [31:0] live                      [RDG_NUM_WORDS];
-    logic        [31:0] shadow                    [RDG_NUM_WORDS];
-    logic        [ 8:0] irq_status;
-    logic               irq_out;
-    logic               held;
-    logic        [31:0] rdata;
-    logic               slverr;
-    logic               abort;
-    logic               restart;
-    logic               cnt_clear;
-    logic        [31:0] gcnt                      [     NUM_GCNT];
-    logic        [15:0] chcnt                     [    NUM_CHCNT] [NUM_CH];
+    logic         [31:0] live                      [RDG_NUM_WORDS];
+    logic         [31:0] shadow                    [RDG_NUM_WORDS];
+    logic         [ 8:0] irq_status;
+    logic                irq_out;
+    logic                held;
+    logic         [31:0] rdata;
+    logic                slverr;
+    logic                abort;
+    logic                restart;
+    logic                cnt_clear;
+    logic         [31:0] gcnt                      [     NUM_GCNT];
+    logic         [15:0] chcnt                     [    NUM_CHCNT] [NUM_CH];
 
     // Cases reached
-    int unsigned        hit_reads;
-    int unsigned        hit_writes;
-    int unsigned        hit_slverr;
-    int unsigned        hit_wait_state;
-    int unsigned        hit_reset_in_access;
-    int unsigned        hit_reset_in_setup;
-    int unsigned        hit_first_cycle_access;
-    int unsigned        hit_w1c_with_event;
-    int unsigned        hit_clear_with_inc;
-    int unsigned        hit_acq_load_with_write;
-    int unsigned        hit_frame_load_with_write;
-    int unsigned        hit_sixteen_lanes;
-    int unsigned        hit_chcnt_full;
-    int unsigned        hit_b2b;
-    bit                 prev_rst_n;
-    bit                 prev_done;
+    int unsigned         hit_reads;
+    int unsigned         hit_writes;
+    int unsigned         hit_slverr;
+    int unsigned         hit_wait_state;
+    int unsigned         hit_reset_in_access;
+    int unsigned         hit_reset_in_setup;
+    int unsigned         hit_first_cycle_access;
+    int unsigned         hit_w1c_with_event;
+    int unsigned         hit_clear_with_inc;
+    int unsigned         hit_acq_load_with_write;
+    int unsigned         hit_frame_load_with_write;
+    int unsigned         hit_sixteen_lanes;
+    int unsigned         hit_chcnt_full;
+    int unsigned         hit_b2b;
+    reg_events_t         late_events;
+    sat_counts_t         late_sat;
+    chan_events_t        late_chan;
+    bit                  prev_rst_n;
+    bit                  prev_done;
 
     function new(input logic [31:0] build, input bit with_health);
       build_value = build;
@@ -421,21 +424,22 @@ package rdg_regs_tb_pkg;
     // Clock edge
     // -------------------------------------------------------------------------
     function void step(input regs_sample_t s);
-      logic        setup;
-      logic        access;
-      logic        capture;
-      logic        done;
-      logic        write_now;
-      logic [31:0] strobe_mask;
-      logic [31:0] ones;
-      logic [ 8:0] events;
-      logic [ 8:0] clear_bits;
-      logic        clear;
-      logic        ctrl_write;
-      logic        next_slverr;
-      logic [31:0] next_rdata;
-      logic [ 8:0] enable;
-      int          w;
+      logic                setup;
+      logic                access;
+      logic                capture;
+      logic                done;
+      logic                write_now;
+      logic         [31:0] strobe_mask;
+      logic         [31:0] ones;
+      logic         [ 8:0] events;
+      logic         [ 8:0] clear_bits;
+      logic                clear;
+      logic                ctrl_write;
+      logic                next_slverr;
+      logic         [31:0] next_rdata;
+      logic         [ 8:0] enable;
+      int                  w;
+      regs_sample_t        seen;
 
       check_outputs(s);
 
@@ -443,17 +447,29 @@ package rdg_regs_tb_pkg;
         if (s.psel && s.penable) hit_reset_in_access++;
         if (s.psel && !s.penable) hit_reset_in_setup++;
         reset();
+        late_events = '0;
+        late_sat    = '0;
+        late_chan   = '0;
         prev_rst_n = 1'b0;
         prev_done  = 1'b0;
         return;
       end
 
-      setup     = s.psel && !s.penable;
-      access    = s.psel && s.penable;
-      capture   = setup || (access && !held);
-      done      = access && held;
-      write_now = done && s.pwrite && !slverr;
-      w         = word_index(s.paddr);
+      // Events reach the counters and IRQ_STATUS one cycle after their pulse
+      seen        = s;
+      seen.events = late_events;
+      seen.sat    = late_sat;
+      seen.chan   = late_chan;
+      late_events = s.events;
+      late_sat    = s.sat;
+      late_chan   = s.chan;
+
+      setup       = s.psel && !s.penable;
+      access      = s.psel && s.penable;
+      capture     = setup || (access && !held);
+      done        = access && held;
+      write_now   = done && s.pwrite && !slverr;
+      w           = word_index(s.paddr);
       for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = {8{s.pstrb[b]}};
       ones = s.pwdata & strobe_mask;
 
@@ -496,15 +512,15 @@ package rdg_regs_tb_pkg;
       enable = 9'(field(RDG_IRQ_ENABLE_OFFSET, RDG_IRQ_ENABLE_ENABLE_MASK, 0));
       irq_out = |(irq_status & enable);
       events = '0;
-      events[RDG_IRQ_STATUS_JOB_DONE_SHIFT] = s.events.job_done;
-      events[RDG_IRQ_STATUS_JOB_ERR_SHIFT] = s.events.job_err;
-      events[RDG_IRQ_STATUS_ACQ_DONE_SHIFT] = s.events.acq_done;
-      events[RDG_IRQ_STATUS_ACQ_DROP_SHIFT] = s.events.acq_drop;
-      events[RDG_IRQ_STATUS_ACQ_DAMAGED_SHIFT] = s.events.acq_damaged;
-      events[RDG_IRQ_STATUS_SEQ_STOP_SHIFT] = s.events.seq_stop;
-      events[RDG_IRQ_STATUS_AFE_SYNC_SHIFT] = s.events.short_frame || s.events.lost_sync;
-      events[RDG_IRQ_STATUS_SAT_SHIFT] = s.sat != '0;
-      events[RDG_IRQ_STATUS_DESC_EMPTY_SHIFT] = s.events.desc_empty;
+      events[RDG_IRQ_STATUS_JOB_DONE_SHIFT] = seen.events.job_done;
+      events[RDG_IRQ_STATUS_JOB_ERR_SHIFT] = seen.events.job_err;
+      events[RDG_IRQ_STATUS_ACQ_DONE_SHIFT] = seen.events.acq_done;
+      events[RDG_IRQ_STATUS_ACQ_DROP_SHIFT] = seen.events.acq_drop;
+      events[RDG_IRQ_STATUS_ACQ_DAMAGED_SHIFT] = seen.events.acq_damaged;
+      events[RDG_IRQ_STATUS_SEQ_STOP_SHIFT] = seen.events.seq_stop;
+      events[RDG_IRQ_STATUS_AFE_SYNC_SHIFT] = seen.events.short_frame || seen.events.lost_sync;
+      events[RDG_IRQ_STATUS_SAT_SHIFT] = seen.sat != '0;
+      events[RDG_IRQ_STATUS_DESC_EMPTY_SHIFT] = seen.events.desc_empty;
       clear_bits = '0;
       if (write_now && (w >= 0) && RDG_WORD_W1C_MASK[w] != 0) begin
         clear_bits = 9'(ones & RDG_WORD_W1C_MASK[w]);
@@ -514,11 +530,11 @@ package rdg_regs_tb_pkg;
 
       // Counters
       if (clear) begin
-        if (any_increment(s)) hit_clear_with_inc++;
+        if (any_increment(seen)) hit_clear_with_inc++;
         foreach (gcnt[i]) gcnt[i] = '0;
         foreach (chcnt[k, c]) chcnt[k][c] = '0;
       end else begin
-        count(s);
+        count(seen);
       end
 
       // Shadows take the live value from before a write in the same cycle

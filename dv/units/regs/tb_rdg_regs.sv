@@ -428,15 +428,15 @@ module tb_rdg_regs #(
       end else begin
         force_events(value);
       end
-      repeat (2) @(posedge clk);
+      repeat (3) @(posedge clk);
       check(irq === 1'b1, $sformatf("o_irq low after source %0d", b));
       read_check(12'(RDG_IRQ_STATUS_OFFSET), 32'(1) << b, "IRQ_STATUS one source");
 
-      // Event in the cycle of its own clear
+      // Event seen in the cycle of its own clear, so pulsed in the setup phase
       fork
         drv.write(12'(RDG_IRQ_STATUS_OFFSET), 32'(1) << b);
         begin
-          @(drv.access_started);
+          // The setup phase starts at this edge
           if (b == IRQ_SAT) begin
             sat_force_en <= 1'b1;
             @(posedge clk);
@@ -637,7 +637,7 @@ module tb_rdg_regs #(
     fork
       drv.write(12'(RDG_CTRL_OFFSET), RDG_CTRL_CNT_CLEAR_MASK);
       begin
-        @(drv.access_started);
+        // The setup phase starts at this edge
         force_all_increments();
       end
     join

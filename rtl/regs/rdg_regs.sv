@@ -361,8 +361,10 @@ module rdg_regs
       if (!i_apb_pwrite && addr_mapped) begin
         rdata_nxt = read_value;
       end
-      if (!i_apb_pwrite && chcnt_hit) begin
-        window_nxt = ch_window[chcnt_index];
+      for (int kind = 0; kind < NUM_CHCNT; kind++) begin
+        if (!i_apb_pwrite && chcnt_hit && (chcnt_index == CHCNT_IDX_W'(kind))) begin
+          window_nxt = ch_window[kind];
+        end
       end
     end
   end

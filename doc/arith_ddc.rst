@@ -383,3 +383,25 @@ models the shadow itself. The tests have not been run from a random initial
 state in CI, although a manual run with a random two-state start of each unit
 passed.
 
+11. Synthesis
+=============
+
+The DDC alone was synthesized at the slow corner with
+``make synth SYNTH_TOP=rdg_ddc SYNTH_LIST=rtl/ddc/ddc.f``. The following table
+gives the result.
+
+======================== ==========================================
+Figure                   Result
+======================== ==========================================
+Cells                    342,596, of them 47,936 registers
+Area                     5.07 mm2 of standard cells, no macros
+Clock of 12.5 ns         met by the layout estimate with 0.25 ns spare
+======================== ==========================================
+
+The timing without the layout repair still fails by 1.7 ns on the accumulator
+adder and the branch sum, so these paths have the least margin. The DDC is
+far larger than the plan assumed. Each lane takes about 7,100 cells for its
+16 x 98-bit history, which is below the macro threshold and built of
+flip-flops, and about 14,000 cells for the eight multipliers and their
+pipeline. The ingest has not been synthesized on its own.
+

@@ -13,7 +13,12 @@ package rdg_common_pkg;
   // ---------------------------------------------------------------------------
   // One-port macros (words, bits, area in um2)
   // ---------------------------------------------------------------------------
-  localparam int NUM_MACROS_1P = 18;
+  // The macros of 2048 words and more are left out. They take 8.8 to 9.4 ns
+  // from clock to read data at 1.08 V and 125 C, which leaves too little of
+  // the 12.5 ns cycle for the read select and the logic behind it. The
+  // macros kept here take at most 7.4 ns. The 256 x 8 macro is left out too,
+  // because the area rule never picks it for an array over 4096 bits.
+  localparam int NUM_MACROS_1P = 13;
 
   localparam int MACRO_1P_DEPTH[NUM_MACROS_1P] = '{
       64,
@@ -21,7 +26,6 @@ package rdg_common_pkg;
       256,
       256,
       256,
-      256,
       512,
       512,
       512,
@@ -29,16 +33,11 @@ package rdg_common_pkg;
       1024,
       1024,
       1024,
-      1024,
-      2048,
-      4096,
-      4096,
-      8192
+      1024
   };
 
   localparam int MACRO_1P_WIDTH[NUM_MACROS_1P] = '{
       64,
-      8,
       16,
       32,
       48,
@@ -50,16 +49,11 @@ package rdg_common_pkg;
       8,
       16,
       32,
-      64,
-      64,
-      8,
-      16,
-      32
+      64
   };
 
   localparam int MACRO_1P_AREA[NUM_MACROS_1P] = '{
       50489,
-      17547,
       28127,
       49489,
       70850,
@@ -71,11 +65,7 @@ package rdg_common_pkg;
       49419,
       79674,
       140183,
-      263946,
-      491634,
-      146413,
-      257609,
-      939915
+      263946
   };
 
   // ---------------------------------------------------------------------------

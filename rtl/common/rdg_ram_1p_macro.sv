@@ -46,26 +46,6 @@ module rdg_ram_1p_macro #(
         .A_BIST_DIN ('0),
         .A_BIST_BM  ('0)
     );
-  end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 8) begin : g_256x8
-    RM_IHPSG13_1P_256x8_c3_bm_bist u_macro (
-        .A_CLK      (i_clk),
-        .A_MEN      (i_en),
-        .A_WEN      (write_en),
-        .A_REN      (read_en),
-        .A_ADDR     (i_addr),
-        .A_DIN      (i_wdata),
-        .A_DLY      (1'b1),
-        .A_DOUT     (o_rdata),
-        .A_BM       ('1),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
   end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 16) begin : g_256x16
     RM_IHPSG13_1P_256x16_c2_bm_bist u_macro (
         .A_CLK      (i_clk),
@@ -305,77 +285,6 @@ module rdg_ram_1p_macro #(
         .A_BIST_ADDR('0),
         .A_BIST_DIN ('0),
         .A_BIST_BM  ('0)
-    );
-  end else if (MACRO_DEPTH == 2048 && MACRO_WIDTH == 64) begin : g_2048x64
-    RM_IHPSG13_1P_2048x64_c2_bm_bist u_macro (
-        .A_CLK      (i_clk),
-        .A_MEN      (i_en),
-        .A_WEN      (write_en),
-        .A_REN      (read_en),
-        .A_ADDR     (i_addr),
-        .A_DIN      (i_wdata),
-        .A_DLY      (1'b1),
-        .A_DOUT     (o_rdata),
-        .A_BM       ('1),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
-  end else if (MACRO_DEPTH == 4096 && MACRO_WIDTH == 8) begin : g_4096x8
-    RM_IHPSG13_1P_4096x8_c3_bm_bist u_macro (
-        .A_CLK      (i_clk),
-        .A_MEN      (i_en),
-        .A_WEN      (write_en),
-        .A_REN      (read_en),
-        .A_ADDR     (i_addr),
-        .A_DIN      (i_wdata),
-        .A_DLY      (1'b1),
-        .A_DOUT     (o_rdata),
-        .A_BM       ('1),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
-  end else if (MACRO_DEPTH == 4096 && MACRO_WIDTH == 16) begin : g_4096x16
-    RM_IHPSG13_1P_4096x16_c3_bm_bist u_macro (
-        .A_CLK      (i_clk),
-        .A_MEN      (i_en),
-        .A_WEN      (write_en),
-        .A_REN      (read_en),
-        .A_ADDR     (i_addr),
-        .A_DIN      (i_wdata),
-        .A_DLY      (1'b1),
-        .A_DOUT     (o_rdata),
-        .A_BM       ('1),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR('0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
-    );
-  end else if (MACRO_DEPTH == 8192 && MACRO_WIDTH == 32) begin : g_8192x32
-    RM_IHPSG13_1P_8192x32_c4 u_macro (
-        .A_CLK (i_clk),
-        .A_MEN (i_en),
-        .A_WEN (write_en),
-        .A_REN (read_en),
-        .A_ADDR(i_addr),
-        .A_DIN (i_wdata),
-        .A_DLY (1'b1),
-        .A_DOUT(o_rdata)
     );
   end else begin : g_no_macro
     $error("rdg_ram_1p_macro: no one-port macro of this shape");

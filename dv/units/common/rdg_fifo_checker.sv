@@ -53,9 +53,13 @@ module rdg_fifo_checker #(
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
+    logic [     31:0] chunk;
     word = '0;
-    for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
+    for (int i = 0; i < WIDTH; i++) begin
+      if (i % 32 == 0) begin
+        chunk = $urandom;
+      end
+      word[i] = chunk[i%32];
     end
     return word;
   endfunction

@@ -45,6 +45,7 @@ module rdg_ram_2p_checker #(
   bit                expected_known;
   bit                read_pending;
   int                reads_checked;
+  int                fill_addr;
   int                same_cycle;
   int                next_cycle;
   logic [ADDR_W-1:0] last_wr_addr;
@@ -52,9 +53,13 @@ module rdg_ram_2p_checker #(
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
+    logic [     31:0] chunk;
     word = '0;
-    for (int i = 0; i < WIDTH; i += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
+    for (int i = 0; i < WIDTH; i++) begin
+      if (i % 32 == 0) begin
+        chunk = $urandom;
+      end
+      word[i] = chunk[i%32];
     end
     return word;
   endfunction
@@ -102,13 +107,15 @@ module rdg_ram_2p_checker #(
     end
 
     // Fill about half the array in address order
-    for (int i = 0; i < DEPTH; i += 2) begin
+    fill_addr = 0;
+    repeat ((DEPTH + 1) / 2) begin
       @(negedge i_clk);
-      wr_en      = 1'b1;
-      wr_addr    = ADDR_W'(i);
-      wdata      = random_word();
-      model[i]   = wdata;
-      written[i] = 1'b1;
+      wr_en              = 1'b1;
+      wr_addr            = ADDR_W'(fill_addr);
+      wdata              = random_word();
+      model[fill_addr]   = wdata;
+      written[fill_addr] = 1'b1;
+      fill_addr += 2;
     end
 
     // Random traffic on both ports

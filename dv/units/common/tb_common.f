@@ -6,3 +6,4 @@ dv/units/common/rdg_fifo_checker.sv
 dv/units/common/tb_rdg_ram_1p.sv
 dv/units/common/tb_rdg_ram_2p.sv
 dv/units/common/tb_rdg_fifo.sv
+dv/units/common/tb_rdg_ram_macros.sv

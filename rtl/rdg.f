@@ -18,6 +18,7 @@ rtl/ddc/rdg_ddc_lane.sv
 rtl/ddc/rdg_ddc.sv
 rtl/acq/rdg_slot_table.sv
 rtl/acq/rdg_acq_collect.sv
+rtl/acq/rdg_acq_pace.sv
 rtl/acq/rdg_acq_writer.sv
 rtl/axi/rdg_axi_wr.sv
 rtl/axi/rdg_axi_rd.sv

@@ -264,6 +264,15 @@ module rdg_top
   // ===========================================================================
   // Acquisition writer and slot table
   // ===========================================================================
+  logic                         pace_start;
+  logic        [     LEN_W-1:0] pace_len;
+  logic                         pace_valid;
+  logic        [   PHASE_W-1:0] pace_phase;
+  logic        [     LEN_W-1:0] pace_index;
+  cplx16_t     [ AFE_LANES-1:0] pace_data;
+  logic                         pace_end;
+  logic                         pace_abort;
+  acq_flags_t                   pace_flags;
   cplx16_t                      smp_lanes       [AFE_LANES];
   slot_entry_t                  slots           [MAX_SLOTS];
   logic        [    SLOT_W-1:0] slot_oldest;
@@ -277,11 +286,35 @@ module rdg_top
 
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      smp_lanes[lane] = smp_data[lane];
+      smp_lanes[lane] = pace_data[lane];
     end
   end
 
   assign ring_stride = AXI_ADDR_W'(ring_cfg.stride);
+
+
+  rdg_acq_pace u_acq_pace (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_acq_start(ddc_start),
+      .i_acq_len  (ddc_len),
+      .i_smp_valid(smp_valid),
+      .i_smp_phase(smp_phase),
+      .i_smp_index(smp_index),
+      .i_smp_data (smp_data),
+      .i_acq_end  (ddc_end),
+      .i_acq_abort(ddc_abort),
+      .i_acq_flags(ddc_flags),
+      .o_acq_start(pace_start),
+      .o_acq_len  (pace_len),
+      .o_smp_valid(pace_valid),
+      .o_smp_phase(pace_phase),
+      .o_smp_index(pace_index),
+      .o_smp_data (pace_data),
+      .o_acq_end  (pace_end),
+      .o_acq_abort(pace_abort),
+      .o_acq_flags(pace_flags)
+  );
 
   rdg_acq_writer u_acq_writer (
       .i_clk        (i_clk),
@@ -289,15 +322,15 @@ module rdg_top
       .i_ring_base  (ring_cfg.base),
       .i_ring_stride(ring_stride),
       .i_ring_slots (ring_cfg.slots),
-      .i_acq_start  (ddc_start),
-      .i_acq_len    (ddc_len),
-      .i_smp_valid  (smp_valid),
-      .i_smp_phase  (smp_phase),
-      .i_smp_index  (smp_index),
+      .i_acq_start  (pace_start),
+      .i_acq_len    (pace_len),
+      .i_smp_valid  (pace_valid),
+      .i_smp_phase  (pace_phase),
+      .i_smp_index  (pace_index),
       .i_smp_data   (smp_lanes),
-      .i_acq_end    (ddc_end),
-      .i_acq_abort  (ddc_abort),
-      .i_acq_flags  (ddc_flags),
+      .i_acq_end    (pace_end),
+      .i_acq_abort  (pace_abort),
+      .i_acq_flags  (pace_flags),
       .i_ovr_lanes  (ovr_lanes),
       .i_ovr_phase  (ovr_phase),
       .o_aw_valid   (aw_valid[WCLIENT_ACQ]),
@@ -457,19 +490,16 @@ module rdg_top
   assign frame_start  = 1'b0;
   assign slot_release = 1'b0;
 
-  always_comb begin
-    for (int client = 0; client < NUM_WCLIENTS; client++) begin
-      if (client != int'(WCLIENT_ACQ)) begin
-        aw_valid[client] = 1'b0;
-        aw_req[client]   = '0;
-        w_valid[client]  = 1'b0;
-        w_req[client]    = '0;
-      end
-    end
-    ar_valid = '0;
-    for (int client = 0; client < NUM_RCLIENTS; client++) begin
-      ar_req[client] = '0;
-    end
+  for (genvar client = 1; client < NUM_WCLIENTS; client++) begin : g_wclient_idle
+    assign aw_valid[client] = 1'b0;
+    assign aw_req[client]   = '0;
+    assign w_valid[client]  = 1'b0;
+    assign w_req[client]    = '0;
+  end
+
+  for (genvar client = 0; client < NUM_RCLIENTS; client++) begin : g_rclient_idle
+    assign ar_valid[client] = 1'b0;
+    assign ar_req[client]   = '0;
   end
 
 endmodule

@@ -31,9 +31,12 @@ class rdg_tb_env;
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
-  // Reset is asserted and released right after a clock edge. release_reset()
-  // returns right after the edge that samples the reset high, so the caller
-  // drives the first normal cycle.
+  // Reset is asserted right after a clock edge and released half a cycle
+  // before the edge that samples it high. Releasing it in the same time step
+  // as an edge would let concurrent assertions see it high in that edge's
+  // observed region while the registers still took their reset values.
+  // release_reset() returns right after the edge that samples the reset high,
+  // so the caller drives the first normal cycle.
   task reset(int cycles = 8);
     assert_reset();
     release_reset(cycles);
@@ -45,6 +48,7 @@ class rdg_tb_env;
 
   task release_reset(int cycles);
     repeat (cycles) @(posedge ctl.i_clk);
+    @(negedge ctl.i_clk);
     ctl.rst_n <= 1'b1;
     @(posedge ctl.i_clk);
     release_cycle = ctl.cycle;

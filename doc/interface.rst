@@ -127,7 +127,9 @@ pulse in that cycle is honoured if ``CTRL.ACQ_EN`` could already be set (it
 cannot, since the register resets to 0), and the AXI manager may issue requests
 from that cycle on.
 
-A reset in the middle of traffic abandons everything in flight. Bursts that
+A reset in the middle of traffic abandons everything in flight. An
+acquisition in progress is dropped without an abort, since the slot table is
+cleared as well. Bursts that
 were outstanding on AXI are not waited for, because the memory subsystem is
 reset by the same signal and never returns their responses. After reset every
 register holds its reset value, the slot table is empty, the acquisition number
@@ -146,12 +148,15 @@ DC tracking are specified to the bit in the DDC arithmetic document
 (``doc/arith_ddc.rst``). The rules that concern the rest of the block are the
 following.
 
-* An acquisition starts at the first phase-0 cycle after ``i_afe_acq_start``
-  while ``CTRL.ACQ_EN`` is 1 and the port is in sync. It lasts ``4 L``
-  sampling instants for a record of ``L`` output samples, where ``L`` is the
-  shadowed ``ACQ_LEN``.
+* An acquisition starts at the first phase-0 cycle that is at least two
+  cycles after the last accepted ``i_afe_acq_start`` pulse, while
+  ``CTRL.ACQ_EN`` is 1 and the port is in sync. The two-cycle gap keeps the end
+  of one record and the start of the next apart. It lasts ``4 L`` sampling
+  instants for a record of ``L`` output samples, where ``L`` is the shadowed
+  ``ACQ_LEN`` limited to 64 to 1,024 and rounded down to a multiple of 16.
 * A strobe in any phase other than 0 is a short frame. The port realigns to
-  it, the event is counted, and the acquisition in progress continues but ends
+  it and the event is counted. The acquisition in progress keeps its own slot
+  schedule, so the rest of its record has its channels rotated, and it ends
   damaged.
 * A missing strobe in phase 0 is lost sync. It is counted, samples are ignored
   until the next strobe, and the acquisition in progress ends at once as
@@ -159,17 +164,24 @@ following.
   completed.
 * A start pulse during an acquisition ends the acquisition in progress as
   damaged and starts a new one, which takes a new acquisition number.
+* The DC tracking state of each channel carries over from one acquisition to
+  the next and is cleared only by reset.
 
 2.4 APB port
 ------------
 
 The APB4 completer has no wait states. ``o_apb_pready`` is high in every access
-phase outside reset. The read data is taken in the setup phase, so a read sees
-the register state of the setup cycle. An access to an unmapped address, a
-write to a read-only register and a write to a ``RING_*`` register while
+phase outside reset, and a setup phase that falls inside reset gets exactly one
+wait state. The read data is taken in the setup phase, so a read sees the
+register state of the setup cycle. An access to an unmapped address (including
+any address with ``PADDR[1:0]`` not 0), a write to a read-only register (even
+with every strobe off) and a write to a ``RING_*`` register while
 ``CTRL.ACQ_EN`` is 1 complete with ``o_apb_pslverr`` high and have no effect.
-Write strobes are honoured byte by byte for read-write registers. ``PPROT`` is
-ignored.
+An unmapped read returns 0. Write strobes are honoured byte by byte for
+read-write registers, and a strobe that is off also blocks the W1C clears and
+W1P pulses of its byte. ``PPROT`` is ignored. Registers store every value that
+fits their field, and the units that use a field limit it where this document
+says so.
 
 2.5 AXI port
 ------------
@@ -247,19 +259,19 @@ ACQ_BLANK        0x054 RW acq  0            [11:0] blanked input samples per cha
 ACQ_DC_SHIFT     0x058 RW acq  8            [3:0] DC tracking loop shift
 ACQ_NEXT_NUM     0x05C RO      0            [15:0] number the next acquisition start takes
 SLOT_STATE       0x060 RO      0            two bits per slot, slot 0 in [1:0]
-ARRAY_PITCH      0x064 RW      see 9        element pitch
-ADC_RATE         0x068 RW      see 9        ADC sample rate
-HEALTH_DEAD      0x070 RW acq  see 9        dead-element energy ratio
-HEALTH_HOT       0x074 RW acq  see 9        hot-element energy ratio
-HEALTH_IMPULSE   0x078 RW acq  see 9        impulse threshold
+ARRAY_PITCH      0x064 RW      5033         [15:0] element pitch, 2^-24 m
+ADC_RATE         0x068 RW      19531        [15:0] ADC sample rate, 2^10 Hz
+HEALTH_DEAD      0x070 RW acq  0            [15:0] dead-element energy ratio
+HEALTH_HOT       0x074 RW acq  0            [15:0] hot-element energy ratio
+HEALTH_IMPULSE   0x078 RW acq  0            [15:0] impulse threshold
 DET_GAIN         0x080 RW frm  see 9        detection gain
 DET_RANGE        0x084 RW frm  see 9        detection dynamic range
 CPLX_SHIFT       0x088 RW frm  0            [4:0] complex image right shift
 OUT_EXP          0x08C RW frm  0            [7:0] signed output exponent of pass 4
-FFT_SCHED_P1     0x090 RW      see 9        [9:0] stage shifts of pass 1
-FFT_SCHED_P2     0x094 RW      see 9        [9:0] stage shifts of pass 2
-FFT_SCHED_P3     0x098 RW      see 9        [9:0] stage shifts of pass 3
-FFT_SCHED_P4     0x09C RW      see 9        [9:0] stage shifts of pass 4
+FFT_SCHED_P1     0x090 RW      0x3FE        [9:0] stage shifts of pass 1
+FFT_SCHED_P2     0x094 RW      0x3FE        [9:0] stage shifts of pass 2
+FFT_SCHED_P3     0x098 RW      0x3FE        [9:0] stage shifts of pass 3
+FFT_SCHED_P4     0x09C RW      0x3FE        [9:0] stage shifts of pass 4
 JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job
 LAST_STATUS_LO   0x0A8 RO      0            last status word, bits 31:0
 LAST_STATUS_HI   0x0AC RO      0            last status word, bits 63:32
@@ -294,9 +306,20 @@ The global counters are 32 bits and the per-channel counters 16 bits. Every
 counter saturates at all ones and is cleared by ``CTRL.CNT_CLEAR``. A
 saturation counter counts saturated components, so a complex element with both
 parts clipped counts two. Counters of a unit that the build leaves out read 0.
+Reads of *acq* and *frame* registers return the live value, not the shadow.
 
-``o_irq`` is the registered OR of ``IRQ_STATUS & IRQ_ENABLE``, so it follows a
-change of either register by one cycle.
+Every event reaches the register file as a one-cycle pulse and is registered
+there first. An event pulsed in cycle ``t`` is counted and sets its
+``IRQ_STATUS`` bit at the end of cycle ``t + 1``, a read whose setup phase is
+in ``t + 2`` or later sees it, and ``o_irq``, the registered OR of
+``IRQ_STATUS & IRQ_ENABLE``, rises in ``t + 3``. ``CTRL.CNT_CLEAR`` clears
+every event pulsed up to and including its access cycle. A W1C write leaves its
+bit set if the event was pulsed in the cycle before the access phase or in the
+access cycle. The SAT bit is set by every nonzero saturation count, even when
+the counter is already full, and AFE_SYNC by a short frame or lost sync.
+
+The BUILD register reads 0x7A4 in the default build, 0xA4 in the build without
+options and 0x792 in the layout build.
 
 The register header ``include/rdg_regs.h`` is generated from the same register
 description as the table above, and a test checks it against the RTL.
@@ -581,8 +604,9 @@ The status write is presented on AXI within 256 cycles (``JOB_END_BOUND``) of
 the last response of the job's other traffic. A job rejected by its checks or
 by pairing writes its status within 256 cycles of the last beat of its
 descriptor fetch or of the pairing decision. The job ends when the status
-write's response arrives: ``LAST_STATUS``, ``JOB_CYCLES``, the counters and
-the interrupt are updated in that cycle.
+write's response arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in
+that cycle, and the counters and interrupt follow the event timing of
+section 3.
 
 An error response on a descriptor fetch or on a status write is final. Its
 code and descriptor index go into ``FATAL_STATUS``, the SEQ_STOP interrupt is

@@ -75,8 +75,12 @@ o_evt_damaged       out   1                      A slot became DAMAGED
 An acquisition is a start pulse, ``4 L`` sample beats and then one end or
 abort pulse. The beats come in the order ``m = 0 .. L-1``, and for each ``m``
 the phases ``p = 0 .. 3``. Two beats are never in consecutive cycles. The DDC
-delivers at most one beat every four cycles, so the writer has twice the
-margin it needs.
+delivers the four phases of one ``m`` in four consecutive cycles and then
+nothing for twelve, so a four-entry queue (``rdg_acq_pace``) sits between the
+DDC and the writer. It passes the start, beats, end and abort in their order
+and holds a beat back for one cycle when the previous cycle carried a beat.
+The four beats of one ``m`` then leave within eight cycles, well inside the
+sixteen-cycle period.
 
 A start pulse while an acquisition is still open ends the open one as if an
 abort had arrived with the ``restarted`` flag set, and then starts the new

@@ -13,7 +13,6 @@ module rdg_fft_bfly
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_step,
-    input  logic                          i_inverse,
     input  stage_ctrl_t                   i_ctrl,
     input  logic        [     ADDR_W-1:0] i_addr,
     input  cplx18_t                       i_data,
@@ -23,31 +22,40 @@ module rdg_fft_bfly
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  cplx18_t                   delayed;
+  typedef struct packed {
+    sum_t im;
+    sum_t re;
+  } csum_t;
+
   cplx18_t                   delay_rdata;
   cplx18_t                   delay_hold_r;
+  cplx18_t                   delayed_r;
   cplx18_t                   delay_wdata;
   logic                      read_pending_r;
   sum_t                      c_re;
   sum_t                      c_im;
-  sum_t                      sum_re;
-  sum_t                      sum_im;
-  sum_t                      diff_re;
-  sum_t                      diff_im;
+  sum_t                      carry;
+  csum_t                     upper;
+  csum_t                     lower;
+  csum_t                     upper_r;
+  csum_t                     lower_r;
+  logic                      shift_r;
+  logic                      count_r;
   logic    [            3:0] sat_flags;
-  cplx18_t                   sum_out;
-  cplx18_t                   diff_out;
+  cplx18_t                   upper_out;
+  cplx18_t                   lower_out;
   cplx18_t                   data_r;
   logic    [STAGE_SAT_W-1:0] sat_count_r;
 
   // ---------------------------------------------------------------------------
   // Round and saturate one component
   // ---------------------------------------------------------------------------
+  // The rounding bit is already added as the carry into the sum
   function automatic logic [DATA_W:0] round_saturate(sum_t value, logic shift);
     sum_t                     rounded;
     logic signed [DATA_W-1:0] result;
     logic                     saturated;
-    rounded   = shift ? ((value + sum_t'(1)) >>> 1) : value;
+    rounded   = shift ? (value >>> 1) : value;
     saturated = 1'b0;
     if (rounded > sum_t'(2 ** (DATA_W - 1) - 1)) begin
       result    = {1'b0, {(DATA_W - 1) {1'b1}}};
@@ -64,10 +72,12 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
-  // The RAM reads and writes one address per step and returns the old word.
-  // Addresses wrap after DELAY - 1 words, so that word was written DELAY steps
-  // before the step that uses it, and the last word of the RAM is never used.
-  // The read word is held in a register so that it survives a stall.
+  // A word takes DELAY steps from the butterfly back to it: one in the lower
+  // output register, DELAY - 3 in the RAM, which reads the old word of the
+  // address it writes, one in the RAM output with its hold register, and one
+  // in delayed_r. Addresses wrap after DELAY - 3 words, so the top words of the
+  // RAM are never used. The hold register keeps the read word across a stall,
+  // and delayed_r keeps the slow macro output away from the adders.
   rdg_ram_2p #(
       .WIDTH(2 * DATA_W),
       .DEPTH(DEPTH)
@@ -95,50 +105,84 @@ module rdg_fft_bfly
     end
   end
 
-  assign delayed = read_pending_r ? delay_rdata : delay_hold_r;
-
-  // ---------------------------------------------------------------------------
-  // Butterfly
-  // ---------------------------------------------------------------------------
-  // Trivial rotation by -j (forward) or +j (inverse) of the lower input
-  always_comb begin
-    if (!i_ctrl.rotate) begin
-      c_re = sum_t'(i_data.re);
-      c_im = sum_t'(i_data.im);
-    end else if (i_inverse) begin
-      c_re = -sum_t'(i_data.im);
-      c_im = sum_t'(i_data.re);
-    end else begin
-      c_re = sum_t'(i_data.im);
-      c_im = -sum_t'(i_data.re);
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      delayed_r <= read_pending_r ? delay_rdata : delay_hold_r;
     end
   end
 
-  assign sum_re = sum_t'(delayed.re) + c_re;
-  assign sum_im = sum_t'(delayed.im) + c_im;
-  assign diff_re = sum_t'(delayed.re) - c_re;
-  assign diff_im = sum_t'(delayed.im) - c_im;
-
-  assign {sat_flags[0], sum_out.re} = round_saturate(sum_re, i_ctrl.shift);
-  assign {sat_flags[1], sum_out.im} = round_saturate(sum_im, i_ctrl.shift);
-  assign {sat_flags[2], diff_out.re} = round_saturate(diff_re, i_ctrl.shift);
-  assign {sat_flags[3], diff_out.im} = round_saturate(diff_im, i_ctrl.shift);
-
-  assign delay_wdata = i_ctrl.fill ? i_data : diff_out;
-
   // ---------------------------------------------------------------------------
-  // Output register
+  // Butterfly sums
   // ---------------------------------------------------------------------------
+  // Trivial rotation of the lower input by -j or +j
+  always_comb begin
+    if (i_ctrl.rotate_neg) begin
+      c_re = sum_t'(i_data.im);
+      c_im = -sum_t'(i_data.re);
+    end else if (i_ctrl.rotate_pos) begin
+      c_re = -sum_t'(i_data.im);
+      c_im = sum_t'(i_data.re);
+    end else begin
+      c_re = sum_t'(i_data.re);
+      c_im = sum_t'(i_data.im);
+    end
+  end
+
+  // In the fill phase the delayed word leaves and the input enters the delay
+  // line, both unchanged
+  assign carry = sum_t'(i_ctrl.shift && !i_ctrl.fill);
+
+  always_comb begin
+    if (i_ctrl.fill) begin
+      upper.re = sum_t'(delayed_r.re);
+      upper.im = sum_t'(delayed_r.im);
+      lower.re = sum_t'(i_data.re);
+      lower.im = sum_t'(i_data.im);
+    end else begin
+      upper.re = sum_t'(delayed_r.re) + c_re + carry;
+      upper.im = sum_t'(delayed_r.im) + c_im + carry;
+      lower.re = sum_t'(delayed_r.re) - c_re + carry;
+      lower.im = sum_t'(delayed_r.im) - c_im + carry;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      data_r <= i_ctrl.fill ? delayed : sum_out;
+      upper_r <= upper;
+      lower_r <= lower;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_r <= 1'b0;
+      count_r <= 1'b0;
+    end else if (i_step) begin
+      shift_r <= i_ctrl.shift && !i_ctrl.fill;
+      count_r <= i_ctrl.count && !i_ctrl.fill;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rounding, saturation and outputs
+  // ---------------------------------------------------------------------------
+  assign {sat_flags[0], upper_out.re} = round_saturate(upper_r.re, shift_r);
+  assign {sat_flags[1], upper_out.im} = round_saturate(upper_r.im, shift_r);
+  assign {sat_flags[2], lower_out.re} = round_saturate(lower_r.re, shift_r);
+  assign {sat_flags[3], lower_out.im} = round_saturate(lower_r.im, shift_r);
+
+  assign delay_wdata = lower_out;
+
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      data_r <= upper_out;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sat_count_r <= '0;
-    end else if (i_step && !i_ctrl.fill && i_ctrl.count) begin
+    end else if (i_step && count_r) begin
       sat_count_r <= STAGE_SAT_W'(sat_flags[0]) + STAGE_SAT_W'(sat_flags[1]) +
           STAGE_SAT_W'(sat_flags[2]) + STAGE_SAT_W'(sat_flags[3]);
     end else begin
@@ -152,16 +196,21 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  if (DELAY < 3) begin : g_bad_delay
-    $error("rdg_fft_bfly: DELAY must be at least 3");
+  if (DELAY < 4) begin : g_bad_delay
+    $error("rdg_fft_bfly: DELAY must be at least 4");
   end
 
   a_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < DELAY - 1))
-  else $error("%m: delay address %0d past %0d", i_addr, DELAY - 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < DELAY - 3))
+  else $error("%m: delay address %0d past %0d", i_addr, DELAY - 4);
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !$isunknown(i_ctrl))
   else $error("%m: stage control unknown");
+
+  a_one_rotation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_step |-> !(i_ctrl.rotate_neg && i_ctrl.rotate_pos))
+  else $error("%m: rotation by -j and +j at once");
 
 endmodule

@@ -22,6 +22,7 @@ module rdg_fft_ctrl
     input  logic                       i_inverse,
     input  logic        [ SCHED_W-1:0] i_sched,
     input  logic        [ LINES_W-1:0] i_lines,
+    input  logic                       i_push,
     input  logic                       i_valid,
     input  logic        [ STRIP_W-1:0] i_strip,
     input  logic        [  LINE_W-1:0] i_line,
@@ -29,9 +30,9 @@ module rdg_fft_ctrl
     input  logic                       i_last,
     input  logic                       i_obuf_wr_ok,
     input  logic                       i_obuf_idle,
-    output logic                       o_ready,
+    output logic                       o_accept,
+    output logic                       o_pop,
     output logic                       o_step,
-    output logic                       o_inverse,
     output logic        [ ENTRY_W-1:0] o_entry,
     output stage_ctrl_t                o_stage_ctrl[MAX_LOG2],
     output logic        [  ADDR_W-1:0] o_stage_addr[MAX_LOG2],
@@ -56,6 +57,7 @@ module rdg_fft_ctrl
   logic        [MAX_LOG2-1:0] shift_mask_r;
   step_t                      total_r;
   step_t                      in_count_r;
+  step_t                      push_count_r;
   step_t                      out_count_r;
   logic                       out_real_r;
   step_t                      stage_count_r[MAX_LOG2];
@@ -176,6 +178,16 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      push_count_r <= '0;
+    end else if (i_start) begin
+      push_count_r <= '0;
+    end else if (i_push) begin
+      push_count_r <= push_count_r + 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       in_count_r  <= '0;
       out_count_r <= '0;
       out_real_r  <= 1'b0;
@@ -205,8 +217,11 @@ module rdg_fft_ctrl
     step_t                      count_nxt;
     stage_ctrl_t                ctrl_nxt;
     logic        [LOG2_N_W-1:0] log2_n_use;
+    logic                       inverse_use;
+    logic                       rotate;
 
-    assign log2_n_use = i_start ? i_log2_n : log2_n_r;
+    assign log2_n_use  = i_start ? i_log2_n : log2_n_r;
+    assign inverse_use = i_start ? i_inverse : inverse_r;
 
     always_comb begin
       if (i_start) begin
@@ -214,14 +229,15 @@ module rdg_fft_ctrl
       end else begin
         count_nxt = stage_count_r[t] + 1;
       end
-      ctrl_nxt.fill  = !count_nxt[PHASE_BIT];
+      ctrl_nxt.fill = !count_nxt[PHASE_BIT];
       ctrl_nxt.shift = i_start ? start_mask[t] : shift_mask_r[t];
       ctrl_nxt.count = in_pass(count_nxt, i_start ? start_total : total_r);
+      rotate = 1'b0;
       if ((R % 2 == 1) && (R < MAX_LOG2)) begin
-        ctrl_nxt.rotate = count_nxt[PHASE_BIT] && count_nxt[PHASE_BIT+1] && (R < int'(log2_n_use));
-      end else begin
-        ctrl_nxt.rotate = 1'b0;
+        rotate = count_nxt[PHASE_BIT] && count_nxt[PHASE_BIT+1] && (R < int'(log2_n_use));
       end
+      ctrl_nxt.rotate_neg = rotate && !inverse_use;
+      ctrl_nxt.rotate_pos = rotate && inverse_use;
     end
 
     always_ff @(posedge i_clk) begin
@@ -239,7 +255,7 @@ module rdg_fft_ctrl
       if (!i_rst_n) begin
         stage_addr_r[t] <= '0;
       end else if (step) begin
-        if (stage_addr_r[t] == ADDR_W'(DELAY - 2)) begin
+        if (stage_addr_r[t] == ADDR_W'(DELAY - 4)) begin
           stage_addr_r[t] <= '0;
         end else begin
           stage_addr_r[t] <= stage_addr_r[t] + 1;
@@ -276,7 +292,7 @@ module rdg_fft_ctrl
       // The lead counter runs TW_LEAD steps ahead of the multiplier input
       always_comb begin
         if (i_start) begin
-          lead_nxt = stage_start(start_entry, t) - step_t'(DELAY + 1 - TW_LEAD);
+          lead_nxt = stage_start(start_entry, t) - step_t'(DELAY + BFLY_STAGES - TW_LEAD);
         end else begin
           lead_nxt = lead_r + 1;
         end
@@ -371,9 +387,9 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_ready      = i_rst_n && (state_r == ST_FEED) && feed_ready;
+  assign o_accept     = (state_r == ST_FEED) && (push_count_r < total_r);
+  assign o_pop        = step && (state_r == ST_FEED);
   assign o_step       = step;
-  assign o_inverse    = inverse_r;
   assign o_entry      = entry_r;
   assign o_stage_ctrl = stage_ctrl_r;
   assign o_stage_addr = stage_addr_r;
@@ -437,6 +453,10 @@ module rdg_fft_ctrl
         (state_r != ST_IDLE) |-> (stage_count_r[t-1] - stage_count_r[t] == OFFSET))
     else $error("%m: stage %0d out of step with stage %0d", t, t - 1);
   end
+
+  a_push_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_accept)
+  else $error("%m: input beat taken past the end of the pass");
 
   a_no_write_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_obuf_wr_ok)

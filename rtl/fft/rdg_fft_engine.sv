@@ -53,21 +53,123 @@ module rdg_fft_engine
   localparam int ENTRY_W = 3;
   localparam int LANE_SAT_W = 6;
 
-  logic                          step;
-  logic                          inverse;
-  logic        [    ENTRY_W-1:0] entry;
-  stage_ctrl_t                   stage_ctrl  [FFT_MAX_LOG2];
-  logic        [     ADDR_W-1:0] stage_addr  [FFT_MAX_LOG2];
-  twiddle_t                      twiddle     [      NUM_TW];
-  logic                          tw_count    [      NUM_TW];
-  logic                          wr_en;
-  logic                          wr_ok;
-  logic                          obuf_idle;
-  cplx18_t                       lane_data   [   NUM_LANES];
-  logic        [ LANE_SAT_W-1:0] lane_sat    [   NUM_LANES];
-  logic        [SAT_COUNT_W-1:0] obuf_sat;
-  logic        [SAT_COUNT_W-1:0] sat_sum;
-  logic        [SAT_COUNT_W-1:0] sat_count_r;
+  localparam int IN_DEPTH = 2;
+
+  logic                 start_r;
+  pass_e                cfg_pass_r;
+  logic  [LOG2_N_W-1:0] cfg_log2_n_r;
+  logic                 cfg_inverse_r;
+  logic  [ SCHED_W-1:0] cfg_sched_r;
+  exp_t                 cfg_out_exp_r;
+  exp_t                 cfg_align_exp_r;
+  logic  [ LINES_W-1:0] cfg_lines_r;
+
+  typedef struct packed {
+    logic [STRIP_W-1:0] strip;
+    logic [LINE_W-1:0]  line;
+    logic [POS_W-1:0]   pos;
+    logic               last;
+  } beat_info_t;
+
+  typedef struct packed {
+    cplx16_t [NUM_LANES-1:0] data;
+    beat_info_t              info;
+  } in_word_t;
+
+  in_word_t                             in_word;
+  in_word_t                             head_word;
+  beat_info_t                           head;
+  cplx16_t                              head_data   [   NUM_LANES];
+  logic                                 head_valid;
+  logic                                 in_full;
+  logic                                 in_empty;
+  logic        [$clog2(IN_DEPTH+1)-1:0] in_count;
+  logic                                 accept;
+  logic                                 push;
+  logic                                 pop;
+  logic                                 step;
+  logic        [           ENTRY_W-1:0] entry;
+  stage_ctrl_t                          stage_ctrl  [FFT_MAX_LOG2];
+  logic        [            ADDR_W-1:0] stage_addr  [FFT_MAX_LOG2];
+  twiddle_t                             twiddle     [      NUM_TW];
+  logic                                 tw_count    [      NUM_TW];
+  logic                                 wr_en;
+  logic                                 wr_ok;
+  logic                                 obuf_idle;
+  cplx18_t                              lane_data   [   NUM_LANES];
+  logic        [        LANE_SAT_W-1:0] lane_sat    [   NUM_LANES];
+  logic        [       SAT_COUNT_W-1:0] obuf_sat;
+  logic        [       SAT_COUNT_W-1:0] sat_sum;
+  logic        [       SAT_COUNT_W-1:0] sat_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Pass configuration
+  // ---------------------------------------------------------------------------
+  // The pass starts one cycle after i_start from registered settings, so no
+  // input port delay reaches the stage counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r <= 1'b0;
+    end else begin
+      start_r <= i_start && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_pass_r      <= PASS_AXIAL;
+      cfg_log2_n_r    <= LOG2_N_W'(FFT_MAX_LOG2);
+      cfg_inverse_r   <= 1'b0;
+      cfg_sched_r     <= '0;
+      cfg_out_exp_r   <= '0;
+      cfg_align_exp_r <= '0;
+      cfg_lines_r     <= '0;
+    end else if (i_start) begin
+      cfg_pass_r      <= i_pass;
+      cfg_log2_n_r    <= i_log2_n;
+      cfg_inverse_r   <= i_inverse;
+      cfg_sched_r     <= i_sched;
+      cfg_out_exp_r   <= i_out_exp;
+      cfg_align_exp_r <= i_align_exp;
+      cfg_lines_r     <= i_lines;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input FIFO
+  // ---------------------------------------------------------------------------
+  // Two words decouple the input handshake from the step decision, so the
+  // step does not wait for i_valid before it reaches every lane
+  always_comb begin
+    in_word.info = '{strip: i_strip, line: i_line, pos: i_pos, last: i_last};
+    for (int l = 0; l < NUM_LANES; l++) begin
+      in_word.data[l] = i_data[l];
+    end
+  end
+
+  assign o_ready = i_rst_n && accept && !in_full;
+  assign push    = i_valid && o_ready;
+
+  rdg_fifo #(
+      .WIDTH($bits(in_word_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_push (push),
+      .i_wdata(in_word),
+      .o_full (in_full),
+      .i_pop  (pop),
+      .o_rdata(head_word),
+      .o_empty(in_empty),
+      .o_count(in_count)
+  );
+
+  assign head_valid = !in_empty;
+  assign head       = head_word.info;
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_head
+    assign head_data[l] = head_word.data[l];
+  end
 
   // ---------------------------------------------------------------------------
   // Control
@@ -78,22 +180,23 @@ module rdg_fft_engine
   ) u_ctrl (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (i_start),
+      .i_start     (start_r),
       .i_flush     (i_flush),
-      .i_log2_n    (i_log2_n),
-      .i_inverse   (i_inverse),
-      .i_sched     (i_sched),
-      .i_lines     (i_lines),
-      .i_valid     (i_valid),
-      .i_strip     (i_strip),
-      .i_line      (i_line),
-      .i_pos       (i_pos),
-      .i_last      (i_last),
+      .i_log2_n    (cfg_log2_n_r),
+      .i_inverse   (cfg_inverse_r),
+      .i_sched     (cfg_sched_r),
+      .i_lines     (cfg_lines_r),
+      .i_push      (push),
+      .i_valid     (head_valid),
+      .i_strip     (head.strip),
+      .i_line      (head.line),
+      .i_pos       (head.pos),
+      .i_last      (head.last),
       .i_obuf_wr_ok(wr_ok),
       .i_obuf_idle (obuf_idle),
-      .o_ready     (o_ready),
+      .o_accept    (accept),
+      .o_pop       (pop),
       .o_step      (step),
-      .o_inverse   (inverse),
       .o_entry     (entry),
       .o_stage_ctrl(stage_ctrl),
       .o_stage_addr(stage_addr),
@@ -114,13 +217,12 @@ module rdg_fft_engine
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_step      (step),
-        .i_inverse   (inverse),
         .i_entry     (entry),
         .i_stage_ctrl(stage_ctrl),
         .i_stage_addr(stage_addr),
         .i_twiddle   (twiddle),
         .i_tw_count  (tw_count),
-        .i_data      (i_data[l]),
+        .i_data      (head_data[l]),
         .o_data      (lane_data[l]),
         .o_sat_count (lane_sat[l])
     );
@@ -135,14 +237,14 @@ module rdg_fft_engine
   ) u_obuf (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_start          (i_start),
+      .i_start          (start_r),
       .i_flush          (i_flush),
-      .i_pass           (i_pass),
-      .i_log2_n         (i_log2_n),
-      .i_sched          (i_sched),
-      .i_lines          (i_lines),
-      .i_align_exp      (i_align_exp),
-      .i_out_exp        (i_out_exp),
+      .i_pass           (cfg_pass_r),
+      .i_log2_n         (cfg_log2_n_r),
+      .i_sched          (cfg_sched_r),
+      .i_lines          (cfg_lines_r),
+      .i_align_exp      (cfg_align_exp_r),
+      .i_out_exp        (cfg_out_exp_r),
       .i_wr_en          (wr_en),
       .i_wr_data        (lane_data),
       .o_wr_ok          (wr_ok),
@@ -195,6 +297,10 @@ module rdg_fft_engine
   a_ready_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ready && !o_valid)
   else $error("%m: handshake offered during reset");
+
+  a_pop_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (in_count != '0))
+  else $error("%m: input FIFO popped while empty");
 
   a_input_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -45,7 +45,7 @@ module rdg_fft_obuf
   localparam int DEPTH = INTERLEAVE << MAX_LOG2;
   localparam int FRAME_W = STRIP_W + 1;
   localparam int EXP_CALC_W = EXP_W + 3;
-  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_DEPTH = 8;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int ELEMENT_W = 2 * SAMPLE_W;
   localparam int FIFO_W = NUM_LANES * ELEMENT_W + STRIP_W + LINE_W + POS_W + 1;
@@ -138,6 +138,13 @@ module rdg_fft_obuf
   logic   [INDEX_W-1:0] wr_addr;
   logic                 wr_frame_end;
   index_t               rd_index_r;
+  index_t               rd_index_nxt;
+  index_t               wr_index_nxt;
+  frame_t               rd_frame_nxt;
+  frame_t               wr_frame_nxt;
+  logic                 complete_nxt;
+  logic                 wr_ok_nxt;
+  logic                 wr_ok_r;
   frame_t               rd_frame_r;
   shift_t               norm_shift   [NUM_LANES][INTERLEAVE];
   exp_t                 line_exp     [NUM_LANES][INTERLEAVE];
@@ -154,18 +161,49 @@ module rdg_fft_obuf
     end
   end
 
-  // A single buffer writes behind the read of the previous frame; in pass 4
-  // two frames occupy the two halves
   always_comb begin
-    if (complete_r) begin
-      o_wr_ok = 1'b0;
-    end else if (pass4_r) begin
-      o_wr_ok = (wr_frame_r - rd_frame_r) < frame_t'(2);
+    wr_index_nxt = wr_index_r;
+    wr_frame_nxt = wr_frame_r;
+    complete_nxt = 1'b0;
+    if (i_start || i_flush) begin
+      wr_index_nxt = '0;
+      wr_frame_nxt = '0;
     end else begin
-      o_wr_ok = (wr_frame_r == rd_frame_r) ||
-          ((wr_frame_r == rd_frame_r + 1) && (wr_index_r < rd_index_r));
+      if (i_wr_en) begin
+        wr_index_nxt = wr_frame_end ? '0 : wr_index_r + 1;
+        complete_nxt = wr_frame_end;
+      end
+      if (complete_r) begin
+        wr_frame_nxt = wr_frame_r + 1;
+      end
     end
   end
+
+  // A single buffer writes behind the read of the previous frame; in pass 4
+  // two frames occupy the two halves. The decision is registered because it
+  // gates the step of every lane.
+  always_comb begin
+    if (i_start || i_flush) begin
+      wr_ok_nxt = 1'b1;
+    end else if (complete_nxt) begin
+      wr_ok_nxt = 1'b0;
+    end else if (pass4_r) begin
+      wr_ok_nxt = (wr_frame_nxt - rd_frame_nxt) < frame_t'(2);
+    end else begin
+      wr_ok_nxt = (wr_frame_nxt == rd_frame_nxt) ||
+          ((wr_frame_nxt == rd_frame_nxt + 1) && (wr_index_nxt < rd_index_nxt));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ok_r <= 1'b1;
+    end else begin
+      wr_ok_r <= wr_ok_nxt;
+    end
+  end
+
+  assign o_wr_ok = wr_ok_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -174,19 +212,14 @@ module rdg_fft_obuf
       complete_r   <= 1'b0;
       wr_reverse_r <= 1'b0;
       wr_xor_r     <= '0;
-    end else if (i_start || i_flush) begin
-      wr_index_r   <= '0;
-      wr_frame_r   <= '0;
-      complete_r   <= 1'b0;
-      wr_reverse_r <= 1'b0;
-      wr_xor_r     <= '0;
     end else begin
-      if (i_wr_en) begin
-        wr_index_r <= wr_frame_end ? '0 : wr_index_r + 1;
-      end
-      complete_r <= i_wr_en && wr_frame_end;
-      if (complete_r) begin
-        wr_frame_r   <= wr_frame_r + 1;
+      wr_index_r <= wr_index_nxt;
+      wr_frame_r <= wr_frame_nxt;
+      complete_r <= complete_nxt;
+      if (i_start || i_flush) begin
+        wr_reverse_r <= 1'b0;
+        wr_xor_r     <= '0;
+      end else if (complete_r) begin
         wr_reverse_r <= !wr_reverse_r;
         wr_xor_r     <= wr_xor_r ^ map_step(wr_reverse_r, offset_r, log2_n_r);
       end
@@ -195,11 +228,11 @@ module rdg_fft_obuf
 
   // Address map g becomes g(rev(j) xor o) after every frame
   function automatic logic [POS_W-1:0] map_step(logic reverse, logic offset,
-                                                logic [LOG2_N_W-1:0] log2_n);
+                                                logic [LOG2_N_W-1:0] size_log2);
     if (!offset) begin
       return '0;
     end else if (reverse) begin
-      return POS_W'(1) << (log2_n - 1);
+      return POS_W'(1) << (size_log2 - 1);
     end else begin
       return POS_W'(1);
     end
@@ -318,12 +351,17 @@ module rdg_fft_obuf
   logic                          rd_frame_end;
   logic                          stage1_valid_r;
   logic                          stage2_valid_r;
+  logic                          stage3_valid_r;
   logic                          stage1_pass4_r;
+  logic                          stage2_pass4_r;
   beat_info_t                    stage1_info_r;
   beat_info_t                    stage2_info_r;
+  beat_info_t                    stage3_info_r;
   beat_info_t                    rd_info;
   shift_t                        stage1_shift_r [NUM_LANES];
-  cplx16_t                       stage2_data_r  [NUM_LANES];
+  shift_t                        stage2_shift_r [NUM_LANES];
+  cplx18_t                       stage2_data_r  [NUM_LANES];
+  cplx16_t                       stage3_data_r  [NUM_LANES];
   logic       [FIFO_COUNT_W-1:0] fifo_count;
   logic                          fifo_empty;
   logic                          fifo_full;
@@ -350,7 +388,8 @@ module rdg_fft_obuf
   end
 
   assign rd_frame_end = (rd_index_r == frame_last_r);
-  assign credit = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r)) < FIFO_DEPTH;
+  assign credit = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r) +
+                   32'(stage3_valid_r)) < FIFO_DEPTH;
   assign rd_issue = (rd_frame_r < wr_frame_r) && credit;
 
   assign rd_info.strip = STRIP_W'(rd_frame_r);
@@ -358,21 +397,31 @@ module rdg_fft_obuf
   assign rd_info.pos = rd_position;
   assign rd_info.last = rd_frame_end;
 
+  always_comb begin
+    rd_index_nxt = rd_index_r;
+    rd_frame_nxt = rd_frame_r;
+    if (i_start || i_flush) begin
+      rd_index_nxt = '0;
+      rd_frame_nxt = '0;
+    end else if (rd_issue) begin
+      rd_index_nxt = rd_frame_end ? '0 : rd_index_r + 1;
+      rd_frame_nxt = rd_frame_end ? rd_frame_r + 1 : rd_frame_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_index_r   <= '0;
       rd_frame_r   <= '0;
       rd_reverse_r <= 1'b1;
       rd_xor_r     <= '0;
-    end else if (i_start || i_flush) begin
-      rd_index_r   <= '0;
-      rd_frame_r   <= '0;
-      rd_reverse_r <= 1'b1;
-      rd_xor_r     <= (i_pass == PASS_AXIAL) ? POS_W'(1) : '0;
-    end else if (rd_issue) begin
-      rd_index_r <= rd_frame_end ? '0 : rd_index_r + 1;
-      if (rd_frame_end) begin
-        rd_frame_r   <= rd_frame_r + 1;
+    end else begin
+      rd_index_r <= rd_index_nxt;
+      rd_frame_r <= rd_frame_nxt;
+      if (i_start || i_flush) begin
+        rd_reverse_r <= 1'b1;
+        rd_xor_r     <= (i_pass == PASS_AXIAL) ? POS_W'(1) : '0;
+      end else if (rd_issue && rd_frame_end) begin
         rd_reverse_r <= !rd_reverse_r;
         rd_xor_r     <= rd_xor_r ^ map_step(rd_reverse_r, offset_r, log2_n_r);
       end
@@ -384,12 +433,15 @@ module rdg_fft_obuf
     if (!i_rst_n) begin
       stage1_valid_r <= 1'b0;
       stage2_valid_r <= 1'b0;
+      stage3_valid_r <= 1'b0;
     end else if (i_flush) begin
       stage1_valid_r <= 1'b0;
       stage2_valid_r <= 1'b0;
+      stage3_valid_r <= 1'b0;
     end else begin
       stage1_valid_r <= rd_issue;
       stage2_valid_r <= stage1_valid_r;
+      stage3_valid_r <= stage2_valid_r;
     end
   end
 
@@ -403,28 +455,38 @@ module rdg_fft_obuf
     end
   end
 
-  // Stage 2: scale, round and saturate
+  // Stage 2: read data register, which keeps the macro output away from the
+  // shifters
+  always_ff @(posedge i_clk) begin
+    if (stage1_valid_r) begin
+      stage2_info_r  <= stage1_info_r;
+      stage2_pass4_r <= stage1_pass4_r;
+      stage2_shift_r <= stage1_shift_r;
+      stage2_data_r  <= rd_data;
+    end
+  end
+
+  // Stage 3: scale, round and saturate
   logic    [SAT_COUNT_W-1:0] fft_sat_r;
   logic    [ALIGN_SAT_W-1:0] align_sat_r;
   logic    [ALIGN_SAT_W-1:0] scale_sat;
   logic                      scale_re_sat[NUM_LANES];
   logic                      scale_im_sat[NUM_LANES];
-
   cplx16_t                   scaled      [NUM_LANES];
 
   always_comb begin
     scale_sat = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      {scale_re_sat[l], scaled[l].re} = scale_component(rd_data[l].re, stage1_shift_r[l]);
-      {scale_im_sat[l], scaled[l].im} = scale_component(rd_data[l].im, stage1_shift_r[l]);
+      {scale_re_sat[l], scaled[l].re} = scale_component(stage2_data_r[l].re, stage2_shift_r[l]);
+      {scale_im_sat[l], scaled[l].im} = scale_component(stage2_data_r[l].im, stage2_shift_r[l]);
       scale_sat += ALIGN_SAT_W'(scale_re_sat[l]) + ALIGN_SAT_W'(scale_im_sat[l]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage1_valid_r) begin
-      stage2_info_r <= stage1_info_r;
-      stage2_data_r <= scaled;
+    if (stage2_valid_r) begin
+      stage3_info_r <= stage2_info_r;
+      stage3_data_r <= scaled;
     end
   end
 
@@ -433,8 +495,8 @@ module rdg_fft_obuf
       fft_sat_r   <= '0;
       align_sat_r <= '0;
     end else begin
-      fft_sat_r   <= (stage1_valid_r && !stage1_pass4_r) ? SAT_COUNT_W'(scale_sat) : '0;
-      align_sat_r <= (stage1_valid_r && stage1_pass4_r) ? scale_sat : '0;
+      fft_sat_r   <= (stage2_valid_r && !stage2_pass4_r) ? SAT_COUNT_W'(scale_sat) : '0;
+      align_sat_r <= (stage2_valid_r && stage2_pass4_r) ? scale_sat : '0;
     end
   end
 
@@ -445,9 +507,9 @@ module rdg_fft_obuf
   // Output FIFO
   // ---------------------------------------------------------------------------
   always_comb begin
-    fifo_wdata = FIFO_W'({stage2_info_r});
+    fifo_wdata = FIFO_W'({stage3_info_r});
     for (int l = 0; l < NUM_LANES; l++) begin
-      fifo_wdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W] = stage2_data_r[l];
+      fifo_wdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W] = stage3_data_r[l];
     end
   end
 
@@ -457,7 +519,7 @@ module rdg_fft_obuf
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (stage2_valid_r),
+      .i_push (stage3_valid_r),
       .i_wdata(fifo_wdata),
       .o_full (fifo_full),
       .i_pop  (o_valid && i_ready),
@@ -478,13 +540,13 @@ module rdg_fft_obuf
   end
 
   assign o_idle = (rd_frame_r == strips_r) && (wr_frame_r == strips_r) && !stage1_valid_r &&
-      !stage2_valid_r && fifo_empty && !exp_busy_r;
+      !stage2_valid_r && !stage3_valid_r && fifo_empty && !exp_busy_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_fifo_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_valid_r |-> !fifo_full)
   else $error("%m: output FIFO overflow");
 
   a_write_into_full :

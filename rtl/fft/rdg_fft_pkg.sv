@@ -28,7 +28,9 @@ package rdg_fft_pkg;
   localparam int TW_FRAC = 16;
   localparam int TW_EXP_W = 10;
   localparam int TW_TABLE_LOG2 = 10;
-  localparam int TW_LEAD = 3;
+  localparam int TW_LEAD = 4;
+  localparam int TW_STAGES = 3;
+  localparam int BFLY_STAGES = 2;
   localparam int PROD_W = DATA_W + TW_W;
 
   typedef struct packed {
@@ -51,7 +53,8 @@ package rdg_fft_pkg;
 
   typedef struct packed {
     logic fill;
-    logic rotate;
+    logic rotate_neg;
+    logic rotate_pos;
     logic shift;
     logic count;
   } stage_ctrl_t;
@@ -76,9 +79,9 @@ package rdg_fft_pkg;
     int total;
     total = 0;
     for (int u = 0; u < t; u++) begin
-      total += stage_delay(max_log2, interleave, u) + 1;
+      total += stage_delay(max_log2, interleave, u) + BFLY_STAGES;
       if (has_twiddle(max_log2, u)) begin
-        total += 2;
+        total += TW_STAGES;
       end
     end
     return total;

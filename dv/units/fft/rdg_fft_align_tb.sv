@@ -2,8 +2,6 @@
 // rdg_fft_align_tb.sv : input aligner testbench with random exponent tables
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module rdg_fft_align_tb #(
     parameter int NUM_LANES = 4
 );
@@ -17,13 +15,13 @@ module rdg_fft_align_tb #(
   int                       stall_in = 0;
   int                       stall_out = 0;
   int                       errors = 0;
-  longint                   cycle = 0;
+  longint                   cycle;
   longint                   watchdog_limit = 0;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                     clk = 1'b0;
+  logic                     clk;
   logic                     rst_n = 1'b0;
   logic                     start = 1'b0;
   logic                     flush = 1'b0;
@@ -47,6 +45,11 @@ module rdg_fft_align_tb #(
   exp_t                     exp_value = '0;
   exp_t                     align_exp;
   exp_t                     pass_exp_max;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+  end
 
   always #5 clk = !clk;
 
@@ -93,6 +96,14 @@ module rdg_fft_align_tb #(
     end
   end
 
+  typedef struct {
+    cval_t element[NUM_LANES];
+    int    strip;
+    int    line;
+    int    pos;
+    bit    last;
+  } sent_beat_t;
+
   function automatic void error(string message);
     errors++;
     $error("%s", message);
@@ -112,11 +123,11 @@ module rdg_fft_align_tb #(
     int    beats = lines * size / NUM_LANES;
     int    strip_beats = INTERLEAVE * size;
     int    common = 0;
-    cval_t sent                             [$] [NUM_LANES];
-    int    sent_pos                         [$];
+    sent_beat_t sent[$];
     int    received = 0;
     int    next_max;
     int    dummy_sats = 0;
+    int    budget;
 
     // Common exponent of this pass
     if (pass_number != 1) begin
@@ -142,7 +153,8 @@ module rdg_fft_align_tb #(
       error($sformatf("pass %0d: common exponent %0d, expected %0d", pass_number, align_exp, common
             ));
     end
-    watchdog_limit = cycle + 20 * beats + 2000;
+    budget = 20 * beats + 2000;
+    watchdog_limit = cycle + longint'(budget);
 
     fork
       // Input beats
@@ -167,13 +179,16 @@ module rdg_fft_align_tb #(
           #1;
           accepted = in_valid && in_ready;
           if (accepted) begin
-            cval_t element[NUM_LANES];
+            sent_beat_t record;
             for (int l = 0; l < NUM_LANES; l++) begin
-              element[l].re = longint'(in_data[l].re);
-              element[l].im = longint'(in_data[l].im);
+              record.element[l].re = longint'(in_data[l].re);
+              record.element[l].im = longint'(in_data[l].im);
             end
-            sent.push_back(element);
-            sent_pos.push_back(position);
+            record.strip = int'(in_strip);
+            record.line  = int'(in_line);
+            record.pos   = position;
+            record.last  = in_last;
+            sent.push_back(record);
           end
           @(negedge clk);
           if (accepted) begin
@@ -190,22 +205,34 @@ module rdg_fft_align_tb #(
           out_ready = ($urandom_range(99) >= stall_out);
           #1;
           if (out_valid && out_ready) begin
-            int    position;
-            int    shift;
-            cval_t element[NUM_LANES];
-            position = sent_pos.pop_front();
-            element = sent.pop_front();
+            int         position;
+            int         shift;
+            sent_beat_t record;
+            record = sent.pop_front();
+            position = record.pos;
             shift = 0;
             if ((pass_number != 1) && (position < prev_lines)) begin
               shift = common - table_prev[position];
               if (shift > 16) shift = 16;
             end
-            if (out_pos != POS_W'(position)) begin
-              error($sformatf("beat %0d: position %0d, expected %0d", received, out_pos, position));
+            if ((out_pos != POS_W'(position)) || (out_strip != STRIP_W'(record.strip)) ||
+                (out_line != LINE_W'(record.line)) || (out_last != record.last)) begin
+              error($sformatf(
+                    "beat %0d: fields %0d %0d %0d %0b, expected %0d %0d %0d %0b",
+                    received,
+                    out_strip,
+                    out_line,
+                    out_pos,
+                    out_last,
+                    record.strip,
+                    record.line,
+                    position,
+                    record.last
+                    ));
             end
             for (int l = 0; l < NUM_LANES; l++) begin
-              longint expected_re = sat(rnd(element[l].re, shift), 16, dummy_sats);
-              longint expected_im = sat(rnd(element[l].im, shift), 16, dummy_sats);
+              longint expected_re = sat(rnd(record.element[l].re, shift), 16, dummy_sats);
+              longint expected_im = sat(rnd(record.element[l].im, shift), 16, dummy_sats);
               if ((longint'(out_data[l].re) != expected_re) ||
                   (longint'(out_data[l].im) != expected_im)) begin
                 error($sformatf(

@@ -21,10 +21,6 @@ package rdg_fft_model_pkg;
 
   localparam real PI = 3.14159265358979323846;
 
-  longint cos_table[256];
-  longint sin_table[256];
-  bit table_ready = 1'b0;
-
   // ---------------------------------------------------------------------------
   // Operators
   // ---------------------------------------------------------------------------
@@ -60,7 +56,7 @@ package rdg_fft_model_pkg;
   function automatic int reverse(int value, int n);
     int result = 0;
     for (int b = 0; b < n; b++) begin
-      if ((value >> b) & 1) result |= 1 << (n - 1 - b);
+      if (((value >> b) & 1) != 0) result |= 1 << (n - 1 - b);
     end
     return result;
   endfunction
@@ -68,31 +64,29 @@ package rdg_fft_model_pkg;
   // ---------------------------------------------------------------------------
   // Twiddle factors
   // ---------------------------------------------------------------------------
-  function automatic void build_table();
-    for (int k = 0; k < 256; k++) begin
-      cos_table[k] = longint'($floor(65536.0 * $cos(2.0 * PI * k / 1024.0) + 0.5));
-      sin_table[k] = longint'($floor(65536.0 * $sin(2.0 * PI * k / 1024.0) + 0.5));
-    end
-    table_ready = 1'b1;
+  function automatic longint table_value(real value);
+    return longint'($floor(65536.0 * value + 0.5));
   endfunction
 
   function automatic cval_t twiddle(int e, bit inverse);
-    cval_t w;
-    int q = e / 256;
-    int k = e % 256;
-    if (!table_ready) build_table();
+    cval_t  w;
+    int     q = e / 256;
+    int     k = e % 256;
+    real    angle = 2.0 * PI * k / 1024.0;
+    longint c = table_value($cos(angle));
+    longint s = table_value($sin(angle));
     case (q)
       0: begin
-        w.re = cos_table[k];
-        w.im = -sin_table[k];
+        w.re = c;
+        w.im = -s;
       end
       1: begin
-        w.re = -sin_table[k];
-        w.im = -cos_table[k];
+        w.re = -s;
+        w.im = -c;
       end
       2: begin
-        w.re = -cos_table[k];
-        w.im = sin_table[k];
+        w.re = -c;
+        w.im = s;
       end
       default: $fatal(1, "twiddle exponent %0d out of range", e);
     endcase
@@ -113,12 +107,12 @@ package rdg_fft_model_pkg;
     for (int s = 0; s < n; s++) begin
       int r = n - s;
       int h = 1 << (r - 1);
-      int shift = schedule[s];
+      int shift = int'(schedule[s]);
       for (int b = 0; b < size; b += 2 * h) begin
         for (int j = 0; j < h; j++) begin
           cval_t a = x[b+j];
           cval_t c = x[b+j+h];
-          if ((r % 2 == 1) && (s > 0) && (((b + j + h) >> r) & 1)) begin
+          if ((r % 2 == 1) && (s > 0) && ((((b + j + h) >> r) & 1) != 0)) begin
             longint t = c.re;
             if (inverse) begin
               c.re = -c.im;
@@ -155,7 +149,7 @@ package rdg_fft_model_pkg;
 
   function automatic int shift_total(logic [9:0] schedule, int n);
     int total = 0;
-    for (int s = 0; s < n; s++) total += schedule[s];
+    for (int s = 0; s < n; s++) total += int'(schedule[s]);
     return total;
   endfunction
 
@@ -202,7 +196,7 @@ package rdg_fft_model_pkg;
       real acc_re = 0.0;
       real acc_im = 0.0;
       for (int m = 0; m < size; m++) begin
-        real angle = sign * 2.0 * PI * real'((longint'(m) * k) % size) / size;
+        real angle = sign * 2.0 * PI * real'((longint'(m) * k) % longint'(size)) / size;
         acc_re += line[m].re * $cos(angle) - line[m].im * $sin(angle);
         acc_im += line[m].re * $sin(angle) + line[m].im * $cos(angle);
       end
@@ -225,7 +219,7 @@ package rdg_fft_model_pkg;
     for (int s = 0; s < n; s++) begin
       int  r = n - s;
       real growth = $pow($sqrt(2.0), n - 1 - s);
-      scale += schedule[s];
+      scale += int'(schedule[s]);
       if (schedule[s]) bound += half_lsb_norm * $pow(2.0, scale) * growth;
       if ((r % 2 == 1) && (r >= 3)) begin
         bound += half_lsb_norm * $pow(2.0, scale) * growth;

@@ -2,8 +2,6 @@
 // rdg_fft_tb.sv : FFT engine testbench against the reference model
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module rdg_fft_tb #(
     parameter int NUM_LANES    = 4,
     parameter int FFT_MAX_LOG2 = 10
@@ -40,14 +38,14 @@ module rdg_fft_tb #(
   int                           stall_out = 0;
   data_mode_e                   data_mode = DATA_SCALED;
   int                           errors = 0;
-  longint                       cycle = 0;
+  longint                       cycle;
   longint                       watchdog_limit = 0;
   int                           last_sats = 0;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                         clk = 1'b0;
+  logic                         clk;
   logic                         rst_n = 1'b0;
   logic                         start = 1'b0;
   logic                         flush = 1'b0;
@@ -78,6 +76,11 @@ module rdg_fft_tb #(
   exp_t                         exp_value;
   logic       [SAT_COUNT_W-1:0] sat_count;
   logic       [ALIGN_SAT_W-1:0] align_sat_count;
+
+  initial begin
+    clk   = 1'b0;
+    cycle = 0;
+  end
 
   always #5 clk = !clk;
 
@@ -158,15 +161,15 @@ module rdg_fft_tb #(
       for (int i = 0; i < size; i++) begin
         case (data_mode)
           DATA_FULL: begin
-            data[l][i].re = ($urandom_range(1)) ? 32767 : -32768;
-            data[l][i].im = ($urandom_range(1)) ? 32767 : -32768;
+            data[l][i].re = ($urandom_range(1) == 1) ? 32767 : -32768;
+            data[l][i].im = ($urandom_range(1) == 1) ? 32767 : -32768;
           end
           DATA_RANDOM: begin
             data[l][i].re = longint'($signed(16'($urandom)));
             data[l][i].im = longint'($signed(16'($urandom)));
           end
           DATA_TONE: begin
-            real angle = 2.0 * PI * real'((longint'(tone) * i) % size) / size;
+            real angle = 2.0 * PI * real'((longint'(tone) * i) % longint'(size)) / size;
             data[l][i].re = longint'($floor(32000.0 * $cos(angle) + 0.5));
             data[l][i].im = longint'($floor(32000.0 * $sin(angle) + 0.5));
           end
@@ -245,8 +248,12 @@ module rdg_fft_tb #(
   // ---------------------------------------------------------------------------
   // abort_cycle > 0 stops the pass after that many cycles, and abort_kind
   // selects a reset (1) or a flush (2)
-  task automatic run_pass(input pass_cfg_t cfg, input cline_t data[], output cline_t result[],
-                          output int result_exp[], input int abort_cycle = 0,
+  // The results go to pass_result and pass_result_exp, because a task may not
+  // write its outputs after a timing control
+  cline_t pass_result    [];
+  int     pass_result_exp[];
+
+  task automatic run_pass(input pass_cfg_t cfg, input cline_t data[], input int abort_cycle = 0,
                           input int abort_kind = 0);
     golden_t golden;
     int      size = 1 << cfg.log2_n;
@@ -261,11 +268,12 @@ module rdg_fft_tb #(
     longint  first_in = -1;
     longint  first_out = -1;
     longint  done_cycle = -1;
+    int      budget;
 
     model_pass(cfg, data, golden);
-    result = new[cfg.lines];
-    result_exp = new[cfg.lines];
-    foreach (result[l]) result[l] = new[size];
+    pass_result = new[cfg.lines];
+    pass_result_exp = new[cfg.lines];
+    foreach (pass_result[l]) pass_result[l] = new[size];
 
     @(negedge clk);
     pass      = pass_e'(cfg.pass - 1);
@@ -278,7 +286,8 @@ module rdg_fft_tb #(
     start     = 1'b1;
     @(negedge clk);
     start = 1'b0;
-    watchdog_limit = cycle + 40 * (beats + 8 * strip_beats) + 20000;
+    budget = 40 * (beats + 8 * strip_beats) + 20000;
+    watchdog_limit = cycle + longint'(budget);
 
     fork
       // Input beats
@@ -362,8 +371,8 @@ module rdg_fft_tb #(
                       expected.im
                       ));
               end
-              result[line][bin].re = longint'(out_data[l].re);
-              result[line][bin].im = longint'(out_data[l].im);
+              pass_result[line][bin].re = longint'(out_data[l].re);
+              pass_result[line][bin].im = longint'(out_data[l].im);
             end
             received++;
           end
@@ -384,7 +393,7 @@ module rdg_fft_tb #(
               error($sformatf("exponent written for line %0d past the pass", line));
             end else begin
               exp_seen[line]++;
-              result_exp[line] = int'(exp_value);
+              pass_result_exp[line] = int'(exp_value);
               if (int'(exp_value) != golden.exponent[line]) begin
                 error($sformatf(
                       "line %0d exponent %0d, expected %0d", line, exp_value, golden.exponent[line]
@@ -460,7 +469,7 @@ module rdg_fft_tb #(
       error("no saturation counted where the stimulus must overflow");
     end
     if (cfg.pass == 4) begin
-      foreach (result_exp[l]) result_exp[l] = cfg.out_exp;
+      foreach (pass_result_exp[l]) pass_result_exp[l] = cfg.out_exp;
     end
     $display("pass %0d N=%0d lines=%0d inverse=%0b sched=%03h: %0d beats", cfg.pass, size,
              cfg.lines, cfg.inverse, cfg.schedule, beats);
@@ -505,7 +514,9 @@ module rdg_fft_tb #(
       if ((difference > bound) || (difference < -bound)) begin
         error($sformatf("line %0d: Parseval difference %g beyond bound %g", l, difference, bound));
       end
-      if ($abs(difference) / bound > worst) worst = $abs(difference) / bound;
+      if (((difference < 0.0) ? -difference : difference) / bound > worst) begin
+        worst = ((difference < 0.0) ? -difference : difference) / bound;
+      end
     end
     $display("Parseval: largest difference %.3f of its bound", worst);
   endfunction
@@ -596,12 +607,14 @@ module rdg_fft_tb #(
     // after the abort ends
     if (abort_kind != 0) begin
       make_lines(cfg, data);
-      run_pass(cfg, data, result, result_exp, 1000 + $urandom_range(500), abort_kind);
+      run_pass(cfg, data, 1000 + $urandom_range(500), abort_kind);
     end
 
     for (int r = 0; r < repeats; r++) begin
       make_lines(cfg, data);
-      run_pass(cfg, data, result, result_exp);
+      run_pass(cfg, data);
+      result     = pass_result;
+      result_exp = pass_result_exp;
       // The rounding bound holds only without saturation
       if ((cfg.pass != 4) && (last_sats == 0)) check_parseval(cfg, data, result, result_exp);
       // Forward then inverse on the same lines
@@ -612,7 +625,9 @@ module rdg_fft_tb #(
         inverse_cfg = cfg;
         inverse_cfg.pass = 3;
         inverse_cfg.inverse = !cfg.inverse;
-        run_pass(inverse_cfg, result, back, back_exp);
+        run_pass(inverse_cfg, result);
+        back     = pass_result;
+        back_exp = pass_result_exp;
         check_identity(cfg, data, result, result_exp, back, back_exp);
       end
     end

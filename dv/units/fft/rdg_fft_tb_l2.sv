@@ -2,8 +2,6 @@
 // rdg_fft_tb_l2.sv : FFT engine testbench, two-lane 512-point build
 // =============================================================================
 
-`timescale 1ns / 1ps
-
 module rdg_fft_tb_l2;
 
   rdg_fft_tb #(

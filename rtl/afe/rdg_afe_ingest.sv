@@ -223,7 +223,6 @@ module rdg_afe_ingest
   // ---------------------------------------------------------------------------
   // DC tracking
   // ---------------------------------------------------------------------------
-  logic signed [DC_STATE_W-1:0] dc_state_r[AFE_LANES] [AFE_PHASES];
   logic signed [DC_STATE_W-1:0] dc_state  [AFE_LANES];
   logic signed [DC_STATE_W-1:0] dc_next   [AFE_LANES];
   logic signed [     ADC_W-1:0] corrected [AFE_LANES];
@@ -241,9 +240,10 @@ module rdg_afe_ingest
     logic signed [       ADC_W:0] difference;
     logic signed [ DC_DIFF_W-1:0] error;
     logic signed [ DC_DIFF_W-1:0] step;
+    logic signed [DC_STATE_W-1:0] state_r    [AFE_PHASES];
 
     assign sample         = $signed(s1_data_r[lane]);
-    assign dc_state[lane] = dc_state_r[lane][s1_phase];
+    assign dc_state[lane] = state_r[s1_phase];
 
     // Estimate
     assign rounded        = dc_state[lane] + DC_STATE_W'(2 ** (DC_FRAC - 1));
@@ -275,13 +275,13 @@ module rdg_afe_ingest
     assign sum           = DC_DIFF_W'(dc_state[lane]) + step;
     assign dc_next[lane] = sum[DC_STATE_W-1:0];
 
-    for (genvar phase = 0; phase < AFE_PHASES; phase++) begin : g_state
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          dc_state_r[lane][phase] <= '0;
-        end else if (dc_update && (s1_phase == PHASE_W'(phase))) begin
-          dc_state_r[lane][phase] <= dc_next[lane];
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int phase = 0; phase < AFE_PHASES; phase++) begin
+          state_r[phase] <= '0;
         end
+      end else if (dc_update) begin
+        state_r[s1_phase] <= dc_next[lane];
       end
     end
   end

@@ -37,6 +37,7 @@ module rdg_axi_rd
   // Request arbitration
   // ---------------------------------------------------------------------------
   client_t                             grant;
+  axi_ax_t                             grant_ar;
   logic                                accept_ok;
   logic                                ar_fire;
   logic                                arq_full;
@@ -60,8 +61,12 @@ module rdg_axi_rd
         grant = client_t'(c);
       end
     end
+    grant_ar = i_ar[0];
     for (int c = 0; c < NUM_RCLIENTS; c++) begin
       o_ar_ready[c] = ar_fire && (grant == client_t'(c));
+      if (grant == client_t'(c)) begin
+        grant_ar = i_ar[c];
+      end
     end
   end
 
@@ -72,7 +77,7 @@ module rdg_axi_rd
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (ar_fire),
-      .i_wdata(i_ar[grant]),
+      .i_wdata(grant_ar),
       .o_full (arq_full),
       .i_pop  (o_axi_arvalid && i_axi_arready),
       .o_rdata(arq_head),

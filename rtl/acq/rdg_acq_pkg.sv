@@ -2,6 +2,8 @@
 // rdg_acq_pkg.sv : acquisition writer types and constants
 // =============================================================================
 
+// Each module picks the constants it needs
+// verilator lint_off UNUSEDPARAM
 package rdg_acq_pkg;
 
   import rdg_pkg::*;
@@ -73,3 +75,4 @@ package rdg_acq_pkg;
   } wcmd_t;
 
 endpackage
+// verilator lint_on UNUSEDPARAM

@@ -1,4 +1,3 @@
--f rtl/common/common.f
--f rtl/macros/macros.f
 -f rtl/acq/acq.f
+-f rtl/macros/macros.f
 dv/units/acq/tb_acq_writer.sv

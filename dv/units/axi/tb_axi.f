@@ -1,3 +1,2 @@
--f rtl/common/common.f
 -f rtl/axi/axi.f
 dv/units/axi/tb_axi_mgr.sv

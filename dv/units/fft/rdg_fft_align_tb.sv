@@ -288,15 +288,46 @@ module rdg_fft_align_tb #(
     int table_3[];
     int table_4[];
     int n;
+    int abort_kind;
 
     void'($value$plusargs("stall_in=%d", stall_in));
     void'($value$plusargs("stall_out=%d", stall_out));
     n = 6;
+    abort_kind = 0;
     void'($value$plusargs("log2n=%d", n));
+    void'($value$plusargs("abort=%d", abort_kind));
 
     for (int l = 0; l < NUM_LANES; l++) in_data[l] = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // A pass cut by a reset (abort=1) or a flush (abort=2) in mid-traffic; the
+    // next pass starts in the first cycle after the abort ends
+    if (abort_kind != 0) begin
+      fork
+        run_pass(1, 64, 1 << n, 0, table_4, 64, table_1);
+      join_none
+      repeat (200 + $urandom_range(300)) @(negedge clk);
+      disable fork;
+      in_valid  = 1'b0;
+      out_ready = 1'b0;
+      exp_valid = 1'b0;
+      if (abort_kind == 1) begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+      end else begin
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+      end
+      #1;
+      if (out_valid) error("aligner output not cleared by the abort");
+      if ((abort_kind == 1) && ((align_exp != '0) || (pass_exp_max != '0))) begin
+        error("aligner exponents not cleared by the reset");
+      end
+      $display("pass 1 cut by a %s", (abort_kind == 1) ? "reset" : "flush");
+    end
 
     // The four passes of a job: 64 channels of N, N rows of 128 with
     // aperture padding, 128 columns of N, N rows of 128

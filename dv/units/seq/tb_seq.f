@@ -1,0 +1,3 @@
+-f rtl/seq/seq.f
+rtl/acq/rdg_slot_table.sv
+dv/units/seq/tb_seq.sv

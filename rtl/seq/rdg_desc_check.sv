@@ -1,0 +1,243 @@
+// =============================================================================
+// rdg_desc_check.sv : descriptor field, buffer and overlap checks
+// =============================================================================
+
+module rdg_desc_check
+  import rdg_pkg::*;
+  import rdg_reg_pkg::DESC_IDX_W;
+  import rdg_seq_pkg::*;
+#(
+    parameter int FFT_MAX_LOG2 = 10,
+    parameter bit COMPOUND_EN  = 1'b1
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    // Descriptor, stable from i_valid until the next i_valid
+    input  logic                    i_valid,
+    input  desc_t                   i_desc,
+    input  logic   [  NUM_BUFS-1:0] i_addr_high,
+    // Rings
+    input  logic   [AXI_ADDR_W-1:0] i_desc_base,
+    input  logic   [DESC_IDX_W-1:0] i_desc_count,
+    input  logic   [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic   [     END_W-1:0] i_ring_end,
+    // Result, stable until the next i_valid
+    output logic                    o_busy,
+    output logic                    o_valid,
+    output check_t                  o_result
+);
+
+  localparam int STAGES = 3;
+  localparam int NUM_RINGS = 2;
+  localparam int NUM_PAIRS = NUM_BUFS * (NUM_BUFS - 1) / 2;
+  localparam int LOG2_W = 4;
+
+  typedef logic [END_W-1:0] end_t;
+  typedef logic [LOG2_W-1:0] log2_t;
+
+  logic [STAGES-1:0] stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= '0;
+    end else begin
+      stage_r <= {stage_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer views
+  // ---------------------------------------------------------------------------
+  logic [AXI_ADDR_W-1:0] buf_addr[NUM_BUFS];
+  logic [    SIZE_W-1:0] buf_size[NUM_BUFS];
+  logic [  NUM_BUFS-1:0] used;
+
+  always_comb begin
+    buf_addr[BUF_SCRATCH_A] = i_desc.scratch_a;
+    buf_addr[BUF_SCRATCH_B] = i_desc.scratch_b;
+    buf_addr[BUF_ACCUM]     = i_desc.accum;
+    buf_addr[BUF_BMODE]     = i_desc.bmode;
+    buf_addr[BUF_CPLX]      = i_desc.cplx;
+    buf_size[BUF_SCRATCH_A] = i_desc.scratch_a_size;
+    buf_size[BUF_SCRATCH_B] = i_desc.scratch_b_size;
+    buf_size[BUF_ACCUM]     = i_desc.accum_size;
+    buf_size[BUF_BMODE]     = i_desc.bmode_size;
+    buf_size[BUF_CPLX]      = i_desc.cplx_size;
+
+    used                    = '0;
+    used[BUF_SCRATCH_A]     = 1'b1;
+    used[BUF_SCRATCH_B]     = 1'b1;
+    used[BUF_ACCUM]         = COMPOUND_EN && !(i_desc.first_angle && i_desc.last_angle);
+    used[BUF_BMODE]         = COMPOUND_EN && i_desc.bmode_en && i_desc.last_angle;
+    used[BUF_CPLX]          = i_desc.cplx_en && (i_desc.last_angle || !COMPOUND_EN);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: scalar fields, axial size and buffer ends
+  // ---------------------------------------------------------------------------
+  logic  bad_len_r;
+  logic  bad_angle_r;
+  logic  bad_speed_r;
+  logic  bad_demod_r;
+  logic  bad_mask_r;
+  log2_t log2_n;
+  log2_t log2_n_r;
+  end_t  buf_end_r   [NUM_BUFS];
+  end_t  desc_end_r;
+
+  always_comb begin
+    log2_n = log2_t'(FFT_MAX_LOG2);
+    for (int i = FFT_MAX_LOG2; i >= LOG2_N_MIN; i--) begin
+      if ({1'b0, i_desc.rec_len} <= (LEN_W + 1)'(1 << i)) begin
+        log2_n = log2_t'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      bad_len_r <= (i_desc.rec_len < LEN_W'(REC_LEN_MIN)) ||
+                   (i_desc.rec_len > LEN_W'(1 << FFT_MAX_LOG2)) ||
+                   (i_desc.rec_len[$clog2(
+          LEN_ALIGN
+      )-1:0] != '0);
+      bad_angle_r <= (i_desc.angle > 16'(ANGLE_MAX)) || (i_desc.angle < -16'(ANGLE_MAX));
+      bad_speed_r <= (i_desc.sound_speed < 16'(SPEED_MIN)) || (i_desc.sound_speed > 16'(SPEED_MAX));
+      bad_demod_r <= (i_desc.demod == '0) || i_desc.demod[15];
+      // Fewer than two bits set: zero, or one bit that the decrement clears
+      bad_mask_r <= ((i_desc.ch_mask & (i_desc.ch_mask - NUM_CH'(1))) == '0);
+      log2_n_r <= log2_n;
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        buf_end_r[b] <= end_t'(buf_addr[b]) + end_t'(buf_size[b]);
+      end
+      desc_end_r <= end_t'(i_desc_base) + (end_t'(i_desc_count) << DESC_SHIFT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: band window, alignment, sizes and overlaps
+  // ---------------------------------------------------------------------------
+  logic                        bad_band_r;
+  logic                        bad_align_r;
+  logic                        bad_small_r;
+  logic        [NUM_PAIRS-1:0] pair_hit_r;
+  logic        [ NUM_BUFS-1:0] ring_hit_r  [NUM_RINGS];
+  logic signed [    LEN_W-1:0] half_n;
+  logic        [     SIZE_W:0] need        [ NUM_BUFS];
+  logic        [ NUM_BUFS-1:0] too_small;
+  logic        [ NUM_BUFS-1:0] misaligned;
+
+  assign half_n = LEN_W'(1) << (log2_n_r - log2_t'(1));
+
+  always_comb begin
+    need[BUF_SCRATCH_A] = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_SCRATCH);
+    need[BUF_SCRATCH_B] = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_SCRATCH);
+    need[BUF_ACCUM]     = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_ACCUM);
+    need[BUF_BMODE]     = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_BMODE);
+    need[BUF_CPLX]      = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_CPLX);
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      misaligned[b] = used[b] && (i_addr_high[b] || (buf_addr[b][BUF_ALIGN-1:0] != '0));
+      too_small[b] = used[b] && (({1'b0, buf_size[b]} < need[b]) ||
+                             (buf_end_r[b][AXI_ADDR_W] && (buf_end_r[b][AXI_ADDR_W-1:0] != '0)));
+    end
+  end
+
+  function automatic logic overlap(input end_t base_a, input end_t end_a, input end_t base_b,
+                                   input end_t end_b);
+    return (base_a < end_b) && (base_b < end_a);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      bad_band_r <= (i_desc.band_lo < -half_n) || (i_desc.band_hi >= half_n) ||
+                    (i_desc.band_lo > i_desc.band_hi);
+      bad_align_r <= (misaligned != '0);
+      bad_small_r <= (too_small != '0);
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        ring_hit_r[0][b] <= used[b] && overlap(
+            end_t'(buf_addr[b]), buf_end_r[b], end_t'(i_desc_base), desc_end_r
+        );
+        ring_hit_r[1][b] <= used[b] && overlap(
+            end_t'(buf_addr[b]), buf_end_r[b], end_t'(i_ring_base), i_ring_end
+        );
+      end
+    end
+  end
+
+  // Pair p of buffers a < b, counted row by row
+  for (genvar a = 0; a < NUM_BUFS; a++) begin : g_pair_a
+    for (genvar b = a + 1; b < NUM_BUFS; b++) begin : g_pair_b
+      localparam int P = a * (2 * NUM_BUFS - a - 1) / 2 + (b - a - 1);
+
+      always_ff @(posedge i_clk) begin
+        if (stage_r[0]) begin
+          pair_hit_r[P] <= used[a] && used[b] &&
+              overlap(end_t'(buf_addr[a]), buf_end_r[a], end_t'(buf_addr[b]), buf_end_r[b]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: first failing check
+  // ---------------------------------------------------------------------------
+  status_code_e code;
+  logic         bad_overlap;
+
+  assign bad_overlap = (pair_hit_r != '0) || (ring_hit_r[0] != '0) || (ring_hit_r[1] != '0);
+
+  always_comb begin
+    if (bad_len_r) begin
+      code = ST_ERR_LEN;
+    end else if (bad_angle_r) begin
+      code = ST_ERR_ANGLE;
+    end else if (bad_speed_r) begin
+      code = ST_ERR_SPEED;
+    end else if (bad_demod_r) begin
+      code = ST_ERR_DEMOD;
+    end else if (bad_band_r) begin
+      code = ST_ERR_BAND;
+    end else if (bad_mask_r) begin
+      code = ST_ERR_MASK;
+    end else if (bad_align_r) begin
+      code = ST_ERR_ALIGN;
+    end else if (bad_small_r) begin
+      code = ST_ERR_SMALL;
+    end else if (bad_overlap) begin
+      code = ST_ERR_OVERLAP;
+    end else begin
+      code = ST_DONE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_result <= '{code: ST_DONE, log2_n: log2_t'(LOG2_N_MIN), used: '0};
+    end else if (stage_r[STAGES-2]) begin
+      o_result <= '{code: code, log2_n: log2_n_r, used: used};
+    end
+  end
+
+  assign o_valid = stage_r[STAGES-1];
+  assign o_busy  = (stage_r != '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !o_busy)
+  else $error("%m: descriptor check started while one is in flight");
+
+  a_desc_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_busy && !i_valid) |-> $stable(
+      {i_desc, i_addr_high}
+  ))
+  else $error("%m: descriptor changed during its check");
+
+  a_size_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && (o_result.code != ST_ERR_LEN)) |->
+      ((int'(o_result.log2_n) >= LOG2_N_MIN) && (int'(o_result.log2_n) <= FFT_MAX_LOG2)))
+  else $error("%m: axial size out of range on a descriptor that passed the length check");
+
+endmodule

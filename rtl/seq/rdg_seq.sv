@@ -1,0 +1,1001 @@
+// =============================================================================
+// rdg_seq.sv : job sequencer
+// =============================================================================
+
+module rdg_seq
+  import rdg_pkg::*;
+  import rdg_reg_pkg::*;
+  import rdg_seq_pkg::*;
+  import rdg_engine_pkg::*;
+#(
+    parameter  int FFT_MAX_LOG2 = 10,
+    parameter  bit COMPOUND_EN  = 1'b1,
+    localparam int GUARD_WINS   = rdg_axi_pkg::GUARD_WINS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Registers
+    input  desc_cfg_t   i_desc_cfg,
+    // ACQ_EN is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ring_cfg_t   i_ring_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  geom_cfg_t   i_geom_cfg,
+    input  fft_sched_t  i_fft_sched,
+    input  logic        i_abort,
+    input  logic        i_seq_restart,
+    input  logic        i_job_sat,
+    output logic        o_frame_start,
+    output reg_events_t o_events,
+    output reg_status_t o_status,
+
+    // Descriptor read client
+    output logic    o_ar_valid,
+    output axi_ax_t o_ar,
+    input  logic    i_ar_ready,
+    input  logic    i_r_valid,
+    input  axi_r_t  i_r,
+
+    // Status write client
+    output logic    o_aw_valid,
+    output axi_ax_t o_aw,
+    input  logic    i_aw_ready,
+    output logic    o_w_valid,
+    output axi_w_t  o_w,
+    input  logic    i_w_ready,
+    input  logic    i_b_valid,
+    // The status write has a single fixed ID
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_b_t  i_b,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Write guard windows
+    output guard_win_t o_guard_acq   [GUARD_WINS],
+    output guard_win_t o_guard_status[GUARD_WINS],
+    output guard_win_t o_guard_comp  [GUARD_WINS],
+    output guard_win_t o_guard_dma   [GUARD_WINS],
+    input  logic       i_guard_fault,
+    input  wclient_e   i_guard_client,
+
+    // Slot table
+    input  slot_entry_t                 i_slots       [MAX_SLOTS],
+    input  logic        [   SLOT_W-1:0] i_slot_oldest,
+    input  logic        [     SLOT_W:0] i_slot_used,
+    input  logic        [ACQ_NUM_W-1:0] i_acq_next_num,
+    output logic                        o_slot_release,
+
+    // Engine
+    output logic                            o_eng_start,
+    output logic                            o_eng_flush,
+    output logic                            o_eng_stop,
+    output engine_cfg_t                     o_eng_cfg,
+    output rdg_stolt_pkg::job_const_t       o_const,
+    input  logic                            i_eng_pass_done,
+    input  logic                            i_eng_rd_done,
+    input  logic                            i_eng_idle,
+    input  logic                            i_eng_err,
+    input  logic                      [1:0] i_eng_err_resp,
+
+    // Compounder or image output
+    output logic            o_comp_start,
+    output logic            o_comp_flush,
+    output logic            o_comp_stop,
+    output comp_cfg_t       o_comp_cfg,
+    input  logic            i_comp_done,
+    input  logic            i_comp_idle,
+    input  logic            i_comp_err,
+    input  logic      [1:0] i_comp_err_resp,
+
+    // Shared sine, cosine and reciprocal for the per-job constants
+    output logic                                               o_sin_valid,
+    output rdg_stolt_pkg::phase_t                              o_sin_phase,
+    input  logic                                               i_sin_valid,
+    input  rdg_stolt_pkg::trig_t                               i_sin_cos,
+    input  rdg_stolt_pkg::trig_t                               i_sin_sin,
+    output logic                                               o_rcp_valid,
+    output logic                  [ rdg_stolt_pkg::MANT_W-1:0] o_rcp_mant,
+    input  logic                                               i_rcp_valid,
+    input  logic                  [rdg_stolt_pkg::RECIP_W-1:0] i_rcp_recip
+);
+
+  localparam int DRAIN_SETTLE = 3;
+  localparam int SETTLE_W = $clog2(DRAIN_SETTLE + 1);
+  localparam int PASS_LAST = 4;
+
+  typedef enum logic [3:0] {
+    JOB_IDLE,
+    JOB_DECIDE,
+    JOB_PAIR,
+    JOB_CONST,
+    JOB_SETUP,
+    JOB_PASS,
+    JOB_DRAIN,
+    JOB_CLEAR,
+    JOB_END,
+    JOB_STATUS_AW,
+    JOB_STATUS_W,
+    JOB_STATUS_B,
+    JOB_STOPPED
+  } job_state_e;
+
+  typedef logic [AXI_ADDR_W-1:0] addr_t;
+  typedef logic [END_W-1:0] end_t;
+  typedef logic [PASS_NUM_W-1:0] pass_num_t;
+
+  // A window limit is 40 bits, so a buffer that ends exactly at 2^40 loses its
+  // last byte; the checks reject every end beyond 2^40.
+  function automatic addr_t window_limit(input end_t buf_end);
+    return buf_end[AXI_ADDR_W] ? '1 : buf_end[AXI_ADDR_W-1:0];
+  endfunction
+
+  job_state_e state_r;
+  job_state_e state_nxt;
+
+  // ===========================================================================
+  // Free-running cycle counter
+  // ===========================================================================
+  logic [STAMP_W-1:0] now_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+    end else begin
+      now_r <= now_r + STAMP_W'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Raw-record ring extent
+  // ===========================================================================
+  // Both products use operands that are stable for many cycles, and each one is
+  // retimed over the two registers that follow it.
+  logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_r;
+  logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_q_r;
+  end_t                             ring_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_bytes_r   <= '0;
+      ring_bytes_q_r <= '0;
+      ring_end_r     <= '0;
+    end else begin
+      ring_bytes_r   <= i_ring_cfg.stride * i_ring_cfg.slots;
+      ring_bytes_q_r <= ring_bytes_r;
+      ring_end_r     <= end_t'(i_ring_cfg.base) + end_t'(ring_bytes_q_r);
+    end
+  end
+
+  // ===========================================================================
+  // Descriptor fetch and checks
+  // ===========================================================================
+  logic                    fetch_allow;
+  logic                    fetch_busy;
+  logic                    fetch_valid;
+  logic                    fetch_fatal;
+  logic                    ring_empty;
+  desc_t                   fetch_desc;
+  logic   [  NUM_BUFS-1:0] fetch_addr_high;
+  logic   [DESC_IDX_W-1:0] fetch_index;
+  logic   [DESC_IDX_W-1:0] desc_head;
+  addr_t                   fetch_entry;
+  logic                    check_busy;
+  logic                    check_valid;
+  check_t                  check_result;
+
+  rdg_desc_fetch u_fetch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_seq_en    (i_desc_cfg.seq_en),
+      .i_desc_base (i_desc_cfg.base),
+      .i_desc_count(i_desc_cfg.count),
+      .i_desc_tail (i_desc_cfg.tail),
+      .o_head      (desc_head),
+      .o_empty     (ring_empty),
+      .i_allow     (fetch_allow),
+      .o_busy      (fetch_busy),
+      .o_valid     (fetch_valid),
+      .o_fatal     (fetch_fatal),
+      .o_desc      (fetch_desc),
+      .o_addr_high (fetch_addr_high),
+      .o_index     (fetch_index),
+      .o_entry     (fetch_entry),
+      .o_ar_valid  (o_ar_valid),
+      .o_ar        (o_ar),
+      .i_ar_ready  (i_ar_ready),
+      .i_r_valid   (i_r_valid),
+      .i_r         (i_r)
+  );
+
+  rdg_desc_check #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .COMPOUND_EN (COMPOUND_EN)
+  ) u_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (fetch_valid),
+      .i_desc      (fetch_desc),
+      .i_addr_high (fetch_addr_high),
+      .i_desc_base (i_desc_cfg.base),
+      .i_desc_count(i_desc_cfg.count),
+      .i_ring_base (i_ring_cfg.base),
+      .i_ring_end  (ring_end_r),
+      .o_busy      (check_busy),
+      .o_valid     (check_valid),
+      .o_result    (check_result)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Fetched descriptor waiting for the job before it to end
+  // ---------------------------------------------------------------------------
+  // The fetch and check units hold the descriptor and its result until the
+  // next fetch, which is not allowed while one is waiting.
+  logic                  take;
+  logic                  pend_valid_r;
+  logic [   STAMP_W-1:0] pend_stamp_r;
+  logic                  fatal_pend_r;
+  logic [DESC_IDX_W-1:0] fatal_pend_index_r;
+  logic                  stop_fatal_fetch;
+  logic                  prefetch_window;
+
+  assign take             = (state_r == JOB_IDLE) && !fatal_pend_r && pend_valid_r;
+  assign stop_fatal_fetch = (state_r == JOB_IDLE) && fatal_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r       <= 1'b0;
+      pend_stamp_r       <= '0;
+      fatal_pend_r       <= 1'b0;
+      fatal_pend_index_r <= '0;
+    end else begin
+      if (fetch_valid) begin
+        pend_stamp_r <= now_r;
+      end
+      if (check_valid) begin
+        pend_valid_r <= 1'b1;
+      end else if (take) begin
+        pend_valid_r <= 1'b0;
+      end
+      if (fetch_fatal) begin
+        fatal_pend_r       <= 1'b1;
+        fatal_pend_index_r <= fetch_index;
+      end else if (stop_fatal_fetch) begin
+        fatal_pend_r <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Running job
+  // ===========================================================================
+  desc_t                         job_desc_r;
+  check_t                        job_check_r;
+  logic         [DESC_IDX_W-1:0] job_index_r;
+  addr_t                         job_entry_r;
+  logic         [   STAMP_W-1:0] job_stamp_r;
+  geom_cfg_t                     job_geom_r;
+  pass_num_t                     pass_r;
+  status_code_e                  code_r;
+  logic                          slot_held_r;
+  logic         [    SLOT_W-1:0] slot_r;
+  logic                          job_sat_r;
+  logic                          abort_req_r;
+  logic                          stop_r;
+  logic         [  SETTLE_W-1:0] settle_r;
+  logic                          eng_done_seen_r;
+  logic                          comp_done_seen_r;
+  logic                          frame_open_r;
+  logic                          frame_failed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_desc_r  <= '0;
+      job_check_r <= '{code: ST_DONE, log2_n: 4'(LOG2_N_MIN), used: '0};
+      job_index_r <= '0;
+      job_entry_r <= '0;
+      job_stamp_r <= '0;
+      job_geom_r  <= '0;
+    end else if (take) begin
+      job_desc_r  <= fetch_desc;
+      job_check_r <= check_result;
+      job_index_r <= fetch_index;
+      job_entry_r <= fetch_entry;
+      job_stamp_r <= pend_stamp_r;
+      job_geom_r  <= i_geom_cfg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pairing
+  // ---------------------------------------------------------------------------
+  logic                      pair_start;
+  logic                      pair_cancel;
+  logic                      pair_busy;
+  logic                      pair_done;
+  status_code_e              pair_code;
+  logic         [SLOT_W-1:0] pair_slot;
+  logic                      pair_release;
+  logic                      pair_stale;
+  logic                      abort_now;
+
+  assign abort_now   = i_abort || abort_req_r;
+  assign pair_start  = (state_r == JOB_DECIDE) && (job_check_r.code == ST_DONE) && !abort_now;
+  assign pair_cancel = (state_r == JOB_PAIR) && abort_now;
+
+  rdg_pairing u_pairing (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (pair_start),
+      .i_cancel    (pair_cancel),
+      .i_acq_num   (job_desc_r.acq_num),
+      .i_rec_len   (job_desc_r.rec_len),
+      .o_busy      (pair_busy),
+      .o_done      (pair_done),
+      .o_code      (pair_code),
+      .o_slot      (pair_slot),
+      .i_slots     (i_slots),
+      .i_oldest    (i_slot_oldest),
+      .i_used_count(i_slot_used),
+      .i_next_num  (i_acq_next_num),
+      .o_release   (pair_release),
+      .o_stale     (pair_stale)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Per-job constants
+  // ---------------------------------------------------------------------------
+  logic const_start_r;
+  logic const_flush;
+  logic const_busy;
+  logic const_done;
+
+  rdg_job_const u_job_const (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (const_start_r),
+      .i_flush      (const_flush),
+      .i_angle      (job_desc_r.angle),
+      .i_sound_speed(job_desc_r.sound_speed),
+      .i_rec_len    (job_desc_r.rec_len),
+      .i_demod      (job_desc_r.demod),
+      .i_band_lo    (job_desc_r.band_lo),
+      .i_band_hi    (job_desc_r.band_hi),
+      .i_pitch      (job_geom_r.pitch),
+      .i_rate       (job_geom_r.adc_rate),
+      .o_busy       (const_busy),
+      .o_done       (const_done),
+      .o_const      (o_const),
+      .o_sin_valid  (o_sin_valid),
+      .o_sin_phase  (o_sin_phase),
+      .i_sin_valid  (i_sin_valid),
+      .i_sin_cos    (i_sin_cos),
+      .i_sin_sin    (i_sin_sin),
+      .o_rcp_valid  (o_rcp_valid),
+      .o_rcp_mant   (o_rcp_mant),
+      .i_rcp_valid  (i_rcp_valid),
+      .i_rcp_recip  (i_rcp_recip)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Record base of the taken slot
+  // ---------------------------------------------------------------------------
+  logic  [STRIDE_W+SLOT_W-1:0] slot_ofs_r;
+  logic  [STRIDE_W+SLOT_W-1:0] slot_ofs_q_r;
+  addr_t                       record_base_r;
+
+  always_ff @(posedge i_clk) begin
+    slot_ofs_r    <= i_ring_cfg.stride * slot_r;
+    slot_ofs_q_r  <= slot_ofs_r;
+    record_base_r <= i_ring_cfg.base + addr_t'(slot_ofs_q_r) + addr_t'(SLOT_HDR_BYTES);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Errors of the job's traffic
+  // ---------------------------------------------------------------------------
+  logic         guard_hit;
+  logic         fault;
+  status_code_e fault_code;
+
+  assign guard_hit = i_guard_fault && ((i_guard_client == WCLIENT_DMA) ||
+                                       (i_guard_client == WCLIENT_COMP));
+  assign fault = guard_hit || i_eng_err || i_comp_err || abort_now;
+
+  always_comb begin
+    if (guard_hit) begin
+      fault_code = ST_ERR_GUARD;
+    end else if (i_eng_err) begin
+      fault_code = (i_eng_err_resp == AXI_RESP_DECERR) ? ST_ERR_DECERR : ST_ERR_SLVERR;
+    end else if (i_comp_err) begin
+      fault_code = (i_comp_err_resp == AXI_RESP_DECERR) ? ST_ERR_DECERR : ST_ERR_SLVERR;
+    end else begin
+      fault_code = ST_ERR_ABORT;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame rules
+  // ---------------------------------------------------------------------------
+  logic frame_reject;
+
+  assign frame_reject = !job_desc_r.first_angle && (!frame_open_r || frame_failed_r);
+
+  // ===========================================================================
+  // Job state machine
+  // ===========================================================================
+  logic pass_complete;
+  logic status_b;
+  logic fatal_status;
+
+  assign pass_complete = eng_done_seen_r && ((pass_r != pass_num_t'(PASS_LAST)) || comp_done_seen_r);
+  assign status_b = (state_r == JOB_STATUS_B) && i_b_valid;
+  assign fatal_status = status_b && (i_b.resp != AXI_RESP_OKAY);
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      JOB_IDLE: begin
+        if (stop_fatal_fetch) begin
+          state_nxt = JOB_STOPPED;
+        end else if (take) begin
+          state_nxt = JOB_DECIDE;
+        end
+      end
+      JOB_DECIDE: begin
+        state_nxt = pair_start ? JOB_PAIR : JOB_END;
+      end
+      JOB_PAIR: begin
+        if (abort_now) begin
+          state_nxt = JOB_END;
+        end else if (pair_done) begin
+          state_nxt = ((pair_code == ST_DONE) && !frame_reject) ? JOB_CONST : JOB_END;
+        end
+      end
+      JOB_CONST: begin
+        if (const_done) begin
+          state_nxt = abort_now ? JOB_END : JOB_SETUP;
+        end
+      end
+      JOB_SETUP: begin
+        state_nxt = JOB_PASS;
+      end
+      JOB_PASS: begin
+        if (fault) begin
+          state_nxt = JOB_DRAIN;
+        end else if (pass_complete) begin
+          state_nxt = (pass_r == pass_num_t'(PASS_LAST)) ? JOB_END : JOB_SETUP;
+        end
+      end
+      JOB_DRAIN: begin
+        if ((settle_r == '0) && i_eng_idle && i_comp_idle) begin
+          state_nxt = JOB_CLEAR;
+        end
+      end
+      JOB_CLEAR: begin
+        state_nxt = JOB_END;
+      end
+      JOB_END: begin
+        state_nxt = JOB_STATUS_AW;
+      end
+      JOB_STATUS_AW: begin
+        if (i_aw_ready) state_nxt = JOB_STATUS_W;
+      end
+      JOB_STATUS_W: begin
+        if (i_w_ready) state_nxt = JOB_STATUS_B;
+      end
+      JOB_STATUS_B: begin
+        if (i_b_valid) begin
+          state_nxt = fatal_status ? JOB_STOPPED : JOB_IDLE;
+        end
+      end
+      JOB_STOPPED: begin
+        if (i_seq_restart) state_nxt = JOB_IDLE;
+      end
+      default: state_nxt = JOB_IDLE;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job control registers
+  // ---------------------------------------------------------------------------
+  logic abortable;
+  logic own_release_r;
+
+  assign abortable = (state_r == JOB_DECIDE) || (state_r == JOB_PAIR) || (state_r == JOB_CONST) ||
+                     (state_r == JOB_SETUP) || (state_r == JOB_PASS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r          <= JOB_IDLE;
+      pass_r           <= '0;
+      code_r           <= ST_DONE;
+      slot_held_r      <= 1'b0;
+      slot_r           <= '0;
+      job_sat_r        <= 1'b0;
+      abort_req_r      <= 1'b0;
+      stop_r           <= 1'b0;
+      settle_r         <= '0;
+      eng_done_seen_r  <= 1'b0;
+      comp_done_seen_r <= 1'b0;
+      const_start_r    <= 1'b0;
+      own_release_r    <= 1'b0;
+    end else begin
+      state_r       <= state_nxt;
+      const_start_r <= 1'b0;
+      own_release_r <= 1'b0;
+
+      // Job start
+      if (take) begin
+        pass_r      <= '0;
+        code_r      <= ST_DONE;
+        job_sat_r   <= 1'b0;
+        abort_req_r <= 1'b0;
+        stop_r      <= 1'b0;
+      end
+
+      // Abort request, kept until a state that acts on it
+      if (abortable && i_abort) begin
+        abort_req_r <= 1'b1;
+      end
+
+      if (i_job_sat && (state_r != JOB_IDLE) && (state_r != JOB_STOPPED)) begin
+        job_sat_r <= 1'b1;
+      end
+
+      unique case (state_r)
+        JOB_DECIDE: begin
+          if (job_check_r.code != ST_DONE) begin
+            code_r <= job_check_r.code;
+          end else if (abort_now) begin
+            code_r <= ST_ERR_ABORT;
+          end
+        end
+
+        JOB_PAIR: begin
+          if (pair_done && (pair_code == ST_DONE)) begin
+            slot_held_r <= 1'b1;
+            slot_r      <= pair_slot;
+          end
+          if (abort_now) begin
+            code_r <= ST_ERR_ABORT;
+          end else if (pair_done) begin
+            if (pair_code != ST_DONE) begin
+              code_r <= pair_code;
+            end else if (frame_reject) begin
+              code_r <= ST_ERR_FRAME;
+            end else begin
+              const_start_r <= 1'b1;
+            end
+          end
+        end
+
+        // An abort waits for the constants, whose shared units may still
+        // answer a request, and then ends the job before its first pass
+        JOB_CONST: begin
+          if (const_done) begin
+            if (abort_now) begin
+              code_r <= ST_ERR_ABORT;
+            end else begin
+              pass_r <= pass_r + pass_num_t'(1);
+            end
+          end
+        end
+
+        JOB_SETUP: begin
+          eng_done_seen_r  <= 1'b0;
+          comp_done_seen_r <= 1'b0;
+        end
+
+        JOB_PASS: begin
+          if (i_eng_pass_done) eng_done_seen_r <= 1'b1;
+          if (i_comp_done) comp_done_seen_r <= 1'b1;
+
+          // The record is free once pass 1 has read its last element
+          if ((pass_r == pass_num_t'(1)) && i_eng_rd_done && slot_held_r) begin
+            slot_held_r   <= 1'b0;
+            own_release_r <= 1'b1;
+          end
+
+          if (fault) begin
+            code_r   <= fault_code;
+            stop_r   <= 1'b1;
+            settle_r <= SETTLE_W'(DRAIN_SETTLE);
+          end else if (pass_complete && (pass_r != pass_num_t'(PASS_LAST))) begin
+            pass_r <= pass_r + pass_num_t'(1);
+          end
+        end
+
+        JOB_DRAIN: begin
+          if (settle_r != '0) begin
+            settle_r <= settle_r - SETTLE_W'(1);
+          end
+        end
+
+        JOB_END: begin
+          if (slot_held_r) begin
+            slot_held_r   <= 1'b0;
+            own_release_r <= 1'b1;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame state
+  // ---------------------------------------------------------------------------
+  logic job_failed;
+
+  assign job_failed = (code_r != ST_DONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_open_r   <= 1'b0;
+      frame_failed_r <= 1'b0;
+    end else if (fatal_status || stop_fatal_fetch) begin
+      frame_open_r   <= 1'b0;
+      frame_failed_r <= 1'b0;
+    end else if (status_b) begin
+      if (job_desc_r.last_angle) begin
+        frame_open_r   <= 1'b0;
+        frame_failed_r <= 1'b0;
+      end else if (job_desc_r.first_angle) begin
+        frame_open_r   <= 1'b1;
+        frame_failed_r <= job_failed;
+      end else begin
+        frame_failed_r <= frame_failed_r || job_failed;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Status write
+  // ===========================================================================
+  status_t status_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_word_r <= '0;
+    end else if (state_r == JOB_END) begin
+      status_word_r <= '{
+          cycles: now_r - job_stamp_r,
+          acq_num: job_desc_r.acq_num,
+          reserved: '0,
+          saturated: job_sat_r,
+          pass: pass_r,
+          code: code_r
+      };
+    end
+  end
+
+  assign o_aw_valid = i_rst_n && (state_r == JOB_STATUS_AW);
+  assign o_aw       = '{id: WR_ID_STATUS, addr: job_entry_r + addr_t'(STATUS_BEAT_OFS), len: '0};
+  assign o_w_valid  = i_rst_n && (state_r == JOB_STATUS_W);
+  assign o_w.data   = AXI_DATA_W'(status_word_r) << (STATUS_BYTE * 8);
+  assign o_w.strb   = STATUS_STRB;
+  assign o_w.last   = 1'b1;
+
+  // ===========================================================================
+  // Pass configuration
+  // ===========================================================================
+  engine_cfg_t             eng_cfg_r;
+  logic                    eng_start_r;
+  logic                    comp_start_r;
+  logic                    flush_r;
+  logic        [LEN_W-1:0] axial_n;
+
+  assign axial_n = LEN_W'(1) << job_check_r.log2_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eng_cfg_r <= '0;
+    end else if (state_r == JOB_SETUP) begin
+      eng_cfg_r.ch_mask <= job_desc_r.ch_mask;
+      eng_cfg_r.sched   <= i_fft_sched[pass_r-pass_num_t'(1)];
+      unique case (pass_r)
+        pass_num_t'(1): begin
+          eng_cfg_r.pass        <= PASS_AXIAL;
+          eng_cfg_r.log2_n      <= job_check_r.log2_n;
+          eng_cfg_r.inverse     <= 1'b0;
+          eng_cfg_r.lines       <= LEN_W'(NUM_CH);
+          eng_cfg_r.rd_base     <= record_base_r;
+          eng_cfg_r.rd_rows     <= LEN_W'(NUM_CH);
+          eng_cfg_r.rd_cols     <= job_desc_r.rec_len;
+          eng_cfg_r.rd_by_col   <= 1'b0;
+          eng_cfg_r.rd_line_len <= axial_n;
+          eng_cfg_r.wr_base     <= job_desc_r.scratch_a;
+          eng_cfg_r.wr_rows     <= LEN_W'(NUM_CH);
+          eng_cfg_r.wr_cols     <= axial_n;
+        end
+        pass_num_t'(2): begin
+          eng_cfg_r.pass        <= PASS_LATERAL;
+          eng_cfg_r.log2_n      <= LOG2_N_W'(LOG2_LAT);
+          eng_cfg_r.inverse     <= 1'b0;
+          eng_cfg_r.lines       <= axial_n;
+          eng_cfg_r.rd_base     <= job_desc_r.scratch_a;
+          eng_cfg_r.rd_rows     <= LEN_W'(NUM_CH);
+          eng_cfg_r.rd_cols     <= axial_n;
+          eng_cfg_r.rd_by_col   <= 1'b1;
+          eng_cfg_r.rd_line_len <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.wr_base     <= job_desc_r.scratch_b;
+          eng_cfg_r.wr_rows     <= axial_n;
+          eng_cfg_r.wr_cols     <= LEN_W'(LAT_SIZE);
+        end
+        pass_num_t'(3): begin
+          eng_cfg_r.pass        <= PASS_STOLT;
+          eng_cfg_r.log2_n      <= job_check_r.log2_n;
+          eng_cfg_r.inverse     <= 1'b1;
+          eng_cfg_r.lines       <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_base     <= job_desc_r.scratch_b;
+          eng_cfg_r.rd_rows     <= axial_n;
+          eng_cfg_r.rd_cols     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_by_col   <= 1'b1;
+          eng_cfg_r.rd_line_len <= axial_n;
+          eng_cfg_r.wr_base     <= job_desc_r.scratch_a;
+          eng_cfg_r.wr_rows     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.wr_cols     <= axial_n;
+        end
+        default: begin
+          eng_cfg_r.pass        <= PASS_INV_LAT;
+          eng_cfg_r.log2_n      <= LOG2_N_W'(LOG2_LAT);
+          eng_cfg_r.inverse     <= 1'b1;
+          eng_cfg_r.lines       <= axial_n;
+          eng_cfg_r.rd_base     <= job_desc_r.scratch_a;
+          eng_cfg_r.rd_rows     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_cols     <= axial_n;
+          eng_cfg_r.rd_by_col   <= 1'b1;
+          eng_cfg_r.rd_line_len <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.wr_base     <= '0;
+          eng_cfg_r.wr_rows     <= '0;
+          eng_cfg_r.wr_cols     <= '0;
+        end
+      endcase
+    end
+  end
+
+  // Starts follow the configuration by one cycle, flushes enter containment
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      eng_start_r  <= 1'b0;
+      comp_start_r <= 1'b0;
+      flush_r      <= 1'b0;
+    end else begin
+      eng_start_r <= (state_r == JOB_SETUP);
+      comp_start_r <= (state_r == JOB_SETUP) && (pass_r == pass_num_t'(PASS_LAST));
+      flush_r <= ((state_nxt == JOB_DRAIN) && (state_r != JOB_DRAIN)) || (state_r == JOB_CLEAR);
+    end
+  end
+
+  assign const_flush  = flush_r;
+  assign o_eng_start  = eng_start_r;
+  assign o_eng_flush  = flush_r;
+  assign o_eng_stop   = stop_r;
+  assign o_eng_cfg    = eng_cfg_r;
+  assign o_comp_start = comp_start_r;
+  assign o_comp_flush = flush_r;
+  assign o_comp_stop  = stop_r;
+
+  always_comb begin
+    o_comp_cfg.first_angle = job_desc_r.first_angle;
+    o_comp_cfg.last_angle  = job_desc_r.last_angle;
+    o_comp_cfg.bmode_en    = job_desc_r.bmode_en;
+    o_comp_cfg.cplx_en     = job_desc_r.cplx_en;
+    o_comp_cfg.accum       = job_desc_r.accum;
+    o_comp_cfg.bmode       = job_desc_r.bmode;
+    o_comp_cfg.cplx        = job_desc_r.cplx;
+    o_comp_cfg.rows        = axial_n;
+    o_comp_cfg.log2_n      = job_check_r.log2_n;
+  end
+
+  assign o_slot_release = i_rst_n && (pair_release || own_release_r);
+  assign o_frame_start  = const_start_r && job_desc_r.first_angle;
+
+  // ===========================================================================
+  // Write guard windows
+  // ===========================================================================
+  logic traffic;
+  logic status_win;
+  end_t buf_end[NUM_BUFS];
+
+  always_comb begin
+    buf_end[BUF_SCRATCH_A] = end_t'(job_desc_r.scratch_a) + end_t'(job_desc_r.scratch_a_size);
+    buf_end[BUF_SCRATCH_B] = end_t'(job_desc_r.scratch_b) + end_t'(job_desc_r.scratch_b_size);
+    buf_end[BUF_ACCUM]     = end_t'(job_desc_r.accum) + end_t'(job_desc_r.accum_size);
+    buf_end[BUF_BMODE]     = end_t'(job_desc_r.bmode) + end_t'(job_desc_r.bmode_size);
+    buf_end[BUF_CPLX]      = end_t'(job_desc_r.cplx) + end_t'(job_desc_r.cplx_size);
+  end
+
+  // Windows open with the state that uses them
+  assign traffic = (state_nxt == JOB_CONST) || (state_nxt == JOB_SETUP) ||
+                   (state_nxt == JOB_PASS) || (state_nxt == JOB_DRAIN) || (state_nxt == JOB_CLEAR);
+  assign status_win = (state_nxt == JOB_STATUS_AW) || (state_nxt == JOB_STATUS_W) ||
+                      (state_nxt == JOB_STATUS_B);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < GUARD_WINS; w++) begin
+        o_guard_acq[w]    <= '0;
+        o_guard_status[w] <= '0;
+        o_guard_comp[w]   <= '0;
+        o_guard_dma[w]    <= '0;
+      end
+    end else begin
+      o_guard_acq[0] <= '{en: 1'b1, base: i_ring_cfg.base, limit: window_limit(ring_end_r)};
+
+      o_guard_status[0] <= '{
+          en: status_win,
+          base: job_entry_r + addr_t'(STATUS_BEAT_OFS),
+          limit: window_limit(end_t'(job_entry_r) + end_t'(DESC_BYTES))
+      };
+
+      o_guard_dma[0] <= '{
+          en: traffic,
+          base: job_desc_r.scratch_a,
+          limit: window_limit(buf_end[BUF_SCRATCH_A])
+      };
+      o_guard_dma[1] <= '{
+          en: traffic,
+          base: job_desc_r.scratch_b,
+          limit: window_limit(buf_end[BUF_SCRATCH_B])
+      };
+
+      o_guard_comp[0] <= '{
+          en: traffic && job_check_r.used[BUF_ACCUM],
+          base: job_desc_r.accum,
+          limit: window_limit(buf_end[BUF_ACCUM])
+      };
+      o_guard_comp[1] <= '{
+          en: traffic && job_check_r.used[BUF_BMODE],
+          base: job_desc_r.bmode,
+          limit: window_limit(buf_end[BUF_BMODE])
+      };
+      o_guard_comp[2] <= '{
+          en: traffic && job_check_r.used[BUF_CPLX],
+          base: job_desc_r.cplx,
+          limit: window_limit(buf_end[BUF_CPLX])
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Registers, counters and interrupts
+  // ===========================================================================
+  status_t                    last_status_r;
+  logic    [            31:0] job_cycles_r;
+  logic    [FATAL_CODE_W-1:0] fatal_code_r;
+  logic    [  DESC_IDX_W-1:0] fatal_index_r;
+  logic                       evt_done_r;
+  logic                       evt_err_r;
+  logic                       evt_stale_r;
+  logic                       evt_stop_r;
+  logic                       evt_empty_r;
+  logic                       queue_idle;
+
+  assign queue_idle = !pend_valid_r && !fetch_busy && !check_busy && ring_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_status_r <= '0;
+      job_cycles_r  <= '0;
+      fatal_code_r  <= '0;
+      fatal_index_r <= '0;
+      evt_done_r    <= 1'b0;
+      evt_err_r     <= 1'b0;
+      evt_stale_r   <= 1'b0;
+      evt_stop_r    <= 1'b0;
+      evt_empty_r   <= 1'b0;
+    end else begin
+      evt_done_r  <= status_b && !job_failed;
+      evt_err_r   <= status_b && job_failed;
+      evt_stale_r <= pair_stale;
+      evt_stop_r  <= fatal_status || stop_fatal_fetch;
+      evt_empty_r <= status_b && queue_idle;
+
+      if (status_b) begin
+        last_status_r <= status_word_r;
+        job_cycles_r  <= now_r - job_stamp_r;
+      end
+
+      if (fatal_status) begin
+        fatal_code_r  <= FATAL_CODE_W'(ST_FATAL_STATUS);
+        fatal_index_r <= job_index_r;
+      end else if (stop_fatal_fetch) begin
+        fatal_code_r  <= FATAL_CODE_W'(ST_FATAL_FETCH);
+        fatal_index_r <= fatal_pend_index_r;
+      end
+    end
+  end
+
+  always_comb begin
+    o_events = '0;
+    o_events.job_done = evt_done_r;
+    o_events.job_err = evt_err_r;
+    o_events.slot_stale = evt_stale_r;
+    o_events.seq_stop = evt_stop_r;
+    o_events.desc_empty = evt_empty_r;
+
+    o_status = '0;
+    o_status.seq_busy    = ((state_r != JOB_IDLE) && (state_r != JOB_STOPPED)) || pend_valid_r ||
+                           fetch_busy || check_busy;
+    o_status.seq_stopped = (state_r == JOB_STOPPED);
+    o_status.pass = ((state_r != JOB_IDLE) && (state_r != JOB_STOPPED)) ? pass_r : '0;
+    o_status.job_acq_num = job_desc_r.acq_num;
+    o_status.desc_head = desc_head;
+    o_status.job_cycles = job_cycles_r;
+    o_status.last_status = last_status_r;
+    o_status.fatal_code = fatal_code_r;
+    o_status.fatal_index = fatal_index_r;
+  end
+
+  // The next descriptor is fetched between jobs and while pass 4 runs
+  assign prefetch_window = (state_r == JOB_IDLE) ||
+                           ((pass_r == pass_num_t'(PASS_LAST)) && (state_r != JOB_STOPPED));
+  assign fetch_allow = prefetch_window && !fetch_busy && !pend_valid_r && !check_busy && !fatal_pend_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  a_idle_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_aw_valid && !o_w_valid && !o_ar_valid)
+  else $error("%m: request in reset");
+
+  a_aw_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_aw_valid && !i_aw_ready) |=> (o_aw_valid && $stable(
+      o_aw
+  )))
+  else $error("%m: status write request dropped before it was accepted");
+
+  a_w_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_w_valid && !i_w_ready) |=> (o_w_valid && $stable(
+      o_w
+  )))
+  else $error("%m: status write data dropped before it was accepted");
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_valid |-> (state_r == JOB_STATUS_B))
+  else $error("%m: status write response without a write in flight");
+
+  a_status_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aw_valid |-> (o_guard_status[0].en && (o_aw.addr == o_guard_status[0].base)))
+  else $error("%m: status write outside its own window");
+
+  a_one_slot_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pair_release && own_release_r))
+  else $error("%m: two slot releases in one cycle");
+
+  a_pair_release_in_search :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_release |-> (state_r == JOB_PAIR))
+  else $error("%m: pairing released a slot outside the search");
+
+  a_no_traffic_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_eng_err || i_comp_err || i_eng_pass_done || i_comp_done) |->
+      ((state_r == JOB_PASS) || (state_r == JOB_DRAIN) || (state_r == JOB_CLEAR)))
+  else $error("%m: engine or compounder event outside a pass");
+
+  a_start_needs_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_eng_start || o_comp_start) |-> !stop_r)
+  else $error("%m: pass started during containment");
+
+  a_const_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) const_start_r |-> !const_busy)
+  else $error("%m: per-job constants started while busy");
+
+  a_pass_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_r <= pass_num_t'(PASS_LAST))
+  else $error("%m: pass number %0d out of range", pass_r);
+
+  a_pair_idle_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !pair_busy && !slot_held_r)
+  else $error("%m: job taken while the previous one still pairs or holds a slot");
+
+  a_fetch_pending_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid |-> !pend_valid_r)
+  else $error("%m: second descriptor checked while one waits");
+
+endmodule

@@ -24,20 +24,22 @@ module rdg_fft_ctrl
     input  logic        [ LINES_W-1:0] i_lines,
     input  logic                       i_push,
     input  logic                       i_valid,
+    input  logic                       i_valid_nxt,
     input  logic        [ STRIP_W-1:0] i_strip,
     input  logic        [  LINE_W-1:0] i_line,
     input  logic        [   POS_W-1:0] i_pos,
     input  logic                       i_last,
     input  logic                       i_obuf_wr_ok,
+    input  logic                       i_obuf_wr_ok_nxt,
     input  logic                       i_obuf_idle,
     output logic                       o_accept,
     output logic                       o_pop,
     output logic                       o_step,
     output logic        [ ENTRY_W-1:0] o_entry,
-    output stage_ctrl_t                o_stage_ctrl[MAX_LOG2],
-    output logic        [  ADDR_W-1:0] o_stage_addr[MAX_LOG2],
-    output twiddle_t                   o_twiddle   [  NUM_TW],
-    output logic                       o_tw_count  [  NUM_TW],
+    output stage_ctrl_t                o_stage_ctrl    [MAX_LOG2],
+    output logic        [  ADDR_W-1:0] o_stage_addr    [MAX_LOG2],
+    output twiddle_t                   o_twiddle       [  NUM_TW],
+    output logic                       o_tw_count      [  NUM_TW],
     output logic                       o_wr_en,
     output logic                       o_done
 );
@@ -65,6 +67,9 @@ module rdg_fft_ctrl
   logic        [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
   logic                       step;
   logic                       feed_ready;
+  logic                       out_real_nxt;
+  logic                       step_nxt;
+  logic                       step_r;
   logic                       done_r;
 
   // ---------------------------------------------------------------------------
@@ -122,16 +127,41 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
-  assign feed_ready = !out_real_r || i_obuf_wr_ok;
+  // The step is registered because it enables every register of every lane.
+  // It is decided from the next state of the input FIFO, the pass counters
+  // and the output buffer.
+  assign feed_ready = !out_real_nxt || i_obuf_wr_ok_nxt;
 
   always_comb begin
-    step = 1'b0;
-    unique case (state_r)
-      ST_FEED:  step = i_valid && feed_ready;
-      ST_DRAIN: step = feed_ready;
-      default:  step = 1'b0;
-    endcase
+    if (i_start || i_flush) begin
+      out_real_nxt = 1'b0;
+    end else if (step) begin
+      out_real_nxt = in_pass(out_count_r + 1, total_r);
+    end else begin
+      out_real_nxt = out_real_r;
+    end
   end
+
+  always_comb begin
+    step_nxt = 1'b0;
+    if (!i_flush) begin
+      unique case (state_nxt)
+        ST_FEED:  step_nxt = i_valid_nxt && feed_ready;
+        ST_DRAIN: step_nxt = feed_ready;
+        default:  step_nxt = 1'b0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= 1'b0;
+    end else begin
+      step_r <= step_nxt;
+    end
+  end
+
+  assign step = step_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -202,7 +232,7 @@ module rdg_fft_ctrl
     end else if (step) begin
       in_count_r  <= in_count_r + step_t'(state_r == ST_FEED);
       out_count_r <= out_count_r + 1;
-      out_real_r  <= in_pass(out_count_r + 1, total_r);
+      out_real_r  <= out_real_nxt;
     end
   end
 
@@ -453,6 +483,10 @@ module rdg_fft_ctrl
         (state_r != ST_IDLE) |-> (stage_count_r[t-1] - stage_count_r[t] == OFFSET))
     else $error("%m: stage %0d out of step with stage %0d", t, t - 1);
   end
+
+  a_step_has_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> i_valid)
+  else $error("%m: step without an input beat");
 
   a_push_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_accept)

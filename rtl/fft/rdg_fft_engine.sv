@@ -79,7 +79,7 @@ module rdg_fft_engine
   in_word_t                             in_word;
   in_word_t                             head_word;
   beat_info_t                           head;
-  cplx16_t                              head_data   [   NUM_LANES];
+  cplx16_t                              head_data      [   NUM_LANES];
   logic                                 head_valid;
   logic                                 in_full;
   logic                                 in_empty;
@@ -89,15 +89,17 @@ module rdg_fft_engine
   logic                                 pop;
   logic                                 step;
   logic        [           ENTRY_W-1:0] entry;
-  stage_ctrl_t                          stage_ctrl  [FFT_MAX_LOG2];
-  logic        [            ADDR_W-1:0] stage_addr  [FFT_MAX_LOG2];
-  twiddle_t                             twiddle     [      NUM_TW];
-  logic                                 tw_count    [      NUM_TW];
+  stage_ctrl_t                          stage_ctrl     [FFT_MAX_LOG2];
+  logic        [            ADDR_W-1:0] stage_addr     [FFT_MAX_LOG2];
+  twiddle_t                             twiddle        [      NUM_TW];
+  logic                                 tw_count       [      NUM_TW];
   logic                                 wr_en;
   logic                                 wr_ok;
+  logic                                 wr_ok_nxt;
+  logic                                 head_valid_nxt;
   logic                                 obuf_idle;
-  cplx18_t                              lane_data   [   NUM_LANES];
-  logic        [        LANE_SAT_W-1:0] lane_sat    [   NUM_LANES];
+  cplx18_t                              lane_data      [   NUM_LANES];
+  logic        [        LANE_SAT_W-1:0] lane_sat       [   NUM_LANES];
   logic        [       SAT_COUNT_W-1:0] obuf_sat;
   logic        [       SAT_COUNT_W-1:0] sat_sum;
   logic        [       SAT_COUNT_W-1:0] sat_count_r;
@@ -165,8 +167,9 @@ module rdg_fft_engine
       .o_count(in_count)
   );
 
-  assign head_valid = !in_empty;
-  assign head       = head_word.info;
+  assign head_valid     = !in_empty;
+  assign head_valid_nxt = push || (in_count > (pop ? 2'd1 : 2'd0));
+  assign head           = head_word.info;
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_head
     assign head_data[l] = head_word.data[l];
   end
@@ -178,32 +181,34 @@ module rdg_fft_engine
       .NUM_LANES(NUM_LANES),
       .MAX_LOG2 (FFT_MAX_LOG2)
   ) u_ctrl (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (start_r),
-      .i_flush     (i_flush),
-      .i_log2_n    (cfg_log2_n_r),
-      .i_inverse   (cfg_inverse_r),
-      .i_sched     (cfg_sched_r),
-      .i_lines     (cfg_lines_r),
-      .i_push      (push),
-      .i_valid     (head_valid),
-      .i_strip     (head.strip),
-      .i_line      (head.line),
-      .i_pos       (head.pos),
-      .i_last      (head.last),
-      .i_obuf_wr_ok(wr_ok),
-      .i_obuf_idle (obuf_idle),
-      .o_accept    (accept),
-      .o_pop       (pop),
-      .o_step      (step),
-      .o_entry     (entry),
-      .o_stage_ctrl(stage_ctrl),
-      .o_stage_addr(stage_addr),
-      .o_twiddle   (twiddle),
-      .o_tw_count  (tw_count),
-      .o_wr_en     (wr_en),
-      .o_done      (o_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start_r),
+      .i_flush         (i_flush),
+      .i_log2_n        (cfg_log2_n_r),
+      .i_inverse       (cfg_inverse_r),
+      .i_sched         (cfg_sched_r),
+      .i_lines         (cfg_lines_r),
+      .i_push          (push),
+      .i_valid         (head_valid),
+      .i_valid_nxt     (head_valid_nxt),
+      .i_strip         (head.strip),
+      .i_line          (head.line),
+      .i_pos           (head.pos),
+      .i_last          (head.last),
+      .i_obuf_wr_ok    (wr_ok),
+      .i_obuf_wr_ok_nxt(wr_ok_nxt),
+      .i_obuf_idle     (obuf_idle),
+      .o_accept        (accept),
+      .o_pop           (pop),
+      .o_step          (step),
+      .o_entry         (entry),
+      .o_stage_ctrl    (stage_ctrl),
+      .o_stage_addr    (stage_addr),
+      .o_twiddle       (twiddle),
+      .o_tw_count      (tw_count),
+      .o_wr_en         (wr_en),
+      .o_done          (o_done)
   );
 
   // ---------------------------------------------------------------------------
@@ -248,6 +253,7 @@ module rdg_fft_engine
       .i_wr_en          (wr_en),
       .i_wr_data        (lane_data),
       .o_wr_ok          (wr_ok),
+      .o_wr_ok_nxt      (wr_ok_nxt),
       .o_idle           (obuf_idle),
       .o_valid          (o_valid),
       .i_ready          (i_ready),

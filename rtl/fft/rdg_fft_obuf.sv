@@ -25,6 +25,7 @@ module rdg_fft_obuf
     input  logic                      i_wr_en,
     input  cplx18_t                   i_wr_data        [NUM_LANES],
     output logic                      o_wr_ok,
+    output logic                      o_wr_ok_nxt,
     output logic                      o_idle,
     output logic                      o_valid,
     input  logic                      i_ready,
@@ -203,7 +204,8 @@ module rdg_fft_obuf
     end
   end
 
-  assign o_wr_ok = wr_ok_r;
+  assign o_wr_ok     = wr_ok_r;
+  assign o_wr_ok_nxt = wr_ok_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -632,6 +632,27 @@ module rdg_fft_tb #(
       end
     end
 
+    // The four passes of a job back to back, with the sizes, directions and
+    // line counts of a record of 2^log2n samples and a random schedule and
+    // exponents for each
+    if ($test$plusargs("job")) begin
+      pass_cfg_t job_cfg;
+      int        axial;
+      axial = cfg.log2_n;
+      for (int p = 1; p <= 4; p++) begin
+        job_cfg = cfg;
+        job_cfg.pass = p;
+        job_cfg.log2_n = (p % 2 == 1) ? axial : 7;
+        job_cfg.lines = (p == 1) ? 64 : ((p == 3) ? 128 : (1 << axial));
+        job_cfg.inverse = (p >= 3);
+        job_cfg.schedule = 10'h3fe ^ (10'(1) << $urandom_range(9));
+        job_cfg.align_exp = $urandom_range(20) - 10;
+        job_cfg.out_exp = $urandom_range(12);
+        make_lines(job_cfg, data);
+        run_pass(job_cfg, data);
+      end
+    end
+
     repeat (10) @(negedge clk);
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -14,6 +14,7 @@ class rdg_scoreboard;
 
   byte unsigned exp_mem  [addr_t];
   bit           exp_seen [addr_t];
+  byte unsigned exp_next [addr_t];
   window_t      free_windows[$];
   int           errors;
   int           max_reports = 16;
@@ -32,6 +33,16 @@ class rdg_scoreboard;
     for (int i = 0; i < 4; i++) expect_byte(addr + addr_t'(i), value[8*i+:8]);
   endfunction
 
+  // Second value of an address that is written twice, such as scratch A,
+  // which holds M1 and then M3. It takes effect once the first one is seen.
+  function void expect_word_later(addr_t addr, bit [31:0] value);
+    for (int i = 0; i < 4; i++) begin
+      addr_t byte_addr = addr + addr_t'(i);
+      if (exp_mem.exists(byte_addr)) exp_next[byte_addr] = value[8*i+:8];
+      else expect_byte(byte_addr, value[8*i+:8]);
+    end
+  endfunction
+
   function void forget(addr_t base, addr_t limit);
     addr_t addr;
     if (exp_mem.first(addr) != 0) begin
@@ -39,6 +50,7 @@ class rdg_scoreboard;
         if (addr >= base && addr < limit) begin
           exp_mem.delete(addr);
           exp_seen.delete(addr);
+          exp_next.delete(addr);
         end
       end while (exp_mem.next(addr) != 0);
     end
@@ -72,6 +84,11 @@ class rdg_scoreboard;
   endfunction
 
   function void on_write(addr_t addr, byte unsigned value, bit [1:0] resp);
+    if (exp_seen.exists(addr) && exp_seen[addr] && exp_next.exists(addr)) begin
+      exp_mem[addr]  = exp_next[addr];
+      exp_seen[addr] = 1'b0;
+      exp_next.delete(addr);
+    end
     if (exp_mem.exists(addr)) begin
       bytes_checked++;
       exp_seen[addr] = 1'b1;
@@ -88,7 +105,7 @@ class rdg_scoreboard;
     addr_t addr;
     if (exp_mem.first(addr) != 0) begin
       do begin
-        if (addr >= base && addr < limit && !exp_seen[addr]) begin
+        if (addr >= base && addr < limit && (!exp_seen[addr] || exp_next.exists(addr))) begin
           if (missing == 0) fail($sformatf("%s: byte %h never written", name, addr));
           missing++;
         end

@@ -6,8 +6,11 @@ package rdg_tb_pkg;
 
   import rdg_pkg::*;
 
-  // Failed concurrent assertions of the checkers
+  // Failed concurrent assertions of the checkers, which the model testbench
+  // leaves out
+  /* verilator lint_off UNDRIVEN */
   int assert_fails;
+  /* verilator lint_on UNDRIVEN */
 
   `include "rdg_scoreboard.svh"
   `include "rdg_axi_mem.svh"

@@ -1,0 +1,10 @@
+rtl/rdg_pkg.sv
++incdir+dv/tb
++incdir+dv/model
+dv/tb/rdg_tb_ctl_if.sv
+dv/tb/rdg_axi_if.sv
+dv/tb/rdg_apb_if.sv
+dv/tb/rdg_afe_if.sv
+dv/tb/rdg_tb_pkg.sv
+dv/model/rdg_model_pkg.sv
+dv/tb/tb_model.sv

@@ -94,7 +94,6 @@ module rdg_afe_ingest
   logic                        abort_now;
   logic                        slot_now;
   logic                        last_now;
-  logic       [ACQ_SLOT_W-1:0] slot_index;
   acq_flags_t                  flags_now;
 
   always_comb begin
@@ -112,12 +111,11 @@ module rdg_afe_ingest
     begin_now      = pending_r && port_frame_r && !pulse_ok && !pulse_prev_r && !active_r;
     abort_now      = active_r && (lost_now || pulse_ok);
     slot_now       = begin_now || (active_r && !abort_now);
-    slot_index     = begin_now ? '0 : slot_r;
     last_now       = active_r && !abort_now && (slot_r == last_slot_r);
 
     pending_nxt    = (pending_r || pulse_ok) && !begin_now && !lost_now;
     active_nxt     = begin_now || (active_r && !abort_now && !last_now);
-    slot_nxt       = slot_now ? slot_index + 1'b1 : slot_r;
+    slot_nxt       = (last_now || abort_now) ? '0 : slot_r + ACQ_SLOT_W'(slot_now);
 
     short_seen_nxt = short_seen_r;
     if (begin_now) begin
@@ -181,7 +179,7 @@ module rdg_afe_ingest
       s1_lost_r  <= 1'b0;
     end else begin
       s1_valid_r <= slot_now;
-      s1_slot_r  <= slot_index;
+      s1_slot_r  <= slot_r;
       s1_first_r <= begin_now;
       s1_last_r  <= last_now;
       s1_abort_r <= abort_now;
@@ -192,10 +190,8 @@ module rdg_afe_ingest
   end
 
   always_ff @(posedge i_clk) begin
-    if (slot_now) begin
-      s1_data_r <= port_data_r;
-      s1_ovr_r  <= port_ovr_r;
-    end
+    s1_data_r <= port_data_r;
+    s1_ovr_r  <= port_ovr_r;
   end
 
   // Shadowed parameters are valid from the cycle after the begin strobe
@@ -223,32 +219,68 @@ module rdg_afe_ingest
   // ---------------------------------------------------------------------------
   // DC tracking
   // ---------------------------------------------------------------------------
-  logic signed [DC_STATE_W-1:0] dc_state  [AFE_LANES];
-  logic signed [DC_STATE_W-1:0] dc_next   [AFE_LANES];
-  logic signed [     ADC_W-1:0] corrected [AFE_LANES];
+  logic signed [DC_STATE_W-1:0] dc_state      [AFE_LANES];
+  logic signed [DC_STATE_W-1:0] dc_next       [AFE_LANES];
+  logic signed [     ADC_W-1:0] corrected     [AFE_LANES];
   logic        [ AFE_LANES-1:0] dc_sat;
   logic                         dc_update;
   logic        [   PHASE_W-1:0] s1_phase;
+  logic                         shift_valid_r;
+  logic        [   PHASE_W-1:0] shift_phase_r;
+  logic                         add_valid_r;
+  logic        [   PHASE_W-1:0] add_phase_r;
+  logic        [DC_SHIFT_W-1:0] dc_shift_r;
+  logic        [   PHASE_W-1:0] read_phase;
+  logic                         read_bypass;
 
-  assign s1_phase  = s1_slot_r[PHASE_W-1:0];
+  assign read_phase = slot_r[PHASE_W-1:0];
+  assign read_bypass = add_valid_r && (add_phase_r == read_phase);
+
+  assign s1_phase = s1_slot_r[PHASE_W-1:0];
   assign dc_update = s1_valid_r && !s1_blank;
+
+  // The state of a slot is read into a register one cycle ahead, and its
+  // update runs over three cycles: the error, then the shift beside a second
+  // read of the state, then the sum. The next read of the same phase is at
+  // least three cycles later, so only the early read needs a bypass, from the
+  // sum written in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shift_valid_r <= 1'b0;
+      shift_phase_r <= '0;
+      add_valid_r   <= 1'b0;
+      add_phase_r   <= '0;
+      dc_shift_r    <= '0;
+    end else begin
+      shift_valid_r <= dc_update;
+      shift_phase_r <= s1_phase;
+      add_valid_r   <= shift_valid_r;
+      add_phase_r   <= shift_phase_r;
+      dc_shift_r    <= i_acq_dc_shift;
+    end
+  end
 
   for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_dc
     logic signed [     ADC_W-1:0] sample;
-    logic signed [DC_STATE_W-1:0] rounded;
     logic signed [     ADC_W-1:0] estimate;
     logic signed [       ADC_W:0] difference;
-    logic signed [ DC_DIFF_W-1:0] error;
-    logic signed [ DC_DIFF_W-1:0] step;
+    logic signed [ DC_DIFF_W-1:0] error_r;
+    logic signed [ DC_DIFF_W-1:0] step_r;
+    logic signed [DC_STATE_W-1:0] base_r;
     logic signed [DC_STATE_W-1:0] state_r    [AFE_PHASES];
+    logic signed [DC_STATE_W-1:0] read_r;
 
-    assign sample         = $signed(s1_data_r[lane]);
-    assign dc_state[lane] = state_r[s1_phase];
+    always_ff @(posedge i_clk) begin
+      read_r <= read_bypass ? dc_next[lane] : state_r[read_phase];
+    end
 
-    // Estimate
-    assign rounded        = dc_state[lane] + DC_STATE_W'(2 ** (DC_FRAC - 1));
-    assign estimate       = ADC_W'(rounded >>> DC_FRAC);
-    assign difference     = (ADC_W + 1)'(sample) - (ADC_W + 1)'(estimate);
+    assign sample = $signed(s1_data_r[lane]);
+    assign dc_state[lane] = read_r;
+
+    // Estimate, rounded half up: x - ((d + 2^14) >>> 15) is x - (d >>> 15) - d[14]
+    assign estimate = ADC_W'(dc_state[lane] >>> DC_FRAC);
+    assign difference     = (ADC_W + 1)'(sample) - (ADC_W + 1)'(estimate) -
+                            (ADC_W + 1)'(dc_state[lane][DC_FRAC-1]);
 
     // Correction with saturation
     always_comb begin
@@ -264,15 +296,19 @@ module rdg_afe_ingest
       end
     end
 
-    // Loop update
-    assign error = DC_DIFF_W'($signed({sample, {DC_FRAC{1'b0}}})) - DC_DIFF_W'(dc_state[lane]);
-    assign step  = error >>> i_acq_dc_shift;
+    // Loop error and step, qualified by the valid bits of their stages
+    always_ff @(posedge i_clk) begin
+      error_r <= DC_DIFF_W'($signed({sample, {DC_FRAC{1'b0}}})) - DC_DIFF_W'(dc_state[lane]);
+      step_r  <= error_r >>> dc_shift_r;
+      base_r  <= state_r[shift_phase_r];
+    end
 
+    // Loop update
     /* verilator lint_off UNUSEDSIGNAL */
     // The sum stays inside the state range, so its top bit is not needed
     logic signed [DC_DIFF_W-1:0] sum;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign sum           = DC_DIFF_W'(dc_state[lane]) + step;
+    assign sum           = DC_DIFF_W'(base_r) + step_r;
     assign dc_next[lane] = sum[DC_STATE_W-1:0];
 
     always_ff @(posedge i_clk) begin
@@ -280,8 +316,8 @@ module rdg_afe_ingest
         for (int phase = 0; phase < AFE_PHASES; phase++) begin
           state_r[phase] <= '0;
         end
-      end else if (dc_update) begin
-        state_r[s1_phase] <= dc_next[lane];
+      end else if (add_valid_r) begin
+        state_r[add_phase_r] <= dc_next[lane];
       end
     end
   end
@@ -400,9 +436,13 @@ module rdg_afe_ingest
   a_slot_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    slot_now && !begin_now |-> slot_r == $past(
-      slot_index
+      slot_r
   ) + 1'b1)
   else $error("%m: slot numbers are not contiguous");
+
+  a_slot_idle_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !active_r |-> slot_r == '0)
+  else $error("%m: slot counter %0d outside an acquisition", slot_r);
 
   a_slot_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -417,10 +457,16 @@ module rdg_afe_ingest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_acq_last && o_acq_abort))
   else $error("%m: end and abort in one cycle");
 
+  a_dc_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dc_update |-> !(shift_valid_r && (shift_phase_r == s1_phase)) &&
+                   !(add_valid_r && (add_phase_r == s1_phase)))
+  else $error("%m: DC state of phase %0d read while its update is pending", s1_phase);
+
   for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_dc_range
     a_dc_state_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     dc_update |-> (dc_next[lane] >= DC_STATE_MIN) && (dc_next[lane] <= DC_STATE_MAX))
+                     add_valid_r |-> (dc_next[lane] >= DC_STATE_MIN) && (dc_next[lane] <= DC_STATE_MAX))
     else $error("%m: DC state left the input range");
   end
 

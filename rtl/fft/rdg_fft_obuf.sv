@@ -180,8 +180,8 @@ module rdg_fft_obuf
     end
   end
 
-  // A single buffer writes behind the read of the previous frame; in pass 4
-  // two frames occupy the two halves. The decision is registered because it
+  // A single buffer writes behind the read of the previous frame, and in pass
+  // 4 two frames occupy the two halves. The decision is registered because it
   // gates the step of every lane.
   always_comb begin
     if (i_start || i_flush) begin

@@ -137,8 +137,8 @@ package rdg_fft_pkg;
     return reversed >> (POS_W - int'(log2_n));
   endfunction
 
-  // Shift by a signed amount (left when positive) with rounding, saturated
-  // to 16 bits; the flag reports a saturation
+  // Shift by a signed amount (left when positive) with rounding and saturate
+  // to 16 bits, with the saturation flag on top
   function automatic logic [SAMPLE_W:0] scale_component(logic signed [DATA_W-1:0] value,
                                                         logic signed [SHIFT_W-1:0] amount);
     logic signed [SCALE_W-1:0] wide;

@@ -434,6 +434,10 @@ seq_prefetch           fetch in pass 4, a rejected descriptor after the job
 seq_reset_mid_job      reset in pass 3, quiet outputs from the first reset
                        cycle, a fetch in the first cycle after reset
 seq_enable             no fetch while SEQ_EN is 0
+seq_engine_passes      four passes of a 128-sample record through ``rdg_engine``
+seq_engine_masked      the same with every channel masked, 60% memory ready and
+                       50% row ready, pass-2 output must be all zero
+seq_engine_l2_passes   four passes in the two-lane build (512 points at most)
 ====================== ==========================================================
 
 The largest gap from the last event to a status write measured by these
@@ -442,7 +446,13 @@ pairing and 116 cycles for an abort during the constants. The containment
 figure is below the eight cycles of section 3.2 because the engine model
 reports idle in the cycle of its last response.
 
-The engine routing is not simulated by these tests. ``rdg_engine`` and
-``rdg_ch_mask`` are linted in every build but run only in the top-level tests.
-The constants computed by ``rdg_job_const`` are not checked here, since the
-shared units are modelled with fixed answers.
+The engine tests (``tb_engine``) run the real units of the engine with the
+tiled DMA's memory model, derive the constants with ``rdg_job_const`` on the
+engine's shared units and drive the four pass configurations of section 2.5.
+They check that every pass ends, that every burst lies in the matrix of its
+pass, that the engine is idle after each pass, the number of pass-4 row beats,
+and that the outputs are not all zero (or all zero when every channel is
+masked). They do not check element values, which the top-level tests compare
+against the migration model. Neither testbench applies an error or a flush to
+the real engine. The constants are not checked in the sequencer tests, where
+the shared units are modelled with fixed answers.

@@ -49,67 +49,67 @@ module tb_seq;
   // ===========================================================================
   // DUT signals
   // ===========================================================================
-  desc_cfg_t                       desc_cfg;
-  ring_cfg_t                       ring_cfg;
-  geom_cfg_t                       geom_cfg;
-  fft_sched_t                      fft_sched;
-  logic                            abort;
-  logic                            seq_restart;
-  logic                            job_sat;
-  logic                            frame_start;
-  reg_events_t                     events;
-  reg_status_t                     status;
-  logic                            ar_valid;
-  axi_ax_t                         ar;
-  logic                            ar_ready;
-  logic                            r_valid;
-  axi_r_t                          r;
-  logic                            aw_valid;
-  axi_ax_t                         aw;
-  logic                            aw_ready;
-  logic                            w_valid;
-  axi_w_t                          w;
-  logic                            w_ready;
-  logic                            b_valid;
-  axi_b_t                          b;
-  guard_win_t                      guard_acq                   [GUARD_WINS];
-  guard_win_t                      guard_status                [GUARD_WINS];
-  guard_win_t                      guard_comp                  [GUARD_WINS];
-  guard_win_t                      guard_dma                   [GUARD_WINS];
-  logic                            guard_fault;
-  wclient_e                        guard_client;
-  slot_entry_t                     slots                       [ MAX_SLOTS];
-  logic        [       SLOT_W-1:0] slot_oldest;
-  logic        [         SLOT_W:0] slot_used;
-  logic        [    ACQ_NUM_W-1:0] acq_next_num;
-  logic                            slot_release;
-  logic                            eng_start;
-  logic                            eng_flush;
-  logic                            eng_stop;
-  engine_cfg_t                     eng_cfg;
-  rdg_stolt_pkg::job_const_t       job_const;
-  logic                            eng_pass_done;
-  logic                            eng_rd_done;
-  logic                            eng_idle;
-  logic                            eng_err;
-  logic        [              1:0] eng_err_resp;
-  logic                            comp_start;
-  logic                            comp_flush;
-  logic                            comp_stop;
-  comp_cfg_t                       comp_cfg;
-  logic                            comp_done;
-  logic                            comp_idle;
-  logic                            comp_err;
-  logic        [              1:0] comp_err_resp;
-  logic                            sin_req;
-  rdg_stolt_pkg::phase_t           sin_phase;
-  logic                            sin_valid;
-  rdg_stolt_pkg::trig_t            sin_cos;
-  rdg_stolt_pkg::trig_t            sin_sin;
-  logic                            rcp_req;
-  logic [rdg_stolt_pkg::MANT_W-1:0] rcp_mant;
-  logic                            rcp_valid;
-  logic [rdg_stolt_pkg::RECIP_W-1:0] rcp_recip;
+  desc_cfg_t                                              desc_cfg;
+  ring_cfg_t                                              ring_cfg;
+  geom_cfg_t                                              geom_cfg;
+  fft_sched_t                                             fft_sched;
+  logic                                                   abort;
+  logic                                                   seq_restart;
+  logic                                                   job_sat;
+  logic                                                   frame_start;
+  reg_events_t                                            events;
+  reg_status_t                                            status;
+  logic                                                   ar_valid;
+  axi_ax_t                                                ar;
+  logic                                                   ar_ready;
+  logic                                                   r_valid;
+  axi_r_t                                                 r;
+  logic                                                   aw_valid;
+  axi_ax_t                                                aw;
+  logic                                                   aw_ready;
+  logic                                                   w_valid;
+  axi_w_t                                                 w;
+  logic                                                   w_ready;
+  logic                                                   b_valid;
+  axi_b_t                                                 b;
+  guard_win_t                                             guard_acq     [GUARD_WINS];
+  guard_win_t                                             guard_status  [GUARD_WINS];
+  guard_win_t                                             guard_comp    [GUARD_WINS];
+  guard_win_t                                             guard_dma     [GUARD_WINS];
+  logic                                                   guard_fault;
+  wclient_e                                               guard_client;
+  slot_entry_t                                            slots         [ MAX_SLOTS];
+  logic                      [                SLOT_W-1:0] slot_oldest;
+  logic                      [                  SLOT_W:0] slot_used;
+  logic                      [             ACQ_NUM_W-1:0] acq_next_num;
+  logic                                                   slot_release;
+  logic                                                   eng_start;
+  logic                                                   eng_flush;
+  logic                                                   eng_stop;
+  engine_cfg_t                                            eng_cfg;
+  rdg_stolt_pkg::job_const_t                              job_const;
+  logic                                                   eng_pass_done;
+  logic                                                   eng_rd_done;
+  logic                                                   eng_idle;
+  logic                                                   eng_err;
+  logic                      [                       1:0] eng_err_resp;
+  logic                                                   comp_start;
+  logic                                                   comp_flush;
+  logic                                                   comp_stop;
+  comp_cfg_t                                              comp_cfg;
+  logic                                                   comp_done;
+  logic                                                   comp_idle;
+  logic                                                   comp_err;
+  logic                      [                       1:0] comp_err_resp;
+  logic                                                   sin_req;
+  rdg_stolt_pkg::phase_t                                  sin_phase;
+  logic                                                   sin_valid;
+  rdg_stolt_pkg::trig_t                                   sin_cos;
+  rdg_stolt_pkg::trig_t                                   sin_sin;
+  logic                                                   rcp_req;
+  logic                      [ rdg_stolt_pkg::MANT_W-1:0] rcp_mant;
+  logic                                                   rcp_valid;
+  logic                      [rdg_stolt_pkg::RECIP_W-1:0] rcp_recip;
 
   // ===========================================================================
   // DUT and slot table
@@ -183,16 +183,16 @@ module tb_seq;
       .i_rcp_recip    (rcp_recip)
   );
 
-  logic                 acq_start;
-  logic [    LEN_W-1:0] acq_len;
-  logic                 acq_keep;
-  logic [   SLOT_W-1:0] acq_newest;
-  logic                 acq_outcome;
-  logic [   SLOT_W-1:0] acq_outcome_slot;
-  logic                 acq_outcome_damaged;
-  logic                 evt_filled;
-  logic                 evt_dropped;
-  logic                 evt_damaged;
+  logic              acq_start;
+  logic [ LEN_W-1:0] acq_len;
+  logic              acq_keep;
+  logic [SLOT_W-1:0] acq_newest;
+  logic              acq_outcome;
+  logic [SLOT_W-1:0] acq_outcome_slot;
+  logic              acq_outcome_damaged;
+  logic              evt_filled;
+  logic              evt_dropped;
+  logic              evt_damaged;
 
   rdg_slot_table u_slots (
       .i_clk            (clk),
@@ -232,13 +232,13 @@ module tb_seq;
     logic signed [10:0] band_lo;
     logic signed [10:0] band_hi;
     logic [63:0]        ch_mask;
-    logic [63:0]        addr     [NUM_BUFS];
-    logic [31:0]        size     [NUM_BUFS];
+    logic [63:0]        addr[NUM_BUFS];
+    logic [31:0]        size[NUM_BUFS];
   } tb_desc_t;
 
-  logic [255:0] mem[logic [34:0]];
-  tb_desc_t     ring[DESC_COUNT];
-  int           tail = 0;
+  logic     [255:0] mem      [logic        [34:0]];
+  tb_desc_t         ring     [DESC_COUNT];
+  int               tail = 0;
 
   function automatic int axial(input int len);
     int n = 64;
@@ -309,21 +309,37 @@ module tb_seq;
     for (int c = 0; c < 64; c++) bits += int'(d.ch_mask[c]);
     if (bits < 2) return ST_ERR_MASK;
     for (int k = 0; k < NUM_BUFS; k++)
-      if (buf_used(d, k) && ((d.addr[k] % 4096) != 0 || (d.addr[k] >> 40) != 0)) return ST_ERR_ALIGN;
+    if (buf_used(d, k) && ((d.addr[k] % 4096) != 0 || (d.addr[k] >> 40) != 0)) return ST_ERR_ALIGN;
     for (int k = 0; k < NUM_BUFS; k++)
-      if (buf_used(d, k) && ((longint'(d.size[k]) < (longint'(n) << need_shift(k))) ||
-                             (longint'(d.addr[k]) + longint'(d.size[k]) > top)))
-        return ST_ERR_SMALL;
+    if (buf_used(
+            d, k
+        ) && ((longint'(d.size[k]) < (longint'(n) << need_shift(
+            k
+        ))) || (longint'(d.addr[k]) + longint'(d.size[k]) > top)))
+      return ST_ERR_SMALL;
     for (int k = 0; k < NUM_BUFS; k++) begin
       if (!buf_used(d, k)) continue;
       for (int o = k + 1; o < NUM_BUFS; o++)
-        if (buf_used(d, o) && spans_meet(longint'(d.addr[k]), longint'(d.addr[k]) + d.size[k],
-                                         longint'(d.addr[o]), longint'(d.addr[o]) + d.size[o]))
-          return ST_ERR_OVERLAP;
-      if (spans_meet(longint'(d.addr[k]), longint'(d.addr[k]) + d.size[k], longint'(DESC_BASE),
-                     longint'(DESC_BASE) + 128 * DESC_COUNT) ||
-          spans_meet(longint'(d.addr[k]), longint'(d.addr[k]) + d.size[k],
-                     longint'(ring_cfg.base), longint'(ring_cfg.base) + ring_bytes))
+      if (buf_used(
+              d, o
+          ) && spans_meet(
+              longint'(d.addr[k]),
+              longint'(d.addr[k]) + d.size[k],
+              longint'(d.addr[o]),
+              longint'(d.addr[o]) + d.size[o]
+          ))
+        return ST_ERR_OVERLAP;
+      if (spans_meet(
+              longint'(d.addr[k]),
+              longint'(d.addr[k]) + d.size[k],
+              longint'(DESC_BASE),
+              longint'(DESC_BASE) + 128 * DESC_COUNT
+          ) || spans_meet(
+              longint'(d.addr[k]),
+              longint'(d.addr[k]) + d.size[k],
+              longint'(ring_cfg.base),
+              longint'(ring_cfg.base) + ring_bytes
+          ))
         return ST_ERR_OVERLAP;
     end
     return ST_DONE;
@@ -430,7 +446,7 @@ module tb_seq;
   // Status writes: AW, then W, then B after a delay
   logic [AXI_ADDR_W-1:0] aw_addr_q[$];
   int                    b_due_q  [$];
-  logic [1:0]            b_resp_q [$];
+  logic [           1:0] b_resp_q [$];
 
   always @(posedge clk) begin
     if (rst_n && aw_valid && aw_ready) begin
@@ -632,15 +648,15 @@ module tb_seq;
   // ===========================================================================
   // Bound and event monitors
   // ===========================================================================
-  int  max_gap = 0;
-  int  job_done_events = 0;
-  int  job_err_events = 0;
-  int  stale_events = 0;
-  int  stop_events = 0;
-  int  empty_events = 0;
-  int  frame_starts = 0;
-  int  releases = 0;
-  bit  aw_was_valid = 0;
+  int max_gap = 0;
+  int job_done_events = 0;
+  int job_err_events = 0;
+  int stale_events = 0;
+  int stop_events = 0;
+  int empty_events = 0;
+  int frame_starts = 0;
+  int releases = 0;
+  bit aw_was_valid = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -738,14 +754,20 @@ module tb_seq;
   task automatic expect_code(input int index, input status_code_e code, input int pass = -1);
     logic [63:0] word = status_of(index);
     if (word[7:0] != 8'(code)) begin
-      fail($sformatf("descriptor %0d ended with code 0x%02x, expected 0x%02x (%s)", index, word[7:0],
-                     8'(code), code.name()));
+      fail($sformatf(
+           "descriptor %0d ended with code 0x%02x, expected 0x%02x (%s)",
+           index,
+           word[7:0],
+           8'(code),
+           code.name()
+           ));
     end
     if (word[31:16] != ring[index].acq_num) begin
       fail($sformatf("descriptor %0d status carries number %0d", index, word[31:16]));
     end
     if (pass >= 0 && int'(word[10:8]) != pass) begin
-      fail($sformatf("descriptor %0d status carries pass %0d, expected %0d", index, word[10:8], pass));
+      fail($sformatf("descriptor %0d status carries pass %0d, expected %0d", index, word[10:8], pass
+           ));
     end
   endtask
 
@@ -763,10 +785,11 @@ module tb_seq;
     end
     while (cfg_log.size() > 4) void'(cfg_log.pop_front());
     c = cfg_log[0];
-    if (c.pass != PASS_AXIAL || c.rd_base != record_base(slot) || c.rd_rows != 64 ||
-        c.rd_cols != d.rec_len || c.rd_by_col || c.rd_line_len != 11'(n) ||
-        c.wr_base != d.addr[BUF_SCRATCH_A][39:0] || c.wr_rows != 64 || c.wr_cols != 11'(n) ||
-        c.inverse || c.lines != 64 || c.sched != fft_sched[0])
+    if (c.pass != PASS_AXIAL || c.rd_base != record_base(
+            slot
+        ) || c.rd_rows != 64 || c.rd_cols != d.rec_len || c.rd_by_col || c.rd_line_len != 11'(n) ||
+            c.wr_base != d.addr[BUF_SCRATCH_A][39:0] || c.wr_rows != 64 || c.wr_cols != 11'(n) ||
+            c.inverse || c.lines != 64 || c.sched != fft_sched[0])
       fail($sformatf("pass 1 configuration %p", c));
     c = cfg_log[1];
     if (c.pass != PASS_LATERAL || c.rd_base != d.addr[BUF_SCRATCH_A][39:0] || c.rd_rows != 64 ||
@@ -848,36 +871,99 @@ module tb_seq;
     tb_desc_t list[$];
     int first_index;
 
-    d = make_desc(0, 128, 1, 1); d.rec_len = 11'd48;  list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.rec_len = 11'd1040; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.rec_len = 11'd136; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.angle = 16'sd5462; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.angle = -16'sd5462; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.speed = 16'd999; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.speed = 16'd2001; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.demod = 16'd0; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.demod = 16'd32768; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.band_lo = -11'sd65; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.band_hi = 11'sd64; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.band_lo = 11'sd10; d.band_hi = 11'sd9; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.ch_mask = 64'h0000_0100_0000_0000; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.ch_mask = '0; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_SCRATCH_B] += 64'h800; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_CPLX] = 64'h1_0000_0000_0000; d.cplx_en = 1; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.size[BUF_SCRATCH_A] -= 1; list.push_back(d);
-    d = make_desc(0, 128, 0, 1); d.size[BUF_ACCUM] = 32'd1024 * 127; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_BMODE] = 64'hFF_FFFF_F000; d.size[BUF_BMODE] = 32'h2000; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_SCRATCH_B] = d.addr[BUF_SCRATCH_A] + 64'h1000; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_BMODE] = 64'(DESC_BASE) + 64'h400; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_SCRATCH_A] = 64'(RING_BASE) + 64'h4_0000; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_SCRATCH_A] = 64'(RING_BASE) - 64'h1_0000; list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.rec_len = 11'd48;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.rec_len = 11'd1040;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.rec_len = 11'd136;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.angle = 16'sd5462;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.angle = -16'sd5462;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.speed = 16'd999;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.speed = 16'd2001;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.demod = 16'd0;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.demod = 16'd32768;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = -11'sd65;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_hi = 11'sd64;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = 11'sd10;
+    d.band_hi = 11'sd9;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.ch_mask = 64'h0000_0100_0000_0000;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.ch_mask = '0;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_SCRATCH_B] += 64'h800;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_CPLX] = 64'h1_0000_0000_0000;
+    d.cplx_en = 1;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.size[BUF_SCRATCH_A] -= 1;
+    list.push_back(d);
+    d = make_desc(0, 128, 0, 1);
+    d.size[BUF_ACCUM] = 32'd1024 * 127;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_BMODE] = 64'hFF_FFFF_F000;
+    d.size[BUF_BMODE] = 32'h2000;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_SCRATCH_B] = d.addr[BUF_SCRATCH_A] + 64'h1000;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_BMODE] = 64'(DESC_BASE) + 64'h400;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_SCRATCH_A] = 64'(RING_BASE) + 64'h4_0000;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_SCRATCH_A] = 64'(RING_BASE) - 64'h1_0000;
+    list.push_back(d);
     // Unused buffers are not checked
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_ACCUM] = 64'h123; d.size[BUF_ACCUM] = 0; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.bmode_en = 0; d.addr[BUF_BMODE] = d.addr[BUF_SCRATCH_A]; list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_ACCUM] = 64'h123;
+    d.size[BUF_ACCUM] = 0;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.bmode_en = 0;
+    d.addr[BUF_BMODE] = d.addr[BUF_SCRATCH_A];
+    list.push_back(d);
     // Two faults: the earlier check names the error
-    d = make_desc(0, 128, 1, 1); d.speed = 16'd3000; d.ch_mask = '0; list.push_back(d);
-    d = make_desc(0, 128, 1, 1); d.addr[BUF_SCRATCH_A] += 64'h40; d.size[BUF_SCRATCH_A] = 0; list.push_back(d);
-    d = make_desc(0, 2000, 1, 1); d.angle = 16'sd9000; list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.speed = 16'd3000;
+    d.ch_mask = '0;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.addr[BUF_SCRATCH_A] += 64'h40;
+    d.size[BUF_SCRATCH_A] = 0;
+    list.push_back(d);
+    d = make_desc(0, 2000, 1, 1);
+    d.angle = 16'sd9000;
+    list.push_back(d);
 
     // The record was dropped, so passing descriptors end with ERR_NO_RECORD
     acq_drop(number);
@@ -889,7 +975,8 @@ module tb_seq;
     for (int k = 0; k < list.size(); k++) begin
       push_desc(list[k]);
       wait_status(k + 1);
-      expect_code((first_index + k) % DESC_COUNT, (want[k] == ST_DONE) ? ST_ERR_NO_RECORD : want[k], 0);
+      expect_code((first_index + k) % DESC_COUNT, (want[k] == ST_DONE) ? ST_ERR_NO_RECORD : want[k],
+                  0);
     end
   endtask
 
@@ -910,11 +997,12 @@ module tb_seq;
           d.band_hi = 11'($signed(11'($urandom)) >>> ($urandom % 4));
         end
         5: d.ch_mask = 64'(1) << ($urandom % 64) | (($urandom % 2) ? 64'(1) << ($urandom % 64) : 0);
-        6: d.addr[$urandom % NUM_BUFS] += 64'(($urandom % 2) ? 64'h10 << ($urandom % 8) : 64'h1 << (40 + $urandom % 24));
-        7: d.size[$urandom % NUM_BUFS] = 32'($urandom) >> ($urandom % 24);
-        8: d.addr[$urandom % NUM_BUFS] = d.addr[$urandom % NUM_BUFS] + 64'(($urandom % 64) * 4096);
-        9: d.addr[$urandom % NUM_BUFS] = 64'(RING_BASE) + 64'(($urandom % 2048) * 4096) - 64'h80_0000;
-        10: d.addr[$urandom % NUM_BUFS] = 64'(DESC_BASE) - 64'(($urandom % 2) * 4096);
+        6:
+        d.addr[$urandom % NUM_BUFS] += 64'(($urandom % 2) ? 64'h10 << ($urandom % 8) : 64'h1 << (40 + $urandom % 24));
+        7: d.size[$urandom%NUM_BUFS] = 32'($urandom) >> ($urandom % 24);
+        8: d.addr[$urandom%NUM_BUFS] = d.addr[$urandom%NUM_BUFS] + 64'(($urandom % 64) * 4096);
+        9: d.addr[$urandom%NUM_BUFS] = 64'(RING_BASE) + 64'(($urandom % 2048) * 4096) - 64'h80_0000;
+        10: d.addr[$urandom%NUM_BUFS] = 64'(DESC_BASE) - 64'(($urandom % 2) * 4096);
         default: begin
           d.first = 1'($urandom);
           d.last = 1'($urandom);
@@ -926,7 +1014,8 @@ module tb_seq;
       want = model_check(d);
       push_desc(d);
       wait_status(k + 1);
-      expect_code((tail + DESC_COUNT - 1) % DESC_COUNT, (want == ST_DONE) ? ST_ERR_NO_RECORD : want);
+      expect_code((tail + DESC_COUNT - 1) % DESC_COUNT,
+                  (want == ST_DONE) ? ST_ERR_NO_RECORD : want);
     end
   endtask
 
@@ -1092,7 +1181,7 @@ module tb_seq;
       d = make_desc(number, 128, 1, 1);
       inject_kind = kind;
       inject_pass = (pass == 0) ? 1 + (k % 4) : pass;
-      inject_at   = int'($urandom % 40);
+      inject_at = int'($urandom % 40);
       push_desc(d);
       wait_status(++writes);
       expect_code(k, code, inject_pass);
@@ -1155,7 +1244,8 @@ module tb_seq;
     fetched = fetches;
     tick(500);
     if (fetches != fetched) fail("failed descriptor fetch was retried");
-    if (status.fatal_code != 8'(ST_FATAL_FETCH) || status.fatal_index != 1) fail("FATAL_STATUS after a fetch error");
+    if (status.fatal_code != 8'(ST_FATAL_FETCH) || status.fatal_index != 1)
+      fail("FATAL_STATUS after a fetch error");
     if (status.desc_head != 1) fail("descriptor head moved past the failed fetch");
     if (stop_events != 1) fail("no SEQ_STOP event");
     if (status_writes != 1) fail("a status was written for the failed fetch");
@@ -1175,7 +1265,8 @@ module tb_seq;
     wait_status(1);
     while (!status.seq_stopped) tick();
     expect_code(0, ST_DONE, 4);
-    if (status.fatal_code != 8'(ST_FATAL_FETCH) || status.fatal_index != 1) fail("FATAL_STATUS after a prefetch error");
+    if (status.fatal_code != 8'(ST_FATAL_FETCH) || status.fatal_index != 1)
+      fail("FATAL_STATUS after a prefetch error");
     if (status_writes != 1) fail("status written for the failed prefetch");
   endtask
 
@@ -1190,7 +1281,8 @@ module tb_seq;
     while (!status.seq_stopped) tick();
     tick(500);
     if (status_writes != 1) fail("status write retried or next job run while stopped");
-    if (status.fatal_code != 8'(ST_FATAL_STATUS) || status.fatal_index != 0) fail("FATAL_STATUS after a status error");
+    if (status.fatal_code != 8'(ST_FATAL_STATUS) || status.fatal_index != 0)
+      fail("FATAL_STATUS after a status error");
     if (stop_events != 1) fail("no SEQ_STOP event");
     status_err_index = -1;
     pulse_restart();
@@ -1224,7 +1316,8 @@ module tb_seq;
     tick(7);
     rst_n = 1'b0;
     #1;
-    if (ar_valid || aw_valid || w_valid || slot_release) fail("request in the first cycle of reset");
+    if (ar_valid || aw_valid || w_valid || slot_release)
+      fail("request in the first cycle of reset");
     tick();
     if (ar_valid || aw_valid || w_valid || slot_release || eng_start) fail("request during reset");
     tick(3);
@@ -1275,29 +1368,30 @@ module tb_seq;
     tick(2);
 
     case (test_name)
-      "clean":         test_clean_jobs();
-      "desc_checks":   test_desc_checks();
-      "desc_random":   test_desc_random();
-      "pairing":       test_pairing();
-      "frames":        test_frames();
+      "clean":          test_clean_jobs();
+      "desc_checks":    test_desc_checks();
+      "desc_random":    test_desc_random();
+      "pairing":        test_pairing();
+      "frames":         test_frames();
       "err_eng_slverr": test_errors("eng_slverr", 0, ST_ERR_SLVERR);
       "err_eng_decerr": test_errors("eng_decerr", 0, ST_ERR_DECERR);
-      "err_comp":      test_errors("comp_decerr", 4, ST_ERR_DECERR);
-      "err_guard":     test_errors("guard", 0, ST_ERR_GUARD);
-      "abort_pass":    test_errors("abort", 0, ST_ERR_ABORT);
-      "abort_wait":    test_abort_wait();
-      "fatal_fetch":   test_fatal_fetch();
+      "err_comp":       test_errors("comp_decerr", 4, ST_ERR_DECERR);
+      "err_guard":      test_errors("guard", 0, ST_ERR_GUARD);
+      "abort_pass":     test_errors("abort", 0, ST_ERR_ABORT);
+      "abort_wait":     test_abort_wait();
+      "fatal_fetch":    test_fatal_fetch();
       "fatal_prefetch": test_fatal_prefetch();
-      "fatal_status":  test_fatal_status();
-      "prefetch":      test_prefetch();
-      "reset":         test_reset();
-      "seq_en":        test_seq_en();
-      default:         fail($sformatf("unknown test %s", test_name));
+      "fatal_status":   test_fatal_status();
+      "prefetch":       test_prefetch();
+      "reset":          test_reset();
+      "seq_en":         test_seq_en();
+      default:          fail($sformatf("unknown test %s", test_name));
     endcase
 
     tick(20);
-    $display("end bound: largest gap from the last event to a status write was %0d cycles (limit %0d)",
-             max_gap, BOUND);
+    $display(
+        "end bound: largest gap from the last event to a status write was %0d cycles (limit %0d)",
+        max_gap, BOUND);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

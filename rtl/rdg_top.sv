@@ -100,14 +100,62 @@ module rdg_top
   guard_win_t job_guard_status[rdg_axi_pkg::GUARD_WINS];
   guard_win_t job_guard_comp[rdg_axi_pkg::GUARD_WINS];
   guard_win_t job_guard_dma[rdg_axi_pkg::GUARD_WINS];
+  guard_win_t job_guard_acq[rdg_axi_pkg::GUARD_WINS];
+  sat_counts_t eng_sat;
+  logic job_sat_any;
+  logic eng_start;
+  logic eng_flush;
+  logic eng_stop;
+  rdg_engine_pkg::engine_cfg_t eng_cfg;
+  rdg_stolt_pkg::job_const_t job_const;
+  logic eng_pass_done;
+  logic eng_rd_done;
+  logic eng_idle;
+  logic eng_err;
+  logic [1:0] eng_err_resp;
+  logic comp_start;
+  logic comp_flush;
+  logic comp_stop;
+  // The compounder takes the row count, not its log2
+  /* verilator lint_off UNUSEDSIGNAL */
+  rdg_seq_pkg::comp_cfg_t comp_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic comp_done;
+  logic comp_idle;
+  logic comp_err;
+  logic [1:0] comp_err_resp;
+  logic [rdg_comp_pkg::SAT_COUNT_W-1:0] comp_sat_count;
+  logic [rdg_comp_pkg::SAT_COUNT_W-1:0] det_sat_count;
+  logic row_valid;
+  logic row_ready;
+  cplx16_t [NUM_LANES-1:0] row_data;
+  logic [rdg_engine_pkg::STRIP_W-1:0] row_strip;
+  logic [LINE_W-1:0] row_line;
+  logic [POS_W-1:0] row_pos;
+  logic row_last;
+  logic const_sin_req;
+  rdg_stolt_pkg::phase_t const_sin_phase;
+  logic const_sin_valid;
+  rdg_stolt_pkg::trig_t const_sin_cos;
+  rdg_stolt_pkg::trig_t const_sin_sin;
+  logic const_rcp_req;
+  logic [rdg_stolt_pkg::MANT_W-1:0] const_rcp_mant;
+  logic const_rcp_valid;
+  logic [rdg_stolt_pkg::RECIP_W-1:0] const_rcp_recip;
+  // Acquisition events come from the writer, not the sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
   reg_events_t job_events;
+  /* verilator lint_on UNUSEDSIGNAL */
   sat_counts_t job_sat;
   reg_status_t job_status;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
+  // Health thresholds wait for the channel health unit
+  /* verilator lint_off UNUSEDSIGNAL */
   acq_cfg_t acq_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   ring_cfg_t ring_cfg;
   desc_cfg_t desc_cfg;
   det_cfg_t det_cfg;
@@ -119,7 +167,10 @@ module rdg_top
   reg_status_t reg_status;
   logic ctl_abort;
   logic ctl_seq_restart;
+  // The register file clears its own counters
+  /* verilator lint_off UNUSEDSIGNAL */
   logic ctl_cnt_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic acq_begin;
   logic frame_start;
 
@@ -352,36 +403,10 @@ module rdg_top
   );
 
   // ===========================================================================
-  // Raw-ring write window
-  // ===========================================================================
-  // The ring size is a product of two registers; it is computed over two
-  // register stages and is only used for the acquisition writer's guard.
-  logic [AXI_ADDR_W-1:0] ring_bytes_r;
-  logic [AXI_ADDR_W-1:0] ring_bytes_q_r;
-  logic [AXI_ADDR_W-1:0] ring_limit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_bytes_r   <= '0;
-      ring_bytes_q_r <= '0;
-      ring_limit_r   <= '0;
-    end else begin
-      ring_bytes_r   <= ring_stride * AXI_ADDR_W'(ring_cfg.slots);
-      ring_bytes_q_r <= ring_bytes_r;
-      ring_limit_r   <= ring_cfg.base + ring_bytes_q_r;
-    end
-  end
-
-  // ===========================================================================
   // AXI manager
   // ===========================================================================
   always_comb begin
-    for (int client = 0; client < NUM_WCLIENTS; client++) begin
-      for (int window = 0; window < rdg_axi_pkg::GUARD_WINS; window++) begin
-        guard[client][window] = '0;
-      end
-    end
-    guard[WCLIENT_ACQ][0] = '{en: 1'b1, base: ring_cfg.base, limit: ring_limit_r};
+    guard[WCLIENT_ACQ]    = job_guard_acq;
     guard[WCLIENT_STATUS] = job_guard_status;
     guard[WCLIENT_COMP]   = job_guard_comp;
     guard[WCLIENT_DMA]    = job_guard_dma;
@@ -474,32 +499,231 @@ module rdg_top
   end
 
   // ===========================================================================
-  // Job side
+  // Job sequencer
+  // ===========================================================================
+  rdg_seq #(
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .COMPOUND_EN (COMPOUND_EN)
+  ) u_seq (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_desc_cfg     (desc_cfg),
+      .i_ring_cfg     (ring_cfg),
+      .i_geom_cfg     (geom_cfg),
+      .i_fft_sched    (fft_sched),
+      .i_abort        (ctl_abort),
+      .i_seq_restart  (ctl_seq_restart),
+      .i_job_sat      (job_sat_any),
+      .o_frame_start  (frame_start),
+      .o_events       (job_events),
+      .o_status       (job_status),
+      .o_ar_valid     (ar_valid[RCLIENT_DESC]),
+      .o_ar           (ar_req[RCLIENT_DESC]),
+      .i_ar_ready     (ar_ready[RCLIENT_DESC]),
+      .i_r_valid      (r_valid[RCLIENT_DESC]),
+      .i_r            (r_resp),
+      .o_aw_valid     (aw_valid[WCLIENT_STATUS]),
+      .o_aw           (aw_req[WCLIENT_STATUS]),
+      .i_aw_ready     (aw_ready[WCLIENT_STATUS]),
+      .o_w_valid      (w_valid[WCLIENT_STATUS]),
+      .o_w            (w_req[WCLIENT_STATUS]),
+      .i_w_ready      (w_ready[WCLIENT_STATUS]),
+      .i_b_valid      (b_valid[WCLIENT_STATUS]),
+      .i_b            (b_resp[WCLIENT_STATUS]),
+      .o_guard_acq    (job_guard_acq),
+      .o_guard_status (job_guard_status),
+      .o_guard_comp   (job_guard_comp),
+      .o_guard_dma    (job_guard_dma),
+      .i_guard_fault  (guard_fault),
+      .i_guard_client (guard_client),
+      .i_slots        (slots),
+      .i_slot_oldest  (slot_oldest),
+      .i_slot_used    (slot_used),
+      .i_acq_next_num (acq_next_num),
+      .o_slot_release (slot_release),
+      .o_eng_start    (eng_start),
+      .o_eng_flush    (eng_flush),
+      .o_eng_stop     (eng_stop),
+      .o_eng_cfg      (eng_cfg),
+      .o_const        (job_const),
+      .i_eng_pass_done(eng_pass_done),
+      .i_eng_rd_done  (eng_rd_done),
+      .i_eng_idle     (eng_idle),
+      .i_eng_err      (eng_err),
+      .i_eng_err_resp (eng_err_resp),
+      .o_comp_start   (comp_start),
+      .o_comp_flush   (comp_flush),
+      .o_comp_stop    (comp_stop),
+      .o_comp_cfg     (comp_cfg),
+      .i_comp_done    (comp_done),
+      .i_comp_idle    (comp_idle),
+      .i_comp_err     (comp_err),
+      .i_comp_err_resp(comp_err_resp),
+      .o_sin_valid    (const_sin_req),
+      .o_sin_phase    (const_sin_phase),
+      .i_sin_valid    (const_sin_valid),
+      .i_sin_cos      (const_sin_cos),
+      .i_sin_sin      (const_sin_sin),
+      .o_rcp_valid    (const_rcp_req),
+      .o_rcp_mant     (const_rcp_mant),
+      .i_rcp_valid    (const_rcp_valid),
+      .i_rcp_recip    (const_rcp_recip)
+  );
+
+  // ===========================================================================
+  // Migration engine
+  // ===========================================================================
+  rdg_engine #(
+      .NUM_LANES   (NUM_LANES),
+      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+  ) u_engine (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (eng_start),
+      .i_flush    (eng_flush),
+      .i_stop     (eng_stop),
+      .i_cfg      (eng_cfg),
+      .i_const    (job_const),
+      .i_out_exp  (det_cfg.out_exp),
+      .o_pass_done(eng_pass_done),
+      .o_rd_done  (eng_rd_done),
+      .o_idle     (eng_idle),
+      .o_err      (eng_err),
+      .o_err_resp (eng_err_resp),
+      .o_sat      (eng_sat),
+      .o_ar_valid (ar_valid[RCLIENT_DMA]),
+      .o_ar       (ar_req[RCLIENT_DMA]),
+      .i_ar_ready (ar_ready[RCLIENT_DMA]),
+      .i_r_valid  (r_valid[RCLIENT_DMA]),
+      .i_r        (r_resp),
+      .o_aw_valid (aw_valid[WCLIENT_DMA]),
+      .o_aw       (aw_req[WCLIENT_DMA]),
+      .i_aw_ready (aw_ready[WCLIENT_DMA]),
+      .o_w_valid  (w_valid[WCLIENT_DMA]),
+      .o_w        (w_req[WCLIENT_DMA]),
+      .i_w_ready  (w_ready[WCLIENT_DMA]),
+      .i_b_valid  (b_valid[WCLIENT_DMA]),
+      .i_b        (b_resp[WCLIENT_DMA]),
+      .o_row_valid(row_valid),
+      .i_row_ready(row_ready),
+      .o_row_data (row_data),
+      .o_row_strip(row_strip),
+      .o_row_line (row_line),
+      .o_row_pos  (row_pos),
+      .o_row_last (row_last),
+      .i_sin_valid(const_sin_req),
+      .i_sin_phase(const_sin_phase),
+      .o_sin_valid(const_sin_valid),
+      .o_sin_cos  (const_sin_cos),
+      .o_sin_sin  (const_sin_sin),
+      .i_rcp_valid(const_rcp_req),
+      .i_rcp_mant (const_rcp_mant),
+      .o_rcp_valid(const_rcp_valid),
+      .o_rcp_recip(const_rcp_recip)
+  );
+
+  // ===========================================================================
+  // Compounder and detector, or complex image output
+  // ===========================================================================
+  if (COMPOUND_EN) begin : g_compound
+    rdg_compounder #(
+        .NUM_LANES(NUM_LANES)
+    ) u_compounder (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_start         (comp_start),
+        .i_flush         (comp_flush),
+        .i_stop          (comp_stop),
+        .o_done          (comp_done),
+        .o_idle          (comp_idle),
+        .o_err           (comp_err),
+        .o_err_resp      (comp_err_resp),
+        .i_first_angle   (comp_cfg.first_angle),
+        .i_last_angle    (comp_cfg.last_angle),
+        .i_bmode_en      (comp_cfg.bmode_en),
+        .i_cplx_en       (comp_cfg.cplx_en),
+        .i_accum_base    (comp_cfg.accum),
+        .i_bmode_base    (comp_cfg.bmode),
+        .i_cplx_base     (comp_cfg.cplx),
+        .i_rows          (comp_cfg.rows),
+        .i_det_gain      (det_cfg.gain),
+        .i_det_range     (det_cfg.range),
+        .i_cplx_shift    (det_cfg.cplx_shift),
+        .i_valid         (row_valid),
+        .o_ready         (row_ready),
+        .i_data          (row_data),
+        .i_strip         (row_strip),
+        .i_line          (row_line),
+        .i_pos           (row_pos),
+        .i_last          (row_last),
+        .o_ar_valid      (ar_valid[RCLIENT_COMP]),
+        .o_ar            (ar_req[RCLIENT_COMP]),
+        .i_ar_ready      (ar_ready[RCLIENT_COMP]),
+        .i_r_valid       (r_valid[RCLIENT_COMP]),
+        .i_r             (r_resp),
+        .o_aw_valid      (aw_valid[WCLIENT_COMP]),
+        .o_aw            (aw_req[WCLIENT_COMP]),
+        .i_aw_ready      (aw_ready[WCLIENT_COMP]),
+        .o_w_valid       (w_valid[WCLIENT_COMP]),
+        .o_w             (w_req[WCLIENT_COMP]),
+        .i_w_ready       (w_ready[WCLIENT_COMP]),
+        .i_b_valid       (b_valid[WCLIENT_COMP]),
+        .i_b             (b_resp[WCLIENT_COMP]),
+        .o_comp_sat_count(comp_sat_count),
+        .o_det_sat_count (det_sat_count)
+    );
+  end else begin : g_image_out
+    rdg_img_out #(
+        .NUM_LANES(NUM_LANES)
+    ) u_img_out (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_start    (comp_start),
+        .i_flush    (comp_flush),
+        .i_stop     (comp_stop),
+        .o_done     (comp_done),
+        .o_idle     (comp_idle),
+        .o_err      (comp_err),
+        .o_err_resp (comp_err_resp),
+        .i_cplx_en  (comp_cfg.cplx_en),
+        .i_cplx_base(comp_cfg.cplx),
+        .i_rows     (comp_cfg.rows),
+        .i_valid    (row_valid),
+        .o_ready    (row_ready),
+        .i_data     (row_data),
+        .i_strip    (row_strip),
+        .i_line     (row_line),
+        .i_pos      (row_pos),
+        .i_last     (row_last),
+        .o_aw_valid (aw_valid[WCLIENT_COMP]),
+        .o_aw       (aw_req[WCLIENT_COMP]),
+        .i_aw_ready (aw_ready[WCLIENT_COMP]),
+        .o_w_valid  (w_valid[WCLIENT_COMP]),
+        .o_w        (w_req[WCLIENT_COMP]),
+        .i_w_ready  (w_ready[WCLIENT_COMP]),
+        .i_b_valid  (b_valid[WCLIENT_COMP]),
+        .i_b        (b_resp[WCLIENT_COMP])
+    );
+
+    // The complex image output reads nothing and has no saturating stage
+    assign ar_valid[RCLIENT_COMP] = 1'b0;
+    assign ar_req[RCLIENT_COMP]   = '0;
+    assign comp_sat_count         = '0;
+    assign det_sat_count          = '0;
+  end
+
+  // ===========================================================================
+  // Job saturation
   // ===========================================================================
   always_comb begin
-    for (int window = 0; window < rdg_axi_pkg::GUARD_WINS; window++) begin
-      job_guard_status[window] = '0;
-      job_guard_comp[window]   = '0;
-      job_guard_dma[window]    = '0;
-    end
+    job_sat      = eng_sat;
+    job_sat.comp = SAT_INC_W'(comp_sat_count);
+    job_sat.det  = SAT_INC_W'(det_sat_count);
+    job_sat.dc   = '0;
+    job_sat.ddc  = '0;
   end
 
-  assign job_events   = '0;
-  assign job_sat      = '0;
-  assign job_status   = '0;
-  assign frame_start  = 1'b0;
-  assign slot_release = 1'b0;
-
-  for (genvar client = 1; client < NUM_WCLIENTS; client++) begin : g_wclient_idle
-    assign aw_valid[client] = 1'b0;
-    assign aw_req[client]   = '0;
-    assign w_valid[client]  = 1'b0;
-    assign w_req[client]    = '0;
-  end
-
-  for (genvar client = 0; client < NUM_RCLIENTS; client++) begin : g_rclient_idle
-    assign ar_valid[client] = 1'b0;
-    assign ar_req[client]   = '0;
-  end
+  assign job_sat_any = |{job_sat.fft, job_sat.steer, job_sat.stolt, job_sat.align, job_sat.comp,
+                         job_sat.det};
 
 endmodule

@@ -518,8 +518,9 @@ it or when the job ends.
 A frame is the run of jobs from one with FIRST to one with LAST. A job without
 FIRST while no frame is open ends with ERR_FRAME. A job with FIRST while a frame
 is open abandons the open frame. After a job of a frame ends with an error,
-the later jobs of the same frame end with ERR_FRAME without migrating, and
-each still pairs with and releases its record.
+the later jobs of the same frame end with ERR_FRAME without migrating. The
+frame rules are applied after pairing, so such a job still pairs with and
+releases its record. ``CTRL.SEQ_RESTART`` closes the open frame.
 
 6.3 Passes
 ----------
@@ -602,8 +603,13 @@ sequencer stops issuing the job's requests, waits for every outstanding
 response of the job, clears the engine's control state and writes the status.
 The status write is presented on AXI within 256 cycles (``JOB_END_BOUND``) of
 the last response of the job's other traffic. A job rejected by its checks or
-by pairing writes its status within 256 cycles of the last beat of its
-descriptor fetch or of the pairing decision. The job ends when the status
+by pairing writes its status within 256 cycles of the later of the last beat
+of its descriptor fetch, the pairing decision and the end of the job before it
+(a descriptor prefetched during pass 4 waits for the running job). An abort
+that arrives while the per-job constants are computed takes effect when they
+are complete, at most 120 cycles later, because the shared square root,
+reciprocal and sine units must not answer a flushed requester. The job ends
+when the status
 write's response arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in
 that cycle, and the counters and interrupt follow the event timing of
 section 3.
@@ -612,7 +618,11 @@ An error response on a descriptor fetch or on a status write is final. Its
 code and descriptor index go into ``FATAL_STATUS``, the SEQ_STOP interrupt is
 raised, it is never retried, and the sequencer stops until software writes
 ``CTRL.SEQ_RESTART``. After a fatal fetch error ``DESC_HEAD`` still points at
-the failed descriptor.
+the failed descriptor. A fetch error on the descriptor prefetched during pass 4
+lets the running job finish and write its status before the sequencer stops.
+
+The exact order of the sequencer's steps, its pass configuration and its cycle
+counts are given in ``doc/arith_seq.rst``.
 
 7. Memory formats
 =================
@@ -692,6 +702,10 @@ Document                    Content
                             line exponents, input alignment, pass-4 alignment
 ``doc/arith_stolt.rst``     NCO, sine and cosine, rotators, per-job constants,
                             Stolt mapping, square root, reciprocal, interpolation
+``doc/arith_seq.rst``       descriptor fetch, checks, pairing, pass configuration,
+                            error containment and status write
+``doc/arith_comp.rst``      accumulation, CORDIC magnitude, log table, pixels,
+                            complex image
 =========================== ==========================================================
 
 10. Requests that meet

@@ -248,10 +248,12 @@ module rdg_fft_ctrl
     stage_ctrl_t                ctrl_nxt;
     logic        [LOG2_N_W-1:0] log2_n_use;
     logic                       inverse_use;
+    logic        [ ENTRY_W-1:0] entry_use;
     logic                       rotate;
 
     assign log2_n_use  = i_start ? i_log2_n : log2_n_r;
     assign inverse_use = i_start ? i_inverse : inverse_r;
+    assign entry_use   = i_start ? start_entry : entry_r;
 
     always_comb begin
       if (i_start) begin
@@ -261,7 +263,10 @@ module rdg_fft_ctrl
       end
       ctrl_nxt.fill = !count_nxt[PHASE_BIT];
       ctrl_nxt.shift = i_start ? start_mask[t] : shift_mask_r[t];
-      ctrl_nxt.count = in_pass(count_nxt, i_start ? start_total : total_r);
+      // Stages ahead of the entry stage still step on the input data, so they
+      // must not count saturations
+      ctrl_nxt.count = in_pass(count_nxt, i_start ? start_total : total_r) &&
+          (t >= int'(entry_use));
       rotate = 1'b0;
       if ((R % 2 == 1) && (R < MAX_LOG2)) begin
         rotate = count_nxt[PHASE_BIT] && count_nxt[PHASE_BIT+1] && (R < int'(log2_n_use));
@@ -367,7 +372,7 @@ module rdg_fft_ctrl
           count2_r <= 1'b0;
           count3_r <= 1'b0;
         end else if (step) begin
-          count1_r <= in_pass(lead_r, total_r);
+          count1_r <= in_pass(lead_r, total_r) && (t >= int'(entry_r));
           count2_r <= count1_r;
           count3_r <= count2_r;
         end

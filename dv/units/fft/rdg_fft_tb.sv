@@ -566,12 +566,13 @@ module rdg_fft_tb #(
   // ---------------------------------------------------------------------------
   initial begin
     pass_cfg_t cfg;
-    cline_t    data       [];
-    cline_t    result     [];
-    int        result_exp [];
+    cline_t    data          [];
+    cline_t    result        [];
+    int        result_exp    [];
     int        repeats;
     int        mode;
     int        abort_kind;
+    int        random_passes;
 
     repeats = 1;
     mode = DATA_SCALED;
@@ -650,6 +651,28 @@ module rdg_fft_tb #(
         job_cfg.out_exp = $urandom_range(12);
         make_lines(job_cfg, data);
         run_pass(job_cfg, data);
+      end
+    end
+
+    // Passes with random settings, back to back
+    if ($value$plusargs("random_passes=%d", random_passes)) begin
+      pass_cfg_t random_cfg;
+      for (int r = 0; r < random_passes; r++) begin
+        random_cfg = cfg;
+        random_cfg.pass = $urandom_range(4, 1);
+        random_cfg.log2_n = (random_cfg.pass == 4) ? $urandom_range(FFT_MAX_LOG2 - 1, 6) :
+            $urandom_range(FFT_MAX_LOG2, 6);
+        random_cfg.lines = 16 * $urandom_range(4, 1);
+        random_cfg.inverse = $urandom_range(1);
+        random_cfg.schedule = 10'($urandom);
+        random_cfg.align_exp = $urandom_range(40) - 20;
+        random_cfg.out_exp = $urandom_range(40) - 20;
+        data_mode = data_mode_e'($urandom_range(3));
+        make_lines(random_cfg, data);
+        run_pass(random_cfg, data);
+        if ((random_cfg.pass != 4) && (last_sats == 0)) begin
+          check_parseval(random_cfg, data, pass_result, pass_result_exp);
+        end
       end
     end
 

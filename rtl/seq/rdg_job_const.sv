@@ -39,7 +39,8 @@ module rdg_job_const
   localparam int MUL_A_W = 48;
   localparam int MUL_B_W = 28;
   localparam int PROD_W = MUL_A_W + MUL_B_W;
-  localparam int MUL_LAT = 3;
+  localparam int DIGIT_W = 7;
+  localparam logic [2:0] MUL_LAST = 3'd6;
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
 
@@ -97,7 +98,7 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   state_e                    state_r;
   step_e                     step_r;
-  logic        [        1:0] wait_r;
+  logic        [        2:0] mul_cnt_r;
   trig_t                     cs_r;
   trig_t                     sn_r;
   wide_t                     pr_r;
@@ -169,12 +170,12 @@ module rdg_job_const
       STEP_START_STEP: begin
         mul_a = d_r;
         mul_b = MUL_B_W'(gd);
-        shift = 7'd9;
+        shift = 7'(49 - PHASE_W);
       end
       STEP_START0: begin
         mul_a = d0_r;
         mul_b = MUL_B_W'(gd);
-        shift = 7'd9;
+        shift = 7'(49 - PHASE_W);
       end
       STEP_U: begin
         mul_a = wide_t'(sn_r);
@@ -225,23 +226,37 @@ module rdg_job_const
       default: begin
         mul_a = t3_r;
         mul_b = MUL_B_W'(sn_r);
-        shift = 7'(er_r) + 7'(eg_r) - 7'd39;
+        shift = 7'(er_r) + 7'(eg_r) - 7'(PHASE_W - 1);
       end
     endcase
   end
 
   // ---------------------------------------------------------------------------
-  // Multiplier, two register stages after the operand registers
+  // Digit-serial multiplier
   // ---------------------------------------------------------------------------
-  wide_t                     mul_a_r;
-  logic signed [MUL_B_W-1:0] mul_b_r;
-  prod_t                     prod_r;
-  prod_t                     prod2_r;
-  logic        [        6:0] shift_r;
+  // The multiplier takes b in four 7-bit digits, one partial product per
+  // cycle, so that no cycle holds more than a 48 x 8 product or one sum.
+  wide_t                           mul_a_r;
+  logic signed [      MUL_B_W-1:0] mul_b_r;
+  logic        [              6:0] shift_r;
+  logic signed [        DIGIT_W:0] digit;
+  logic signed [MUL_A_W+DIGIT_W:0] part_r;
+  logic        [              1:0] part_idx_r;
+  logic                            part_valid_r;
+  prod_t                           acc_r;
   // Every step result fits 48 bits after its shift in the supported ranges
   /* verilator lint_off UNUSEDSIGNAL */
-  prod_t                     result;
+  prod_t                           result_r;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    unique case (mul_cnt_r[1:0])
+      2'd0: digit = $signed({1'b0, mul_b_r[0+:DIGIT_W]});
+      2'd1: digit = $signed({1'b0, mul_b_r[DIGIT_W+:DIGIT_W]});
+      2'd2: digit = $signed({1'b0, mul_b_r[2*DIGIT_W+:DIGIT_W]});
+      default: digit = (DIGIT_W + 1)'($signed(mul_b_r[MUL_B_W-1-:DIGIT_W]));
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ISSUE) begin
@@ -249,11 +264,26 @@ module rdg_job_const
       mul_b_r <= mul_b;
       shift_r <= shift;
     end
-    prod_r  <= mul_a_r * mul_b_r;
-    prod2_r <= prod_r;
   end
 
-  assign result = prod2_r >>> shift_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_valid_r <= 1'b0;
+    end else begin
+      part_valid_r <= (state_r == ST_MUL_WAIT) && (mul_cnt_r < 3'd4);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_r     <= mul_a_r * digit;
+    part_idx_r <= mul_cnt_r[1:0];
+    if (state_r == ST_ISSUE) begin
+      acc_r <= '0;
+    end else if (part_valid_r) begin
+      acc_r <= acc_r + (PROD_W'(part_r) <<< (DIGIT_W * part_idx_r));
+    end
+    result_r <= acc_r >>> shift_r;
+  end
 
   // ---------------------------------------------------------------------------
   // Reciprocal normalization
@@ -299,7 +329,7 @@ module rdg_job_const
     if (!i_rst_n || i_flush) begin
       state_r     <= ST_IDLE;
       step_r      <= STEP_PR;
-      wait_r      <= '0;
+      mul_cnt_r   <= '0;
       o_sin_valid <= 1'b0;
       o_done      <= 1'b0;
     end else begin
@@ -322,15 +352,15 @@ module rdg_job_const
           end
         end
         ST_ISSUE: begin
-          wait_r  <= 2'(MUL_LAT - 1);
-          state_r <= step_is_rcp ? ST_RCP_WAIT : ST_MUL_WAIT;
+          mul_cnt_r <= '0;
+          state_r   <= step_is_rcp ? ST_RCP_WAIT : ST_MUL_WAIT;
         end
         ST_MUL_WAIT: begin
-          if (wait_r == '0) begin
+          if (mul_cnt_r == MUL_LAST) begin
             state_r <= last_step ? ST_FINISH : ST_ISSUE;
             step_r  <= step_e'(step_r + 1'b1);
           end else begin
-            wait_r <= wait_r - 2'd1;
+            mul_cnt_r <= mul_cnt_r + 3'd1;
           end
         end
         ST_RCP_WAIT: begin
@@ -348,7 +378,7 @@ module rdg_job_const
   end
 
   assign o_busy      = (state_r != ST_IDLE);
-  assign o_sin_phase = PHASE_W'({i_angle, 24'd0});
+  assign o_sin_phase = PHASE_W'({i_angle, (PHASE_W - 16)'(0)});
 
   // ---------------------------------------------------------------------------
   // Results of the steps
@@ -356,7 +386,7 @@ module rdg_job_const
   logic mul_done;
   logic rcp_done;
 
-  assign mul_done = (state_r == ST_MUL_WAIT) && (wait_r == '0);
+  assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
   assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
 
   always_ff @(posedge i_clk) begin
@@ -367,19 +397,19 @@ module rdg_job_const
 
     if (mul_done) begin
       unique case (step_r)
-        STEP_PR:         pr_r <= wide_t'(result);
-        STEP_RHO:        rho_r <= wide_t'(result);
-        STEP_D:          d_r <= wide_t'(result);
-        STEP_D0:         d0_r <= (wide_t'(i_rec_len) <<< 33) - wide_t'(result);
-        STEP_START_STEP: o_const.p1_start_step <= PHASE_W'(result);
-        STEP_START0:     o_const.p1_start0 <= PHASE_W'(result);
-        STEP_U:          u_r <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r) + wide_t'(result);
-        STEP_T1:         t1_r <= MUL_B_W'(result);
-        STEP_A:          o_const.a <= A_W'(result);
-        STEP_T2:         t2_r <= MUL_B_W'(result);
-        STEP_B:          o_const.b_factor <= B_W'(result);
-        STEP_T3:         t3_r <= wide_t'(result);
-        default:         o_const.p4_slope <= PHASE_W'(result);
+        STEP_PR:         pr_r <= wide_t'(result_r);
+        STEP_RHO:        rho_r <= wide_t'(result_r);
+        STEP_D:          d_r <= wide_t'(result_r);
+        STEP_D0:         d0_r <= (wide_t'(i_rec_len) <<< 33) - wide_t'(result_r);
+        STEP_START_STEP: o_const.p1_start_step <= PHASE_W'(result_r);
+        STEP_START0:     o_const.p1_start0 <= PHASE_W'(result_r);
+        STEP_U:          u_r <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r) + wide_t'(result_r);
+        STEP_T1:         t1_r <= MUL_B_W'(result_r);
+        STEP_A:          o_const.a <= A_W'(result_r);
+        STEP_T2:         t2_r <= MUL_B_W'(result_r);
+        STEP_B:          o_const.b_factor <= B_W'(result_r);
+        STEP_T3:         t3_r <= wide_t'(result_r);
+        default:         o_const.p4_slope <= PHASE_W'(result_r);
       endcase
     end
 
@@ -409,8 +439,8 @@ module rdg_job_const
     end
 
     if (state_r == ST_FINISH) begin
-      o_const.p1_inc_step <= PHASE_W'(d_r >>> (log2_n - LOG2N_W'(LOG2_N_MIN)));
-      o_const.p1_inc0     <= PHASE_W'(d0_r >>> (log2_n - LOG2N_W'(LOG2_N_MIN)));
+      o_const.p1_inc_step <= PHASE_W'(d_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
+      o_const.p1_inc0     <= PHASE_W'(d0_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
       o_const.f_base      <= FBASE_W'((wide_t'(gd) <<< log2_n) >>> 7);
       o_const.row_lo      <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n - 1'b1));
       o_const.row_hi      <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n - 1'b1));

@@ -16,86 +16,121 @@ module rdg_nco
     input  phase_t                 i_start_step,
     input  phase_t                 i_inc0,
     input  phase_t                 i_inc_step,
-    input  logic                   i_jump,
     input  logic                   i_beat,
-    input  logic   [   LINE_W-1:0] i_line,
-    input  logic   [    POS_W-1:0] i_pos,
+    input  logic                   i_first,
+    input  logic                   i_before_jump,
     output phase_t [NUM_LANES-1:0] o_phase
 );
 
   localparam int LANE_W = $clog2(NUM_LANES);
-  localparam logic [POS_W-1:0] JUMP_POS = POS_W'(LAT_SIZE / 2);
+  localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int JUMP_SHIFT = LOG2_LAT;
 
   // ---------------------------------------------------------------------------
-  // Line bases
+  // Lane bases, set up over the three cycles after the pass start
   // ---------------------------------------------------------------------------
-  phase_t                 base_start_r;
-  phase_t                 base_inc_r;
-  phase_t [NUM_LANES-1:0] lane_start_ofs;
-  phase_t [NUM_LANES-1:0] lane_inc_ofs;
-  logic                   first_pos;
+  phase_t       start0_r;
+  phase_t       inc0_r;
+  phase_t       start_unit_r;
+  phase_t       inc_unit_r;
+  phase_t       start_step_r;
+  phase_t       inc_step_r;
+  phase_t       start_ofs_r  [NUM_LANES];
+  phase_t       inc_ofs_r    [NUM_LANES];
+  phase_t       start_sum_r  [NUM_LANES];
+  phase_t       inc_sum_r    [NUM_LANES];
+  phase_t       lane_start_r [NUM_LANES];
+  phase_t       lane_inc_r   [NUM_LANES];
+  logic   [2:0] setup_r;
+  logic         step;
 
-  assign first_pos = (i_pos == '0);
+  assign step = i_en && i_beat;
 
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_start_ofs[l] = i_start_step * PHASE_W'(l);
-      lane_inc_ofs[l]   = i_inc_step * PHASE_W'(l);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r <= '0;
+    end else begin
+      setup_r <= {setup_r[1:0], i_start};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      base_start_r <= '0;
-      base_inc_r   <= '0;
-    end else if (i_start) begin
-      base_start_r <= i_start0;
-      base_inc_r   <= i_inc0;
-    end else if (i_en && i_beat && first_pos) begin
-      base_start_r <= base_start_r + (i_start_step << LANE_W);
-      base_inc_r   <= base_inc_r + (i_inc_step << LANE_W);
+    if (i_start) begin
+      start0_r     <= i_start0;
+      inc0_r       <= i_inc0;
+      start_unit_r <= i_start_step;
+      inc_unit_r   <= i_inc_step;
+    end
+    if (setup_r[0]) begin
+      start_step_r <= start_unit_r << LANE_W;
+      inc_step_r   <= inc_unit_r << LANE_W;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        start_ofs_r[l] <= start_unit_r * PHASE_W'(l);
+        inc_ofs_r[l]   <= inc_unit_r * PHASE_W'(l);
+      end
+    end
+    if (setup_r[1]) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        start_sum_r[l] <= start0_r + start_ofs_r[l];
+        inc_sum_r[l]   <= inc0_r + inc_ofs_r[l];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (setup_r[2]) begin
+        lane_start_r[l] <= start_sum_r[l];
+        lane_inc_r[l]   <= inc_sum_r[l];
+      end else if (step && i_first) begin
+        lane_start_r[l] <= lane_start_r[l] + start_step_r;
+        lane_inc_r[l]   <= lane_inc_r[l] + inc_step_r;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Accumulators
   // ---------------------------------------------------------------------------
-  phase_t                 acc_r     [LINES_IN_FLIGHT];
-  phase_t                 inc_r     [LINES_IN_FLIGHT];
-  phase_t [NUM_LANES-1:0] phase_nxt;
-  phase_t [NUM_LANES-1:0] inc_nxt;
-  logic   [   LINE_W-1:0] line_idx  [      NUM_LANES];
+  // Each lane keeps its lines in a queue that turns by one slot per beat, so
+  // the head always holds the line of the current beat. An entry is used again
+  // only after SLOTS beats, and the jump of pass 4 is applied while it waits.
+  phase_t                 acc_r   [NUM_LANES][SLOTS];
+  phase_t                 inc_r   [NUM_LANES][SLOTS];
+  logic                   jump_r  [NUM_LANES][SLOTS];
   phase_t [NUM_LANES-1:0] phase_r;
 
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      line_idx[l] = i_line + LINE_W'(l);
-      if (first_pos) begin
-        phase_nxt[l] = base_start_r + lane_start_ofs[l];
-        inc_nxt[l]   = base_inc_r + lane_inc_ofs[l];
-      end else begin
-        phase_nxt[l] = acc_r[line_idx[l]];
-        inc_nxt[l]   = inc_r[line_idx[l]];
-      end
-      if (i_jump && (i_pos == JUMP_POS)) begin
-        phase_nxt[l] = phase_nxt[l] - (inc_nxt[l] << JUMP_SHIFT);
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
-    if (i_en && i_beat) begin
+    if (step) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        acc_r[line_idx[l]] <= phase_nxt[l] + inc_nxt[l];
-        inc_r[line_idx[l]] <= inc_nxt[l];
+        for (int s = 0; s < SLOTS - 2; s++) begin
+          acc_r[l][s]  <= acc_r[l][s+1];
+          inc_r[l][s]  <= inc_r[l][s+1];
+          jump_r[l][s] <= jump_r[l][s+1];
+        end
+
+        acc_r[l][SLOTS-2]  <= jump_r[l][SLOTS-1]
+            ? acc_r[l][SLOTS-1] - (inc_r[l][SLOTS-1] << JUMP_SHIFT) : acc_r[l][SLOTS-1];
+        inc_r[l][SLOTS-2] <= inc_r[l][SLOTS-1];
+        jump_r[l][SLOTS-2] <= 1'b0;
+
+        if (i_first) begin
+          acc_r[l][SLOTS-1] <= lane_start_r[l] + lane_inc_r[l];
+          inc_r[l][SLOTS-1] <= lane_inc_r[l];
+        end else begin
+          acc_r[l][SLOTS-1] <= acc_r[l][0] + inc_r[l][0];
+          inc_r[l][SLOTS-1] <= inc_r[l][0];
+        end
+        jump_r[l][SLOTS-1] <= i_before_jump;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      phase_r <= phase_nxt;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        phase_r[l] <= i_first ? lane_start_r[l] : acc_r[l][0];
+      end
     end
   end
 

@@ -24,34 +24,64 @@ module rdg_rotator
   // ---------------------------------------------------------------------------
   // Products and sums
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] re_cos_r;
-  logic signed [PROD_W-1:0] im_sin_r;
-  logic signed [PROD_W-1:0] re_sin_r;
-  logic signed [PROD_W-1:0] im_cos_r;
-  logic signed [PROD_W-1:0] re_cos2_r;
-  logic signed [PROD_W-1:0] im_sin2_r;
-  logic signed [PROD_W-1:0] re_sin2_r;
-  logic signed [PROD_W-1:0] im_cos2_r;
+  logic signed [PROD_W-1:0] re_cos;
+  logic signed [PROD_W-1:0] im_sin;
+  logic signed [PROD_W-1:0] re_sin;
+  logic signed [PROD_W-1:0] im_cos;
   logic signed [ SUM_W-1:0] sum_re_r;
   logic signed [ SUM_W-1:0] sum_im_r;
-  logic                     half_r    [1:3];
+  logic                     half_r   [1:3];
+
+  rdg_mul #(
+      .A_W(SAMPLE_W),
+      .B_W(TRIG_W)
+  ) u_re_cos (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (i_data.re),
+      .i_b   (i_cos),
+      .o_prod(re_cos)
+  );
+
+  rdg_mul #(
+      .A_W(SAMPLE_W),
+      .B_W(TRIG_W)
+  ) u_im_sin (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (i_data.im),
+      .i_b   (i_sin),
+      .o_prod(im_sin)
+  );
+
+  rdg_mul #(
+      .A_W(SAMPLE_W),
+      .B_W(TRIG_W)
+  ) u_re_sin (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (i_data.re),
+      .i_b   (i_sin),
+      .o_prod(re_sin)
+  );
+
+  rdg_mul #(
+      .A_W(SAMPLE_W),
+      .B_W(TRIG_W)
+  ) u_im_cos (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (i_data.im),
+      .i_b   (i_cos),
+      .o_prod(im_cos)
+  );
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      re_cos_r  <= i_data.re * i_cos;
-      im_sin_r  <= i_data.im * i_sin;
-      re_sin_r  <= i_data.re * i_sin;
-      im_cos_r  <= i_data.im * i_cos;
       half_r[1] <= i_half;
-
-      re_cos2_r <= re_cos_r;
-      im_sin2_r <= im_sin_r;
-      re_sin2_r <= re_sin_r;
-      im_cos2_r <= im_cos_r;
       half_r[2] <= half_r[1];
-
-      sum_re_r  <= SUM_W'(re_cos2_r) - SUM_W'(im_sin2_r);
-      sum_im_r  <= SUM_W'(re_sin2_r) + SUM_W'(im_cos2_r);
+      sum_re_r  <= SUM_W'(re_cos) - SUM_W'(im_sin);
+      sum_im_r  <= SUM_W'(re_sin) + SUM_W'(im_cos);
       half_r[3] <= half_r[2];
     end
   end

@@ -46,6 +46,7 @@ module rdg_steer
 );
 
   localparam int SINCOS_LAT = 6;
+  localparam int SETUP_CYCLES = 3;
   localparam int ROT_LAT = 4;
   localparam int PIPE_LAT = 1 + SINCOS_LAT + ROT_LAT;
   localparam int FIFO_DEPTH = 4;
@@ -57,24 +58,25 @@ module rdg_steer
   // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
-  logic                    active_r;
-  logic                    lateral_r;
-  logic    [  STRIP_W-1:0] strips_m1_r;
-  logic    [      POS_W:0] row_lo;
-  logic    [      POS_W:0] row_hi;
-  logic                    en;
-  logic                    beat;
-  logic    [  COUNT_W-1:0] fifo_count;
-  logic                    pop;
-  logic                    pop_end;
-  cplx16_t [NUM_LANES-1:0] out_data;
-  logic    [  STRIP_W-1:0] out_strip;
-  logic    [   LINE_W-1:0] out_line;
-  logic    [    POS_W-1:0] out_pos;
-  logic                    out_last;
-  logic    [    SAT_W-1:0] out_sat;
-  logic                    fifo_empty;
-  logic                    fifo_full;
+  logic                       active_r;
+  logic    [SETUP_CYCLES-1:0] armed_r;
+  logic                       lateral_r;
+  logic    [     STRIP_W-1:0] strips_m1_r;
+  logic    [         POS_W:0] row_lo;
+  logic    [         POS_W:0] row_hi;
+  logic                       en;
+  logic                       beat;
+  logic    [     COUNT_W-1:0] fifo_count;
+  logic                       pop;
+  logic                       pop_end;
+  cplx16_t [   NUM_LANES-1:0] out_data;
+  logic    [     STRIP_W-1:0] out_strip;
+  logic    [      LINE_W-1:0] out_line;
+  logic    [       POS_W-1:0] out_pos;
+  logic                       out_last;
+  logic    [       SAT_W-1:0] out_sat;
+  logic                       fifo_empty;
+  logic                       fifo_full;
 
   assign en      = (fifo_count < COUNT_W'(FIFO_DEPTH - 1));
   assign o_ready = active_r && en;
@@ -88,13 +90,23 @@ module rdg_steer
       lateral_r   <= 1'b0;
       strips_m1_r <= '0;
     end else if (i_start) begin
-      active_r <= 1'b1;
       lateral_r <= (i_pass == PASS_INV_LAT);
       strips_m1_r <= (i_pass == PASS_INV_LAT)
           ? STRIP_W'((1 << (i_const.log2_n - LOG2N_W'(4))) - 1)
           : STRIP_W'(NUM_CH / LINES_IN_FLIGHT - 1);
+    end else if (armed_r[SETUP_CYCLES-1]) begin
+      active_r <= 1'b1;
     end else if (pop_end) begin
       active_r <= 1'b0;
+    end
+  end
+
+  // The NCO sets up its lane bases in the cycles after the start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      armed_r <= '0;
+    end else begin
+      armed_r <= {armed_r[SETUP_CYCLES-2:0], i_start};
     end
   end
 
@@ -103,6 +115,38 @@ module rdg_steer
       o_done <= 1'b0;
     end else begin
       o_done <= pop_end;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  logic                    in_beat_r;
+  cplx16_t [NUM_LANES-1:0] in_data_r;
+  logic    [  STRIP_W-1:0] in_strip_r;
+  logic    [   LINE_W-1:0] in_line_r;
+  logic    [    POS_W-1:0] in_pos_r;
+  logic                    in_last_r;
+  logic                    in_first_r;
+  logic                    in_before_jump_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      in_beat_r <= 1'b0;
+    end else if (en) begin
+      in_beat_r <= beat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (en) begin
+      in_data_r <= i_data;
+      in_strip_r <= i_strip;
+      in_line_r <= i_line;
+      in_pos_r <= i_pos;
+      in_last_r <= i_last;
+      in_first_r <= (i_pos == '0);
+      in_before_jump_r <= lateral_r && (i_pos == POS_W'(LAT_SIZE / 2 - 1));
     end
   end
 
@@ -117,32 +161,49 @@ module rdg_steer
 
   assign row_lo = (POS_W + 1)'(i_const.row_lo);
   assign row_hi = (POS_W + 1)'(i_const.row_hi);
-  assign window_zero = !lateral_r && (({1'b0, i_pos} < row_lo) || ({1'b0, i_pos} > row_hi));
+  assign window_zero = !lateral_r && (({1'b0, in_pos_r} < row_lo) || ({1'b0, in_pos_r} > row_hi));
 
   rdg_nco #(
       .NUM_LANES(NUM_LANES)
   ) u_nco (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_en        (en),
-      .i_start     (i_start),
-      .i_start0    ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start0),
-      .i_start_step((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start_step),
-      .i_inc0      ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_inc0),
-      .i_inc_step  ((i_pass == PASS_INV_LAT) ? i_const.p4_slope : i_const.p1_inc_step),
-      .i_jump      (lateral_r),
-      .i_beat      (beat),
-      .i_line      (i_line),
-      .i_pos       (i_pos),
-      .o_phase     (nco_phase)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_en         (en),
+      .i_start      (i_start),
+      .i_start0     ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start0),
+      .i_start_step ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start_step),
+      .i_inc0       ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_inc0),
+      .i_inc_step   ((i_pass == PASS_INV_LAT) ? i_const.p4_slope : i_const.p1_inc_step),
+      .i_beat       (in_beat_r),
+      .i_first      (in_first_r),
+      .i_before_jump(in_before_jump_r),
+      .o_phase      (nco_phase)
   );
 
   always_ff @(posedge i_clk) begin
     if (en) begin
-      data_r <= i_data;
+      data_r <= in_data_r;
       zero_r <= window_zero;
-      meta_r <= {i_strip, i_line, i_pos, i_last};
+      meta_r <= {in_strip_r, in_line_r, in_pos_r, in_last_r};
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared request register
+  // ---------------------------------------------------------------------------
+  logic   share_req_r;
+  phase_t share_phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_req_r <= 1'b0;
+    end else begin
+      share_req_r <= i_share_valid && !active_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    share_phase_r <= i_share_phase;
   end
 
   // ---------------------------------------------------------------------------
@@ -161,7 +222,7 @@ module rdg_steer
     phase_t sincos_phase;
 
     if (l == 0) begin : g_shared
-      assign sincos_phase = active_r ? nco_phase[l] : i_share_phase;
+      assign sincos_phase = active_r ? nco_phase[l] : share_phase_r;
     end else begin : g_own
       assign sincos_phase = nco_phase[l];
     end
@@ -213,7 +274,7 @@ module rdg_steer
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
       .i_en   (en),
-      .i_data (beat),
+      .i_data (in_beat_r),
       .o_data (valid_out)
   );
 
@@ -236,7 +297,7 @@ module rdg_steer
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en),
-      .i_data (i_share_valid && !active_r),
+      .i_data (share_req_r),
       .o_data (share_out)
   );
 

@@ -4,7 +4,7 @@
 
 module rdg_recip #(
     parameter  int MANT_W         = 25,
-    parameter  int ITER_PER_STAGE = 3,
+    parameter  int ITER_PER_STAGE = 1,
     localparam int OUT_W          = MANT_W + 1,
     localparam int STAGES         = (OUT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE
 ) (

@@ -4,7 +4,7 @@
 
 module rdg_sqrt #(
     parameter  int IN_W           = 50,
-    parameter  int ITER_PER_STAGE = 3,
+    parameter  int ITER_PER_STAGE = 1,
     localparam int OUT_W          = IN_W / 2,
     localparam int STAGES         = (OUT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE
 ) (

@@ -8,7 +8,7 @@ module rdg_stolt
 #(
     parameter  int NUM_LANES      = 4,
     parameter  int FFT_MAX_LOG2   = 10,
-    parameter  int ITER_PER_STAGE = 3,
+    parameter  int ITER_PER_STAGE = 1,
     localparam int SAT_W          = $clog2(2 * NUM_LANES + 1)
 ) (
     input  logic                       i_clk,
@@ -164,26 +164,45 @@ module rdg_stolt
   // ---------------------------------------------------------------------------
   // Shared term a Fo^2
   // ---------------------------------------------------------------------------
-  logic signed [ FBASE_W-1:0] fo1_r;
-  logic        [    SQ_W-1:0] sq_r;
-  logic        [    SQ_W-1:0] sq2_r;
-  logic        [A_W+SQ_W-1:0] aq_r;
-  logic        [A_W+SQ_W-1:0] aq2_r;
-  logic        [     Q_W-1:0] q5;
-  logic        [  META_W-1:0] meta1_r;
+  logic signed [  FBASE_W-1:0] fo1_r;
+  // Fo is below 2^20 in magnitude, so its square fits 40 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [2*FBASE_W-1:0] fo_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ SQ_W+A_W+1:0] a_fo_sq;
+  logic        [      Q_W-1:0] q5;
+  logic        [   META_W-1:0] meta1_r;
 
   always_ff @(posedge i_clk) begin
     if (en) begin
       fo1_r   <= i_const.f_base + (FBASE_W'(is_pos_r) <<< 8);
       meta1_r <= {is_strip_r[2:0], is_pos_r, is_slot_r, is_last_strip, is_last_pass};
-      sq_r    <= SQ_W'(fo1_r * fo1_r);
-      sq2_r   <= sq_r;
-      aq_r    <= i_const.a * sq2_r;
-      aq2_r   <= aq_r;
     end
   end
 
-  assign q5 = Q_W'(aq2_r >> 16);
+  rdg_mul #(
+      .A_W(FBASE_W),
+      .B_W(FBASE_W)
+  ) u_fo_sq (
+      .i_clk (i_clk),
+      .i_en  (en),
+      .i_a   (fo1_r),
+      .i_b   (fo1_r),
+      .o_prod(fo_sq)
+  );
+
+  rdg_mul #(
+      .A_W(SQ_W + 1),
+      .B_W(A_W + 1)
+  ) u_a_fo_sq (
+      .i_clk (i_clk),
+      .i_en  (en),
+      .i_a   ($signed({1'b0, fo_sq[SQ_W-1:0]})),
+      .i_b   ($signed({1'b0, i_const.a})),
+      .o_prod(a_fo_sq)
+  );
+
+  assign q5 = Q_W'(a_fo_sq >>> 16);
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -295,6 +314,24 @@ module rdg_stolt
   end
 
   // ---------------------------------------------------------------------------
+  // Shared request register
+  // ---------------------------------------------------------------------------
+  logic              share_req_r;
+  logic [MANT_W-1:0] share_mant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      share_req_r <= 1'b0;
+    end else begin
+      share_req_r <= i_share_valid && !active_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    share_mant_r <= i_share_mant;
+  end
+
+  // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
   cplx16_t [NUM_LANES-1:0]      lane_data;
@@ -333,7 +370,7 @@ module rdg_stolt
         .i_wr_slot    (ld_slot_r),
         .i_wr_data    (i_data[l]),
         .i_share_sel  ((l == 0) && !active_r),
-        .i_share_mant (i_share_mant),
+        .i_share_mant (share_mant_r),
         .o_recip      (lane_recip[l]),
         .o_data       (lane_data[l]),
         .o_sat_count  (lane_sat[l])
@@ -348,7 +385,7 @@ module rdg_stolt
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en),
-      .i_data (i_share_valid && !active_r),
+      .i_data (share_req_r),
       .o_data (o_share_valid)
   );
 

@@ -9,7 +9,7 @@ module rdg_stolt_lane
     parameter  int NUM_LANES      = 4,
     parameter  int FFT_MAX_LOG2   = 10,
     parameter  int LANE           = 0,
-    parameter  int ITER_PER_STAGE = 3,
+    parameter  int ITER_PER_STAGE = 1,
     localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),
     localparam int Q_W            = RADICAND_W - 1
@@ -78,8 +78,10 @@ module rdg_stolt_lane
   logic signed [           7:0] kx1;
   logic        [          12:0] kx_sq;
   logic        [          12:0] kx_sq_r;
-  logic        [   BTERM_W-1:0] bterm_r;
-  logic        [   BTERM_W-1:0] bterm2_r;
+  // The product of two non-negative operands leaves its two top bits clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [   BTERM_W+1:0] bterm;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [   BTERM_W-1:0] bterm3_r;
   logic        [RADICAND_W-1:0] radicand_r;
 
@@ -87,12 +89,21 @@ module rdg_stolt_lane
   assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
   assign kx_sq = 13'(kx1 * kx1);
 
+  rdg_mul #(
+      .A_W(B_W + 1),
+      .B_W(14)
+  ) u_bterm (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   ($signed({1'b0, i_b_factor})),
+      .i_b   ($signed({1'b0, kx_sq_r})),
+      .o_prod(bterm)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       kx_sq_r    <= kx_sq;
-      bterm_r    <= kx_sq_r * i_b_factor;
-      bterm2_r   <= bterm_r;
-      bterm3_r   <= bterm2_r;
+      bterm3_r   <= BTERM_W'(bterm);
       radicand_r <= RADICAND_W'(i_q5) + RADICAND_W'(bterm3_r);
     end
   end
@@ -242,47 +253,68 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Interpolation
   // ---------------------------------------------------------------------------
-  logic odd17_r;
-  logic next17_r;
-  logic [MU_W-1:0] mu17_r;
-  logic [MU_W-1:0] mu18_r;
-  cplx16_t even_word;
-  cplx16_t odd_word;
-  cplx16_t x0_r;
-  cplx16_t x1_r;
-  cplx16_t x0_d[19:20];
-  logic signed [T_W-1:0] dprod_re_r;
-  logic signed [T_W-1:0] dprod_im_r;
-  logic signed [T_W-1:0] dprod2_re_r;
-  logic signed [T_W-1:0] dprod2_im_r;
-  logic signed [T_W-1:0] t_re_r;
-  logic signed [T_W-1:0] t_im_r;
+  logic                            odd17_r;
+  logic                            next17_r;
+  logic        [         MU_W-1:0] mu17_r;
+  logic        [         MU_W-1:0] mu18_r;
+  cplx16_t                         even_word;
+  cplx16_t                         odd_word;
+  cplx16_t                         x0_word;
+  cplx16_t                         x1_word;
+  cplx16_t                         x0_r;
+  cplx16_t                         x0_d      [19:20];
+  logic signed [       SAMPLE_W:0] diff_re_r;
+  logic signed [       SAMPLE_W:0] diff_im_r;
+  logic signed [SAMPLE_W+MU_W+1:0] dprod_re;
+  logic signed [SAMPLE_W+MU_W+1:0] dprod_im;
+  logic signed [          T_W-1:0] t_re_r;
+  logic signed [          T_W-1:0] t_im_r;
 
   assign even_word = rd_d1_r ? even_rdata : even_hold_r;
   assign odd_word  = rd_d1_r ? odd_rdata : odd_hold_r;
+  assign x0_word   = odd17_r ? odd_word : even_word;
+  assign x1_word   = !next17_r ? '0 : (odd17_r ? even_word : odd_word);
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      odd17_r     <= j0_r[0];
-      next17_r    <= has_next_r;
-      mu17_r      <= mu_r;
+      odd17_r   <= j0_r[0];
+      next17_r  <= has_next_r;
+      mu17_r    <= mu_r;
 
-      x0_r        <= odd17_r ? odd_word : even_word;
-      x1_r        <= !next17_r ? '0 : (odd17_r ? even_word : odd_word);
-      mu18_r      <= mu17_r;
+      x0_r      <= x0_word;
+      diff_re_r <= (SAMPLE_W + 1)'(x1_word.re) - (SAMPLE_W + 1)'(x0_word.re);
+      diff_im_r <= (SAMPLE_W + 1)'(x1_word.im) - (SAMPLE_W + 1)'(x0_word.im);
+      mu18_r    <= mu17_r;
 
-      dprod_re_r  <= (T_W'(x1_r.re) - T_W'(x0_r.re)) * T_W'($signed({1'b0, mu18_r}));
-      dprod_im_r  <= (T_W'(x1_r.im) - T_W'(x0_r.im)) * T_W'($signed({1'b0, mu18_r}));
-      x0_d[19]    <= x0_r;
+      x0_d[19]  <= x0_r;
+      x0_d[20]  <= x0_d[19];
 
-      dprod2_re_r <= dprod_re_r;
-      dprod2_im_r <= dprod_im_r;
-      x0_d[20]    <= x0_d[19];
-
-      t_re_r      <= (T_W'(x0_d[20].re) <<< MU_W) + dprod2_re_r;
-      t_im_r      <= (T_W'(x0_d[20].im) <<< MU_W) + dprod2_im_r;
+      t_re_r    <= (T_W'(x0_d[20].re) <<< MU_W) + T_W'(dprod_re);
+      t_im_r    <= (T_W'(x0_d[20].im) <<< MU_W) + T_W'(dprod_im);
     end
   end
+
+  rdg_mul #(
+      .A_W(SAMPLE_W + 1),
+      .B_W(MU_W + 1)
+  ) u_dprod_re (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (diff_re_r),
+      .i_b   ($signed({1'b0, mu18_r})),
+      .o_prod(dprod_re)
+  );
+
+  rdg_mul #(
+      .A_W(SAMPLE_W + 1),
+      .B_W(MU_W + 1)
+  ) u_dprod_im (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (diff_im_r),
+      .i_b   ($signed({1'b0, mu18_r})),
+      .o_prod(dprod_im)
+  );
 
   // ---------------------------------------------------------------------------
   // Obliquity weight
@@ -291,8 +323,7 @@ module rdg_stolt_lane
   logic [RECIP_W-1:0] recip;
   logic [FO_W-1:0] fo_y;
   logic [4:0] msb_y;
-  logic [FO_W+RECIP_W-1:0] wprod_r;
-  logic [FO_W+RECIP_W-1:0] wprod2_r;
+  logic signed [FO_W+RECIP_W+1:0] wprod;
   logic [4:0] msb_w1_r;
   logic [4:0] msb_w2_r;
   logic [WGT_W-1:0] weight_r;
@@ -322,13 +353,22 @@ module rdg_stolt_lane
       .o_data ({fo_y, msb_y})
   );
 
+  rdg_mul #(
+      .A_W(RECIP_W + 1),
+      .B_W(FO_W + 1)
+  ) u_wprod (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   ($signed({1'b0, recip})),
+      .i_b   ($signed({1'b0, fo_y})),
+      .o_prod(wprod)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      wprod_r  <= fo_y * recip;
       msb_w1_r <= msb_y;
-      wprod2_r <= wprod_r;
       msb_w2_r <= msb_w1_r;
-      weight_r <= WGT_W'(wprod2_r >> (msb_w2_r + 5'd4));
+      weight_r <= WGT_W'(wprod >>> (msb_w2_r + 5'd4));
     end
   end
 
@@ -337,10 +377,8 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   logic signed [T_W-1:0] t_re_w;
   logic signed [T_W-1:0] t_im_w;
-  logic signed [UPROD_W-1:0] uprod_re_r;
-  logic signed [UPROD_W-1:0] uprod_im_r;
-  logic signed [UPROD_W-1:0] uprod2_re_r;
-  logic signed [UPROD_W-1:0] uprod2_im_r;
+  logic signed [UPROD_W:0] uprod_re;
+  logic signed [UPROD_W:0] uprod_im;
   cplx16_t u_r;
 
   rdg_en_delay #(
@@ -354,22 +392,42 @@ module rdg_stolt_lane
       .o_data ({t_re_w, t_im_w})
   );
 
+  rdg_mul #(
+      .A_W(T_W),
+      .B_W(WGT_W + 1)
+  ) u_uprod_re (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (t_re_w),
+      .i_b   ($signed({1'b0, weight_r})),
+      .o_prod(uprod_re)
+  );
+
+  rdg_mul #(
+      .A_W(T_W),
+      .B_W(WGT_W + 1)
+  ) u_uprod_im (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   (t_im_w),
+      .i_b   ($signed({1'b0, weight_r})),
+      .o_prod(uprod_im)
+  );
+
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      uprod_re_r  <= t_re_w * $signed({1'b0, weight_r});
-      uprod_im_r  <= t_im_w * $signed({1'b0, weight_r});
-      uprod2_re_r <= uprod_re_r;
-      uprod2_im_r <= uprod_im_r;
-      u_r.re      <= SAMPLE_W'((uprod2_re_r + UPROD_W'(1 << 29)) >>> 30);
-      u_r.im      <= SAMPLE_W'((uprod2_im_r + UPROD_W'(1 << 29)) >>> 30);
+      u_r.re <= SAMPLE_W'((uprod_re + (UPROD_W + 1)'(1 << 29)) >>> 30);
+      u_r.im <= SAMPLE_W'((uprod_im + (UPROD_W + 1)'(1 << 29)) >>> 30);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Centring phase and rotation
   // ---------------------------------------------------------------------------
-  logic [ROOT_W+RSTEP_W-1:0] pprod_r;
-  logic [ROOT_W+RSTEP_W-1:0] pprod2_r;
+  // Only the fraction of a turn is kept from the centring product
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ROOT_W+RSTEP_W+1:0] pprod;
+  /* verilator lint_on UNUSEDSIGNAL */
   phase_t restore_phase;
   trig_t sc_cos;
   trig_t sc_sin;
@@ -379,14 +437,18 @@ module rdg_stolt_lane
   logic [1:0] rot_sat;
   logic bin_valid_out;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      pprod_r  <= fs_r * i_rstep;
-      pprod2_r <= pprod_r;
-    end
-  end
+  rdg_mul #(
+      .A_W(ROOT_W + 1),
+      .B_W(RSTEP_W + 1)
+  ) u_pprod (
+      .i_clk (i_clk),
+      .i_en  (i_en),
+      .i_a   ($signed({1'b0, fs_r})),
+      .i_b   ($signed({1'b0, i_rstep})),
+      .o_prod(pprod)
+  );
 
-  assign restore_phase = PHASE_W'(-(PHASE_W'(pprod2_r) << 17));
+  assign restore_phase = PHASE_W'(-(PHASE_W'(pprod) << (PHASE_W - 23)));
 
   rdg_sincos u_sincos (
       .i_clk  (i_clk),

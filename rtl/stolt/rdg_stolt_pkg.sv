@@ -10,7 +10,7 @@ package rdg_stolt_pkg;
   // Number formats
   // ---------------------------------------------------------------------------
   localparam int STRIP_W = 6;
-  localparam int PHASE_W = 40;
+  localparam int PHASE_W = 32;
   localparam int TRIG_W = 20;
   localparam int TRIG_FRAC = 18;
   localparam int A_W = 26;

@@ -12,7 +12,7 @@ module tb_steer #(
   localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int SAT_W = $clog2(2 * NUM_LANES + 1);
   localparam int WATCHDOG = 200000;
-  localparam longint unsigned PHASE_MASK = 64'hFF_FFFF_FFFF;
+  localparam longint unsigned PHASE_MASK = 64'hFFFF_FFFF;
 
   logic                       clk;
   logic                       rst_n;
@@ -100,7 +100,7 @@ module tb_steer #(
     end
   end
 
-  function automatic longint unsigned rand40();
+  function automatic longint unsigned rand_phase();
     return {$urandom, $urandom} & PHASE_MASK;
   endfunction
 
@@ -272,7 +272,7 @@ module tb_steer #(
       longint unsigned phase;
       int cos_v;
       int sin_v;
-      phase = (i < 8) ? (longint'(i) << 37) : rand40();
+      phase = (i < 8) ? (longint'(i) << 29) : rand_phase();
       share_valid <= 1'b1;
       share_phase <= PHASE_W'(phase);
       @(posedge clk);
@@ -314,11 +314,11 @@ module tb_steer #(
 
     // Random phase constants exercise the full mod 2^40 arithmetic
     jc = '0;
-    jc.p1_start0 = PHASE_W'(rand40());
-    jc.p1_start_step = PHASE_W'(rand40());
-    jc.p1_inc0 = PHASE_W'(rand40());
-    jc.p1_inc_step = PHASE_W'(rand40());
-    jc.p4_slope = PHASE_W'(rand40());
+    jc.p1_start0 = PHASE_W'(rand_phase());
+    jc.p1_start_step = PHASE_W'(rand_phase());
+    jc.p1_inc0 = PHASE_W'(rand_phase());
+    jc.p1_inc_step = PHASE_W'(rand_phase());
+    jc.p4_slope = PHASE_W'(rand_phase());
     jc.row_lo = ROW_W'(n_points / 8);
     jc.row_hi = ROW_W'(n_points - n_points / 4);
     jc.log2_n = LOG2N_W'(log2_n);
@@ -342,11 +342,11 @@ module tb_steer #(
       "tone": begin
         // Steering phases of 20 degrees on a 0.3 mm, 20 MHz array
         jc.p1_inc_step =
-            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * (2.0 ** 40) / n_points));
+            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * (2.0 ** 32) / n_points));
         jc.p1_start_step =
-            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.5 * (2.0 ** 40)));
+            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.5 * (2.0 ** 32)));
         jc.p1_start0 = '0;
-        jc.p1_inc0 = PHASE_W'(longint'(0.5 * (2.0 ** 40)));
+        jc.p1_inc0 = PHASE_W'(longint'(0.5 * (2.0 ** 32)));
         jc.row_lo = '0;
         jc.row_hi = ROW_W'(n_points - 1);
         run_pass(PASS_AXIAL, 1);

@@ -78,7 +78,7 @@ package rdg_stolt_model_pkg;
     int cos0;
     int sin0;
     longint angle;
-    top      = (phase >> 16) & 64'hFF_FFFF;
+    top      = (phase >> 8) & 64'hFF_FFFF;
     rounded  = (top + 2048) & 64'hFF_FFFF;
     index    = int'(rounded >> 12);
     residual = int'(rounded & 4095) - 2048;
@@ -184,7 +184,7 @@ package rdg_stolt_model_pkg;
     u.re   = int'(rnd(wide_t'(t_re) * longint'(weight), 30));
     u.im   = int'(rnd(wide_t'(t_im) * longint'(weight), 30));
 
-    phase  = (-((fs * k.rstep) << 17)) & 64'hFF_FFFF_FFFF;
+    phase  = (-((fs * k.rstep) << 9)) & 64'hFFFF_FFFF;
     sincos(phase, cos_v, sin_v);
     result.y = rotate(u, cos_v, sin_v, 0, sat_count);
     return result;

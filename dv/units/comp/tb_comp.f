@@ -1,0 +1,9 @@
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/comp/comp.f
+dv/units/comp/rdg_comp_model_pkg.sv
+dv/units/comp/tb_comp_mem.sv
+dv/units/comp/tb_comp.sv
+dv/units/comp/tb_comp_l2.sv
+dv/units/comp/tb_img_out.sv
+dv/units/comp/tb_img_out_l2.sv

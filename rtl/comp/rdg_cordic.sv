@@ -1,0 +1,149 @@
+// =============================================================================
+// rdg_cordic.sv : pipelined CORDIC magnitude of one pixel
+// =============================================================================
+
+module rdg_cordic
+  import rdg_pkg::*;
+  import rdg_comp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    input logic    i_valid,
+    input cplx32_t i_data,
+
+    output logic                  o_valid,
+    output logic      [MAG_W-1:0] o_mag,
+    output norm_exp_t             o_exp
+);
+
+  localparam int STAGES = 4 + CORDIC_ITER;
+
+  typedef logic [ACC_W-1:0] mag32_t;
+  typedef logic signed [CORDIC_W-1:0] cordic_t;
+
+  logic [STAGES-1:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-2:0], i_valid};
+    end
+  end
+
+  assign o_valid = valid_r[STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Absolute values
+  // ---------------------------------------------------------------------------
+  // The magnitude of -2^31 is 2^31, which still fits 32 unsigned bits
+  mag32_t abs_re_r;
+  mag32_t abs_im_r;
+
+  always_ff @(posedge i_clk) begin
+    abs_re_r <= i_data.re[ACC_W-1] ? mag32_t'(-i_data.re) : mag32_t'(i_data.re);
+    abs_im_r <= i_data.im[ACC_W-1] ? mag32_t'(-i_data.im) : mag32_t'(i_data.im);
+  end
+
+  // ---------------------------------------------------------------------------
+  // First octant
+  // ---------------------------------------------------------------------------
+  // A zero pixel is taken as a magnitude of 1, the smallest the log can show
+  mag32_t big_r;
+  mag32_t small_r;
+
+  always_ff @(posedge i_clk) begin
+    if (abs_re_r >= abs_im_r) begin
+      big_r   <= (abs_re_r == '0) ? mag32_t'(1) : abs_re_r;
+      small_r <= abs_im_r;
+    end else begin
+      big_r   <= abs_im_r;
+      small_r <= abs_re_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leading zeros
+  // ---------------------------------------------------------------------------
+  logic   [LZ_W-1:0] lz;
+  logic   [LZ_W-1:0] lz_r;
+  mag32_t            big_q_r;
+  mag32_t            small_q_r;
+
+  always_comb begin
+    lz = '0;
+    for (int bit_pos = 0; bit_pos < ACC_W; bit_pos++) begin
+      if (big_r[bit_pos]) begin
+        lz = LZ_W'(ACC_W - 1 - bit_pos);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lz_r      <= lz;
+    big_q_r   <= big_r;
+    small_q_r <= small_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalization
+  // ---------------------------------------------------------------------------
+  // Both parts shift by the same amount, so the larger one keeps MANT_W
+  // significant bits and the exponent records the shift
+  // Bits below the mantissa are dropped, which is the rounding the
+  // arithmetic specifies
+  /* verilator lint_off UNUSEDSIGNAL */
+  mag32_t    big_shift;
+  mag32_t    small_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cordic_t   x_r         [CORDIC_ITER+1];
+  cordic_t   y_r         [CORDIC_ITER+1];
+  norm_exp_t exp_r       [CORDIC_ITER+1];
+
+  assign big_shift   = big_q_r << lz_r;
+  assign small_shift = small_q_r << lz_r;
+
+  always_ff @(posedge i_clk) begin
+    x_r[0]   <= cordic_t'({big_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
+    y_r[0]   <= cordic_t'({small_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
+    exp_r[0] <= norm_exp_t'(ACC_W - MANT_W) - norm_exp_t'(lz_r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Vectoring iterations
+  // ---------------------------------------------------------------------------
+  for (genvar iter = 0; iter < CORDIC_ITER; iter++) begin : g_iter
+    always_ff @(posedge i_clk) begin
+      if (!y_r[iter][CORDIC_W-1]) begin
+        x_r[iter+1] <= x_r[iter] + (y_r[iter] >>> iter);
+        y_r[iter+1] <= y_r[iter] - (x_r[iter] >>> iter);
+      end else begin
+        x_r[iter+1] <= x_r[iter] - (y_r[iter] >>> iter);
+        y_r[iter+1] <= y_r[iter] + (x_r[iter] >>> iter);
+      end
+      exp_r[iter+1] <= exp_r[iter];
+    end
+  end
+
+  assign o_mag = x_r[CORDIC_ITER][MAG_W-1:0];
+  assign o_exp = exp_r[CORDIC_ITER];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The magnitude of a normalized pixel has its leading one at bit 21 to 23
+  a_mag_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> !x_r[CORDIC_ITER][CORDIC_W-1] && (o_mag[MAG_W-1:MAG_MSB_MIN] != '0))
+  else $error("%m: magnitude %h outside its normalized range", o_mag);
+
+  a_exp_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> (o_exp >= norm_exp_t'(1 - MANT_W)) && (o_exp <= norm_exp_t'(ACC_W - MANT_W)))
+  else $error("%m: normalization exponent %0d out of range", o_exp);
+`endif
+
+endmodule

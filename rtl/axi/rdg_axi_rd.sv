@@ -166,6 +166,14 @@ module rdg_axi_rd
 
     assign client_ar = i_ar[c];
 
+    // The previous value is kept in a register that only the assertion reads,
+    // because Verilator 5.052 mis-samples $stable of this copy
+    axi_ax_t client_ar_past_r;
+
+    always_ff @(posedge i_clk) begin
+      client_ar_past_r <= client_ar;
+    end
+
     a_client_burst :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ar_valid[c] |-> (i_ar[c].len <= AXI_LEN_W'(MAX_LEN)) &&
@@ -178,9 +186,7 @@ module rdg_axi_rd
 
     a_client_ar_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_ar_valid[c] && !o_ar_ready[c]) |=> i_ar_valid[c] && $stable(
-        client_ar
-    ))
+        (i_ar_valid[c] && !o_ar_ready[c]) |=> i_ar_valid[c] && (client_ar == client_ar_past_r))
     else $error("%m: read client %0d withdrew or changed its AR request", c);
   end
 

@@ -342,6 +342,16 @@ module rdg_axi_wr
     assign client_aw = i_aw[c];
     assign client_w  = i_w[c];
 
+    // The previous values are kept in registers that only the assertions
+    // read, because Verilator 5.052 mis-samples $stable of these copies
+    axi_ax_t client_aw_past_r;
+    axi_w_t  client_w_past_r;
+
+    always_ff @(posedge i_clk) begin
+      client_aw_past_r <= client_aw;
+      client_w_past_r  <= client_w;
+    end
+
     a_client_id :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_aw_valid[c] |-> (i_aw[c].id == write_id(
@@ -361,16 +371,12 @@ module rdg_axi_wr
 
     a_client_aw_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_aw_valid[c] && !o_aw_ready[c]) |=> i_aw_valid[c] && $stable(
-        client_aw
-    ))
+        (i_aw_valid[c] && !o_aw_ready[c]) |=> i_aw_valid[c] && (client_aw == client_aw_past_r))
     else $error("%m: write client %0d withdrew or changed its AW request", c);
 
     a_client_w_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_w_valid[c] && !o_w_ready[c]) |=> i_w_valid[c] && $stable(
-        client_w
-    ))
+        (i_w_valid[c] && !o_w_ready[c]) |=> i_w_valid[c] && (client_w == client_w_past_r))
     else $error("%m: write client %0d withdrew or changed its W beat", c);
 
     a_fault_order :

@@ -10,118 +10,223 @@ module tb_axi_mgr;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int     WATCHDOG    = 400_000;
-  localparam longint WIN_SPAN    = 64'h8_0100;
-  localparam longint READ_BASE   = 64'h80_0000_0000 - 64'h100_0000;
+  localparam int WATCHDOG = 400_000;
+  localparam longint WIN_SPAN = 64'h8_0100;
+  localparam longint READ_BASE = 64'h80_0000_0000 - 64'h100_0000;
 
-  int bursts_per_client;
-  int ready_pct;
-  int lat_min;
-  int lat_max;
-  int fault_pct;
-  int err_on;
-  int reset_at;
-  int expect_full;
+  int                            bursts_per_client;
+  int                            ready_pct;
+  int                            lat_min;
+  int                            lat_max;
+  int                            fault_pct;
+  int                            err_on;
+  int                            reset_at;
+  int                            expect_full;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                    clk = 1'b0;
-  logic                    rst_n;
-  logic [NUM_WCLIENTS-1:0] aw_valid;
-  axi_ax_t                 aw             [NUM_WCLIENTS];
-  logic [NUM_WCLIENTS-1:0] aw_ready;
-  logic [NUM_WCLIENTS-1:0] w_valid;
-  axi_w_t                  w              [NUM_WCLIENTS];
-  logic [NUM_WCLIENTS-1:0] w_ready;
-  logic [NUM_WCLIENTS-1:0] b_valid;
-  axi_b_t                  b              [NUM_WCLIENTS];
-  guard_win_t              guard          [NUM_WCLIENTS][GUARD_WINS];
-  logic                    guard_fault;
-  wclient_e                guard_client;
-  logic [NUM_RCLIENTS-1:0] ar_valid;
-  axi_ax_t                 ar             [NUM_RCLIENTS];
-  logic [NUM_RCLIENTS-1:0] ar_ready;
-  logic [NUM_RCLIENTS-1:0] r_valid;
-  axi_r_t                  r;
-  logic [AXI_ID_W-1:0]     awid;
-  logic [AXI_ADDR_W-1:0]   awaddr;
-  logic [AXI_LEN_W-1:0]    awlen;
-  logic [2:0]              awsize;
-  logic [1:0]              awburst;
-  logic                    awvalid;
-  logic                    awready;
-  logic [AXI_DATA_W-1:0]   wdata;
-  logic [AXI_STRB_W-1:0]   wstrb;
-  logic                    wlast;
-  logic                    wvalid;
-  logic                    wready;
-  logic [AXI_ID_W-1:0]     bid;
-  logic [1:0]              bresp;
-  logic                    bvalid;
-  logic                    bready;
-  logic [AXI_ID_W-1:0]     arid;
-  logic [AXI_ADDR_W-1:0]   araddr;
-  logic [AXI_LEN_W-1:0]    arlen;
-  logic [2:0]              arsize;
-  logic [1:0]              arburst;
-  logic                    arvalid;
-  logic                    arready;
-  logic [AXI_ID_W-1:0]     rid;
-  logic [AXI_DATA_W-1:0]   rdata;
-  logic [1:0]              rresp;
-  logic                    rlast;
-  logic                    rvalid;
-  logic                    rready;
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  logic       [NUM_WCLIENTS-1:0] aw_valid;
+  axi_ax_t                       aw                [NUM_WCLIENTS];
+  logic       [NUM_WCLIENTS-1:0] aw_ready;
+  logic       [NUM_WCLIENTS-1:0] w_valid;
+  axi_w_t                        w                 [NUM_WCLIENTS];
+  logic       [NUM_WCLIENTS-1:0] w_ready;
+  logic       [NUM_WCLIENTS-1:0] b_valid;
+  axi_b_t                        b                 [NUM_WCLIENTS];
+  guard_win_t                    guard             [NUM_WCLIENTS] [GUARD_WINS];
+  logic                          guard_fault;
+  wclient_e                      guard_client;
+  logic       [NUM_RCLIENTS-1:0] ar_valid;
+  axi_ax_t                       ar                [NUM_RCLIENTS];
+  logic       [NUM_RCLIENTS-1:0] ar_ready;
+  logic       [NUM_RCLIENTS-1:0] r_valid;
+  axi_r_t                        r;
+  logic       [    AXI_ID_W-1:0] awid;
+  logic       [  AXI_ADDR_W-1:0] awaddr;
+  logic       [   AXI_LEN_W-1:0] awlen;
+  logic       [             2:0] awsize;
+  logic       [             1:0] awburst;
+  logic                          awvalid;
+  logic                          awready;
+  logic       [  AXI_DATA_W-1:0] wdata;
+  logic       [  AXI_STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          wvalid;
+  logic                          wready;
+  logic       [    AXI_ID_W-1:0] bid;
+  logic       [             1:0] bresp;
+  logic                          bvalid;
+  logic                          bready;
+  logic       [    AXI_ID_W-1:0] arid;
+  logic       [  AXI_ADDR_W-1:0] araddr;
+  logic       [   AXI_LEN_W-1:0] arlen;
+  logic       [             2:0] arsize;
+  logic       [             1:0] arburst;
+  logic                          arvalid;
+  logic                          arready;
+  logic       [    AXI_ID_W-1:0] rid;
+  logic       [  AXI_DATA_W-1:0] rdata;
+  logic       [             1:0] rresp;
+  logic                          rlast;
+  logic                          rvalid;
+  logic                          rready;
+
+  // DUT inputs change only at the falling edge, half a cycle after the
+  // processes of the rising edge have set them, and the DUT outputs are
+  // sampled two time units later. No process of the rising edge then races
+  // the DUT or its assertions.
+  logic                          rst_n_pin = 1'b0;
+  logic       [NUM_WCLIENTS-1:0] aw_valid_pin;
+  axi_ax_t                       aw_pin            [NUM_WCLIENTS];
+  logic       [NUM_WCLIENTS-1:0] w_valid_pin;
+  axi_w_t                        w_pin             [NUM_WCLIENTS];
+  guard_win_t                    guard_pin         [NUM_WCLIENTS] [GUARD_WINS];
+  logic       [NUM_RCLIENTS-1:0] ar_valid_pin;
+  axi_ax_t                       ar_pin            [NUM_RCLIENTS];
+  logic                          awready_pin;
+  logic                          wready_pin;
+  logic       [    AXI_ID_W-1:0] bid_pin;
+  logic       [             1:0] bresp_pin;
+  logic                          bvalid_pin;
+  logic                          arready_pin;
+  logic       [    AXI_ID_W-1:0] rid_pin;
+  logic       [  AXI_DATA_W-1:0] rdata_pin;
+  logic       [             1:0] rresp_pin;
+  logic                          rlast_pin;
+  logic                          rvalid_pin;
+
+  always @(negedge clk) begin
+    rst_n_pin <= rst_n;
+    aw_valid_pin <= aw_valid;
+    for (int c = 0; c < NUM_WCLIENTS; c++) aw_pin[c] <= aw[c];
+    w_valid_pin <= w_valid;
+    for (int c = 0; c < NUM_WCLIENTS; c++) w_pin[c] <= w[c];
+    for (int c = 0; c < NUM_WCLIENTS; c++) guard_pin[c] <= guard[c];
+    ar_valid_pin <= ar_valid;
+    for (int c = 0; c < NUM_RCLIENTS; c++) ar_pin[c] <= ar[c];
+    awready_pin <= awready;
+    wready_pin <= wready;
+    bid_pin <= bid;
+    bresp_pin <= bresp;
+    bvalid_pin <= bvalid;
+    arready_pin <= arready;
+    rid_pin <= rid;
+    rdata_pin <= rdata;
+    rresp_pin <= rresp;
+    rlast_pin <= rlast;
+    rvalid_pin <= rvalid;
+  end
+
+  logic     [NUM_WCLIENTS-1:0] aw_ready_dut;
+  logic     [NUM_WCLIENTS-1:0] w_ready_dut;
+  logic     [NUM_WCLIENTS-1:0] b_valid_dut;
+  axi_b_t                      b_dut            [NUM_WCLIENTS];
+  logic                        guard_fault_dut;
+  wclient_e                    guard_client_dut;
+  logic     [NUM_RCLIENTS-1:0] ar_ready_dut;
+  logic     [NUM_RCLIENTS-1:0] r_valid_dut;
+  axi_r_t                      r_dut;
+  logic     [    AXI_ID_W-1:0] awid_dut;
+  logic     [  AXI_ADDR_W-1:0] awaddr_dut;
+  logic     [   AXI_LEN_W-1:0] awlen_dut;
+  logic     [             2:0] awsize_dut;
+  logic     [             1:0] awburst_dut;
+  logic                        awvalid_dut;
+  logic     [  AXI_DATA_W-1:0] wdata_dut;
+  logic     [  AXI_STRB_W-1:0] wstrb_dut;
+  logic                        wlast_dut;
+  logic                        wvalid_dut;
+  logic                        bready_dut;
+  logic     [    AXI_ID_W-1:0] arid_dut;
+  logic     [  AXI_ADDR_W-1:0] araddr_dut;
+  logic     [   AXI_LEN_W-1:0] arlen_dut;
+  logic     [             2:0] arsize_dut;
+  logic     [             1:0] arburst_dut;
+  logic                        arvalid_dut;
+  logic                        rready_dut;
+
+  always @(negedge clk) begin
+    #2;
+    aw_ready <= aw_ready_dut;
+    w_ready  <= w_ready_dut;
+    b_valid  <= b_valid_dut;
+    for (int c = 0; c < NUM_WCLIENTS; c++) b[c] <= b_dut[c];
+    guard_fault  <= guard_fault_dut;
+    guard_client <= guard_client_dut;
+    ar_ready     <= ar_ready_dut;
+    r_valid      <= r_valid_dut;
+    r            <= r_dut;
+    awid         <= awid_dut;
+    awaddr       <= awaddr_dut;
+    awlen        <= awlen_dut;
+    awsize       <= awsize_dut;
+    awburst      <= awburst_dut;
+    awvalid      <= awvalid_dut;
+    wdata        <= wdata_dut;
+    wstrb        <= wstrb_dut;
+    wlast        <= wlast_dut;
+    wvalid       <= wvalid_dut;
+    bready       <= bready_dut;
+    arid         <= arid_dut;
+    araddr       <= araddr_dut;
+    arlen        <= arlen_dut;
+    arsize       <= arsize_dut;
+    arburst      <= arburst_dut;
+    arvalid      <= arvalid_dut;
+    rready       <= rready_dut;
+  end
 
   rdg_axi_mgr u_dut (
       .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_aw_valid    (aw_valid),
-      .i_aw          (aw),
-      .o_aw_ready    (aw_ready),
-      .i_w_valid     (w_valid),
-      .i_w           (w),
-      .o_w_ready     (w_ready),
-      .o_b_valid     (b_valid),
-      .o_b           (b),
-      .i_guard       (guard),
-      .o_guard_fault (guard_fault),
-      .o_guard_client(guard_client),
-      .i_ar_valid    (ar_valid),
-      .i_ar          (ar),
-      .o_ar_ready    (ar_ready),
-      .o_r_valid     (r_valid),
-      .o_r           (r),
-      .o_axi_awid    (awid),
-      .o_axi_awaddr  (awaddr),
-      .o_axi_awlen   (awlen),
-      .o_axi_awsize  (awsize),
-      .o_axi_awburst (awburst),
-      .o_axi_awvalid (awvalid),
-      .i_axi_awready (awready),
-      .o_axi_wdata   (wdata),
-      .o_axi_wstrb   (wstrb),
-      .o_axi_wlast   (wlast),
-      .o_axi_wvalid  (wvalid),
-      .i_axi_wready  (wready),
-      .i_axi_bid     (bid),
-      .i_axi_bresp   (bresp),
-      .i_axi_bvalid  (bvalid),
-      .o_axi_bready  (bready),
-      .o_axi_arid    (arid),
-      .o_axi_araddr  (araddr),
-      .o_axi_arlen   (arlen),
-      .o_axi_arsize  (arsize),
-      .o_axi_arburst (arburst),
-      .o_axi_arvalid (arvalid),
-      .i_axi_arready (arready),
-      .i_axi_rid     (rid),
-      .i_axi_rdata   (rdata),
-      .i_axi_rresp   (rresp),
-      .i_axi_rlast   (rlast),
-      .i_axi_rvalid  (rvalid),
-      .o_axi_rready  (rready)
+      .i_rst_n       (rst_n_pin),
+      .i_aw_valid    (aw_valid_pin),
+      .i_aw          (aw_pin),
+      .o_aw_ready    (aw_ready_dut),
+      .i_w_valid     (w_valid_pin),
+      .i_w           (w_pin),
+      .o_w_ready     (w_ready_dut),
+      .o_b_valid     (b_valid_dut),
+      .o_b           (b_dut),
+      .i_guard       (guard_pin),
+      .o_guard_fault (guard_fault_dut),
+      .o_guard_client(guard_client_dut),
+      .i_ar_valid    (ar_valid_pin),
+      .i_ar          (ar_pin),
+      .o_ar_ready    (ar_ready_dut),
+      .o_r_valid     (r_valid_dut),
+      .o_r           (r_dut),
+      .o_axi_awid    (awid_dut),
+      .o_axi_awaddr  (awaddr_dut),
+      .o_axi_awlen   (awlen_dut),
+      .o_axi_awsize  (awsize_dut),
+      .o_axi_awburst (awburst_dut),
+      .o_axi_awvalid (awvalid_dut),
+      .i_axi_awready (awready_pin),
+      .o_axi_wdata   (wdata_dut),
+      .o_axi_wstrb   (wstrb_dut),
+      .o_axi_wlast   (wlast_dut),
+      .o_axi_wvalid  (wvalid_dut),
+      .i_axi_wready  (wready_pin),
+      .i_axi_bid     (bid_pin),
+      .i_axi_bresp   (bresp_pin),
+      .i_axi_bvalid  (bvalid_pin),
+      .o_axi_bready  (bready_dut),
+      .o_axi_arid    (arid_dut),
+      .o_axi_araddr  (araddr_dut),
+      .o_axi_arlen   (arlen_dut),
+      .o_axi_arsize  (arsize_dut),
+      .o_axi_arburst (arburst_dut),
+      .o_axi_arvalid (arvalid_dut),
+      .i_axi_arready (arready_pin),
+      .i_axi_rid     (rid_pin),
+      .i_axi_rdata   (rdata_pin),
+      .i_axi_rresp   (rresp_pin),
+      .i_axi_rlast   (rlast_pin),
+      .i_axi_rvalid  (rvalid_pin),
+      .o_axi_rready  (rready_dut)
   );
 
   always #5 clk = !clk;
@@ -181,16 +286,17 @@ module tb_axi_mgr;
     logic [1:0] resp;
   } wburst_t;
 
-  wburst_t wpend[NUM_WCLIENTS][$];
-  wburst_t wdata_q[NUM_WCLIENTS][$];
-  wburst_t bexp[NUM_WCLIENTS][$];
-  int      wseq[NUM_WCLIENTS];
-  int      wdone[NUM_WCLIENTS];
-  int      wbeat[NUM_WCLIENTS];
-  int      next_ofs[NUM_WCLIENTS][GUARD_WINS];
+  wburst_t wpend          [NUM_WCLIENTS] [         $];
+  wburst_t wdata_q        [NUM_WCLIENTS] [         $];
+  wburst_t bexp           [NUM_WCLIENTS] [         $];
+  int      wseq           [NUM_WCLIENTS];
+  int      wdone          [NUM_WCLIENTS];
+  int      wbeat          [NUM_WCLIENTS];
+  int      next_ofs       [NUM_WCLIENTS] [GUARD_WINS];
   int      faults_expected[NUM_WCLIENTS];
-  int      faults_seen[NUM_WCLIENTS];
-  bit      fault_waiting[NUM_WCLIENTS];
+  int      faults_seen    [NUM_WCLIENTS];
+  bit      fault_waiting  [NUM_WCLIENTS];
+  bit      aw_staged      [NUM_WCLIENTS];
   bit      clients_on;
   bit      first_req;
 
@@ -208,13 +314,13 @@ module tb_axi_mgr;
         bt.addr = win_base(c, 2) + 64'h1000;
       end
       bt.in_window = 1'b0;
-      bt.resp   = AXI_RESP_SLVERR;
+      bt.resp = AXI_RESP_SLVERR;
     end else begin
       g = $urandom_range(1);
       bt.addr = win_base(c, g) + longint'(next_ofs[c][g]) * 512;
       next_ofs[c][g] = (next_ofs[c][g] + 1) % 1024;
       bt.in_window = 1'b1;
-      bt.resp   = mem_resp(bt.addr);
+      bt.resp = mem_resp(bt.addr);
     end
     return bt;
   endfunction
@@ -225,10 +331,14 @@ module tb_axi_mgr;
         // A staged request is presented in the first cycle after reset
         aw_valid[c] <= first_req && (c == WCLIENT_COMP) && (wpend[c].size() > 0);
         if (wpend[c].size() > 0) begin
-          aw[c] <= '{id: write_id(WCLIENT_W'(c)), addr: AXI_ADDR_W'(wpend[c][0].addr),
-                     len: AXI_LEN_W'(wpend[c][0].len)};
+          aw[c] <= '{
+              id: write_id(WCLIENT_W'(c)),
+              addr: AXI_ADDR_W'(wpend[c][0].addr),
+              len: AXI_LEN_W'(wpend[c][0].len)
+          };
         end
         w_valid[c] <= 1'b0;
+        aw_staged[c] = 1'b0;
       end else begin
         // Responses in order, before a new request of the same cycle
         if (b_valid[c]) begin
@@ -238,8 +348,14 @@ module tb_axi_mgr;
             wburst_t bt;
             bt = bexp[c].pop_front();
             if (b[c].resp != bt.resp || b[c].id != write_id(WCLIENT_W'(c)))
-              fail($sformatf("client %0d burst %0d: response %0d ID %0d, expected %0d", c, bt.seq,
-                             b[c].resp, b[c].id, bt.resp));
+              fail($sformatf(
+                   "client %0d burst %0d: response %0d ID %0d, expected %0d",
+                   c,
+                   bt.seq,
+                   b[c].resp,
+                   b[c].id,
+                   bt.resp
+                   ));
             if (bt.in_window) check_written(c, bt);
             if (!bt.in_window) fault_waiting[c] = 1'b0;
             wdone[c]++;
@@ -247,6 +363,7 @@ module tb_axi_mgr;
         end
 
         // Requests
+        aw_staged[c] = aw_valid[c] && aw_ready[c];
         if (aw_valid[c] && aw_ready[c]) begin
           wburst_t bt;
           bt = wpend[c].pop_front();
@@ -259,13 +376,18 @@ module tb_axi_mgr;
           aw_valid[c] <= 1'b0;
         end
         if ((!aw_valid[c] || aw_ready[c]) && clients_on && wseq[c] < bursts_per_client &&
-            $urandom_range(99) < 60) begin
+            $urandom_range(
+                99
+            ) < 60) begin
           wburst_t bt;
           bt = new_wburst(c);
           wpend[c].push_back(bt);
           aw_valid[c] <= 1'b1;
-          aw[c]       <= '{id: write_id(WCLIENT_W'(c)), addr: AXI_ADDR_W'(bt.addr),
-                           len: AXI_LEN_W'(bt.len)};
+          aw[c] <= '{
+              id: write_id(WCLIENT_W'(c)),
+              addr: AXI_ADDR_W'(bt.addr),
+              len: AXI_LEN_W'(bt.len)
+          };
         end
 
         // Data, in request order
@@ -280,8 +402,11 @@ module tb_axi_mgr;
         end
         if ((!w_valid[c] || w_ready[c]) && wdata_q[c].size() > 0 && $urandom_range(99) < 85) begin
           w_valid[c] <= 1'b1;
-          w[c] <= '{data: beat_data(c, wdata_q[c][0].seq, wbeat[c]), strb: '1,
-                    last: (wbeat[c] == wdata_q[c][0].len)};
+          w[c] <= '{
+              data: beat_data(c, wdata_q[c][0].seq, wbeat[c]),
+              strb: '1,
+              last: (wbeat[c] == wdata_q[c][0].len)
+          };
         end
 
       end
@@ -303,10 +428,10 @@ module tb_axi_mgr;
     logic [1:0] resp;
   } rburst_t;
 
-  rburst_t rexp[8][$];
-  int      rbeat[8];
-  int      rissued[NUM_RCLIENTS];
-  int      rdone[NUM_RCLIENTS];
+  rburst_t rexp                   [           8] [$];
+  int      rbeat                  [           8];
+  int      rissued                [NUM_RCLIENTS];
+  int      rdone                  [NUM_RCLIENTS];
   longint  raddr_next = READ_BASE;
 
   for (genvar c = 0; c < NUM_RCLIENTS; c++) begin : g_rclient
@@ -324,12 +449,18 @@ module tb_axi_mgr;
           ar_valid[c] <= 1'b0;
         end
         if ((!ar_valid[c] || ar_ready[c]) && clients_on && rissued[c] < bursts_per_client &&
-            $urandom_range(99) < 60) begin
+            $urandom_range(
+                99
+            ) < 60) begin
           int id;
           id = (c == RCLIENT_DESC) ? int'(RD_ID_DESC) : (c == RCLIENT_COMP) ? int'(RD_ID_COMP) :
                int'(RD_ID_DMA_BASE) + $urandom_range(RD_DMA_IDS - 1);
           ar_valid[c] <= 1'b1;
-          ar[c] <= '{id: AXI_ID_W'(id), addr: AXI_ADDR_W'(raddr_next), len: AXI_LEN_W'($urandom_range(15))};
+          ar[c] <= '{
+              id: AXI_ID_W'(id),
+              addr: AXI_ADDR_W'(raddr_next),
+              len: AXI_LEN_W'($urandom_range(15))
+          };
           raddr_next += 512;
           rissued[c]++;
         end
@@ -344,16 +475,18 @@ module tb_axi_mgr;
       int c;
       id = int'(r.id);
       c  = (id == RD_ID_DESC) ? RCLIENT_DESC : (id == RD_ID_COMP) ? RCLIENT_COMP : RCLIENT_DMA;
-      if (r_valid != (NUM_RCLIENTS'(1) << c)) fail($sformatf("R beat of ID %0d routed to %b", id, r_valid));
+      if (r_valid != (NUM_RCLIENTS'(1) << c))
+        fail($sformatf("R beat of ID %0d routed to %b", id, r_valid));
       if (rexp[id].size() == 0) begin
         fail($sformatf("R beat of ID %0d with nothing outstanding", id));
       end else begin
         rburst_t rb;
         rb = rexp[id][0];
-        if (r.data != read_data(rb.addr + 32 * rbeat[id]) || r.resp != rb.resp ||
-            r.last != (rbeat[id] == rb.len))
-          fail($sformatf("ID %0d burst %h beat %0d: wrong data, response or last", id, rb.addr,
-                         rbeat[id]));
+        if (r.data != read_data(
+                rb.addr + 32 * rbeat[id]
+            ) || r.resp != rb.resp || r.last != (rbeat[id] == rb.len))
+          fail($sformatf(
+               "ID %0d burst %h beat %0d: wrong data, response or last", id, rb.addr, rbeat[id]));
         if (rbeat[id] == rb.len) begin
           void'(rexp[id].pop_front());
           rbeat[id] = 0;
@@ -369,23 +502,23 @@ module tb_axi_mgr;
   // AXI memory: random ready and latency, responses reordered across IDs
   // ---------------------------------------------------------------------------
   typedef struct {
-    longint     addr;
-    int         len;
-    int         id;
-    longint     due;
-    int         beats;
+    longint addr;
+    int     len;
+    int     id;
+    longint due;
+    int     beats;
   } sburst_t;
 
-  logic [AXI_DATA_W-1:0] mem [longint];
-  sburst_t               s_aw[$];
-  logic [AXI_DATA_W:0]   s_w[$];
-  sburst_t               s_b[8][$];
-  sburst_t               s_r[8][$];
-  int                    s_wr_out = 0;
-  int                    s_rd_out = 0;
-  int                    max_wr_out = 0;
-  int                    max_rd_out = 0;
-  longint                written[longint];
+  logic    [AXI_DATA_W-1:0] mem            [longint];
+  sburst_t                  s_aw           [$];
+  logic    [  AXI_DATA_W:0] s_w            [$];
+  sburst_t                  s_b            [8]       [$];
+  sburst_t                  s_r            [8]       [$];
+  int                       s_wr_out = 0;
+  int                       s_rd_out = 0;
+  int                       max_wr_out = 0;
+  int                       max_rd_out = 0;
+  longint                   written        [longint];
 
   task automatic check_written(input int c, input wburst_t bt);
     for (int k = 0; k <= bt.len; k++) begin
@@ -427,8 +560,8 @@ module tb_axi_mgr;
         sb.beats = 0;
         if (awsize != 3'd5 || awburst != 2'b01) fail("AW size or burst type");
         if (wclient_of(sb.addr) != sb.id || wclient_of(sb.addr + 32 * (sb.len + 1) - 1) != sb.id)
-          fail($sformatf("AW %h length %0d ID %0d outside its client's windows", awaddr, awlen,
-                         awid));
+          fail($sformatf("AW %h length %0d ID %0d outside its client's windows", awaddr, awlen, awid
+               ));
         s_aw.push_back(sb);
         s_wr_out++;
       end
@@ -439,7 +572,7 @@ module tb_axi_mgr;
       while (s_aw.size() > 0 && s_w.size() > 0) begin
         logic [AXI_DATA_W:0] beat;
         beat = s_w.pop_front();
-        mem[(s_aw[0].addr >> 5) + s_aw[0].beats] = beat[AXI_DATA_W-1:0];
+        mem[(s_aw[0].addr>>5)+s_aw[0].beats] = beat[AXI_DATA_W-1:0];
         if (beat[AXI_DATA_W] != (s_aw[0].beats == s_aw[0].len))
           fail($sformatf("WLAST on beat %0d of %0d", s_aw[0].beats, s_aw[0].len));
         if (s_aw[0].beats == s_aw[0].len) begin
@@ -515,26 +648,30 @@ module tb_axi_mgr;
   // ---------------------------------------------------------------------------
   // Protocol checks on the client side
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      if (aw_ready != '0 || w_ready != '0 || ar_ready != '0 || awvalid || wvalid || arvalid ||
-          bready || rready)
+  // These run with the sampling of the DUT outputs, which are what the next
+  // rising edge will see. A write client whose request was accepted at the
+  // last rising edge sits in the guard stage and cannot be granted.
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n_pin) begin
+      if (aw_ready_dut != '0 || w_ready_dut != '0 || ar_ready_dut != '0 || awvalid_dut ||
+          wvalid_dut || arvalid_dut || bready_dut || rready_dut)
         fail("handshake output high in reset");
-    end else begin
-      if (!bready || !rready) fail("BREADY or RREADY low out of reset");
+    end else if (cycle > 0) begin
+      if (!bready_dut || !rready_dut) fail("BREADY or RREADY low out of reset");
       // Fixed priority among clients that can be granted
       for (int c = 0; c < NUM_WCLIENTS; c++) begin
-        if (aw_ready[c]) begin
+        if (aw_ready_dut[c]) begin
           for (int h = 0; h < c; h++) begin
-            if (aw_valid[h] && !fault_waiting[h])
+            if (aw_valid_pin[h] && !fault_waiting[h] && !aw_staged[h])
               fail($sformatf("write client %0d granted over client %0d", c, h));
           end
         end
       end
       for (int c = 0; c < NUM_RCLIENTS; c++) begin
-        if (ar_ready[c]) begin
+        if (ar_ready_dut[c]) begin
           for (int h = 0; h < c; h++) begin
-            if (ar_valid[h]) fail($sformatf("read client %0d granted over client %0d", c, h));
+            if (ar_valid_pin[h]) fail($sformatf("read client %0d granted over client %0d", c, h));
           end
         end
       end
@@ -610,12 +747,12 @@ module tb_axi_mgr;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    clients_on = 1'b1;
+    clients_on <= 1'b1;
 
     if (reset_at > 0) begin
       // Reset in mid-traffic, then a request in the first cycle after it
       repeat (reset_at) @(posedge clk);
-      clients_on = 1'b0;
+      clients_on <= 1'b0;
       rst_n <= 1'b0;
       repeat (2) @(posedge clk);
       clear_all();
@@ -632,14 +769,14 @@ module tb_axi_mgr;
         bt.in_window = 1'b1;
         bt.resp = mem_resp(bt.addr);
         wpend[WCLIENT_COMP].push_back(bt);
-        first_req = 1'b1;
+        first_req <= 1'b1;
       end
       @(posedge clk);
       rst_n <= 1'b1;
       @(posedge clk);
-      first_req = 1'b0;
+      first_req <= 1'b0;
       if (!aw_ready[WCLIENT_COMP]) fail("request in the first cycle after reset not accepted");
-      clients_on = 1'b1;
+      clients_on <= 1'b1;
     end
 
     while (!all_done()) @(posedge clk);
@@ -650,14 +787,18 @@ module tb_axi_mgr;
     for (int c = 0; c < NUM_WCLIENTS; c++) begin
       total_w += wdone[c];
       if (faults_seen[c] != faults_expected[c])
-        fail($sformatf("client %0d: %0d guard pulses, expected %0d", c, faults_seen[c],
-                       faults_expected[c]));
+        fail($sformatf(
+             "client %0d: %0d guard pulses, expected %0d", c, faults_seen[c], faults_expected[c]));
     end
     for (int c = 0; c < NUM_RCLIENTS; c++) total_r += rdone[c];
     if (s_wr_out != 0 || s_rd_out != 0) fail("bursts left outstanding at the memory");
     if (expect_full && (max_wr_out != MAX_OUTSTANDING || max_rd_out != MAX_OUTSTANDING))
-      fail($sformatf("outstanding peaked at %0d writes and %0d reads, expected %0d", max_wr_out,
-                     max_rd_out, MAX_OUTSTANDING));
+      fail($sformatf(
+           "outstanding peaked at %0d writes and %0d reads, expected %0d",
+           max_wr_out,
+           max_rd_out,
+           MAX_OUTSTANDING
+           ));
     $display("%0d write and %0d read bursts, peak outstanding %0d and %0d, %0d cycles", total_w,
              total_r, max_wr_out, max_rd_out, cycle);
     if (errors == 0) begin

@@ -35,7 +35,7 @@ module rdg_fft_ctrl
     output logic                       o_accept,
     output logic                       o_pop,
     output logic                       o_step,
-    output logic        [ ENTRY_W-1:0] o_entry,
+    output logic        [MAX_LOG2-1:0] o_entry_sel,
     output stage_ctrl_t                o_stage_ctrl    [MAX_LOG2],
     output logic        [  ADDR_W-1:0] o_stage_addr    [MAX_LOG2],
     output twiddle_t                   o_twiddle       [  NUM_TW],
@@ -56,6 +56,7 @@ module rdg_fft_ctrl
   logic        [LOG2_N_W-1:0] log2_n_r;
   logic                       inverse_r;
   logic        [ ENTRY_W-1:0] entry_r;
+  logic        [MAX_LOG2-1:0] entry_sel_r;
   logic        [MAX_LOG2-1:0] shift_mask_r;
   step_t                      total_r;
   step_t                      in_count_r;
@@ -113,12 +114,14 @@ module rdg_fft_ctrl
       log2_n_r     <= LOG2_N_W'(MAX_LOG2);
       inverse_r    <= 1'b0;
       entry_r      <= '0;
+      entry_sel_r  <= '0;
       shift_mask_r <= '0;
       total_r      <= '0;
     end else if (i_start) begin
       log2_n_r     <= i_log2_n;
       inverse_r    <= i_inverse;
       entry_r      <= start_entry;
+      entry_sel_r  <= MAX_LOG2'(1) << start_entry;
       shift_mask_r <= start_mask;
       total_r      <= start_total;
     end
@@ -425,7 +428,7 @@ module rdg_fft_ctrl
   assign o_accept     = (state_r == ST_FEED) && (push_count_r < total_r);
   assign o_pop        = step && (state_r == ST_FEED);
   assign o_step       = step;
-  assign o_entry      = entry_r;
+  assign o_entry_sel  = entry_sel_r;
   assign o_stage_ctrl = stage_ctrl_r;
   assign o_stage_addr = stage_addr_r;
   assign o_wr_en      = step && out_real_r;

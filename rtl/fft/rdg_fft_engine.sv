@@ -50,7 +50,6 @@ module rdg_fft_engine
   localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES;
   localparam int NUM_TW = num_twiddles(FFT_MAX_LOG2);
   localparam int ADDR_W = $clog2(stage_delay(FFT_MAX_LOG2, INTERLEAVE, 0));
-  localparam int ENTRY_W = 3;
   localparam int LANE_SAT_W = 6;
 
   localparam int IN_DEPTH = 2;
@@ -88,7 +87,7 @@ module rdg_fft_engine
   logic                                 push;
   logic                                 pop;
   logic                                 step;
-  logic        [           ENTRY_W-1:0] entry;
+  logic        [      FFT_MAX_LOG2-1:0] entry_sel;
   stage_ctrl_t                          stage_ctrl     [FFT_MAX_LOG2];
   logic        [            ADDR_W-1:0] stage_addr     [FFT_MAX_LOG2];
   twiddle_t                             twiddle        [      NUM_TW];
@@ -202,7 +201,7 @@ module rdg_fft_engine
       .o_accept        (accept),
       .o_pop           (pop),
       .o_step          (step),
-      .o_entry         (entry),
+      .o_entry_sel     (entry_sel),
       .o_stage_ctrl    (stage_ctrl),
       .o_stage_addr    (stage_addr),
       .o_twiddle       (twiddle),
@@ -222,7 +221,7 @@ module rdg_fft_engine
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_step      (step),
-        .i_entry     (entry),
+        .i_entry_sel (entry_sel),
         .i_stage_ctrl(stage_ctrl),
         .i_stage_addr(stage_addr),
         .i_twiddle   (twiddle),

@@ -10,13 +10,12 @@ module rdg_fft_lane
     parameter  int INTERLEAVE = 4,
     localparam int NUM_TW     = num_twiddles(MAX_LOG2),
     localparam int ADDR_W     = $clog2(stage_delay(MAX_LOG2, INTERLEAVE, 0)),
-    localparam int ENTRY_W    = 3,
     localparam int LANE_SAT_W = 6
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_step,
-    input  logic        [   ENTRY_W-1:0] i_entry,
+    input  logic        [  MAX_LOG2-1:0] i_entry_sel,
     input  stage_ctrl_t                  i_stage_ctrl[MAX_LOG2],
     input  logic        [    ADDR_W-1:0] i_stage_addr[MAX_LOG2],
     input  twiddle_t                     i_twiddle   [  NUM_TW],
@@ -56,7 +55,7 @@ module rdg_fft_lane
     if (t == 0) begin : g_first
       assign stage_in[t] = input_r;
     end else if (t <= MAX_LOG2 - LOG2_N_MIN) begin : g_entry
-      assign stage_in[t] = (i_entry == ENTRY_W'(t)) ? input_r : stage_fwd[t-1];
+      assign stage_in[t] = i_entry_sel[t] ? input_r : stage_fwd[t-1];
     end else begin : g_chain
       assign stage_in[t] = stage_fwd[t-1];
     end
@@ -122,8 +121,9 @@ module rdg_fft_lane
   // Assertions
   // ---------------------------------------------------------------------------
   a_entry_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> (int'(i_entry) <= MAX_LOG2 - LOG2_N_MIN))
-  else $error("%m: entry stage %0d out of range", i_entry);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> $onehot(
+      i_entry_sel
+  ) && (i_entry_sel >> (MAX_LOG2 - LOG2_N_MIN + 1) == '0))
+  else $error("%m: entry stage select %b is not one stage in range", i_entry_sel);
 
 endmodule

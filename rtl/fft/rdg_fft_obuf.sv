@@ -354,16 +354,21 @@ module rdg_fft_obuf
   logic                          stage1_valid_r;
   logic                          stage2_valid_r;
   logic                          stage3_valid_r;
+  logic                          stage4_valid_r;
   logic                          stage1_pass4_r;
   logic                          stage2_pass4_r;
+  logic                          stage3_pass4_r;
   beat_info_t                    stage1_info_r;
   beat_info_t                    stage2_info_r;
   beat_info_t                    stage3_info_r;
+  beat_info_t                    stage4_info_r;
   beat_info_t                    rd_info;
   shift_t                        stage1_shift_r [NUM_LANES];
   shift_t                        stage2_shift_r [NUM_LANES];
   cplx18_t                       stage2_data_r  [NUM_LANES];
-  cplx16_t                       stage3_data_r  [NUM_LANES];
+  scaled_t                       stage3_re_r    [NUM_LANES];
+  scaled_t                       stage3_im_r    [NUM_LANES];
+  cplx16_t                       stage4_data_r  [NUM_LANES];
   logic       [FIFO_COUNT_W-1:0] fifo_count;
   logic                          fifo_empty;
   logic                          fifo_full;
@@ -391,7 +396,7 @@ module rdg_fft_obuf
 
   assign rd_frame_end = (rd_index_r == frame_last_r);
   assign credit = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r) +
-                   32'(stage3_valid_r)) < FIFO_DEPTH;
+                   32'(stage3_valid_r) + 32'(stage4_valid_r)) < FIFO_DEPTH;
   assign rd_issue = (rd_frame_r < wr_frame_r) && credit;
 
   assign rd_info.strip = STRIP_W'(rd_frame_r);
@@ -436,14 +441,17 @@ module rdg_fft_obuf
       stage1_valid_r <= 1'b0;
       stage2_valid_r <= 1'b0;
       stage3_valid_r <= 1'b0;
+      stage4_valid_r <= 1'b0;
     end else if (i_flush) begin
       stage1_valid_r <= 1'b0;
       stage2_valid_r <= 1'b0;
       stage3_valid_r <= 1'b0;
+      stage4_valid_r <= 1'b0;
     end else begin
       stage1_valid_r <= rd_issue;
       stage2_valid_r <= stage1_valid_r;
       stage3_valid_r <= stage2_valid_r;
+      stage4_valid_r <= stage3_valid_r;
     end
   end
 
@@ -468,7 +476,19 @@ module rdg_fft_obuf
     end
   end
 
-  // Stage 3: scale, round and saturate
+  // Stage 3: scaling shift
+  always_ff @(posedge i_clk) begin
+    if (stage2_valid_r) begin
+      stage3_info_r  <= stage2_info_r;
+      stage3_pass4_r <= stage2_pass4_r;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        stage3_re_r[l] <= scale_shift(stage2_data_r[l].re, stage2_shift_r[l]);
+        stage3_im_r[l] <= scale_shift(stage2_data_r[l].im, stage2_shift_r[l]);
+      end
+    end
+  end
+
+  // Stage 4: rounding and saturation
   logic    [SAT_COUNT_W-1:0] fft_sat_r;
   logic    [ALIGN_SAT_W-1:0] align_sat_r;
   logic    [ALIGN_SAT_W-1:0] scale_sat;
@@ -479,16 +499,16 @@ module rdg_fft_obuf
   always_comb begin
     scale_sat = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      {scale_re_sat[l], scaled[l].re} = scale_component(stage2_data_r[l].re, stage2_shift_r[l]);
-      {scale_im_sat[l], scaled[l].im} = scale_component(stage2_data_r[l].im, stage2_shift_r[l]);
+      {scale_re_sat[l], scaled[l].re} = scale_round(stage3_re_r[l]);
+      {scale_im_sat[l], scaled[l].im} = scale_round(stage3_im_r[l]);
       scale_sat += ALIGN_SAT_W'(scale_re_sat[l]) + ALIGN_SAT_W'(scale_im_sat[l]);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage2_valid_r) begin
-      stage3_info_r <= stage2_info_r;
-      stage3_data_r <= scaled;
+    if (stage3_valid_r) begin
+      stage4_info_r <= stage3_info_r;
+      stage4_data_r <= scaled;
     end
   end
 
@@ -497,8 +517,8 @@ module rdg_fft_obuf
       fft_sat_r   <= '0;
       align_sat_r <= '0;
     end else begin
-      fft_sat_r   <= (stage2_valid_r && !stage2_pass4_r) ? SAT_COUNT_W'(scale_sat) : '0;
-      align_sat_r <= (stage2_valid_r && stage2_pass4_r) ? scale_sat : '0;
+      fft_sat_r   <= (stage3_valid_r && !stage3_pass4_r) ? SAT_COUNT_W'(scale_sat) : '0;
+      align_sat_r <= (stage3_valid_r && stage3_pass4_r) ? scale_sat : '0;
     end
   end
 
@@ -509,9 +529,9 @@ module rdg_fft_obuf
   // Output FIFO
   // ---------------------------------------------------------------------------
   always_comb begin
-    fifo_wdata = FIFO_W'({stage3_info_r});
+    fifo_wdata = FIFO_W'({stage4_info_r});
     for (int l = 0; l < NUM_LANES; l++) begin
-      fifo_wdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W] = stage3_data_r[l];
+      fifo_wdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W] = stage4_data_r[l];
     end
   end
 
@@ -521,7 +541,7 @@ module rdg_fft_obuf
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (stage3_valid_r),
+      .i_push (stage4_valid_r),
       .i_wdata(fifo_wdata),
       .o_full (fifo_full),
       .i_pop  (o_valid && i_ready),
@@ -542,13 +562,13 @@ module rdg_fft_obuf
   end
 
   assign o_idle = (rd_frame_r == strips_r) && (wr_frame_r == strips_r) && !stage1_valid_r &&
-      !stage2_valid_r && !stage3_valid_r && fifo_empty && !exp_busy_r;
+      !stage2_valid_r && !stage3_valid_r && !stage4_valid_r && fifo_empty && !exp_busy_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_fifo_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_valid_r |-> !fifo_full)
   else $error("%m: output FIFO overflow");
 
   a_write_into_full :

@@ -29,7 +29,7 @@ package rdg_fft_pkg;
   localparam int TW_EXP_W = 10;
   localparam int TW_TABLE_LOG2 = 10;
   localparam int TW_LEAD = 4;
-  localparam int TW_STAGES = 3;
+  localparam int TW_STAGES = 4;
   localparam int BFLY_STAGES = 2;
   localparam int PROD_W = DATA_W + TW_W;
 
@@ -137,29 +137,35 @@ package rdg_fft_pkg;
     return reversed >> (POS_W - int'(log2_n));
   endfunction
 
-  // Shift by a signed amount (left when positive) with rounding and saturate
-  // to 16 bits, with the saturation flag on top
-  function automatic logic [SAMPLE_W:0] scale_component(logic signed [DATA_W-1:0] value,
-                                                        logic signed [SHIFT_W-1:0] amount);
-    logic signed [SCALE_W-1:0] wide;
-    logic signed [SCALE_W-1:0] scaled;
-    logic signed [SAMPLE_W-1:0] result;
-    logic saturated;
-    wide = SCALE_W'(value);
+  // Scaling by a signed shift amount (left when positive) takes two steps. The
+  // shift keeps one bit below the result, and the rounding adds it and
+  // saturates to 16 bits, with the saturation flag on top.
+  typedef logic signed [SCALE_W-1:0] scaled_t;
+
+  function automatic scaled_t scale_shift(logic signed [DATA_W-1:0] value,
+                                          logic signed [SHIFT_W-1:0] amount);
+    scaled_t doubled;
+    doubled = scaled_t'(value) <<< 1;
     if (amount >= 0) begin
-      scaled = wide <<< amount;
-    end else begin
-      scaled = (wide + (SCALE_W'(1) <<< (-amount - 1))) >>> (-amount);
+      return doubled <<< amount;
     end
+    return doubled >>> (-amount);
+  endfunction
+
+  function automatic logic [SAMPLE_W:0] scale_round(scaled_t value);
+    scaled_t                    rounded;
+    logic signed [SAMPLE_W-1:0] result;
+    logic                       saturated;
+    rounded   = (value + scaled_t'(1)) >>> 1;
     saturated = 1'b0;
-    if (scaled > SCALE_W'(32767)) begin
-      result = 16'sh7fff;
+    if (rounded > scaled_t'(2 ** (SAMPLE_W - 1) - 1)) begin
+      result    = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
       saturated = 1'b1;
-    end else if (scaled < -SCALE_W'(32768)) begin
-      result = 16'sh8000;
+    end else if (rounded < -scaled_t'(2 ** (SAMPLE_W - 1))) begin
+      result    = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
       saturated = 1'b1;
     end else begin
-      result = SAMPLE_W'(scaled);
+      result = SAMPLE_W'(rounded);
     end
     return {saturated, result};
   endfunction

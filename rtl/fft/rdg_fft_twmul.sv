@@ -1,5 +1,5 @@
 // =============================================================================
-// rdg_fft_twmul.sv : three-stage complex twiddle multiplier
+// rdg_fft_twmul.sv : four-stage complex twiddle multiplier
 // =============================================================================
 
 module rdg_fft_twmul
@@ -17,47 +17,65 @@ module rdg_fft_twmul
 );
 
   localparam int PSUM_W = PROD_W + 1;
-  localparam int LOW_W = TW_W / 2;
-  localparam int HIGH_W = TW_W - LOW_W;
-  localparam int PART_W = DATA_W + LOW_W + 1;
+  localparam int HALF_W = DATA_W / 2;
+  localparam int PART_W = 2 * HALF_W + 2;
 
   typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [PSUM_W-1:0] psum_t;
+  typedef logic signed [HALF_W:0] half_t;
 
-  // Partial products of one real product, x * w = x * high * 2^LOW_W + x * low
+  // Partial products of one real product: with x = xh * 2^9 + xl and
+  // w = wh * 2^9 + wl (xh, wh signed, xl, wl unsigned),
+  // x * w = xh * wh * 2^18 + (xh * wl + xl * wh) * 2^9 + xl * wl
   typedef struct packed {
-    part_t high;
-    part_t low;
+    part_t high_high;
+    part_t high_low;
+    part_t low_high;
+    part_t low_low;
   } partial_t;
 
   partial_t                   re_re_r;
   partial_t                   im_im_r;
   partial_t                   re_im_r;
   partial_t                   im_re_r;
+  prod_t                      re_re_prod_r;
+  prod_t                      im_im_prod_r;
+  prod_t                      re_im_prod_r;
+  prod_t                      im_re_prod_r;
   psum_t                      sum_re_r;
   psum_t                      sum_im_r;
   twiddle_t                   twiddle_r;
   logic                       count0_r;
   logic                       count1_r;
   logic                       count2_r;
+  logic                       count3_r;
   logic     [            1:0] sat_flags;
   cplx18_t                    result;
   cplx18_t                    data_r;
   logic     [STAGE_SAT_W-1:0] sat_count_r;
 
   function automatic partial_t partial(logic signed [DATA_W-1:0] x, logic signed [TW_W-1:0] w);
-    partial_t                 value;
-    logic signed [HIGH_W-1:0] high;
-    logic signed [   LOW_W:0] low;
-    high       = w[TW_W-1:LOW_W];
-    low        = {1'b0, w[LOW_W-1:0]};
-    value.high = part_t'(x) * part_t'(high);
-    value.low  = part_t'(x) * part_t'(low);
+    partial_t value;
+    half_t    x_high;
+    half_t    x_low;
+    half_t    w_high;
+    half_t    w_low;
+    x_high          = half_t'($signed(x[DATA_W-1:HALF_W]));
+    x_low           = {1'b0, x[HALF_W-1:0]};
+    w_high          = half_t'($signed(w[TW_W-1:HALF_W]));
+    w_low           = {1'b0, w[HALF_W-1:0]};
+    value.high_high = part_t'(x_high * w_high);
+    value.high_low  = part_t'(x_high * w_low);
+    value.low_high  = part_t'(x_low * w_high);
+    value.low_low   = part_t'(x_low * w_low);
     return value;
   endfunction
 
-  function automatic psum_t combine(partial_t value);
-    return (psum_t'(value.high) <<< LOW_W) + psum_t'(value.low);
+  function automatic prod_t combine(partial_t value);
+    return (prod_t'(value.high_high) <<< (2 * HALF_W)) +
+        ((prod_t'(value.high_low) + prod_t'(value.low_high)) <<< HALF_W) +
+        prod_t'(value.low_low);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -103,7 +121,7 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   // Stage 1: partial products
   // ---------------------------------------------------------------------------
-  // Each 18 x 18 product is split into two 18 x 9 products to keep the
+  // Each 18 x 18 product is split into four 9 x 9 products to keep the
   // multiplier within one clock at the slow corner
   always_ff @(posedge i_clk) begin
     if (i_step) begin
@@ -115,12 +133,24 @@ module rdg_fft_twmul
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: products and complex sums
+  // Stage 2: products
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      sum_re_r <= combine(re_re_r) - combine(im_im_r);
-      sum_im_r <= combine(re_im_r) + combine(im_re_r);
+      re_re_prod_r <= combine(re_re_r);
+      im_im_prod_r <= combine(im_im_r);
+      re_im_prod_r <= combine(re_im_r);
+      im_re_prod_r <= combine(im_re_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: complex sums
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (i_step) begin
+      sum_re_r <= psum_t'(re_re_prod_r) - psum_t'(im_im_prod_r);
+      sum_im_r <= psum_t'(re_im_prod_r) + psum_t'(im_re_prod_r);
     end
   end
 
@@ -128,14 +158,16 @@ module rdg_fft_twmul
     if (!i_rst_n) begin
       count1_r <= 1'b0;
       count2_r <= 1'b0;
+      count3_r <= 1'b0;
     end else if (i_step) begin
       count1_r <= count0_r;
       count2_r <= count1_r;
+      count3_r <= count2_r;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: rounding and saturation
+  // Stage 4: rounding and saturation
   // ---------------------------------------------------------------------------
   assign {sat_flags[0], result.re} = round_saturate(sum_re_r);
   assign {sat_flags[1], result.im} = round_saturate(sum_im_r);
@@ -149,7 +181,7 @@ module rdg_fft_twmul
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sat_count_r <= '0;
-    end else if (i_step && count2_r) begin
+    end else if (i_step && count3_r) begin
       sat_count_r <= STAGE_SAT_W'(sat_flags[0]) + STAGE_SAT_W'(sat_flags[1]);
     end else begin
       sat_count_r <= '0;

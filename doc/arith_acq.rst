@@ -291,11 +291,13 @@ o_axi_*, i_axi_*                                       AXI4 manager port of the 
 -----------------------
 
 Each cycle the manager accepts at most one write request and one read request,
-from the lowest-numbered client that presents one and is eligible. The write
-guard (section 4.5) is evaluated in the cycle of acceptance. Priority is
-fixed and a lower client can be held off for as long as a higher one keeps
-requesting. A write client is eligible when fewer than 16 write bursts are
-outstanding and it has no guard fault waiting (section 4.5). A read client is
+from the lowest-numbered client that presents one and is eligible. An accepted
+write request spends the next cycle in the guard stage, where the write guard
+(section 4.5) is evaluated against the windows of its client as they were in
+the cycle of acceptance. Priority is fixed and a lower client can be held off
+for as long as a higher one keeps requesting. A write client is eligible when
+fewer than 16 write bursts are outstanding, its previous request is not in the
+guard stage and it has no guard fault waiting (section 4.5). A read client is
 eligible when fewer than 16 read bursts are outstanding.
 
 The write ID on AXI is the client's own ``WR_ID_*``. The read ID is the
@@ -326,10 +328,12 @@ W beats may reach AXI before their AW request, as AXI allows.
 4.5 Write guard
 ---------------
 
-A burst of ``len + 1`` beats at ``addr`` passes the guard when, for at least
-one of its client's windows, ``en`` is 1, ``addr >= base`` and
-``addr + 32 (len + 1) <= limit``. The sum is formed with one extra bit, so a
-burst that wraps past 2^40 fails. A burst that fails is never issued on AXI.
+A burst of ``len + 1`` beats at ``addr`` passes the guard when it stays inside
+its 4 KiB page and, for at least one of its client's windows, ``en`` is 1,
+``addr >= base`` and its last byte ``addr + 32 (len + 1) - 1`` is below
+``limit``. Only the page offset of the last byte is added, so a burst that
+leaves its page fails instead of wrapping. A burst that fails is never issued
+on AXI.
 The manager still takes its W beats from the client and drops them, pulses
 ``o_guard_fault`` with the client number, and returns a B response with
 SLVERR to the client.
@@ -353,20 +357,22 @@ dropped, and an assertion fires.
 -----------
 
 The cycle counts of the following table hold with an idle manager and ready
-AXI. A request accepted from a client in cycle ``T`` appears on AXI in cycle
-``T + 1``.
+AXI. A read request accepted from a client in cycle ``T`` appears on AXI in
+cycle ``T + 1``, and a write request in cycle ``T + 2``.
 
 ================================================ =========
 Path                                             Cycles
 ================================================ =========
-Client AW or AR accepted to AXI valid            1
-Burst's AW accepted to its first client W ready  1
+Client AW accepted to AXI valid                  2
+Client AR accepted to AXI valid                  1
+Burst's AW accepted to its first client W ready  2
 Client W beat accepted to AXI WVALID             1
 AXI B or R beat to the client                    1
 Last W beat of a faulted burst to its B          2
 ================================================ =========
 
-The manager sustains one AW, one W beat, one AR and one R beat per cycle.
+The manager sustains one AW, one W beat, one AR and one R beat per cycle. A
+single client can have one AW request accepted every two cycles.
 
 5. Reset
 ========

@@ -14,9 +14,11 @@ package rdg_axi_pkg;
   localparam int RCLIENT_W = $clog2(NUM_RCLIENTS);
   localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int AX_QUEUE = 2;
+  localparam int AW_QUEUE = 4;
   localparam int W_QUEUE = 2;
   localparam int ORDER_QUEUE = MAX_OUTSTANDING;
   localparam int PAGE_BYTES = 4096;
+  localparam int PAGE_OFS_W = $clog2(PAGE_BYTES);
   localparam int BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
   localparam int MAX_LEN = BURST_BEATS - 1;
 

@@ -44,7 +44,7 @@ module rdg_axi_wr
 
   // Queue occupancies are not needed, the full flags hold requests back
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [   $clog2(AX_QUEUE+1)-1:0] awq_count;
+  logic       [   $clog2(AW_QUEUE+1)-1:0] awq_count;
   logic       [$clog2(ORDER_QUEUE+1)-1:0] order_count;
   logic       [    $clog2(W_QUEUE+1)-1:0] wq_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -53,6 +53,7 @@ module rdg_axi_wr
   // Request arbitration
   // ---------------------------------------------------------------------------
   logic       [         NUM_WCLIENTS-1:0] fault_hold_r;
+  logic       [         NUM_WCLIENTS-1:0] staged;
   logic       [         NUM_WCLIENTS-1:0] eligible;
   logic                                   any_eligible;
   client_t                                grant;
@@ -61,15 +62,38 @@ module rdg_axi_wr
   axi_ax_t                                grant_aw;
   /* verilator lint_on UNUSEDSIGNAL */
   out_count_t                             wr_out_r;
-  logic                                   awq_full;
-  logic                                   order_full;
+  logic                                   awq_room;
+  logic                                   order_room;
   logic                                   accept_ok;
   logic                                   aw_fire;
 
-  assign eligible = i_aw_valid & ~fault_hold_r;
+  // A request waits one cycle in the guard stage, with the windows of its
+  // client. A client with a request there is not eligible, so a guard fault
+  // holds off its next burst in time.
+  logic                                   req_valid_r;
+  client_t                                req_client_r;
+  logic       [           AXI_ADDR_W-1:0] req_addr_r;
+  logic       [            AXI_LEN_W-1:0] req_len_r;
+  logic       [           PAGE_OFS_W-1:0] req_last_r;
+  logic                                   req_cross_r;
+  guard_win_t                             req_guard_r  [GUARD_WINS];
+
+  always_comb begin
+    staged = '0;
+    if (req_valid_r) begin
+      staged[req_client_r] = 1'b1;
+    end
+  end
+
+  assign eligible = i_aw_valid & ~fault_hold_r & ~staged;
   assign any_eligible = (eligible != '0);
-  assign accept_ok    = i_rst_n && (wr_out_r < out_count_t'(MAX_OUTSTANDING)) && !awq_full &&
-                        !order_full;
+  assign awq_room = (awq_count + $bits(awq_count)'(req_valid_r)) < $bits(awq_count)'(AW_QUEUE);
+  assign order_room = (order_count + $bits(
+      order_count
+  )'(req_valid_r)) < $bits(
+      order_count
+  )'(ORDER_QUEUE);
+  assign accept_ok = i_rst_n && (wr_out_r < out_count_t'(MAX_OUTSTANDING)) && awq_room && order_room;
   assign aw_fire = accept_ok && any_eligible;
 
   // Fixed priority, client 0 first
@@ -86,24 +110,59 @@ module rdg_axi_wr
     end
   end
 
+  // Last byte of the burst within its page, and whether the burst leaves it
+  logic [PAGE_OFS_W:0] grant_last;
+
+  assign grant_last = (PAGE_OFS_W + 1)'(grant_aw.addr[PAGE_OFS_W-1:0]) +
+                      (PAGE_OFS_W + 1)'({grant_aw.len, {BEAT_SHIFT{1'b1}}});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r  <= 1'b0;
+      req_client_r <= '0;
+    end else begin
+      req_valid_r <= aw_fire;
+      if (aw_fire) begin
+        req_client_r <= grant;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_fire) begin
+      req_addr_r  <= grant_aw.addr;
+      req_len_r   <= grant_aw.len;
+      req_last_r  <= grant_last[PAGE_OFS_W-1:0];
+      req_cross_r <= grant_last[PAGE_OFS_W];
+      req_guard_r <= i_guard[grant];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Write guard
   // ---------------------------------------------------------------------------
-  logic [AXI_ADDR_W:0] burst_end;
-  logic                guard_pass;
+  // The last byte is compared against the limit, which equals comparing the
+  // end address as long as the burst stays in its page. A burst that leaves
+  // its page fails.
+  logic [AXI_ADDR_W-1:0] req_last_addr;
+  logic                  guard_pass;
+  logic                  req_pass;
+  logic                  req_fault;
 
-  assign burst_end = {1'b0, grant_aw.addr} +
-                     ((AXI_ADDR_W + 1)'(grant_aw.len) + (AXI_ADDR_W + 1)'(1) << BEAT_SHIFT);
+  assign req_last_addr = {req_addr_r[AXI_ADDR_W-1:PAGE_OFS_W], req_last_r};
 
   always_comb begin
     guard_pass = 1'b0;
     for (int g = 0; g < GUARD_WINS; g++) begin
-      if (i_guard[grant][g].en && (grant_aw.addr >= i_guard[grant][g].base) &&
-          (burst_end <= {1'b0, i_guard[grant][g].limit})) begin
+      if (req_guard_r[g].en && (req_addr_r >= req_guard_r[g].base) &&
+          (req_last_addr < req_guard_r[g].limit)) begin
         guard_pass = 1'b1;
       end
     end
   end
+
+  assign req_pass  = req_valid_r && guard_pass && !req_cross_r;
+  assign req_fault = req_valid_r && !req_pass;
 
   // ---------------------------------------------------------------------------
   // AW queue
@@ -111,16 +170,17 @@ module rdg_axi_wr
   axi_ax_t awq_wdata;
   axi_ax_t awq_head;
   logic    awq_empty;
+  logic    awq_full;
 
-  assign awq_wdata = '{id: write_id(grant), addr: grant_aw.addr, len: grant_aw.len};
+  assign awq_wdata = '{id: write_id(req_client_r), addr: req_addr_r, len: req_len_r};
 
   rdg_fifo #(
       .WIDTH($bits(axi_ax_t)),
-      .DEPTH(AX_QUEUE)
+      .DEPTH(AW_QUEUE)
   ) u_awq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (aw_fire && guard_pass),
+      .i_push (req_pass),
       .i_wdata(awq_wdata),
       .o_full (awq_full),
       .i_pop  (o_axi_awvalid && i_axi_awready),
@@ -142,9 +202,10 @@ module rdg_axi_wr
   w_order_t order_wdata;
   w_order_t order_head;
   logic     order_empty;
+  logic     order_full;
   logic     order_pop;
 
-  assign order_wdata = '{client: grant, fault: !guard_pass, len: grant_aw.len};
+  assign order_wdata = '{client: req_client_r, fault: !req_pass, len: req_len_r};
 
   rdg_fifo #(
       .WIDTH($bits(w_order_t)),
@@ -152,7 +213,7 @@ module rdg_axi_wr
   ) u_order (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (aw_fire),
+      .i_push (req_valid_r),
       .i_wdata(order_wdata),
       .o_full (order_full),
       .i_pop  (order_pop),
@@ -255,14 +316,14 @@ module rdg_axi_wr
       end
     end else begin
       wr_out_r      <= wr_out_r + out_count_t'(aw_fire) - delivered;
-      guard_fault_r <= aw_fire && !guard_pass;
-      if (aw_fire) begin
-        guard_client_r <= grant;
+      guard_fault_r <= req_fault;
+      if (req_valid_r) begin
+        guard_client_r <= req_client_r;
       end
       for (int c = 0; c < NUM_WCLIENTS; c++) begin
-        axi_out_r[c] <= axi_out_r[c] + out_count_t'(aw_fire && guard_pass && (grant == client_t'(c)))
+        axi_out_r[c] <= axi_out_r[c] + out_count_t'(req_pass && (req_client_r == client_t'(c)))
                         - out_count_t'(b_hit[c]);
-        if (aw_fire && !guard_pass && (grant == client_t'(c))) begin
+        if (req_fault && (req_client_r == client_t'(c))) begin
           fault_hold_r[c] <= 1'b1;
         end else if (fault_send[c]) begin
           fault_hold_r[c] <= 1'b0;
@@ -310,6 +371,14 @@ module rdg_axi_wr
       {o_axi_wdata, o_axi_wstrb, o_axi_wlast}
   ))
   else $error("%m: WVALID dropped or W payload changed before WREADY");
+
+  a_awq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_pass |-> !awq_full)
+  else $error("%m: guard stage pushed into a full AW queue");
+
+  a_order_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !order_full)
+  else $error("%m: guard stage pushed into a full W order queue");
 
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,7 +5,7 @@
 class rdg_mig_model;
 
   typedef bit [AXI_ADDR_W-1:0] addr_t;
-  typedef bit [39:0] phase_t;
+  typedef bit [31:0] phase_t;
 
   typedef struct {
     longint re;
@@ -65,6 +65,22 @@ class rdg_mig_model;
   int       stolt_sat;
   int       align_sat;
   int       image_peak;
+
+  // Frame registers of the shadow, set by the tests through the class handle
+  /* verilator lint_off UNDRIVEN */
+  int       det_gain   = -1289;
+  int       det_range  = 6550;
+  int       cplx_shift;
+  /* verilator lint_on UNDRIVEN */
+
+  // Accumulator of the open frame and the images, N x 128 row-major
+  longint   accum_re[];
+  longint   accum_im[];
+  byte unsigned bmode[];
+  cint_t    cplx[];
+  int       comp_sat;
+  int       det_sat;
+  static int log_table[256];
 
   // ---------------------------------------------------------------------------
   // Tables, computed from their formulas
@@ -156,10 +172,10 @@ class rdg_mig_model;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Sine and cosine of a 40-bit phase
+  // Sine and cosine of a 32-bit phase
   // ---------------------------------------------------------------------------
   static function void sincos(phase_t phase, output longint cos_out, output longint sin_out);
-    bit [23:0] u = 24'(phase >> 16) + 24'd2048;
+    bit [23:0] u = 24'(phase >> 8) + 24'd2048;
     int        index = int'(u[23:12]);
     longint    residual = longint'(u[11:0]) - 2048;
     int        quadrant = index >> 10;
@@ -348,17 +364,17 @@ class rdg_mig_model;
     size_n = 1 << log2_n;
     n      = log2_n;
 
-    sincos(phase_t'(longint'(angle) <<< 24), cs, sn);
+    sincos(phase_t'(longint'(angle) <<< 16), cs, sn);
     pr  = longint'(pitch) * longint'(rate);
     rcp(longint'(sound_speed), yc, ec);
     rho = (pr * yc) >>> (9 + ec);
     d   = (rho * sn) >>> 16;
     d0  = (longint'(rec_len) <<< 33) - xref * d;
     gd  = 2 * longint'(demod) - 16384;
-    p1_inc_step   = phase_t'(d >>> (n - 6));
-    p1_inc0       = phase_t'(d0 >>> (n - 6));
-    p1_start_step = phase_t'((gd * d) >>> 9);
-    p1_start0     = phase_t'((gd * d0) >>> 9);
+    p1_inc_step   = phase_t'(d >>> (n + 2));
+    p1_inc0       = phase_t'(d0 >>> (n + 2));
+    p1_start_step = phase_t'((gd * d) >>> 17);
+    p1_start0     = phase_t'((gd * d0) >>> 17);
     u_val = (64'sd1 <<< 18) + cs + ((sn * sn) >>> 18);
     rcp(u_val, yu, eu);
     v_val = (64'sd1 <<< 18) + cs;
@@ -371,7 +387,7 @@ class rdg_mig_model;
     t2       = (yr * yr) >>> 25;
     b_factor = (yu * t2) >>> (2 * er + eu - 2 * n - 42);
     t3       = (yr * yg) >>> 25;
-    p4_slope = phase_t'((sn * t3) >>> (er + eg - 39));
+    p4_slope = phase_t'((sn * t3) >>> (er + eg - 31));
     f_base   = (gd <<< n) >>> 7;
     row_lo   = band_lo + (1 << (n - 1));
     row_hi   = band_hi + (1 << (n - 1));
@@ -422,7 +438,7 @@ class rdg_mig_model;
       u.im = rnd((4096 * x0.im + (x1.im - x0.im) * mu) * w, 30);
 
       // Centring phase
-      pr     = phase_t'(-((fs * longint'(rstep)) <<< 17));
+      pr     = phase_t'(-((fs * longint'(rstep)) <<< 9));
       out[k] = rotate(u, pr, 0, stolt_sat);
     end
   endfunction
@@ -446,6 +462,8 @@ class rdg_mig_model;
     steer_sat = 0;
     stolt_sat = 0;
     align_sat = 0;
+    comp_sat  = 0;
+    det_sat   = 0;
     m1        = new[NUM_CH * size];
     m2        = new[size * lat];
     m3        = new[lat * size];
@@ -560,7 +578,94 @@ class rdg_mig_model;
   endfunction
 
   function int saturations();
-    return fft_sat + steer_sat + stolt_sat + align_sat;
+    return fft_sat + steer_sat + stolt_sat + align_sat + comp_sat + det_sat;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Compounder and detector
+  // ---------------------------------------------------------------------------
+
+  static function void build_log_table();
+    for (int j = 0; j < 256; j++)
+      log_table[j] = int'($floor(256.0 * $ln(1.0 + (2.0 * j + 1.0) / 512.0) / $ln(2.0) + 0.5));
+  endfunction
+
+  // Level D = 256 log2 |(re, im)| of section 5 of the compounder arithmetic
+  static function int level(longint re, longint im);
+    longint mag_re = (re < 0) ? -re : re;
+    longint mag_im = (im < 0) ? -im : im;
+    longint larger = (mag_re > mag_im) ? mag_re : mag_im;
+    longint smaller = (mag_re > mag_im) ? mag_im : mag_re;
+    int     zeros;
+    int     e;
+    int     q;
+    longint x;
+    longint y;
+    bit [7:0] j;
+    if (larger == 0) larger = 1;
+    zeros = 31 - leading_one(larger);
+    e     = 12 - zeros;
+    x     = 4 * ((larger <<< zeros) >>> 12);
+    y     = 4 * ((smaller <<< zeros) >>> 12);
+    for (int i = 0; i < 12; i++) begin
+      longint x_next = (y >= 0) ? x + (y >>> i) : x - (y >>> i);
+      longint y_next = (y >= 0) ? y - (x >>> i) : y + (x >>> i);
+      x = x_next;
+      y = y_next;
+    end
+    q = leading_one(x);
+    j = 8'((x >>> (q - 8)) - 256);
+    return 256 * (q - 2 + e) + log_table[j] - 184;
+  endfunction
+
+  function byte unsigned pixel(longint re, longint im);
+    longint t = longint'(level(re, im)) + longint'(det_gain);
+    longint u = (t * longint'(det_range) + 32768) >>> 16;
+    if (u < 0 || u > 255) det_sat++;
+    return byte'((u < 0) ? 0 : ((u > 255) ? 255 : u));
+  endfunction
+
+  // One angle through the compounder, in its place in the frame
+  function void compound(bit first, bit last, bit bmode_en, bit cplx_en);
+    int pixels = size_n * LAT_SIZE;
+    if (log_table[255] == 0) build_log_table();
+    comp_sat = 0;
+    det_sat  = 0;
+    if (first) begin
+      accum_re = new[pixels];
+      accum_im = new[pixels];
+    end
+    bmode = new[bmode_en && last ? pixels : 0];
+    cplx  = new[cplx_en && last ? pixels : 0];
+    for (int i = 0; i < pixels; i++) begin
+      longint s_re = first ? image[i].re : sat(accum_re[i] + image[i].re, ACC_W, comp_sat);
+      longint s_im = first ? image[i].im : sat(accum_im[i] + image[i].im, ACC_W, comp_sat);
+      accum_re[i] = s_re;
+      accum_im[i] = s_im;
+      if (last && bmode_en) bmode[i] = pixel(s_re, s_im);
+      if (last && cplx_en) begin
+        cplx[i].re = sat(rnd(s_re, cplx_shift), SAMPLE_W, det_sat);
+        cplx[i].im = sat(rnd(s_im, cplx_shift), SAMPLE_W, det_sat);
+      end
+    end
+  endfunction
+
+  function void expect_accum(rdg_scoreboard sb, addr_t base);
+    for (int z = 0; z < size_n; z++)
+      for (int x = 0; x < LAT_SIZE; x++) begin
+        int    offset = ((z / 4) * LAT_SIZE + x) * 32 + (z % 4) * 8;
+        addr_t addr = base + addr_t'(offset);
+        sb.expect_word_later(addr, 32'(accum_re[z*LAT_SIZE+x]));
+        sb.expect_word_later(addr + 4, 32'(accum_im[z*LAT_SIZE+x]));
+      end
+  endfunction
+
+  function void expect_images(rdg_scoreboard sb, addr_t bmode_base, addr_t cplx_base);
+    for (int i = 0; i < bmode.size(); i += 4) begin
+      addr_t addr = bmode_base + addr_t'(i);
+      sb.expect_word_later(addr, {bmode[i+3], bmode[i+2], bmode[i+1], bmode[i]});
+    end
+    foreach (cplx[i]) sb.expect_word_later(cplx_base + addr_t'(4 * i), pack(cplx[i]));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -71,6 +71,8 @@ class rdg_axi_mem;
   longint            wr_err_bursts;
   longint            unwritten_reads;
   int                errors;
+  addr_t             rd_log[$];
+  addr_t             wr_log[$];
 
   function new(virtual rdg_axi_if bus);
     vif = bus;
@@ -143,6 +145,19 @@ class rdg_axi_mem;
   function void poke64(addr_t addr, bit [63:0] value);
     poke32(addr, value[31:0]);
     poke32(addr + 4, value[63:32]);
+  endfunction
+
+  // Bursts whose address lies in [base, limit)
+  function int reads_in(addr_t base, addr_t limit);
+    int count = 0;
+    foreach (rd_log[i]) if (rd_log[i] >= base && rd_log[i] < limit) count++;
+    return count;
+  endfunction
+
+  function int writes_in(addr_t base, addr_t limit);
+    int count = 0;
+    foreach (wr_log[i]) if (wr_log[i] >= base && wr_log[i] < limit) count++;
+    return count;
   endfunction
 
   function bit written(addr_t addr);
@@ -290,6 +305,7 @@ class rdg_axi_mem;
       burst.resp = lookup_resp(vif.araddr, int'(vif.arlen), 1'b1);
       burst.due  = cycle + longint'(rand_range(rd_lat_min, rd_lat_max));
       rd_q[vif.arid].push_back(burst);
+      rd_log.push_back(vif.araddr);
       rd_bursts++;
       if (burst.resp != AXI_RESP_OKAY) rd_err_bursts++;
     end
@@ -300,6 +316,7 @@ class rdg_axi_mem;
       burst.resp = lookup_resp(vif.awaddr, int'(vif.awlen), 1'b0);
       burst.due  = 0;
       aw_q.push_back(burst);
+      wr_log.push_back(vif.awaddr);
       wr_bursts++;
       if (burst.resp != AXI_RESP_OKAY) wr_err_bursts++;
     end

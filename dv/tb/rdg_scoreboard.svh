@@ -14,7 +14,7 @@ class rdg_scoreboard;
 
   byte unsigned exp_mem  [addr_t];
   bit           exp_seen [addr_t];
-  byte unsigned exp_next [addr_t];
+  byte unsigned exp_next [addr_t][$];
   window_t      free_windows[$];
   int           errors;
   int           max_reports = 16;
@@ -33,12 +33,13 @@ class rdg_scoreboard;
     for (int i = 0; i < 4; i++) expect_byte(addr + addr_t'(i), value[8*i+:8]);
   endfunction
 
-  // Second value of an address that is written twice, such as scratch A,
-  // which holds M1 and then M3. It takes effect once the first one is seen.
+  // Later values of an address that is written more than once, such as
+  // scratch A, which holds M1 and then M3. Each takes effect once the value
+  // before it has been written.
   function void expect_word_later(addr_t addr, bit [31:0] value);
     for (int i = 0; i < 4; i++) begin
       addr_t byte_addr = addr + addr_t'(i);
-      if (exp_mem.exists(byte_addr)) exp_next[byte_addr] = value[8*i+:8];
+      if (exp_mem.exists(byte_addr)) exp_next[byte_addr].push_back(value[8*i+:8]);
       else expect_byte(byte_addr, value[8*i+:8]);
     end
   endfunction
@@ -85,9 +86,9 @@ class rdg_scoreboard;
 
   function void on_write(addr_t addr, byte unsigned value, bit [1:0] resp);
     if (exp_seen.exists(addr) && exp_seen[addr] && exp_next.exists(addr)) begin
-      exp_mem[addr]  = exp_next[addr];
+      exp_mem[addr]  = exp_next[addr].pop_front();
       exp_seen[addr] = 1'b0;
-      exp_next.delete(addr);
+      if (exp_next[addr].size() == 0) exp_next.delete(addr);
     end
     if (exp_mem.exists(addr)) begin
       bytes_checked++;

@@ -26,6 +26,7 @@ class rdg_tb_env;
     afe      = new(afe_vif);
     afe.ctl  = control;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("SB_REPORTS=%d", sb.max_reports));
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -53,8 +53,8 @@ function automatic void build_reg_table();
   add_reg("HEALTH_DEAD",     12'h070, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_HOT",      12'h074, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_IMPULSE",  12'h078, 32'h0,         32'h0000_FFFF, 1'b0);
-  add_reg("DET_GAIN",        12'h080, 32'h0,         32'h0000_FFFF, 1'b0);
-  add_reg("DET_RANGE",       12'h084, 32'h0,         32'h0000_FFFF, 1'b0);
+  add_reg("DET_GAIN",        12'h080, 32'h0000_FAF7, 32'h0000_FFFF, 1'b0);
+  add_reg("DET_RANGE",       12'h084, 32'h0000_1996, 32'h0000_FFFF, 1'b0);
   add_reg("CPLX_SHIFT",      12'h088, 32'h0,         32'h0000_001F, 1'b0);
   add_reg("OUT_EXP",         12'h08C, 32'h0,         32'h0000_00FF, 1'b0);
   add_reg("FFT_SCHED_P1",    12'h090, 32'h3FE,       32'h0000_03FF, 1'b0);
@@ -597,7 +597,553 @@ task automatic test_job_desc_checks();
 endtask
 
 task automatic test_not_modelled(string name);
-  fail($sformatf("test %s needs the job-path model, which is not written yet", name));
+  fail($sformatf("test %s is not written yet", name));
+endtask
+
+// -----------------------------------------------------------------------------
+// Job registers and state
+// -----------------------------------------------------------------------------
+localparam bit [11:0] REG_DESC_BASE_LO   = 12'h020;
+localparam bit [11:0] REG_DESC_BASE_HI   = 12'h024;
+localparam bit [11:0] REG_DESC_COUNT     = 12'h028;
+localparam bit [11:0] REG_DESC_HEAD      = 12'h02C;
+localparam bit [11:0] REG_DESC_TAIL      = 12'h030;
+localparam bit [11:0] REG_OUT_EXP        = 12'h08C;
+localparam bit [11:0] REG_JOB_CYCLES     = 12'h0A0;
+localparam bit [11:0] REG_LAST_STATUS_LO = 12'h0A8;
+localparam bit [11:0] REG_FATAL_STATUS   = 12'h0B0;
+localparam bit [11:0] REG_CNT_JOBS_DONE  = 12'h200;
+localparam bit [11:0] REG_CNT_JOBS_ERR   = 12'h204;
+localparam bit [11:0] REG_CNT_SLOT_STALE = 12'h214;
+localparam bit [11:0] REG_CNT_FFT_SAT    = 12'h228;
+
+localparam bit [31:0] CTRL_SEQ_EN        = 32'h0000_0001;
+localparam bit [31:0] CTRL_ABORT         = 32'h0000_0100;
+localparam bit [31:0] CTRL_SEQ_RESTART   = 32'h0000_0200;
+
+localparam addr_t     JOB_SPAN           = 40'h00_0080_0000;
+localparam addr_t     BUF_BYTES          = 40'h00_0010_0000;
+
+rdg_job_model jobs;
+rdg_mig_model mig;
+int           jobs_queued;
+int           jobs_done_exp;
+int           jobs_err_exp;
+bit [31:0]    last_low_exp;
+int           out_exp_reg;
+bit           out_exp_chosen;
+longint       sat_exp[6];
+
+// Buffer b of the job with descriptor index i, each 1 MiB
+function automatic addr_t buffer_base(int index, int b);
+  return BUF_REGION + addr_t'(index) * JOB_SPAN + addr_t'(b) * BUF_BYTES;
+endfunction
+
+function automatic addr_t desc_entry(int index);
+  int offset = DESC_BYTES * (index % jobs.desc_count);
+  return DESC_BASE + addr_t'(offset);
+endfunction
+
+function automatic addr_t status_addr_of(int index);
+  return desc_entry(index) + addr_t'(DESC_STATUS_OFS);
+endfunction
+
+task automatic setup_jobs(int count);
+  jobs            = new();
+  mig             = new();
+  jobs.desc_base  = DESC_BASE;
+  jobs.desc_count = count;
+  jobs.ring_base  = acq.ring_base;
+  jobs.ring_bytes = acq.ring_stride * addr_t'(acq.ring_slots);
+  jobs_queued     = 0;
+  jobs_done_exp   = 0;
+  jobs_err_exp    = 0;
+  out_exp_chosen  = 1'b0;
+  foreach (sat_exp[i]) sat_exp[i] = 0;
+  env.apb.write(REG_DESC_BASE_LO, DESC_BASE[31:0]);
+  env.apb.write(REG_DESC_BASE_HI, 32'(DESC_BASE[39:32]));
+  env.apb.write(REG_DESC_COUNT, 32'(count));
+
+  // Detection registers written explicitly, at the values of their specified reset
+  env.apb.write(12'h080, 32'(mig.det_gain) & 32'hFFFF);
+  env.apb.write(12'h084, 32'(mig.det_range));
+  env.apb.write(12'h088, 32'(mig.cplx_shift));
+endtask
+
+// A descriptor that passes every check for the record length in force
+function automatic rdg_job_model::desc_t job_desc(int index, bit [15:0] num, bit [15:0] angle, bit first,
+                                                  bit last, bit bmode_en, bit cplx_en);
+  rdg_job_model::desc_t desc = valid_desc(jobs, num);
+  int len = rdg_acq_model::len_in_force(acq.acq_len);
+  int size = rdg_job_model::axial_size(len);
+  desc.rec_len  = 11'(len);
+  desc.band_lo  = 11'(-size / 2);
+  desc.band_hi  = 11'(size / 2 - 1);
+  desc.angle    = angle;
+  desc.first    = first;
+  desc.last     = last;
+  desc.bmode_en = bmode_en;
+  desc.cplx_en  = cplx_en;
+  for (int b = 0; b < 5; b++) begin
+    desc.buf_addr[b] = 64'(buffer_base(index, b));
+    desc.buf_size[b] = 32'(BUF_BYTES);
+  end
+  return desc;
+endfunction
+
+// +ANGLE_ZERO keeps every job at 0 degrees, to separate steering faults
+function automatic bit [15:0] random_angle();
+  if ($test$plusargs("ANGLE_ZERO")) return 16'd0;
+  return 16'($urandom_range(2 * 5461, 0) - 5461);
+endfunction
+
+// Record of acquisition number num, as the acquisition model predicted it
+function automatic bit record_of(int num, ref cplx16_t record[NUM_CH][$]);
+  if (num >= results.size() || !results[num].complete) return 1'b0;
+  record = results[num].record;
+  return 1'b1;
+endfunction
+
+// Models one job, writes its descriptor and sets the expected memory image.
+// With exact_status 0 the PASS and SAT bits of the status word are left to
+// the caller, for a job that an error or abort ends part way.
+task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, bit exact_status = 1'b1);
+  int       slot;
+  int       code;
+  bit [2:0] pass = 3'd0;
+  bit       sat = 1'b0;
+  addr_t    entry = desc_entry(jobs_queued);
+  addr_t    status_addr = entry + addr_t'(DESC_STATUS_OFS);
+  cplx16_t  record[NUM_CH][$];
+  code = jobs.outcome(acq, desc, slot);
+  jobs.write_desc(env.mem, entry, desc);
+  if (code == int'(ST_DONE) && slot < 0) fail("model: a job took no slot");
+  if (code == rdg_job_model::PAIR_WAIT) begin
+    fail($sformatf("descriptor %0d: the model finds no record yet for number %0d", jobs_queued, desc.acq_num));
+    code = int'(ST_ERR_NO_RECORD);
+  end
+  if (code == int'(ST_DONE) || !exact_status) begin
+    if (!record_of(int'(desc.acq_num), record)) begin
+      fail($sformatf("descriptor %0d: no complete record %0d was predicted", jobs_queued, desc.acq_num));
+    end else if (migrate_expected) begin
+      mig.angle       = int'(desc.angle);
+      mig.sound_speed = int'(desc.sound_speed);
+      mig.rec_len     = int'(desc.rec_len);
+      mig.demod       = int'(desc.demod);
+      mig.band_lo     = int'(desc.band_lo);
+      mig.band_hi     = int'(desc.band_hi);
+      mig.ch_mask     = desc.ch_mask;
+      if (!out_exp_chosen) begin
+        mig.pick_out_exp(record);
+        out_exp_reg    = mig.out_exp;
+        out_exp_chosen = 1'b1;
+        env.apb.write(REG_OUT_EXP, 32'(out_exp_reg) & 32'hFF);
+      end
+      mig.out_exp = out_exp_reg;
+      mig.run(record);
+      mig.compound(desc.first, desc.last, desc.bmode_en, desc.cplx_en);
+      rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[0]), mig.m1, NUM_CH, mig.size_n, 1'b1);
+      rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[1]), mig.m2, mig.size_n, LAT_SIZE, 1'b1);
+      rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[0]), mig.m3, LAT_SIZE, mig.size_n, 1'b1);
+      if (!desc.last) mig.expect_accum(env.sb, addr_t'(desc.buf_addr[2]));
+      else mig.expect_images(env.sb, addr_t'(desc.buf_addr[3]), addr_t'(desc.buf_addr[4]));
+      pass = 3'd4;
+      sat  = mig.saturations() > 0;
+      sat_exp[0] += longint'(mig.fft_sat);
+      sat_exp[1] += longint'(mig.steer_sat);
+      sat_exp[2] += longint'(mig.stolt_sat);
+      sat_exp[3] += longint'(mig.align_sat);
+      sat_exp[4] += longint'(mig.comp_sat);
+      sat_exp[5] += longint'(mig.det_sat);
+    end
+  end
+
+  // Status word: the cycle count is free, and so are PASS and SAT when inexact
+  last_low_exp = rdg_job_model::status_low(status_code_e'(code), pass, sat, desc.acq_num);
+  if (exact_status) begin
+    env.sb.expect_word_later(status_addr, last_low_exp);
+  end else begin
+    env.sb.expect_byte(status_addr, last_low_exp[7:0]);
+    env.sb.expect_byte(status_addr + 2, last_low_exp[23:16]);
+    env.sb.expect_byte(status_addr + 3, last_low_exp[31:24]);
+    env.sb.allow(status_addr + 1, status_addr + 2, "status PASS and SAT");
+  end
+  env.sb.allow(status_addr + 4, status_addr + 8, "status cycle count");
+  if (code == int'(ST_DONE)) jobs_done_exp++;
+  else jobs_err_exp++;
+  jobs_queued++;
+endtask
+
+task automatic start_jobs();
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN);
+endtask
+
+// Waits until the job counters reach the expected totals
+task automatic wait_jobs(int max_cycles);
+  bit [31:0] done;
+  bit [31:0] errs;
+  int waited = 0;
+  do begin
+    env.wait_cycles(128);
+    waited += 128;
+    env.apb.read(REG_CNT_JOBS_DONE, done);
+    env.apb.read(REG_CNT_JOBS_ERR, errs);
+  end while (done + errs < 32'(jobs_done_exp + jobs_err_exp) && waited < max_cycles);
+  if (done + errs < 32'(jobs_done_exp + jobs_err_exp)) begin
+    errs = done + errs;
+    env.apb.read(REG_STATUS, done);
+    fail($sformatf("%0d of %0d jobs ended after %0d cycles, STATUS %h", errs, jobs_done_exp + jobs_err_exp,
+                   waited, done));
+  end
+  env.wait_cycles(JOB_END_BOUND);
+endtask
+
+task automatic check_jobs(bit check_sat = 1'b1);
+  bit [31:0] irq_status;
+  void'(env.sb.check_complete('0, '1, "job outputs"));
+  env.apb.read_check(REG_CNT_JOBS_DONE, 32'(jobs_done_exp), '1, 1'b0, "CNT_JOBS_DONE");
+  env.apb.read_check(REG_CNT_JOBS_ERR, 32'(jobs_err_exp), '1, 1'b0, "CNT_JOBS_ERR");
+  env.apb.read_check(REG_LAST_STATUS_LO, last_low_exp, '1, 1'b0, "LAST_STATUS_LO");
+  env.apb.read_check(REG_CNT_SLOT_STALE, 32'(jobs.cnt_stale), '1, 1'b0, "CNT_SLOT_STALE");
+  env.apb.read_check(REG_SLOT_STATE, 32'(acq.slot_state_word()), '1, 1'b0, "SLOT_STATE");
+  env.apb.read_check(REG_DESC_HEAD, 32'(jobs_queued % jobs.desc_count), '1, 1'b0, "DESC_HEAD");
+  if (check_sat)
+    for (int u = 0; u < 6; u++)
+      env.apb.read_check(REG_CNT_FFT_SAT + 12'(4 * u), 32'(sat_exp[u]), '1, 1'b0,
+                         $sformatf("saturation counter %0d of the job units", u));
+  env.apb.read(REG_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_JOB_DONE] != (jobs_done_exp > 0) || irq_status[IRQ_JOB_ERR] != (jobs_err_exp > 0))
+    fail($sformatf("IRQ_STATUS %h does not show the job outcomes", irq_status));
+endtask
+
+// Back-to-back records with two quiet instants between them, so a start
+// phase late in one instant never lands inside the previous record
+function automatic void queue_separated(int count);
+  for (int n = 0; n < count; n++) begin
+    queue_acquisition($urandom_range(AFE_PHASES - 1, 0), 4000);
+    repeat (2) env.afe.push(rdg_afe_drv::quiet());
+  end
+endfunction
+
+// Acquisitions of random data, predicted and settled before any job
+task automatic record_acquisitions(int len, int count, int slots);
+  configure_ring(RING_BASE, stride_for(len), slots, len);
+  write_fir(1'b1);
+  env.apb.write(REG_IRQ_ENABLE, 32'h1FF);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_separated(count);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+endtask
+
+task automatic more_acquisitions(int count);
+  queue_separated(count);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+endtask
+
+// -----------------------------------------------------------------------------
+// Job tests
+// -----------------------------------------------------------------------------
+// One angle end to end: M1, M2, M3, B-mode and complex image, status
+task automatic run_single_job(bit [15:0] angle, bit [15:0] demod, bit [10:0] band_lo, bit [10:0] band_hi,
+                              bit cplx_en);
+  rdg_job_model::desc_t desc;
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  desc = job_desc(0, 0, angle, 1'b1, 1'b1, 1'b1, cplx_en);
+  desc.demod   = demod;
+  desc.band_lo = band_lo;
+  desc.band_hi = band_hi;
+  add_job(desc);
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+  if (env.mem.reads_in(addr_t'(desc.buf_addr[2]), addr_t'(desc.buf_addr[2]) + BUF_BYTES) != 0)
+    fail("a first-and-last angle read the accumulator");
+endtask
+
+task automatic test_job_single_angle();
+  bit [15:0] angle = random_angle();
+  void'($value$plusargs("ANGLE=%d", angle));
+  run_single_job(angle, 16'd16384, -11'sd32, 11'sd31, 1'b1);
+endtask
+
+// Steepest angle with a narrow band window, so source bins leave the band
+task automatic test_job_steep_angle();
+  run_single_job($urandom_range(1, 0) != 0 ? 16'sd5461 : -16'sd5461, 16'd16384, -11'sd6, 11'sd10, 1'b1);
+endtask
+
+// A low demodulation frequency leaves the lowest rows evanescent, and the
+// narrow band leaves the outer kx columns with no source bin at all
+task automatic test_job_evanescent();
+  int demod = 4096;
+  int band_lo = -32;
+  int band_hi = -20;
+  void'($value$plusargs("DEMOD=%d", demod));
+  void'($value$plusargs("BAND_LO=%d", band_lo));
+  void'($value$plusargs("BAND_HI=%d", band_hi));
+  run_single_job(16'd0, 16'(demod), 11'(band_lo), 11'(band_hi), 1'b1);
+endtask
+
+// Three angles of one frame, optionally followed by a one-angle frame
+task automatic run_frames(bit one_angle_after);
+  bit [15:0] angles[3] = '{random_angle(), random_angle(), random_angle()};
+  record_acquisitions(64, one_angle_after ? 4 : 3, 4);
+  setup_jobs(32);
+  for (int a = 0; a < 3; a++) begin
+    rdg_job_model::desc_t desc = job_desc(a, 16'(a), angles[a], a == 0, a == 2, a == 2, a == 2);
+    desc.buf_addr[2] = 64'(buffer_base(0, 2));
+    add_job(desc);
+  end
+  if (one_angle_after) add_job(job_desc(3, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(150_000);
+  check_jobs();
+  if (env.mem.reads_in(buffer_base(1, 2), buffer_base(1, 2) + BUF_BYTES) +
+      env.mem.reads_in(buffer_base(2, 2), buffer_base(2, 2) + BUF_BYTES) != 0)
+    fail("an angle read an accumulator other than the frame's");
+  if (env.mem.reads_in(buffer_base(0, 2), buffer_base(0, 2) + BUF_BYTES) != 2 * 2 * 64)
+    fail($sformatf("%0d accumulator read bursts, expected 2 N for each of the middle and last angles",
+                   env.mem.reads_in(buffer_base(0, 2), buffer_base(0, 2) + BUF_BYTES)));
+  if (one_angle_after &&
+      env.mem.reads_in(buffer_base(3, 2), buffer_base(3, 2) + BUF_BYTES) +
+      env.mem.writes_in(buffer_base(3, 2), buffer_base(3, 2) + BUF_BYTES) != 0)
+    fail("the one-angle frame touched its accumulator");
+endtask
+
+task automatic test_job_frame_3();
+  run_frames(1'b0);
+endtask
+
+task automatic test_job_one_angle();
+  run_frames(1'b1);
+endtask
+
+// Two-slot ring: a dropped acquisition, a rejected descriptor and a record
+// released as stale; every later job migrates its own record
+task automatic test_job_pairing();
+  rdg_job_model::desc_t desc;
+  record_acquisitions(64, 3, 2);
+  if (result_slot.size() != 3 || result_slot[2] != -1) fail("model: the third acquisition was not dropped");
+  setup_jobs(32);
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b0, 1'b0);
+  desc.angle = 16'sd6000;
+  add_job(desc);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b0, 1'b1));
+  add_job(job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b0, 1'b1));
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+
+  // A later acquisition pairs with the next job
+  more_acquisitions(1);
+  add_job(job_desc(3, 3, random_angle(), 1'b1, 1'b1, 1'b0, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// Abort in the middle of pass 2, then a clean job on the next record
+task automatic test_job_abort();
+  rdg_job_model::desc_t desc;
+  // Only the PASS field is polled
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit [31:0] status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bit [31:0] last;
+  int waited = 0;
+  record_acquisitions(64, 2, 4);
+  setup_jobs(32);
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  add_job(desc, 1'b0, 1'b0);
+  last_low_exp[7:0] = 8'(ST_ERR_ABORT);
+  jobs_done_exp--;
+  jobs_err_exp++;
+  env.sb.forget(status_addr_of(0), status_addr_of(0) + 1);
+  env.sb.expect_byte(status_addr_of(0), 8'(ST_ERR_ABORT));
+  env.sb.allow(buffer_base(0, 0), buffer_base(0, 5), "buffers of the aborted job");
+  start_jobs();
+  do begin
+    env.wait_cycles(8);
+    waited += 8;
+    env.apb.read(REG_STATUS, status);
+  end while (status[6:4] != 3'd2 && waited < 40_000);
+  if (status[6:4] != 3'd2) fail("pass 2 was never seen in STATUS");
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+  wait_jobs(20_000);
+  env.apb.read(REG_LAST_STATUS_LO, last);
+  if (last[7:0] != 8'(ST_ERR_ABORT) || last[31:16] != 16'd0 || (last[10:8] != 3'd2 && last[10:8] != 3'd3))
+    fail($sformatf("status of the aborted job %h", last));
+  last_low_exp = last;
+  check_jobs(1'b0);
+
+  // The next job runs clean on its own record
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+endtask
+
+// SLVERR on an accumulator read of the last angle; a later frame is clean
+task automatic test_job_slverr_comp();
+  rdg_job_model::desc_t desc;
+  bit [31:0] last;
+  record_acquisitions(64, 3, 4);
+  setup_jobs(32);
+  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0));
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+
+  // The failed angle's passes 1 to 3 are exact, its status has ERR_SLVERR
+  env.sb.forget(buffer_base(0, 2), buffer_base(0, 3));
+  env.sb.allow(buffer_base(0, 2), buffer_base(0, 3), "accumulator of the failed frame");
+  env.mem.add_error(buffer_base(0, 2) + 40'h800, buffer_base(0, 2) + 40'hA00, AXI_RESP_SLVERR, 1'b1, 1'b0);
+  desc = job_desc(1, 1, random_angle(), 1'b0, 1'b1, 1'b1, 1'b1);
+  for (int b = 2; b < 5; b++) desc.buf_addr[b] = 64'(buffer_base(0, b));
+  add_job(desc, 1'b1, 1'b0);
+  env.sb.forget(buffer_base(0, 3), buffer_base(0, 5));
+  env.sb.allow(buffer_base(0, 3), buffer_base(0, 5), "images of the failed frame");
+  last_low_exp[7:0] = 8'(ST_ERR_SLVERR);
+  env.sb.forget(status_addr_of(1), status_addr_of(1) + 1);
+  env.sb.expect_byte(status_addr_of(1), 8'(ST_ERR_SLVERR));
+  jobs_done_exp--;
+  jobs_err_exp++;
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  env.apb.read(REG_LAST_STATUS_LO, last);
+  if (last[7:0] != 8'(ST_ERR_SLVERR) || last[10:8] != 3'd4) fail($sformatf("status of the failed angle %h", last));
+  last_low_exp = last;
+  check_jobs(1'b0);
+
+  // A one-angle frame after the failed one is clean
+  env.mem.clear_errors();
+  add_job(job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+endtask
+
+// DECERR on the fetch of descriptor 1: head kept, no retry, restart runs it
+task automatic test_job_decerr_fetch();
+  bit [31:0] value;
+  record_acquisitions(64, 2, 4);
+  setup_jobs(32);
+  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  env.mem.add_error(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES), AXI_RESP_DECERR, 1'b1, 1'b0);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  jobs_done_exp--;
+  start_jobs();
+  wait_jobs(60_000);
+  env.wait_cycles(2000);
+  env.apb.read_check(REG_FATAL_STATUS, 32'h0001_0040, '1, 1'b0, "FATAL_STATUS after the failed fetch");
+  env.apb.read_check(REG_DESC_HEAD, 32'd1, '1, 1'b0, "DESC_HEAD after the failed fetch");
+  env.apb.read_check(REG_STATUS, 32'h2, 32'h3, 1'b0, "STATUS stopped and idle");
+  env.apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SEQ_STOP]) fail("SEQ_STOP not raised");
+  if (env.mem.reads_in(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES)) != 1)
+    fail($sformatf("descriptor 1 fetched %0d times", env.mem.reads_in(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES))));
+
+  // Restart fetches descriptor 1 again, now without the error
+  env.mem.clear_errors();
+  jobs_done_exp++;
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_SEQ_RESTART);
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// DECERR on the status write of a rejected job: final, no retry, restart
+task automatic test_job_decerr_status();
+  rdg_job_model::desc_t desc;
+  bit [31:0] value;
+  record_acquisitions(64, 2, 4);
+  setup_jobs(32);
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b0, 1'b0);
+  desc.sound_speed = 16'd999;
+  add_job(desc);
+  env.mem.add_error(desc_entry(0) + 96, desc_entry(0) + 128, AXI_RESP_DECERR, 1'b0, 1'b1);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  jobs_done_exp--;
+  start_jobs();
+  wait_jobs(20_000);
+  env.wait_cycles(2000);
+  env.apb.read_check(REG_FATAL_STATUS, 32'h0000_0041, '1, 1'b0, "FATAL_STATUS after the failed status write");
+  env.apb.read_check(REG_STATUS, 32'h2, 32'h2, 1'b0, "STATUS stopped");
+  env.apb.read_check(REG_LAST_STATUS_LO, rdg_job_model::status_low(ST_ERR_SPEED, 0, 1'b0, 16'd0), '1, 1'b0,
+                     "LAST_STATUS_LO of the failed status write");
+  env.apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SEQ_STOP]) fail("SEQ_STOP not raised");
+  if (env.mem.writes_in(desc_entry(0), desc_entry(0) + addr_t'(DESC_BYTES)) != 1)
+    fail($sformatf("status of descriptor 0 written %0d times", env.mem.writes_in(desc_entry(0), desc_entry(0) + addr_t'(DESC_BYTES))));
+  if (env.mem.writes_in(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES)) != 0)
+    fail("descriptor 1 ended while the sequencer was stopped");
+
+  env.mem.clear_errors();
+  jobs_done_exp++;
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_SEQ_RESTART);
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// Reset in pass 3 of a job, an access in the first cycle after it, then a
+// clean job from a new acquisition
+task automatic test_job_reset();
+  // Only the PASS field is polled
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit [31:0] status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  int waited = 0;
+  build_reg_table();
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1), 1'b1, 1'b0);
+  env.sb.allow(buffer_base(0, 0), buffer_base(0, 5), "buffers of the job cut by reset");
+  env.sb.allow(status_addr_of(0), status_addr_of(0) + 8, "status of the job cut by reset");
+  start_jobs();
+  do begin
+    env.wait_cycles(8);
+    waited += 8;
+    env.apb.read(REG_STATUS, status);
+  end while (status[6:4] != 3'd3 && waited < 40_000);
+  if (status[6:4] != 3'd3) fail("pass 3 was never seen in STATUS");
+  env.reset(4);
+  env.apb.read_check(REG_STATUS, 32'h0, '1, 1'b0, "STATUS in the first cycle after reset");
+  env.wait_cycles(64);
+  check_reset_values("after reset in a job");
+
+  // Start again from an empty slot table
+  acq.reset();
+  forget_predictions();
+  env.afe.pending.delete();
+  env.release_cycle = ctl.cycle;
+  env.sb.clear_windows();
+  env.sb.forget('0, '1);
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  add_job(job_desc(4, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// One angle at 64 x 512 into 128 x 512 with 32-cycle read latency and 80%
+// ready, against the 90,000-cycle target
+task automatic test_throughput_single();
+  bit [31:0] cycles;
+  env.mem.set_throughput_mode();
+  record_acquisitions(512, 1, 2);
+  setup_jobs(32);
+  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  start_jobs();
+  wait_jobs(250_000);
+  check_jobs();
+  env.apb.read(REG_JOB_CYCLES, cycles);
+  $display("THROUGHPUT single angle 64 x 512: %0d cycles, target 90000", cycles);
+  if (cycles == 0 || cycles > 90_000) fail($sformatf("one angle took %0d cycles, target 90,000", cycles));
 endtask
 
 // -----------------------------------------------------------------------------
@@ -620,6 +1166,18 @@ task automatic run_test(string name);
     "acq_planewave":     test_acq_planewave("points_10");
     "acq_speckle":       test_acq_planewave("speckle_0");
     "job_desc_checks":   test_job_desc_checks();
+    "job_single_angle":  test_job_single_angle();
+    "job_steep_angle":   test_job_steep_angle();
+    "job_evanescent":    test_job_evanescent();
+    "job_frame_3":       test_job_frame_3();
+    "job_one_angle":     test_job_one_angle();
+    "job_pairing":       test_job_pairing();
+    "job_abort":         test_job_abort();
+    "job_slverr_comp":   test_job_slverr_comp();
+    "job_decerr_fetch":  test_job_decerr_fetch();
+    "job_decerr_status": test_job_decerr_status();
+    "job_reset":         test_job_reset();
+    "throughput_single": test_throughput_single();
     default:             test_not_modelled(name);
   endcase
 endtask

@@ -92,8 +92,8 @@ module tb_model;
     longint s;
     real    turns;
     for (int i = 0; i < 20000; i++) begin
-      phase = (i < 16) ? phase_t'(i) << 36 : phase_t'({$urandom, $urandom});
-      turns = real'(phase) / (2.0 ** 40);
+      phase = (i < 16) ? phase_t'(i) << 28 : phase_t'($urandom);
+      turns = real'(phase) / (2.0 ** 32);
       rdg_mig_model::sincos(phase, c, s);
       if (distance(c, 262144.0 * $cos(2.0 * PI * turns)) > worst) worst = distance(c, 262144.0 * $cos(2.0 * PI * turns));
       if (distance(s, 262144.0 * $sin(2.0 * PI * turns)) > worst) worst = distance(s, 262144.0 * $sin(2.0 * PI * turns));
@@ -143,8 +143,8 @@ module tb_model;
     g      = demod / 16384.0 - 0.5;
     ra     = model.a_const / (2.0 ** 24);
     rb     = model.b_factor / (2.0 ** 24);
-    rs     = $signed(model.p4_slope) / (2.0 ** 40);
-    rd     = $signed(model.p1_inc_step) / (2.0 ** 40) * n_size;
+    rs     = $signed(model.p4_slope) / (2.0 ** 32);
+    rd     = $signed(model.p1_inc_step) / (2.0 ** 32) * n_size;
     $display("constants angle %0d: a %.6f (%.6f), B %.4f (%.4f), S %.3e (%.3e), d %.6f (%.6f)",
              angle, ra, a, rb, b, rs, slope, rd, d);
     if (distance(ra, a) > 1e-4 * a) fail($sformatf("constant a %.6f, float %.6f", ra, a));
@@ -154,12 +154,37 @@ module tb_model;
     if (distance(model.f_base / 256.0, g * n_size) > 1e-9) fail("constant F_base");
 
     // p1_inc0 is D0 / N modulo one turn
-    rd = real'(model.p1_inc0) / (2.0 ** 40) - (d0 / n_size - $floor(d0 / n_size));
-    if (distance(rd, 0.0) > 1e-6 && distance(rd, 1.0) > 1e-6 && distance(rd, -1.0) > 1e-6)
+    rd = real'(model.p1_inc0) / (2.0 ** 32) - (d0 / n_size - $floor(d0 / n_size));
+    if (distance(rd, 0.0) > 1e-5 && distance(rd, 1.0) > 1e-5 && distance(rd, -1.0) > 1e-5)
       fail($sformatf("constant D0 / N off by %.3e turn", rd));
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Detection level against 256 log2 of the magnitude
+  // ---------------------------------------------------------------------------
+  task automatic check_level();
+    real    worst = 0.0;
+    longint re;
+    longint im;
+    real    exact;
+    rdg_mig_model::build_log_table();
+    for (int i = 0; i < 20000; i++) begin
+      re = longint'($signed($urandom)) >>> $urandom_range(31, 0);
+      im = longint'($signed($urandom)) >>> $urandom_range(31, 0);
+      if (re == 0 && im == 0) continue;
+      exact = 256.0 * $ln(magnitude(re, im)) / $ln(2.0);
+      if (distance(rdg_mig_model::level(re, im), exact) > worst)
+        worst = distance(rdg_mig_model::level(re, im), exact);
+    end
+    $display("detection level: worst error %.2f units of 1/256 octave", worst);
+    if (worst > 2.0) fail($sformatf("detection level error %.2f", worst));
+    for (int n = 0; n < 31; n++)
+      if (distance(rdg_mig_model::level(longint'(1) <<< n, 0), 256.0 * n) > 1.0)
+        fail($sformatf("level of 2^%0d is %0d", n, rdg_mig_model::level(longint'(1) <<< n, 0)));
+  endtask
+
   task automatic test_selftest();
+    check_level();
     for (int n = 6; n <= 10; n++) begin
       check_fft(n, 1'b0, 32767);
       check_fft(n, 1'b1, 32767);

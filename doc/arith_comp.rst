@@ -336,11 +336,32 @@ outputs.
 12. Timing and RAMs
 ===================
 
-Both units take one four-row beat per cycle while the memory keeps up. A beat
-reaches the image buffer 2 cycles after it is taken on a first or middle
-angle, and about 27 cycles after it is taken on a last angle (1 for the
-adder, 16 for the CORDIC, 6 for the log and the gain, then packing). A
-write burst can be presented one cycle after its last beat is in the buffer.
+Both units take one four-row beat per cycle while the memory keeps up. A row
+beat and its accumulator beat are registered when taken, the 33-bit sum is
+formed in two halves over the next cycle (low 16 bits with their carry, then
+the upper half moved by -1, 0 or +1) and saturated in the cycle after. A beat
+is therefore written into the image buffer 3 cycles after it is taken on a
+first or middle angle. On a last angle the detector adds 22 cycles (16 for
+the CORDIC, 6 for the log, gain and range) and the complex path 3 cycles (a
+shift by ``CPLX_SHIFT - 1``, an increment and a shift by one, which equals
+``rnd`` of section 2, then the saturation), followed by packing. A write
+burst can be presented one cycle after its last beat is in the buffer.
+
+The rates measured by the unit tests are listed in the following table, with
+a fixed read latency of 32 cycles. Cycles are counted from the first row beat
+taken to the last.
+
+===================== ========= ==================== =================== =========================
+Test                  Lanes     Angle, rows          Memory ready        Beats in cycles
+===================== ========= ==================== =================== =========================
+comp_perf_middle      4         middle, 512          100%                16,384 in 16,384
+comp_perf_ready80     4         middle, 512          80%                 16,384 in 20,444
+comp_l2_perf_middle   2         middle, 256          100%                8,192 in 16,417
+===================== ========= ==================== =================== =========================
+
+The first line is checked by the test (at least 0.99 beats per cycle), the
+others are reported only. With two lanes the engine delivers a four-row beat
+every second cycle.
 
 The units use the RAMs in the following table, all through the wrappers of
 ``rtl/common``.
@@ -356,3 +377,21 @@ W skid buffer       4            256          ``rdg_fifo``, flip-flops
 Every multiply spans two register stages. The only multiply is the range
 scaling of section 5.3, split into two 17 x 8 partial products that are
 registered before their sum.
+
+Synthesis of each unit on its own at the slow corner, with the port delays of
+the top level (40% of the period at every input and output), gave the
+results in the following table. They were measured with
+``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/comp/comp_standalone.f
+SYNTH_PARAMS=NUM_LANES=<lanes>``.
+
+=================== ======= ========== ========== =============== ====================
+Unit                Lanes   Cells      Registers  SRAM macros     Slack (estimate)
+=================== ======= ========== ========== =============== ====================
+rdg_compounder      4       63,958     12,831     16 (256 x 32)   +0.05 ns
+rdg_compounder      2       64,217     12,894     16 (256 x 32)   +0.19 ns
+rdg_img_out         4       15,611     4,095      8 (256 x 32)    +0.04 ns
+=================== ======= ========== ========== =============== ====================
+
+The worst paths of these runs start at input ports (``i_valid`` and
+``i_flush``), which the 40% input delay makes longer than they are inside the
+block, where the engine and the sequencer drive them from registers.

@@ -97,10 +97,6 @@ package rdg_comp_pkg;
   // 256 * log2 of the CORDIC gain of 12 iterations (1.6467602), rounded
   localparam int LOG_CORDIC_GAIN = 184;
 
-  // Register reset values (60 dB range, magnitude 2^15 at pixel 255)
-  localparam logic [DET_W-1:0] RST_DET_GAIN = 16'hFAF7;
-  localparam logic [DET_W-1:0] RST_DET_RANGE = 16'd6550;
-
   localparam int CPLX_SHIFT_W = 5;
   localparam int SAT_COUNT_W = 4;
 

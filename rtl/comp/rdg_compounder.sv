@@ -102,6 +102,7 @@ module rdg_compounder
   logic                         cplx_en_r;
   unit_t                        unit_slots_r;
   logic                         err_seen_r;
+  logic                         stop_r;
   logic                         stop;
   logic                         rd_quiet;
   logic                         rd_done;
@@ -117,11 +118,11 @@ module rdg_compounder
   wr_mode_e                     wr_mode;
   logic        [QUAD_CNT_W-1:0] quads;
 
-  assign stop = i_stop || err_seen_r || rd_err || wr_err;
+  assign stop = stop_r || err_seen_r || rd_err || wr_err;
   assign quads = QUAD_CNT_W'(i_rows) << (COL_W - 2);
   assign wr_mode = !i_last_angle ? WR_ACCUM : ((i_bmode_en || i_cplx_en) ? WR_IMAGE : WR_NONE);
-  assign finish  = (state_r == COMP_RUN) && quads_done && !add_valid_r && rd_done && wr_done &&
-                   !err_seen_r;
+  assign finish  = (state_r == COMP_RUN) && quads_done && !take_r && !total_valid_r &&
+                   !add_valid_r && rd_done && wr_done && !err_seen_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -151,10 +152,12 @@ module rdg_compounder
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stop_r     <= 1'b0;
       state_r    <= COMP_IDLE;
       o_done     <= 1'b0;
       err_seen_r <= 1'b0;
     end else begin
+      stop_r  <= i_stop;
       state_r <= state_nxt;
       o_done  <= finish && !i_flush;
       if (i_start) begin
@@ -265,36 +268,98 @@ module rdg_compounder
   // ===========================================================================
   // Accumulation
   // ===========================================================================
-  // The first angle adds to zero and so never saturates
-  acc_beat_t                   sum;
-  acc_beat_t                   sum_r;
-  logic      [SAT_COUNT_W-1:0] add_sat;
-
-  always_comb begin
-    wide_t total_re;
-    wide_t total_im;
-    add_sat = '0;
-    for (int row = 0; row < QUAD_ROWS; row++) begin
-      total_re = wide_t'(quad[row].re) + (read_en_r ? wide_t'(rd_beat[row].re) : '0);
-      total_im = wide_t'(quad[row].im) + (read_en_r ? wide_t'(rd_beat[row].im) : '0);
-      sum[row].re = sat_acc(total_re);
-      sum[row].im = sat_acc(total_im);
-      add_sat = add_sat + SAT_COUNT_W'(acc_clips(total_re)) + SAT_COUNT_W'(acc_clips(total_im));
-    end
-  end
+  // The row beat and its accumulator beat are registered before the adder,
+  // so the adder does not share its cycle with the engine's output path.
+  // The first angle adds to zero and so never saturates.
+  quad_t     quad_r;
+  acc_beat_t acc_r;
+  logic      take_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      add_valid_r      <= 1'b0;
-      o_comp_sat_count <= '0;
+      take_r <= 1'b0;
     end else begin
-      add_valid_r      <= quad_fire;
-      o_comp_sat_count <= quad_fire ? add_sat : '0;
+      take_r <= quad_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (quad_fire) begin
+      quad_r <= quad;
+      acc_r  <= read_en_r ? rd_beat : '0;
+    end
+  end
+
+  // The 33-bit sum is split at bit 16. The low halves are added first, and
+  // the upper half of the accumulator then only moves by -1, 0 or +1.
+  typedef logic [SAMPLE_W-1:0] half_t;
+  typedef logic signed [ACC_W-SAMPLE_W:0] upper_t;
+
+  half_t     [2*QUAD_ROWS-1:0] low_r;
+  logic      [2*QUAD_ROWS-1:0] carry_r;
+  logic      [2*QUAD_ROWS-1:0] sign_r;
+  half_t     [2*QUAD_ROWS-1:0] upper_r;
+  logic                        total_valid_r;
+  acc_beat_t                   sum;
+  acc_beat_t                   sum_r;
+  logic      [2*QUAD_ROWS-1:0] clips;
+  logic      [2*QUAD_ROWS-1:0] clips_r;
+  acc_t      [2*QUAD_ROWS-1:0] acc_parts;
+  sample_t   [2*QUAD_ROWS-1:0] quad_parts;
+
+  always_comb begin
+    for (int row = 0; row < QUAD_ROWS; row++) begin
+      acc_parts[2*row]    = acc_r[row].re;
+      acc_parts[2*row+1]  = acc_r[row].im;
+      quad_parts[2*row]   = quad_r[row].re;
+      quad_parts[2*row+1] = quad_r[row].im;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_r) begin
+      for (int part = 0; part < 2 * QUAD_ROWS; part++) begin
+        {carry_r[part], low_r[part]} <= {1'b0, acc_parts[part][SAMPLE_W-1:0]} +
+                                         {1'b0, half_t'(quad_parts[part])};
+        sign_r[part] <= quad_parts[part][SAMPLE_W-1];
+        upper_r[part] <= acc_parts[part][ACC_W-1:SAMPLE_W];
+      end
+    end
+  end
+
+  always_comb begin
+    wide_t  total;
+    upper_t upper;
+    for (int part = 0; part < 2 * QUAD_ROWS; part++) begin
+      upper = upper_t'($signed(upper_r[part])) + upper_t'($signed({1'b0, carry_r[part]})) -
+          upper_t'($signed({1'b0, sign_r[part]}));
+      total = {upper, low_r[part]};
+      clips[part] = acc_clips(total);
+      if (part % 2 == 0) begin
+        sum[part/2].re = sat_acc(total);
+      end else begin
+        sum[part/2].im = sat_acc(total);
+      end
+    end
+  end
+
+  // The count of clipped parts follows the sum by one cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      total_valid_r    <= 1'b0;
+      add_valid_r      <= 1'b0;
+      clips_r          <= '0;
+      o_comp_sat_count <= '0;
+    end else begin
+      total_valid_r    <= take_r;
+      add_valid_r      <= total_valid_r;
+      clips_r          <= total_valid_r ? clips : '0;
+      o_comp_sat_count <= SAT_COUNT_W'($countones(clips_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (total_valid_r) begin
       sum_r <= sum;
     end
   end
@@ -318,6 +383,18 @@ module rdg_compounder
   // ===========================================================================
   // Detection
   // ===========================================================================
+  // The frame registers are stable for the pass. They are registered here so
+  // that the range multiply and the complex shift start from flip-flops.
+  logic [       DET_W-1:0] det_gain_r;
+  logic [       DET_W-1:0] det_range_r;
+  logic [CPLX_SHIFT_W-1:0] cplx_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    det_gain_r   <= i_det_gain;
+    det_range_r  <= i_det_range;
+    cplx_shift_r <= i_cplx_shift;
+  end
+
   logic        [QUAD_ROWS-1:0] det_valid;
   logic        [QUAD_ROWS-1:0] det_sat;
   pixel_quad_t                 det_pixels;
@@ -327,8 +404,8 @@ module rdg_compounder
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_flush),
-        .i_gain (i_det_gain),
-        .i_range(i_det_range),
+        .i_gain (det_gain_r),
+        .i_range(det_range_r),
         .i_valid(add_valid_r && bmode_en_r),
         .i_data (sum_r[row]),
         .o_valid(det_valid[row]),
@@ -340,52 +417,68 @@ module rdg_compounder
   // ===========================================================================
   // Complex image
   // ===========================================================================
-  // Each part is rounded half up at the shift and saturated to 16 bits
+  // Each part is rounded half up at the shift and saturated to 16 bits. The
+  // rounding shift by k is taken as a shift by k - 1, an increment and a
+  // shift by one, so no full adder sits in the path.
+  typedef logic signed [ACC_W+1:0] part_t;
+
+  part_t [  QUAD_ROWS-1:0][1:0] part_r;
   wide_t [  QUAD_ROWS-1:0][1:0] rounded_r;
+  logic                         part_valid_r;
   logic                         round_valid_r;
   quad_t                        cplx_pixels_r;
   logic                         cplx_valid_r;
   logic  [SAT_COUNT_W-1:0]      cplx_sat_r;
   logic  [SAT_COUNT_W-1:0]      cplx_clips;
-  wide_t                        half;
 
-  assign half = (i_cplx_shift == '0) ? '0 : (wide_t'(1) <<< (i_cplx_shift - 1'b1));
+  function automatic part_t pre_shift(input acc_t value, input logic [CPLX_SHIFT_W-1:0] shift);
+    if (shift == '0) begin
+      return part_t'(value) <<< 1;
+    end
+    return part_t'(value) >>> (shift - 1'b1);
+  endfunction
 
   always_ff @(posedge i_clk) begin
     for (int row = 0; row < QUAD_ROWS; row++) begin
-      rounded_r[row][0] <= wide_t'(sum_r[row].re) + half;
-      rounded_r[row][1] <= wide_t'(sum_r[row].im) + half;
+      part_r[row][0] <= pre_shift(sum_r[row].re, cplx_shift_r);
+      part_r[row][1] <= pre_shift(sum_r[row].im, cplx_shift_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wide_t shifted_re;
-    wide_t shifted_im;
     for (int row = 0; row < QUAD_ROWS; row++) begin
-      shifted_re = rounded_r[row][0] >>> i_cplx_shift;
-      shifted_im = rounded_r[row][1] >>> i_cplx_shift;
-      cplx_pixels_r[row].re <= sat_sample(shifted_re);
-      cplx_pixels_r[row].im <= sat_sample(shifted_im);
+      for (int part = 0; part < 2; part++) begin
+        rounded_r[row][part] <= wide_t'((part_r[row][part] + part_t'(1)) >>> 1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      round_valid_r <= 1'b0;
-      cplx_valid_r  <= 1'b0;
-      cplx_sat_r    <= '0;
-    end else begin
-      round_valid_r <= add_valid_r && cplx_en_r;
-      cplx_valid_r  <= round_valid_r;
-      cplx_sat_r    <= round_valid_r ? cplx_clips : '0;
+    for (int row = 0; row < QUAD_ROWS; row++) begin
+      cplx_pixels_r[row].re <= sat_sample(rounded_r[row][0]);
+      cplx_pixels_r[row].im <= sat_sample(rounded_r[row][1]);
     end
   end
 
   always_comb begin
     cplx_clips = '0;
     for (int row = 0; row < QUAD_ROWS; row++) begin
-      cplx_clips = cplx_clips + SAT_COUNT_W'(sample_clips(rounded_r[row][0] >>> i_cplx_shift)) +
-          SAT_COUNT_W'(sample_clips(rounded_r[row][1] >>> i_cplx_shift));
+      cplx_clips = cplx_clips + SAT_COUNT_W'(sample_clips(rounded_r[row][0])) +
+          SAT_COUNT_W'(sample_clips(rounded_r[row][1]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      part_valid_r  <= 1'b0;
+      round_valid_r <= 1'b0;
+      cplx_valid_r  <= 1'b0;
+      cplx_sat_r    <= '0;
+    end else begin
+      part_valid_r  <= add_valid_r && cplx_en_r;
+      round_valid_r <= part_valid_r;
+      cplx_valid_r  <= round_valid_r;
+      cplx_sat_r    <= round_valid_r ? cplx_clips : '0;
     end
   end
 
@@ -504,7 +597,7 @@ module rdg_compounder
 
   a_done_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done |-> rd_quiet && wr_quiet && !add_valid_r)
+      o_done |-> rd_quiet && wr_quiet && !take_r && !total_valid_r && !add_valid_r)
   else $error("%m: pass done with traffic outstanding");
 `endif
 

@@ -54,6 +54,7 @@ module rdg_img_out
   comp_state_e                  state_nxt;
   unit_t                        unit_slots_r;
   logic                         err_seen_r;
+  logic                         stop_r;
   logic                         stop;
   logic                         wr_quiet;
   logic                         wr_done;
@@ -63,7 +64,7 @@ module rdg_img_out
   logic                         finish;
   logic        [QUAD_CNT_W-1:0] quads;
 
-  assign stop   = i_stop || err_seen_r || wr_err;
+  assign stop   = stop_r || err_seen_r || wr_err;
   assign quads  = QUAD_CNT_W'(i_rows) << (COL_W - 2);
   assign finish = (state_r == COMP_RUN) && quads_done && !pixels_valid_r && wr_done && !err_seen_r;
 
@@ -95,11 +96,13 @@ module rdg_img_out
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stop_r       <= 1'b0;
       state_r      <= COMP_IDLE;
       o_done       <= 1'b0;
       err_seen_r   <= 1'b0;
       unit_slots_r <= '0;
     end else begin
+      stop_r  <= i_stop;
       state_r <= state_nxt;
       o_done  <= finish && !i_flush;
       if (i_start) begin

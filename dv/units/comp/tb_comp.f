@@ -1,6 +1,4 @@
--f rtl/common/common.f
--f rtl/macros/macros.f
--f rtl/comp/comp.f
+-f rtl/comp/comp_standalone.f
 dv/units/comp/rdg_comp_model_pkg.sv
 dv/units/comp/tb_comp_mem.sv
 dv/units/comp/tb_comp.sv

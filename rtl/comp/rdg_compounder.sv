@@ -113,6 +113,8 @@ module rdg_compounder
   logic                         wr_err;
   logic        [           1:0] wr_err_resp;
   logic                         quads_done;
+  logic                         take_r;
+  logic                         total_valid_r;
   logic                         add_valid_r;
   logic                         finish;
   wr_mode_e                     wr_mode;
@@ -273,7 +275,6 @@ module rdg_compounder
   // The first angle adds to zero and so never saturates.
   quad_t     quad_r;
   acc_beat_t acc_r;
-  logic      take_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -299,7 +300,6 @@ module rdg_compounder
   logic      [2*QUAD_ROWS-1:0] carry_r;
   logic      [2*QUAD_ROWS-1:0] sign_r;
   half_t     [2*QUAD_ROWS-1:0] upper_r;
-  logic                        total_valid_r;
   acc_beat_t                   sum;
   acc_beat_t                   sum_r;
   logic      [2*QUAD_ROWS-1:0] clips;

@@ -61,19 +61,18 @@ module rdg_nco
       start_unit_r <= i_start_step;
       inc_unit_r   <= i_inc_step;
     end
-    if (setup_r[0]) begin
-      start_step_r <= start_unit_r << LANE_W;
-      inc_step_r   <= inc_unit_r << LANE_W;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        start_ofs_r[l] <= start_unit_r * PHASE_W'(l);
-        inc_ofs_r[l]   <= inc_unit_r * PHASE_W'(l);
-      end
-    end
-    if (setup_r[1]) begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        start_sum_r[l] <= start0_r + start_ofs_r[l];
-        inc_sum_r[l]   <= inc0_r + inc_ofs_r[l];
-      end
+  end
+
+  // Free-running, so that each sum is a plain adder between registers; the
+  // lane bases take the results once they have settled.
+  always_ff @(posedge i_clk) begin
+    start_step_r <= start_unit_r << LANE_W;
+    inc_step_r   <= inc_unit_r << LANE_W;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      start_ofs_r[l] <= start_unit_r * PHASE_W'(l);
+      inc_ofs_r[l]   <= inc_unit_r * PHASE_W'(l);
+      start_sum_r[l] <= start0_r + start_ofs_r[l];
+      inc_sum_r[l]   <= inc0_r + inc_ofs_r[l];
     end
   end
 

@@ -1,5 +1,11 @@
 rtl/rdg_pkg.sv
+rtl/common/rdg_common_pkg.sv
 rtl/fft/rdg_fft_pkg.sv
+rtl/common/rdg_ram_1p_macro.sv
+rtl/common/rdg_ram_2p_macro.sv
+rtl/common/rdg_ram_1p.sv
+rtl/common/rdg_ram_2p.sv
+rtl/common/rdg_fifo.sv
 rtl/fft/rdg_fft_twiddle_rom.sv
 rtl/fft/rdg_fft_bfly.sv
 rtl/fft/rdg_fft_twmul.sv

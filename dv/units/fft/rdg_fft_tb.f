@@ -1,4 +1,3 @@
--f rtl/common/common.f
 -f rtl/macros/macros.f
 -f rtl/fft/fft.f
 dv/units/fft/rdg_fft_model_pkg.sv

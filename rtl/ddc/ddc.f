@@ -1,5 +1,4 @@
 -f rtl/afe/afe.f
--f rtl/common/common.f
 rtl/ddc/rdg_ddc_pkg.sv
 rtl/ddc/rdg_ddc_lane.sv
 rtl/ddc/rdg_ddc.sv

@@ -52,9 +52,8 @@ module rdg_ddc
   // Stage k holds the slot that entered k cycles earlier. Samples leave the
   // lanes at stage 7.
   localparam int SIDE_STAGES = 7;
-  localparam int STAGE_WRITE = 1;
+  localparam int STAGE_SIGN = 3;
   localparam int STAGE_ACC = 5;
-  localparam int STAGE_PRE = STAGE_ACC - 1;
   localparam int STAGE_ROUND = 6;
   localparam int STAGE_OUT = 7;
 
@@ -89,22 +88,6 @@ module rdg_ddc
   end
 
   // ---------------------------------------------------------------------------
-  // History pointer
-  // ---------------------------------------------------------------------------
-  logic [HIST_ADDR_W-1:0] hist_ptr_r;
-  logic [HIST_ADDR_W-1:0] hist_wr_addr_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hist_ptr_r     <= '0;
-      hist_wr_addr_r <= '0;
-    end else if (i_slot_valid) begin
-      hist_ptr_r     <= hist_ptr_r + 1'b1;
-      hist_wr_addr_r <= hist_ptr_r;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Branch coefficients and tap enables
   // ---------------------------------------------------------------------------
   // Tap i of step s is h[4 i + 3 - s], and it is used only once the channel
@@ -130,21 +113,15 @@ module rdg_ddc
 
   for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_lane
     rdg_ddc_lane u_lane (
-        .i_clk         (i_clk),
-        .i_sample_en   (i_slot_valid),
-        .i_sample      (i_slot_data[lane]),
-        .i_hist_rd_en  (i_slot_valid),
-        .i_hist_rd_addr(hist_ptr_r),
-        .i_hist_wr_en  (side_r[STAGE_WRITE].valid),
-        .i_hist_wr_addr(hist_wr_addr_r),
-        .i_coef        (coef_r),
-        .i_tap_en      (tap_en_r),
-        .i_acc_en      (side_r[STAGE_PRE].valid),
-        .i_acc_step    (side_r[STAGE_PRE].step),
-        .i_out_en      (out_en),
-        .o_data        (o_smp_data[lane]),
-        .o_sat_re      (sat_re[lane]),
-        .o_sat_im      (sat_im[lane])
+        .i_clk     (i_clk),
+        .i_sample  (i_slot_data[lane]),
+        .i_coef    (coef_r),
+        .i_tap_en  (tap_en_r),
+        .i_acc_step(side_r[STAGE_SIGN].step),
+        .i_out_en  (out_en),
+        .o_data    (o_smp_data[lane]),
+        .o_sat_re  (sat_re[lane]),
+        .o_sat_im  (sat_im[lane])
     );
   end
 

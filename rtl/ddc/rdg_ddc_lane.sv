@@ -9,20 +9,14 @@ module rdg_ddc_lane
 (
     input logic i_clk,
 
-    // Sample and history
-    input logic                   i_sample_en,
-    input logic [      ADC_W-1:0] i_sample,
-    input logic                   i_hist_rd_en,
-    input logic [HIST_ADDR_W-1:0] i_hist_rd_addr,
-    input logic                   i_hist_wr_en,
-    input logic [HIST_ADDR_W-1:0] i_hist_wr_addr,
+    // Sample of the slot
+    input logic [ADC_W-1:0] i_sample,
 
     // Branch coefficients, one cycle after the sample
     input logic [BRANCH_TAPS-1:0][COEF_W-1:0] i_coef,
     input logic [BRANCH_TAPS-1:0]             i_tap_en,
 
-    // Accumulator control one cycle ahead, output control
-    input  logic                 i_acc_en,
+    // Step of the branch three cycles after the sample, output control
     input  logic    [STEP_W-1:0] i_acc_step,
     input  logic                 i_out_en,
     output cplx16_t              o_data,
@@ -33,154 +27,173 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   // Sample history
   // ---------------------------------------------------------------------------
-  logic        [ ADC_W-1:0] sample_r;
-  logic        [HIST_W-1:0] hist_rdata;
-  logic        [HIST_W-1:0] hist_wdata;
-  logic signed [ ADC_W-1:0] tap        [BRANCH_TAPS];
+  // The slots of an acquisition are contiguous, so e[n - 4 i] of the same
+  // channel is the sample of 16 i cycles earlier. The delay line shifts every
+  // cycle without an enable. Samples from before the acquisition are masked
+  // by the tap enables.
+  logic        [ADC_W-1:0] sample_r;
+  logic        [ADC_W-1:0] delay_r  [  DELAY_LEN];
+  logic signed [ADC_W-1:0] tap      [BRANCH_TAPS];
 
   always_ff @(posedge i_clk) begin
-    if (i_sample_en) begin
-      sample_r <= i_sample;
+    sample_r   <= i_sample;
+    delay_r[0] <= sample_r;
+    for (int k = 1; k < DELAY_LEN; k++) begin
+      delay_r[k] <= delay_r[k-1];
     end
   end
 
-  // Word segment i holds e[n - 4 (i + 1)] on read and e[n - 4 i] on write
-  rdg_ram_2p #(
-      .WIDTH(HIST_W),
-      .DEPTH(HIST_DEPTH)
-  ) u_hist (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_hist_wr_en),
-      .i_wr_addr(i_hist_wr_addr),
-      .i_wdata  (hist_wdata),
-      .i_rd_en  (i_hist_rd_en),
-      .i_rd_addr(i_hist_rd_addr),
-      .o_rdata  (hist_rdata)
-  );
-
-  assign hist_wdata = {hist_rdata[0+:HIST_W-ADC_W], sample_r};
-
-  // Taps older than the acquisition are forced to zero, which also keeps
-  // unwritten history words out of the products after reset
   always_comb begin
     tap[0] = $signed(sample_r);
     for (int i = 1; i < BRANCH_TAPS; i++) begin
-      tap[i] = i_tap_en[i] ? $signed(hist_rdata[(i-1)*ADC_W+:ADC_W]) : '0;
+      tap[i] = i_tap_en[i] ? $signed(delay_r[DELAY_STEP*i-1]) : '0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Multipliers, two stages
+  // Digit sums
   // ---------------------------------------------------------------------------
-  // Each coefficient is split into four digits of 4 bits, the top one signed,
-  // which keeps the partial products of the first stage short enough for the
-  // slow corner
-  logic signed [PART_W-1:0] part_r  [BRANCH_TAPS] [DIGITS];
-  logic signed [PROD_W-1:0] prod_r  [BRANCH_TAPS];
-  logic signed [PROD_W-1:0] prod_sum[BRANCH_TAPS];
+  // Each coefficient is split into four digits of 4 bits, the top one signed.
+  // Stage 1 sums the products of one digit with four taps, once for the lower
+  // and once for the upper half of the taps, so a product tree per digit and
+  // half is registered instead of 32 partial products.
+  localparam int HALF_TAPS = BRANCH_TAPS / 2;
 
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < BRANCH_TAPS; i++) begin
-      for (int d = 0; d < DIGITS - 1; d++) begin
-        part_r[i][d] <= PART_W'(tap[i] * $signed({1'b0, i_coef[i][d*DIGIT_W+:DIGIT_W]}));
-      end
-      part_r[i][DIGITS-1] <= PART_W'(tap[i] * $signed(i_coef[i][COEF_W-1-:DIGIT_W]));
-    end
-  end
+  logic signed [HSUM_W-1:0] hsum  [2][DIGITS];
+  logic signed [HSUM_W-1:0] hsum_r[2][DIGITS];
 
   always_comb begin
-    for (int i = 0; i < BRANCH_TAPS; i++) begin
-      prod_sum[i] = '0;
+    for (int h = 0; h < 2; h++) begin
       for (int d = 0; d < DIGITS; d++) begin
-        prod_sum[i] += PROD_W'(part_r[i][d]) <<< (d * DIGIT_W);
+        hsum[h][d] = '0;
+        for (int i = h * HALF_TAPS; i < (h + 1) * HALF_TAPS; i++) begin
+          if (d == DIGITS - 1) begin
+            hsum[h][d] += HSUM_W'(tap[i] * $signed(i_coef[i][d*DIGIT_W+:DIGIT_W]));
+          end else begin
+            hsum[h][d] += HSUM_W'(tap[i] * $signed({1'b0, i_coef[i][d*DIGIT_W+:DIGIT_W]}));
+          end
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    prod_r <= prod_sum;
+    hsum_r <= hsum;
   end
 
   // ---------------------------------------------------------------------------
-  // Branch sum, two stages
+  // Digit weights, two stages
   // ---------------------------------------------------------------------------
-  localparam int PAIRS = BRANCH_TAPS / 2;
-
-  logic signed [PAIR_W-1:0] pair_r[PAIRS];
-  logic signed [BRANCH_W-1:0] branch_r;
-  logic signed [BRANCH_W-1:0] branch_sum;
+  logic signed [PAIR_SUM_W-1:0] pair_low_r;
+  logic signed [PAIR_SUM_W-1:0] pair_high_r;
+  logic signed [  BRANCH_W-1:0] branch;
+  logic signed [ DDC_ACC_W-1:0] branch_r;
+  logic                         invert;
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < PAIRS; i++) begin
-      pair_r[i] <= PAIR_W'(prod_r[2*i]) + PAIR_W'(prod_r[2*i+1]);
-    end
+    pair_low_r <= PAIR_SUM_W'(hsum_r[0][0]) + PAIR_SUM_W'(hsum_r[1][0]) +
+                  (PAIR_SUM_W'(hsum_r[0][1]) <<< DIGIT_W) + (PAIR_SUM_W'(hsum_r[1][1]) <<< DIGIT_W);
+    pair_high_r <= PAIR_SUM_W'(hsum_r[0][2]) + PAIR_SUM_W'(hsum_r[1][2]) +
+                   (PAIR_SUM_W'(hsum_r[0][3]) <<< DIGIT_W) + (PAIR_SUM_W'(hsum_r[1][3]) <<< DIGIT_W);
   end
 
-  always_comb begin
-    branch_sum = '0;
-    for (int i = 0; i < PAIRS; i++) begin
-      branch_sum += BRANCH_W'(pair_r[i]);
-    end
-  end
+  assign branch = BRANCH_W'(pair_low_r) + (BRANCH_W'(pair_high_r) <<< (2 * DIGIT_W));
 
   // Steps 1 and 2 subtract, so the branch is stored inverted and the missing
   // one enters as the carry of the accumulator adder
-  logic invert;
-
   assign invert = (i_acc_step == STEP_LOAD_IM) || (i_acc_step == STEP_SUB_RE);
 
   always_ff @(posedge i_clk) begin
-    branch_r <= invert ? ~branch_sum : branch_sum;
+    branch_r <= invert ? ~DDC_ACC_W'(branch) : DDC_ACC_W'(branch);
   end
 
   // ---------------------------------------------------------------------------
-  // Accumulator ring
+  // Accumulator rings
   // ---------------------------------------------------------------------------
-  // One entry per channel. Slots of an acquisition are contiguous, so the
-  // entry that leaves the ring is the same channel four slots earlier.
-  acc_t                        acc_ring_r [AFE_PHASES];
-  acc_t                        acc_in;
-  acc_t                        acc_new;
-  logic signed [DDC_ACC_W-1:0] operand;
-  logic signed [DDC_ACC_W-1:0] sum_re;
-  logic signed [DDC_ACC_W-1:0] sum_im;
-  logic                        acc_en_r;
-  logic                        carry_r;
-  logic                        touch_re_r;
-  logic                        keep_re_r;
-  logic                        keep_im_r;
+  // One entry per channel, four slots apart. The accumulator adds its lower
+  // half in one cycle and its upper half with the carry in the next, so the
+  // upper ring runs one cycle behind the lower one. Both shift every cycle.
+  acc_half_t                  low_ring_r     [AFE_PHASES];
+  acc_half_t                  high_ring_r    [AFE_PHASES];
+  logic      [    STEP_W-1:0] low_step_r;
+  logic      [    STEP_W-1:0] high_step_r;
+  logic                       low_carry_r;
+  logic      [ACC_HIGH_W-1:0] high_operand_r;
 
   always_ff @(posedge i_clk) begin
-    acc_en_r   <= i_acc_en;
-    carry_r    <= invert;
-    touch_re_r <= (i_acc_step == STEP_LOAD_RE) || (i_acc_step == STEP_SUB_RE);
-    keep_re_r  <= (i_acc_step == STEP_SUB_RE);
-    keep_im_r  <= (i_acc_step == STEP_ADD_IM);
+    low_step_r     <= i_acc_step;
+    low_carry_r    <= invert;
+    high_step_r    <= low_step_r;
+    high_operand_r <= branch_r[DDC_ACC_W-1:ACC_LOW_W];
   end
 
-  assign acc_in  = acc_ring_r[AFE_PHASES-1];
-  assign operand = DDC_ACC_W'(branch_r);
-  assign sum_re  = (keep_re_r ? acc_in.re : '0) + operand + DDC_ACC_W'(carry_r);
-  assign sum_im  = (keep_im_r ? acc_in.im : '0) + operand + DDC_ACC_W'(carry_r);
+  // Lower half
+  acc_half_t                 low_in;
+  acc_half_t                 low_new;
+  logic                      low_touch_re;
+  logic                      low_keep;
+  logic      [ACC_LOW_W-1:0] low_base;
+  logic      [  ACC_LOW_W:0] low_sum;
+  logic                      low_carry_out_r;
+
+  assign low_in = low_ring_r[AFE_PHASES-1];
+  assign low_touch_re = (low_step_r == STEP_LOAD_RE) || (low_step_r == STEP_SUB_RE);
+  assign low_keep = (low_step_r == STEP_SUB_RE) || (low_step_r == STEP_ADD_IM);
+  assign low_base = !low_keep ? '0 : low_touch_re ? low_in.re : low_in.im;
+  assign low_sum      = (ACC_LOW_W + 1)'(low_base) +
+                        (ACC_LOW_W + 1)'(branch_r[ACC_LOW_W-1:0]) +
+                        (ACC_LOW_W + 1)'(low_carry_r);
 
   always_comb begin
-    acc_new = acc_in;
-    if (touch_re_r) begin
-      acc_new.re = sum_re;
-      if (!keep_re_r) begin
-        acc_new.im = '0;
+    low_new = low_in;
+    if (low_touch_re) begin
+      low_new.re = low_sum[ACC_LOW_W-1:0];
+      if (!low_keep) begin
+        low_new.im = '0;
       end
     end else begin
-      acc_new.im = sum_im;
+      low_new.im = low_sum[ACC_LOW_W-1:0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (acc_en_r) begin
-      acc_ring_r[0] <= acc_new;
-      for (int i = 1; i < AFE_PHASES; i++) begin
-        acc_ring_r[i] <= acc_ring_r[i-1];
+    low_ring_r[0]   <= low_new;
+    low_carry_out_r <= low_sum[ACC_LOW_W];
+    for (int k = 1; k < AFE_PHASES; k++) begin
+      low_ring_r[k] <= low_ring_r[k-1];
+    end
+  end
+
+  // Upper half
+  acc_half_t                  high_in;
+  acc_half_t                  high_new;
+  logic                       high_touch_re;
+  logic                       high_keep;
+  logic      [ACC_HIGH_W-1:0] high_base;
+  logic      [ACC_HIGH_W-1:0] high_sum;
+
+  assign high_in       = high_ring_r[AFE_PHASES-1];
+  assign high_touch_re = (high_step_r == STEP_LOAD_RE) || (high_step_r == STEP_SUB_RE);
+  assign high_keep     = (high_step_r == STEP_SUB_RE) || (high_step_r == STEP_ADD_IM);
+  assign high_base     = !high_keep ? '0 : high_touch_re ? high_in.re : high_in.im;
+  assign high_sum      = high_base + high_operand_r + ACC_HIGH_W'(low_carry_out_r);
+
+  always_comb begin
+    high_new = high_in;
+    if (high_touch_re) begin
+      high_new.re = high_sum;
+      if (!high_keep) begin
+        high_new.im = '0;
       end
+    end else begin
+      high_new.im = high_sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    high_ring_r[0] <= high_new;
+    for (int k = 1; k < AFE_PHASES; k++) begin
+      high_ring_r[k] <= high_ring_r[k-1];
     end
   end
 
@@ -189,6 +202,7 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   localparam logic signed [DDC_ACC_W-1:0] ROUND_HALF = DDC_ACC_W'(2 ** (OUT_SHIFT - 1));
 
+  acc_t                       acc_out;
   logic signed [SCALED_W-1:0] scaled_re;
   logic signed [SCALED_W-1:0] scaled_im;
   logic signed [SAMPLE_W-1:0] sat_re;
@@ -199,9 +213,13 @@ module rdg_ddc_lane
   logic                       sat_re_r;
   logic                       sat_im_r;
 
+  // The lower half of an entry is one ring place ahead of its upper half
+  assign acc_out.re = {high_ring_r[0].re, low_ring_r[1].re};
+  assign acc_out.im = {high_ring_r[0].im, low_ring_r[1].im};
+
   // The sum cannot overflow because the accumulator magnitude stays below 2^33
-  assign scaled_re = SCALED_W'((acc_ring_r[0].re + ROUND_HALF) >>> OUT_SHIFT);
-  assign scaled_im = SCALED_W'((acc_ring_r[0].im + ROUND_HALF) >>> OUT_SHIFT);
+  assign scaled_re  = SCALED_W'((acc_out.re + ROUND_HALF) >>> OUT_SHIFT);
+  assign scaled_im  = SCALED_W'((acc_out.im + ROUND_HALF) >>> OUT_SHIFT);
 
   always_comb begin
     clip_re = 1'b1;
@@ -241,18 +259,14 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_tap_zero_known :
-  assert property (@(posedge i_clk) i_sample_en |=> !$isunknown(sample_r))
-  else $error("%m: sample unknown");
-
   a_acc_range :
-  assert property (@(posedge i_clk) acc_en_r |->
-                   (acc_new.re[DDC_ACC_W-1] == acc_new.re[DDC_ACC_W-2]) &&
-                   (acc_new.im[DDC_ACC_W-1] == acc_new.im[DDC_ACC_W-2]))
+  assert property (@(posedge i_clk) i_out_en |->
+                   (acc_out.re[DDC_ACC_W-1] == acc_out.re[DDC_ACC_W-2]) &&
+                   (acc_out.im[DDC_ACC_W-1] == acc_out.im[DDC_ACC_W-2]))
   else $error("%m: accumulator left the range of +-2^32");
 
   a_out_known :
-  assert property (@(posedge i_clk) i_out_en |-> !$isunknown(acc_ring_r[0]))
+  assert property (@(posedge i_clk) i_out_en |-> !$isunknown(acc_out))
   else $error("%m: output accumulator unknown");
 
 endmodule

@@ -10,23 +10,24 @@ package rdg_ddc_pkg;
   import rdg_afe_pkg::*;
 
   // ---------------------------------------------------------------------------
-  // Polyphase branch
+  // Polyphase branch and sample history
   // ---------------------------------------------------------------------------
   localparam int BRANCH_TAPS = FIR_TAPS / DECIM;
-  localparam int HIST_DEPTH = AFE_PHASES * DECIM;
-  localparam int HIST_ADDR_W = $clog2(HIST_DEPTH);
-  localparam int HIST_W = (BRANCH_TAPS - 1) * ADC_W;
+  localparam int DELAY_STEP = AFE_PHASES * DECIM;
+  localparam int DELAY_LEN = DELAY_STEP * (BRANCH_TAPS - 1);
 
   // ---------------------------------------------------------------------------
   // Multiplier split and sum widths
   // ---------------------------------------------------------------------------
   localparam int DIGIT_W = 4;
   localparam int DIGITS = COEF_W / DIGIT_W;
-  localparam int PART_W = ADC_W + DIGIT_W;
   localparam int PROD_W = ADC_W + COEF_W;
-  localparam int PAIR_W = PROD_W + 1;
+  localparam int HSUM_W = ADC_W + DIGIT_W + $clog2(BRANCH_TAPS / 2);
+  localparam int PAIR_SUM_W = HSUM_W + 1 + DIGIT_W;
   localparam int BRANCH_W = PROD_W + $clog2(BRANCH_TAPS);
   localparam int DDC_ACC_W = BRANCH_W + 1;
+  localparam int ACC_LOW_W = DDC_ACC_W / 2;
+  localparam int ACC_HIGH_W = DDC_ACC_W - ACC_LOW_W;
 
   // ---------------------------------------------------------------------------
   // Output scaling
@@ -50,6 +51,13 @@ package rdg_ddc_pkg;
     logic signed [DDC_ACC_W-1:0] im;
     logic signed [DDC_ACC_W-1:0] re;
   } acc_t;
+
+  // One half of an accumulator entry. The halves are equally wide, so the
+  // same type serves the lower and the upper ring.
+  typedef struct packed {
+    logic [ACC_HIGH_W-1:0] im;
+    logic [ACC_HIGH_W-1:0] re;
+  } acc_half_t;
 
   // ---------------------------------------------------------------------------
   // Side band that travels beside the samples

@@ -114,8 +114,8 @@ module rdg_fft_align_tb #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One pass: stream lines of `size` positions while the engine side writes
-  // `next_lines` random exponents; `table_prev` holds the previous pass
+  // One pass streams lines of `size` positions while the engine side writes
+  // `next_lines` random exponents, and `table_prev` holds the previous pass
   // ---------------------------------------------------------------------------
   task automatic run_pass(input int pass_number, input int lines, input int size,
                           input int prev_lines, input int table_prev[], input int next_lines,
@@ -301,8 +301,8 @@ module rdg_fft_align_tb #(
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // A pass cut by a reset (abort=1) or a flush (abort=2) in mid-traffic; the
-    // next pass starts in the first cycle after the abort ends
+    // A pass is cut by a reset (abort=1) or a flush (abort=2) in mid-traffic,
+    // and the next pass starts in the first cycle after the abort ends
     if (abort_kind != 0) begin
       fork
         run_pass(1, 64, 1 << n, 0, table_4, 64, table_1);

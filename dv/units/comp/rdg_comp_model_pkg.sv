@@ -107,6 +107,15 @@ package rdg_comp_model_pkg;
     return 256 * (msb - 2 + e) + log_table(index) - 184;
   endfunction
 
+  // Distance of the level from 256 log2 of the true magnitude
+  function automatic real level_error(input longint re, input longint im);
+    real magnitude;
+    real distance;
+    magnitude = $sqrt(real'(re) * real'(re) + real'(im) * real'(im));
+    distance  = real'(level(re, im)) - 256.0 * $ln(magnitude) / $ln(2.0);
+    return (distance < 0.0) ? -distance : distance;
+  endfunction
+
   function automatic int pixel(input longint re, input longint im, input int gain, input int range,
                                inout int events);
     longint scaled;

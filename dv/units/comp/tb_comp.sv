@@ -466,7 +466,24 @@ module tb_comp #(
         acc_im[i] = accumulate(acc_im[i], in_im[i], exp_comp_sat);
       end
       if (kind == "L" || kind == "S") begin
-        if (bmode_on != 0) void'(pixel(acc_re[i], acc_im[i], gain, slope, exp_det_sat));
+        if (bmode_on != 0) begin
+          void'(pixel(acc_re[i], acc_im[i], gain, slope, exp_det_sat));
+          if (acc_re[i] * acc_re[i] + acc_im[i] * acc_im[i] >= 256 && level_error(
+                  acc_re[i], acc_im[i]
+              ) > 1.5) begin
+            fail($sformatf(
+                 "level of (%0d, %0d) is %0d, %f from the logarithm",
+                 acc_re[i],
+                 acc_im[i],
+                 level(
+                     acc_re[i], acc_im[i]
+                 ),
+                 level_error(
+                     acc_re[i], acc_im[i]
+                 )
+                 ));
+          end
+        end
         if (cplx_on != 0) begin
           void'(complex_part(acc_re[i], shift, exp_det_sat));
           void'(complex_part(acc_im[i], shift, exp_det_sat));

@@ -616,8 +616,11 @@ module rdg_fft_tb #(
       run_pass(cfg, data);
       result     = pass_result;
       result_exp = pass_result_exp;
-      // The rounding bound holds only without saturation
-      if ((cfg.pass != 4) && (last_sats == 0)) check_parseval(cfg, data, result, result_exp);
+      // The rounding bound holds only without saturation, and not for a line
+      // exponent clamped to 8 bits
+      if ((cfg.pass != 4) && (last_sats == 0) && !$test$plusargs("no_parseval")) begin
+        check_parseval(cfg, data, result, result_exp);
+      end
       // Forward then inverse on the same lines
       if ($test$plusargs("identity")) begin
         pass_cfg_t inverse_cfg;

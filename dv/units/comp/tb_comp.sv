@@ -197,6 +197,7 @@ module tb_comp #(
   int     perf = 0;
   int     max_cycles = WATCHDOG_DEFAULT;
   int     rate_min = 0;
+  int     stop_at = -1;
 
   // ---------------------------------------------------------------------------
   // Checking state
@@ -241,7 +242,12 @@ module tb_comp #(
     return ($urandom_range(99, 0) < pct);
   endfunction
 
-  // Monitors keep their counts with blocking updates
+  // Cycle count, watchdog, saturation counts and new bus requests. The
+  // monitor samples at the rising edge, so it sees the values of the cycle
+  // that ends there, and keeps its counts with blocking updates.
+  logic ar_wait_r;
+  logic aw_wait_r;
+
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     cycles++;
@@ -249,13 +255,6 @@ module tb_comp #(
       $display("TEST FAILED: watchdog after %0d cycles", max_cycles);
       $fatal(1, "tb_comp: watchdog");
     end
-  end
-
-  // Saturation counts and new bus requests
-  logic ar_wait_r;
-  logic aw_wait_r;
-
-  always @(posedge clk) begin
     if (!rst_n) begin
       ar_wait_r <= 1'b0;
       aw_wait_r <= 1'b0;
@@ -694,6 +693,32 @@ module tb_comp #(
       contain();
       $display("job %c: error response %0d reported at cycle %0d and contained", kind, seen_resp,
                err_cycle);
+    end else if (stop_at >= 0) begin
+      // i_stop alone: nothing new after the next cycle, outstanding bursts end
+      int waited;
+      fork
+        drive_stream();
+      join_none
+      repeat (stop_at) @(posedge clk);
+      @(negedge clk);
+      stop      = 1'b1;
+      err_cycle = cycles + 2;
+      waited    = 0;
+      while (u_mem.outstanding() != 0 || ar_valid || aw_valid || w_valid) begin
+        @(negedge clk);
+        waited++;
+        if (waited > IDLE_BOUND) begin
+          fail("bursts still outstanding after the stop");
+          break;
+        end
+      end
+      repeat (50) @(negedge clk);
+      if (u_mem.outstanding() != 0 || ar_valid || aw_valid) fail("new bursts during the stop");
+      abort_stream = 1'b1;
+      wait fork;
+      contain();
+      $display("job %c: stopped %0d cycles after its start, quiet %0d cycles later", kind, stop_at,
+               waited);
     end else if (flush_at >= 0) begin
       fork
         drive_stream();
@@ -747,6 +772,7 @@ module tb_comp #(
     void'($value$plusargs("perf=%d", perf));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("rate_min=%d", rate_min));
+    void'($value$plusargs("stop_at=%d", stop_at));
     u_mem.err_resp = 2'(err_code);
 
     rst_n          = 1'b0;
@@ -793,7 +819,7 @@ module tb_comp #(
     rst_n = 1'b1;
     @(negedge clk);
 
-    if (err_rd >= 0 || err_wr >= 0 || flush_at >= 0 || reset_at >= 0) begin
+    if (err_rd >= 0 || err_wr >= 0 || flush_at >= 0 || reset_at >= 0 || stop_at >= 0) begin
       u_mem.rd_err_burst = err_rd;
       u_mem.wr_err_burst = (err_wr >= 0) ? u_mem.wr_bursts + err_wr : -1;
       run_broken_job(byte'(jobs[0]));

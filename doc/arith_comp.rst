@@ -399,3 +399,57 @@ rdg_img_out         4       15,611     4,095      8 (256 x 32)    +0.04 ns
 The worst paths of these runs start at input ports (``i_valid`` and
 ``i_flush``), which the 40% input delay makes longer than they are inside the
 block, where the engine and the sequencer drive them from registers.
+
+13. Verification
+================
+
+The testbench (``dv/units/comp``) drives the pass-4 stream in the engine's
+order with random gaps, and serves the unit from a memory model with random
+ready and read latency that can answer one chosen read or write burst with
+SLVERR or DECERR. Its reference model (``rdg_comp_model_pkg``) is written
+from this document: the log table is computed from its formula, and the
+magnitude, level, pixel and complex image follow sections 4 to 6 step by
+step. A test is a list of jobs (first, middle, last, or first and last). After
+each job the testbench compares the whole accumulator, or the whole B-mode
+and complex images, with the model, checks the saturation counts, the exact
+number of read and write bursts, that a first-and-last angle touches no
+accumulator address, that every write lies in the job's buffers, and that
+every detected level is within 1.5 units of the float logarithm. Errors,
+stops, flushes and resets are followed by containment as the sequencer does
+it (stop and flush, idle, flush again), checks that no burst is presented
+after the error or stop, and a clean job, which after a reset starts in the
+first cycle out of reset.
+
+The tests are listed in ``dv/units/comp/tests.list`` and run by
+``make test``. The following table groups them.
+
+=========================== ================================================================
+Tests                       Checks
+=========================== ================================================================
+comp_single_angle,          One-angle frame, three-angle frame, and a one-angle frame after
+comp_three_angles,          a three-angle frame with no accumulator traffic
+comp_frame_then_single
+comp_cplx_only,             Each image alone, neither image, the black floor, small
+comp_bmode_only,            magnitudes, 1,024 rows
+comp_no_images,
+comp_black_floor,
+comp_small_signal,
+comp_rows_1024
+comp_saturation             Accumulator saturation against a preloaded full-scale
+                            accumulator, pixel and complex image saturation
+comp_random_latency,        Random latency and ready on every channel, stalls on the
+comp_slow_memory            stream
+comp_read_*, comp_write_*,  Error responses on accumulator reads and on accumulator and
+comp_image_write_decerr     image writes
+comp_stop_mid,              Stop, flush and reset in the middle of a pass, and a start in
+comp_flush_*, comp_reset_*  the first cycle after reset
+comp_random_init            Random two-state start
+comp_perf_*                 Rates of section 12
+comp_l2_*                   The same in the two-lane build
+img_out_*                   The output unit: rows, no image, error, stop, flush, reset,
+                            two lanes, random start
+=========================== ================================================================
+
+Line and branch coverage has not been measured for this unit. The
+testbench also builds and runs under Verilator (``--binary --timing``), which
+was tried on two of the tests but is not part of ``make test``.

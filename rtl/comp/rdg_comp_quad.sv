@@ -54,8 +54,8 @@ module rdg_comp_quad
   logic half_r;
 
   if (NUM_LANES == QUAD_ROWS) begin : g_four
-    assign o_quad_valid = i_valid && !done_r;
-    assign o_ready      = i_quad_ready && !done_r;
+    assign o_quad_valid = i_rst_n && i_valid && !done_r;
+    assign o_ready      = i_rst_n && i_quad_ready && !done_r;
     assign o_quad       = i_data;
     assign half_r       = 1'b0;
 
@@ -63,8 +63,8 @@ module rdg_comp_quad
     // Rows 4g and 4g+1 arrive one beat ahead of rows 4g+2 and 4g+3
     cplx16_t [NUM_LANES-1:0] hold_r;
 
-    assign o_quad_valid = i_valid && half_r && !done_r;
-    assign o_ready      = !done_r && (half_r ? i_quad_ready : i_enable);
+    assign o_quad_valid = i_rst_n && i_valid && half_r && !done_r;
+    assign o_ready      = i_rst_n && !done_r && (half_r ? i_quad_ready : i_enable);
     assign o_quad       = {i_data, hold_r};
 
     always_ff @(posedge i_clk) begin

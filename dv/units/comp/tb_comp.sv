@@ -256,6 +256,7 @@ module tb_comp #(
       $fatal(1, "tb_comp: watchdog");
     end
     if (!rst_n) begin
+      if (in_ready || ar_valid || aw_valid || w_valid) fail("transfer offered in reset");
       ar_wait_r <= 1'b0;
       aw_wait_r <= 1'b0;
     end else begin

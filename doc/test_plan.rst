@@ -32,6 +32,11 @@ Watchdog            Fails the test after ``+MAX_CYCLES`` clock cycles (200,000 u
                     set)
 =================== ==================================================================
 
+A second top, ``tb_model``, runs the migration model alone. It checks the
+model against its own definitions (FFT stages against a float DFT, sine and
+cosine, per-job constants, detection level) and against the float64 migration
+of ``dv/py/stolt_float.py`` (section 3).
+
 Reset is synchronous and shared by the block, the register bus and the memory
 model. The testbench asserts and releases it right after a clock edge, so the
 first cycle out of reset can carry an APB setup phase or an AFE start pulse.
@@ -57,9 +62,31 @@ and the interrupt bits. On the plane-wave case of ``acq_planewave`` the
 model's record was compared once with the float DDC of ``dv/py/planewave.py``
 and differed by at most 0.7 LSB. That comparison is not part of ``make test``.
 
-The job path (descriptor checks, pairing, the four passes, compounding,
-detection and the status word) is not yet modelled, so the job tests fail
-with that reason.
+The job model follows the job through the descriptor checks, pairing with
+the slot table of the acquisition model, the frame rules and the four passes,
+and predicts M1, M2 and M3 in the tile format, the accumulator, the B-mode and
+complex images, the status word, the saturation counters and the slot states.
+It computes every table from its formula (twiddles, quarter-wave sine, log
+table) and never reads a generated ROM. The scoreboard accepts a queue of
+values per address, so scratch A holds M1 and then M3, and an accumulator can
+be written by every angle of a frame. The model's readings of the documents
+are listed in the following table.
+
+=========================================== =================================================
+Question                                    Reading in the model
+=========================================== =================================================
+Meaning of "image error 60 dB below peak"   The largest pixel error against the peak, as
+                                            ``fkmig.error_db`` defines it. The RMS error is
+                                            reported beside it
+Channel repair with ``HEALTH_EN`` set       Not modelled. Pass 2 zeroes the channels whose
+                                            ``CH_MASK`` bit is 0, and the tests use records
+                                            without dead or hot channels
+Record length of a slot in pairing          The ``ACQ_LEN`` in force, which the tests never
+                                            change between acquisitions
+Float reference of the migration            ``stolt_float.migrate``, which uses the specified
+                                            mapping. ``fkmig.migrate`` keeps ``a = 1`` and is
+                                            not the same migration at a steered angle
+=========================================== =================================================
 
 3. Tests
 ========
@@ -68,54 +95,111 @@ The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
 following table gives what each one checks. Tests marked *known issue* in the
 list fail for the reason given on their line.
 
-=================== ===============================================================
-Test                Checks
-=================== ===============================================================
-tb_selftest         Memory model, APB driver and AFE driver against a small AXI
-                    requester, an APB register stub and an AFE monitor, including
-                    error ranges, reordering and a reset with bursts in flight
-reg_reset           Reset value of every register, write and read back of every
-                    writable field with random strobes, PSLVERR on read-only and
-                    unmapped addresses and on ring registers while ACQ_EN is 1,
-                    reset values again after a second reset
-apb_reset           APB setup phase in the first cycle out of reset, an access held
-                    across the release, resets in the middle of APB traffic
-acq_zero            Two 64-sample acquisitions with zero FIR taps: record layout,
-                    header, slot states, counters and interrupt
-acq_64, acq_128     Two acquisitions of random data with random taps, compared bit
-                    for bit with the model
-acq_planewave       Point targets at 10 degrees from the stimulus generator, with
-                    its DDC taps, compared bit for bit
-acq_speckle         Speckle at 0 degrees, as above
-acq_ring_full       Three acquisitions into a ring of two slots with no job: the third
-                    is dropped, counted and reported, and writes nothing
-acq_short_frame     A short frame in the middle of a record: the record completes
-                    with rotated channels, header flag, DAMAGED slot, counters
-acq_lost_sync       A missing strobe in the middle of a record: abort, no header,
-                    DAMAGED slot, counters; the next acquisition is clean
-acq_slverr_data     SLVERR on one data burst: the record stops, no header, DAMAGED
-                    slot; the next acquisition into the other slot is clean
-acq_slverr_header   SLVERR on the first header burst: DAMAGED slot, header data
-                    still checked
-acq_reset           Reset in the middle of an acquisition, an APB read and a refused
-                    start pulse in the first cycle out of reset, reset values, then
-                    a clean acquisition into the same ring
-job_*               Job path: descriptor checks, pairing after drops, rejected and
-                    aborted jobs, a single angle, a three-angle frame, a one-angle
-                    frame after it, SLVERR on a compounding read, DECERR on a
-                    descriptor fetch and on a status write, the steepest angle, an
-                    evanescent column, an AFE resync during migration, all channels
-                    overranged, reset in the middle of a job
-throughput_single   One angle at 64 x 512 into 128 x 512 in the throughput mode,
-                    against the 90,000-cycle target
-throughput_middle   A middle angle of a frame with an acquisition running
-=================== ===============================================================
+======================= ===============================================================
+Test                    Checks
+======================= ===============================================================
+tb_selftest             Memory model, APB driver and AFE driver against a small AXI
+                        requester, an APB register stub and an AFE monitor, including
+                        error ranges, reordering and a reset with bursts in flight
+reg_reset               Reset value of every register, write and read back of every
+                        writable field with random strobes, PSLVERR on read-only and
+                        unmapped addresses and on ring registers while ACQ_EN is 1,
+                        reset values again after a second reset
+apb_reset               APB setup phase in the first cycle out of reset, an access held
+                        across the release, resets in the middle of APB traffic
+acq_zero                Two 64-sample acquisitions with zero FIR taps: record layout,
+                        header, slot states, counters and interrupt
+acq_64, acq_128         Two acquisitions of random data with random taps, compared bit
+                        for bit with the model
+acq_planewave           Point targets at 10 degrees from the stimulus generator, with
+                        its DDC taps, compared bit for bit
+acq_speckle             Speckle at 0 degrees, as above
+acq_ring_full           Three acquisitions into a ring of two slots with no job: the third
+                        is dropped, counted and reported, and writes nothing
+acq_short_frame         A short frame in the middle of a record: the record completes
+                        with rotated channels, header flag, DAMAGED slot, counters
+acq_lost_sync           A missing strobe in the middle of a record: abort, no header,
+                        DAMAGED slot, counters; the next acquisition is clean
+acq_slverr_data         SLVERR on one data burst: the record stops, no header, DAMAGED
+                        slot; the next acquisition into the other slot is clean
+acq_slverr_header       SLVERR on the first header burst: DAMAGED slot, header data
+                        still checked
+acq_reset               Reset in the middle of an acquisition, an APB read and a refused
+                        start pulse in the first cycle out of reset, reset values, then
+                        a clean acquisition into the same ring
+reg_det_reset           Reset values of DET_GAIN and DET_RANGE, after one reset and after
+                        a second one that follows writes
+model_selftest          FFT of 64 to 1,024 points in both directions against a float
+                        DFT, sine and cosine within 1.2 LSB, per-job constants against
+                        their float definitions, detection level within 2 units
+model_acc_*             Accuracy of the specified arithmetic (section 3.1)
+job_desc_checks         Every descriptor check, each status in its own entry
+job_single_angle        One random angle at 64 samples: M1, M2, M3, B-mode and complex
+                        image bit for bit, status, counters, no accumulator read
+job_frame_3             Three angles of one frame on one accumulator: the accumulator
+                        after the first and middle angles, the images of the last, and
+                        2 N accumulator read bursts for each of the middle and last
+job_one_angle           The same, then a one-angle frame that never touches its
+                        accumulator
+job_pairing             Two-slot ring with a dropped acquisition: a rejected descriptor,
+                        a stale slot, ERR_NO_RECORD, then a later record
+job_abort               ABORT in pass 2: ERR_ABORT with PASS 2 or 3, then a clean job
+job_slverr_comp         SLVERR on an accumulator read of the last angle: passes 1 to 3
+                        exact, ERR_SLVERR with PASS 4, then a clean one-angle frame
+job_decerr_fetch        DECERR on a descriptor fetch: FATAL_STATUS, SEQ_STOP, head kept,
+                        one fetch only, then SEQ_RESTART runs the descriptor
+job_decerr_status       DECERR on the status write of a rejected job: FATAL_STATUS,
+                        LAST_STATUS, one write only, nothing ends while stopped, restart
+job_steep_angle         30 degrees either way with a band of 17 bins
+job_evanescent          DEMOD 4096 with the band at -32 to -20, so every bin of pass 3
+                        is evanescent and the image is zero
+job_resync              A short frame in an acquisition recorded while a job migrates:
+                        the job is exact, the damaged record ends its job with
+                        ERR_DAMAGED and the record after it migrates
+job_overranged          Every sample overranged after 16 blanked samples: header counts,
+                        then an exact job
+job_reset               Reset in pass 3, an APB read in the first cycle after it, reset
+                        values, then a clean job from a new acquisition
+throughput_single_long  One angle at 64 x 512 into 128 x 512 in the throughput mode,
+                        against the 90,000-cycle target, every output checked
+throughput_middle_long  The middle angle of a three-angle frame at 64 x 512 with an
+                        acquisition recorded during it
+======================= ===============================================================
 
-The accuracy targets (60 dB below peak against the float64 migration, point
-peaks within one pixel) are measured by ``dv/py/fkmig.py`` on images that the
-job tests dump. ``dv/py/gen_cases.py`` checks the float model itself: point
+3.1 Accuracy of the specified arithmetic
+----------------------------------------
+
+The ``model_acc_*`` tests migrate a 64 x 64 record with the bit-exact model
+and compare the 128 x 64 image with the float64 migration of the same integer
+record. The records and reference images are written by
+``dv/py/gen_mig_cases.py`` on the register-encoded geometry (ARRAY_PITCH 5033,
+ADC_RATE 19531, 1,540 m/s, DEMOD 16384, full band). ``OUT_EXP`` is chosen so
+that the image peak fills 15 bits. The figures in the following table were
+printed by these tests under ``make test``.
+
+=============== ====== ================ ================ ====================
+Case            Angle  Worst pixel      RMS error        Worst peak offset
+                       below peak       below peak       against float
+=============== ====== ================ ================ ====================
+mig_points_0    0      50.9 dB          75.7 dB          0 pixel
+mig_points_10   10     51.3 dB          74.8 dB          0 pixel
+mig_speckle_0   0      42.6 dB          68.8 dB          no point targets
+mig_speckle_10  10     42.8 dB          66.9 dB          no point targets
+=============== ====== ================ ================ ====================
+
+Every point peak lands on the float model's pixel, but the worst pixel error
+misses the 60 dB target in all four cases. The error is concentrated in depth
+rows 0 and N/2. It comes from the half-up rounding of the butterfly shifts,
+which adds a bias of a quarter LSB per shifted stage, and the bias adds up
+coherently in those rows. With round-half-even in the butterflies, tried on a
+copy of the model outside the repository, the same cases reach 64.9, 60.4
+(speckle at 10 degrees) and 62.8 dB. The tests stay in the list as known
+issues until the FFT arithmetic changes or the target is restated.
+
+``dv/py/gen_cases.py`` checks the float model of ``fkmig.py`` itself: point
 targets at -10, 0 and +10 degrees and their compounded image peak within one
-pixel of their geometric positions.
+pixel of their geometric positions. The job tests compare the block with the
+bit-exact model only, so the accuracy of the block follows from section 3.1.
 
 4. Assertions and cover points
 ==============================
@@ -168,12 +252,45 @@ Verilator 5.052, and ``tb_top`` builds there.
 
 The following gaps remain in this plan.
 
-* The job-path model is not written, so every job and throughput test fails.
-* The accuracy comparison of a migrated image against the float64 model is not
-  yet run, because no job completes at the top level.
+* The tests listed with a known issue fail for the reasons in the following
+  table.
+* Jobs run only at L = 64 in the default CI tests and at L = 512 in the long
+  throughput tests. Lengths between, the layout build and the build without
+  options are not run at the top level.
+* Channel repair and impulse clipping are not modelled, and no test plants
+  dead, hot or impulsive channels.
+* Guard faults cannot be provoked through the ports, because every buffer that
+  passes the checks lies inside its window. Only the unit tests reach them.
+* ``JOB_END_BOUND`` is not measured at the top level. The error tests check
+  the outcome and the registers, not the cycle of the status write.
+* The status CYCLES field and JOB_CYCLES are read but only checked against
+  the throughput targets.
 * The random reset option is applied by named tests only (``apb_reset``,
   ``acq_reset``), not by a plusarg to every test.
 * Acquisition tests assume ``CTRL.ACQ_EN`` is 1 for the whole AFE stream that
   the model replays, so a start pulse refused by ``ACQ_EN = 0`` can only be
   placed before the point from which the model replays.
 * Per-channel counters are read for three random channels per check, not all 64.
+
+The known issues of the job path are listed in the following table.
+
+======================== =============================================================
+Test                     Failure
+======================== =============================================================
+model_acc_*              Worst pixel error 42.6 to 51.3 dB below peak, target 60 dB
+                         (section 3.1)
+reg_det_reset            DET_GAIN and DET_RANGE read 0 after reset, the compounder
+                         arithmetic gives 0xFAF7 and 0x1996
+job_evanescent           The job is still in pass 3 after 60,000 cycles (STATUS
+                         0x31), so no status is written
+job_resync               The acquisition recorded during the job is abandoned: its
+                         slot becomes DAMAGED, the rest of the record and the header
+                         are never written, and its job ends with ERR_DAMAGED. The
+                         same happens without the short frame
+throughput_middle_long   The middle angle takes 104,722 cycles against the 90,000
+                         target, and the acquisition during it is abandoned as in
+                         job_resync
+======================== =============================================================
+
+The long throughput test ``throughput_single_long`` measured 69,524 cycles
+for one angle at 64 x 512, within the 90,000-cycle target.

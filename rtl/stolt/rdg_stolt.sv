@@ -51,7 +51,7 @@ module rdg_stolt
   localparam int STRIP_CNT_W = $clog2(STRIPS + 1);
   localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
-  localparam int ST_RD = 7 + SQRT_STAGES;
+  localparam int ST_RD = 8 + SQRT_STAGES;
   localparam int ST_OUT = ST_RD + RECIP_STAGES + 10;
   localparam int Q_W = RADICAND_W - 1;
   localparam int SQ_W = 40;

@@ -53,7 +53,8 @@ module rdg_stolt_lane
   localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int SINCOS_LAT = 6;
-  localparam int ST_FS = 6 + SQRT_STAGES;
+  localparam int RAD_LOW_W = RADICAND_W / 2;
+  localparam int ST_FS = 7 + SQRT_STAGES;
   localparam int ST_RD = ST_FS + 1;
   localparam int ST_T = ST_RD + 5;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
@@ -74,37 +75,47 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Column term m^2 B
   // ---------------------------------------------------------------------------
-  logic        [           6:0] line1;
-  logic signed [           7:0] kx1;
-  logic        [          12:0] kx_sq;
-  logic        [          12:0] kx_sq_r;
+  logic        [                     6:0] line1;
+  logic signed [                     7:0] kx1;
+  logic        [                    12:0] kx_sq;
+  logic        [                    12:0] kx_sq_r;
   // The product of two non-negative operands leaves its two top bits clear
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [   BTERM_W+1:0] bterm;
+  logic signed [             BTERM_W+1:0] bterm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [   BTERM_W-1:0] bterm3_r;
-  logic        [RADICAND_W-1:0] radicand_r;
+  logic        [             BTERM_W-1:0] bterm3_r;
+  logic        [          RADICAND_W-1:0] radicand_r;
+  logic        [             RAD_LOW_W:0] rad_low_r;
+  logic        [       Q_W-RAD_LOW_W-1:0] rad_q_r;
+  logic        [   BTERM_W-RAD_LOW_W-1:0] rad_b_r;
+  logic        [RADICAND_W-RAD_LOW_W-1:0] rad_high;
+
+  assign rad_high = (RADICAND_W - RAD_LOW_W)'(rad_q_r) + (RADICAND_W - RAD_LOW_W)'(rad_b_r)
+      + (RADICAND_W - RAD_LOW_W)'(rad_low_r[RAD_LOW_W]);
 
   assign line1 = {i_strip1, 4'((32'(i_slot1) * NUM_LANES) + LANE)};
-  assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
+  assign kx1 = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
   assign kx_sq = 13'(kx1 * kx1);
 
   rdg_mul #(
-      .A_W(B_W + 1),
-      .B_W(14)
+      .A_W(14),
+      .B_W(B_W + 1)
   ) u_bterm (
       .i_clk (i_clk),
       .i_en  (i_en),
-      .i_a   ($signed({1'b0, i_b_factor})),
-      .i_b   ($signed({1'b0, kx_sq_r})),
+      .i_a   ($signed({1'b0, kx_sq_r})),
+      .i_b   ($signed({1'b0, i_b_factor})),
       .o_prod(bterm)
   );
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      kx_sq_r    <= kx_sq;
-      bterm3_r   <= BTERM_W'(bterm);
-      radicand_r <= RADICAND_W'(i_q5) + RADICAND_W'(bterm3_r);
+      kx_sq_r <= kx_sq;
+      bterm3_r <= BTERM_W'(bterm);
+      rad_low_r <= {1'b0, i_q5[RAD_LOW_W-1:0]} + {1'b0, bterm3_r[RAD_LOW_W-1:0]};
+      rad_q_r <= i_q5[Q_W-1:RAD_LOW_W];
+      rad_b_r <= bterm3_r[BTERM_W-1:RAD_LOW_W];
+      radicand_r <= {rad_high, rad_low_r[RAD_LOW_W-1:0]};
     end
   end
 
@@ -354,13 +365,13 @@ module rdg_stolt_lane
   );
 
   rdg_mul #(
-      .A_W(RECIP_W + 1),
-      .B_W(FO_W + 1)
+      .A_W(FO_W + 1),
+      .B_W(RECIP_W + 1)
   ) u_wprod (
       .i_clk (i_clk),
       .i_en  (i_en),
-      .i_a   ($signed({1'b0, recip})),
-      .i_b   ($signed({1'b0, fo_y})),
+      .i_a   ($signed({1'b0, fo_y})),
+      .i_b   ($signed({1'b0, recip})),
       .o_prod(wprod)
   );
 
@@ -393,24 +404,24 @@ module rdg_stolt_lane
   );
 
   rdg_mul #(
-      .A_W(T_W),
-      .B_W(WGT_W + 1)
+      .A_W(WGT_W + 1),
+      .B_W(T_W)
   ) u_uprod_re (
       .i_clk (i_clk),
       .i_en  (i_en),
-      .i_a   (t_re_w),
-      .i_b   ($signed({1'b0, weight_r})),
+      .i_a   ($signed({1'b0, weight_r})),
+      .i_b   (t_re_w),
       .o_prod(uprod_re)
   );
 
   rdg_mul #(
-      .A_W(T_W),
-      .B_W(WGT_W + 1)
+      .A_W(WGT_W + 1),
+      .B_W(T_W)
   ) u_uprod_im (
       .i_clk (i_clk),
       .i_en  (i_en),
-      .i_a   (t_im_w),
-      .i_b   ($signed({1'b0, weight_r})),
+      .i_a   ($signed({1'b0, weight_r})),
+      .i_b   (t_im_w),
       .o_prod(uprod_im)
   );
 
@@ -438,13 +449,13 @@ module rdg_stolt_lane
   logic bin_valid_out;
 
   rdg_mul #(
-      .A_W(ROOT_W + 1),
-      .B_W(RSTEP_W + 1)
+      .A_W(RSTEP_W + 1),
+      .B_W(ROOT_W + 1)
   ) u_pprod (
       .i_clk (i_clk),
       .i_en  (i_en),
-      .i_a   ($signed({1'b0, fs_r})),
-      .i_b   ($signed({1'b0, i_rstep})),
+      .i_a   ($signed({1'b0, i_rstep})),
+      .i_b   ($signed({1'b0, fs_r})),
       .o_prod(pprod)
   );
 

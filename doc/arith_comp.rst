@@ -440,9 +440,11 @@ comp_saturation             Accumulator saturation against a preloaded full-scal
 comp_random_latency,        Random latency and ready on every channel, stalls on the
 comp_slow_memory            stream
 comp_read_*, comp_write_*,  Error responses on accumulator reads and on accumulator and
-comp_image_write_decerr     image writes
-comp_stop_mid,              Stop, flush and reset in the middle of a pass, and a start in
-comp_flush_*, comp_reset_*  the first cycle after reset
+comp_image_write_decerr     image writes. In comp_read_error_on_write the read error
+                            arrives in the cycle a write-back burst would be loaded
+comp_stop_mid,              Stop, flush (also a single flush with reads in flight) and
+comp_flush_*, comp_reset_*  reset in the middle of a pass, and a start in the first cycle
+                            after reset
 comp_random_init            Random two-state start
 comp_perf_*                 Rates of section 12
 comp_l2_*                   The same in the two-lane build

@@ -203,25 +203,20 @@ module rdg_comp_wr
   // ---------------------------------------------------------------------------
   // Image buffer
   // ---------------------------------------------------------------------------
-  logic      [    WORD_W-1:0] fetch_word_r;
-  logic                       fetch;
-  logic                       fetch_pending_r;
-  logic      [AXI_DATA_W-1:0] ram_rdata;
-  logic      [SKID_CNT_W-1:0] skid_count;
-  logic                       skid_full;
-  logic                       skid_empty;
-  logic                       skid_clear;
-  logic      [AXI_DATA_W-1:0] skid_data;
-  slot_cnt_t                  fetch_limit;
-  slot_cnt_t                  fetch_ahead;
+  logic [    WORD_W-1:0] fetch_word_r;
+  logic                  fetch;
+  logic                  fetch_pending_r;
+  logic [AXI_DATA_W-1:0] ram_rdata;
+  logic [SKID_CNT_W-1:0] skid_count;
+  logic                  skid_full;
+  logic                  skid_empty;
+  logic                  skid_clear;
+  logic [AXI_DATA_W-1:0] skid_data;
 
-  // While flushing, only bursts whose address is out are read. The read-out
-  // may already be past them, which shows as a distance beyond the ring.
-  assign fetch_limit = flushing_r ? issued_r : filled_r;
-  assign fetch_ahead = fetch_limit - fetched_r;
-  assign fetch = (fetch_ahead != '0) && (fetch_ahead <= slot_cnt_t'(SLOTS)) &&
-                 ((SKID_CNT_W'(fetch_pending_r) + skid_count) < SKID_CNT_W'(SKID_DEPTH)) &&
-                 !(flushing_r && o_quiet);
+  // Filled slots are read out ahead of their addresses. At a flush the words
+  // of slots never issued stay in the skid buffer until it is cleared.
+  assign fetch = (fetched_r != filled_r) &&
+                 ((SKID_CNT_W'(fetch_pending_r) + skid_count) < SKID_CNT_W'(SKID_DEPTH));
 
   rdg_ram_2p #(
       .WIDTH(AXI_DATA_W),
@@ -252,8 +247,6 @@ module rdg_comp_wr
     end
   end
 
-  // Words of bursts never issued are left in the skid buffer at a flush and
-  // removed with it once the port is quiet
   assign skid_clear = reset_ring;
 
   rdg_fifo #(

@@ -198,6 +198,7 @@ module tb_comp #(
   int     max_cycles = WATCHDOG_DEFAULT;
   int     rate_min = 0;
   int     stop_at = -1;
+  int     single_flush = 0;
 
   // ---------------------------------------------------------------------------
   // Checking state
@@ -531,7 +532,8 @@ module tb_comp #(
     start = 1'b0;
   endtask
 
-  // Containment as the sequencer does it: stop and flush, wait for idle, flush
+  // Containment as the sequencer does it: stop and flush, wait for idle, flush.
+  // With +single_flush the second flush is left out.
   task automatic contain();
     int waited;
     @(negedge clk);
@@ -550,10 +552,12 @@ module tb_comp #(
       end
     end
     if (u_mem.outstanding() != 0) fail("idle with bursts outstanding in the memory");
-    flush = 1'b1;
-    @(negedge clk);
-    flush = 1'b0;
-    stop  = 1'b0;
+    if (single_flush == 0) begin
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+    end
+    stop = 1'b0;
     @(negedge clk);
     if (!idle) fail("not idle after the second flush");
   endtask
@@ -774,6 +778,7 @@ module tb_comp #(
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("rate_min=%d", rate_min));
     void'($value$plusargs("stop_at=%d", stop_at));
+    void'($value$plusargs("single_flush=%d", single_flush));
     u_mem.err_resp = 2'(err_code);
 
     rst_n          = 1'b0;

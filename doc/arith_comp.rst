@@ -391,14 +391,17 @@ SYNTH_PARAMS=NUM_LANES=<lanes>``.
 =================== ======= ========== ========== =============== ====================
 Unit                Lanes   Cells      Registers  SRAM macros     Slack (estimate)
 =================== ======= ========== ========== =============== ====================
-rdg_compounder      4       63,958     12,831     16 (256 x 32)   +0.05 ns
-rdg_compounder      2       64,217     12,894     16 (256 x 32)   +0.19 ns
-rdg_img_out         4       15,611     4,095      8 (256 x 32)    +0.04 ns
+rdg_compounder      4       63,558     12,831     16 (256 x 32)   +0.13 ns
+rdg_compounder      2       63,686     12,894     16 (256 x 32)   +0.26 ns
+rdg_img_out         4       15,673     4,095      8 (256 x 32)    +0.26 ns
 =================== ======= ========== ========== =============== ====================
 
-The worst paths of these runs start at input ports (``i_valid`` and
-``i_flush``), which the 40% input delay makes longer than they are inside the
-block, where the engine and the sequencer drive them from registers.
+The worst path of each run starts at an input port (``i_rst_n``, ``i_valid``
+or ``i_flush``), which the 40% input delay makes longer than it is inside the
+block, where the engine and the sequencer drive these inputs from registers.
+Every path between registers of the unit therefore has at least the margin
+in the table, which is small. The 33-bit adders were split for this reason
+(section 12).
 
 13. Verification
 ================

@@ -192,8 +192,11 @@ module tb_selftest;
       errors++;
       $error("self-test: no read in flight when reset was applied");
     end
-    env.reset(4);
+    // The queues are cleared inside reset, because the requester may present
+    // a queued request in the first cycle after the release
+    env.assert_reset();
     req.clear();
+    env.release_reset(4);
     env.wait_cycles(200);
     axi_round(REGION_OK, AXI_RESP_OKAY, 50);
     $display("AXI self-test: %0d writes, %0d reads, %0d responses out of issue order",

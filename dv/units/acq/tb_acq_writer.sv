@@ -9,89 +9,163 @@ module tb_acq_writer;
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam longint RING_BASE     = 64'h00_1234_0000;
-  localparam int     WATCHDOG      = 600_000;
-  localparam int     HDR_WORDS     = SLOT_HDR_BYTES / 4;
+  localparam longint RING_BASE = 64'h00_1234_0000;
+  localparam int WATCHDOG = 600_000;
+  localparam int HDR_WORDS = SLOT_HDR_BYTES / 4;
 
-  string  test;
-  int     num_acq;
-  int     ring_slots;
-  int     aw_ready_pct;
-  int     w_ready_pct;
-  int     lat_max;
-  int     fixed_len;
-  int     release_max;
-  longint ring_stride;
+  string                        test;
+  int                           num_acq;
+  int                           ring_slots;
+  int                           aw_ready_pct;
+  int                           w_ready_pct;
+  int                           lat_max;
+  int                           fixed_len;
+  int                           release_max;
+  longint                       ring_stride;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                   clk = 1'b0;
-  logic                   rst_n;
-  logic [AXI_ADDR_W-1:0]  ring_base;
-  logic [AXI_ADDR_W-1:0]  ring_stride_sig;
-  logic [SLOT_W:0]        ring_slots_sig;
-  logic                   acq_start;
-  logic [LEN_W-1:0]       acq_len;
-  logic                   smp_valid;
-  logic [1:0]             smp_phase;
-  logic [LEN_W-1:0]       smp_index;
-  cplx16_t                smp_data      [AFE_LANES];
-  logic                   acq_end;
-  logic                   acq_abort;
-  acq_flags_t             acq_flags;
-  logic [AFE_LANES-1:0]   ovr_lanes;
-  logic [1:0]             ovr_phase;
-  logic                   aw_valid;
-  axi_ax_t                aw;
-  logic                   aw_ready;
-  logic                   w_valid;
-  axi_w_t                 w;
-  logic                   w_ready;
-  logic                   b_valid;
-  axi_b_t                 b;
-  slot_entry_t            slots         [MAX_SLOTS];
-  logic [SLOT_W-1:0]      oldest;
-  logic [SLOT_W:0]        used_count;
-  logic [ACQ_NUM_W-1:0]   next_num;
-  logic                   release_slot;
-  logic                   evt_filled;
-  logic                   evt_dropped;
-  logic                   evt_damaged;
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  logic        [AXI_ADDR_W-1:0] ring_base;
+  logic        [AXI_ADDR_W-1:0] ring_stride_sig;
+  logic        [      SLOT_W:0] ring_slots_sig;
+  logic                         acq_start;
+  logic        [     LEN_W-1:0] acq_len;
+  logic                         smp_valid;
+  logic        [           1:0] smp_phase;
+  logic        [     LEN_W-1:0] smp_index;
+  cplx16_t                      smp_data            [AFE_LANES];
+  logic                         acq_end;
+  logic                         acq_abort;
+  acq_flags_t                   acq_flags;
+  logic        [ AFE_LANES-1:0] ovr_lanes;
+  logic        [           1:0] ovr_phase;
+  logic                         aw_valid;
+  axi_ax_t                      aw;
+  logic                         aw_ready;
+  logic                         w_valid;
+  axi_w_t                       w;
+  logic                         w_ready;
+  logic                         b_valid;
+  axi_b_t                       b;
+  slot_entry_t                  slots               [MAX_SLOTS];
+  logic        [    SLOT_W-1:0] oldest;
+  logic        [      SLOT_W:0] used_count;
+  logic        [ ACQ_NUM_W-1:0] next_num;
+  logic                         release_slot;
+  logic                         evt_filled;
+  logic                         evt_dropped;
+  logic                         evt_damaged;
+
+  // DUT inputs change only at the falling edge, half a cycle after the
+  // processes of the rising edge have set them, and the DUT outputs are
+  // sampled two time units later for those processes. No process of the
+  // rising edge then races the DUT or its assertions.
+  logic                         rst_n_pin = 1'b0;
+  logic        [AXI_ADDR_W-1:0] ring_base_pin;
+  logic        [AXI_ADDR_W-1:0] ring_stride_sig_pin;
+  logic        [      SLOT_W:0] ring_slots_sig_pin;
+  logic                         acq_start_pin;
+  logic        [     LEN_W-1:0] acq_len_pin;
+  logic                         smp_valid_pin;
+  logic        [           1:0] smp_phase_pin;
+  logic        [     LEN_W-1:0] smp_index_pin;
+  cplx16_t                      smp_data_pin        [AFE_LANES];
+  logic                         acq_end_pin;
+  logic                         acq_abort_pin;
+  acq_flags_t                   acq_flags_pin;
+  logic        [ AFE_LANES-1:0] ovr_lanes_pin;
+  logic        [           1:0] ovr_phase_pin;
+  logic                         aw_ready_pin;
+  logic                         w_ready_pin;
+  logic                         b_valid_pin;
+  axi_b_t                       b_pin;
+  logic                         release_slot_pin;
+  logic                         aw_valid_dut;
+  axi_ax_t                      aw_dut;
+  logic                         w_valid_dut;
+  axi_w_t                       w_dut;
+  slot_entry_t                  slots_dut           [MAX_SLOTS];
+  logic        [    SLOT_W-1:0] oldest_dut;
+  logic        [      SLOT_W:0] used_count_dut;
+  logic        [ ACQ_NUM_W-1:0] next_num_dut;
+  logic                         evt_filled_dut;
+  logic                         evt_dropped_dut;
+  logic                         evt_damaged_dut;
+
+  always @(negedge clk) begin
+    rst_n_pin <= rst_n;
+    ring_base_pin <= ring_base;
+    ring_stride_sig_pin <= ring_stride_sig;
+    ring_slots_sig_pin <= ring_slots_sig;
+    acq_start_pin <= acq_start;
+    acq_len_pin <= acq_len;
+    smp_valid_pin <= smp_valid;
+    smp_phase_pin <= smp_phase;
+    smp_index_pin <= smp_index;
+    for (int k = 0; k < AFE_LANES; k++) smp_data_pin[k] <= smp_data[k];
+    acq_end_pin <= acq_end;
+    acq_abort_pin <= acq_abort;
+    acq_flags_pin <= acq_flags;
+    ovr_lanes_pin <= ovr_lanes;
+    ovr_phase_pin <= ovr_phase;
+    aw_ready_pin <= aw_ready;
+    w_ready_pin <= w_ready;
+    b_valid_pin <= b_valid;
+    b_pin <= b;
+    release_slot_pin <= release_slot;
+  end
+
+  always @(negedge clk) begin
+    #2;
+    aw_valid <= aw_valid_dut;
+    aw <= aw_dut;
+    w_valid <= w_valid_dut;
+    w <= w_dut;
+    for (int k = 0; k < MAX_SLOTS; k++) slots[k] <= slots_dut[k];
+    oldest <= oldest_dut;
+    used_count <= used_count_dut;
+    next_num <= next_num_dut;
+    evt_filled <= evt_filled_dut;
+    evt_dropped <= evt_dropped_dut;
+    evt_damaged <= evt_damaged_dut;
+  end
 
   rdg_acq_writer u_dut (
       .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_ring_base  (ring_base),
-      .i_ring_stride(ring_stride_sig),
-      .i_ring_slots (ring_slots_sig),
-      .i_acq_start  (acq_start),
-      .i_acq_len    (acq_len),
-      .i_smp_valid  (smp_valid),
-      .i_smp_phase  (smp_phase),
-      .i_smp_index  (smp_index),
-      .i_smp_data   (smp_data),
-      .i_acq_end    (acq_end),
-      .i_acq_abort  (acq_abort),
-      .i_acq_flags  (acq_flags),
-      .i_ovr_lanes  (ovr_lanes),
-      .i_ovr_phase  (ovr_phase),
-      .o_aw_valid   (aw_valid),
-      .o_aw         (aw),
-      .i_aw_ready   (aw_ready),
-      .o_w_valid    (w_valid),
-      .o_w          (w),
-      .i_w_ready    (w_ready),
-      .i_b_valid    (b_valid),
-      .i_b          (b),
-      .o_slots      (slots),
-      .o_oldest     (oldest),
-      .o_used_count (used_count),
-      .o_next_num   (next_num),
-      .i_release    (release_slot),
-      .o_evt_filled (evt_filled),
-      .o_evt_dropped(evt_dropped),
-      .o_evt_damaged(evt_damaged)
+      .i_rst_n      (rst_n_pin),
+      .i_ring_base  (ring_base_pin),
+      .i_ring_stride(ring_stride_sig_pin),
+      .i_ring_slots (ring_slots_sig_pin),
+      .i_acq_start  (acq_start_pin),
+      .i_acq_len    (acq_len_pin),
+      .i_smp_valid  (smp_valid_pin),
+      .i_smp_phase  (smp_phase_pin),
+      .i_smp_index  (smp_index_pin),
+      .i_smp_data   (smp_data_pin),
+      .i_acq_end    (acq_end_pin),
+      .i_acq_abort  (acq_abort_pin),
+      .i_acq_flags  (acq_flags_pin),
+      .i_ovr_lanes  (ovr_lanes_pin),
+      .i_ovr_phase  (ovr_phase_pin),
+      .o_aw_valid   (aw_valid_dut),
+      .o_aw         (aw_dut),
+      .i_aw_ready   (aw_ready_pin),
+      .o_w_valid    (w_valid_dut),
+      .o_w          (w_dut),
+      .i_w_ready    (w_ready_pin),
+      .i_b_valid    (b_valid_pin),
+      .i_b          (b_pin),
+      .o_slots      (slots_dut),
+      .o_oldest     (oldest_dut),
+      .o_used_count (used_count_dut),
+      .o_next_num   (next_num_dut),
+      .i_release    (release_slot_pin),
+      .o_evt_filled (evt_filled_dut),
+      .o_evt_dropped(evt_dropped_dut),
+      .o_evt_damaged(evt_damaged_dut)
   );
 
   always #5 clk = !clk;
@@ -106,44 +180,44 @@ module tb_acq_writer;
   } expect_e;
 
   typedef struct {
-    int          num;
-    int          slot;
-    int          len;
-    bit          kept;
-    bit          done;
-    bit          discard;
-    bit          damaged;
-    expect_e     outcome;
-    acq_flags_t  flags;
-    acq_flags_t  hdr_flags;
-    int          ovr[NUM_CH];
+    int         num;
+    int         slot;
+    int         len;
+    bit         kept;
+    bit         done;
+    bit         discard;
+    bit         damaged;
+    expect_e    outcome;
+    acq_flags_t flags;
+    acq_flags_t hdr_flags;
+    int         ovr[NUM_CH];
   } acq_t;
 
-  acq_t        acqs[$];
-  int          slot_owner[MAX_SLOTS];
-  int          errors = 0;
-  longint      cycle = 0;
-  int          cnt_filled = 0;
-  int          cnt_dropped = 0;
-  int          cnt_damaged = 0;
-  int          exp_filled = 0;
-  int          exp_dropped = 0;
-  int          exp_damaged = 0;
-  int          ovr_acc[NUM_CH];
-  int          tb_next_num = 0;
-  int          tb_newest = 0;
-  int          open_idx = -1;
-  bit          stall_aw = 0;
-  int          err_acq = -1;
-  int          err_burst = -1;
-  int          release_filling_acq = -1;
+  acq_t   acqs                     [        $];
+  int     slot_owner               [MAX_SLOTS];
+  int     errors = 0;
+  longint cycle = 0;
+  int     cnt_filled = 0;
+  int     cnt_dropped = 0;
+  int     cnt_damaged = 0;
+  int     exp_filled = 0;
+  int     exp_dropped = 0;
+  int     exp_damaged = 0;
+  int     ovr_acc                  [   NUM_CH];
+  int     tb_next_num = 0;
+  int     tb_newest = 0;
+  int     open_idx = -1;
+  bit     stall_aw = 0;
+  int     err_acq = -1;
+  int     err_burst = -1;
+  int     release_filling_acq = -1;
 
   task automatic fail(input string msg);
     errors++;
     $error("%0d: %s", cycle, msg);
   endtask
 
-  function automatic cplx16_t sample(input int num, input int ch, input int m);
+  function automatic cplx16_t sample (input int num, input int ch, input int m);
     cplx16_t s;
     s.re = 16'(num * 7919 + ch * 131 + m * 17 + 5);
     s.im = 16'(~(num * 31 + ch * 1009 + m * 3));
@@ -176,15 +250,15 @@ module tb_acq_writer;
     logic [1:0] resp;
   } resp_t;
 
-  logic [31:0] mem [longint];
-  burst_t      aw_q[$];
-  resp_t       b_q[$];
-  int          wbeat = 0;
-  int          slot_bursts[MAX_SLOTS];
-  int          slot_out[MAX_SLOTS];
-  int          slot_after_err[MAX_SLOTS];
-  bit          slot_err_seen[MAX_SLOTS];
-  longint      last_b_due = 0;
+  logic   [31:0] mem            [longint];
+  burst_t        aw_q           [        $];
+  resp_t         b_q            [        $];
+  int            wbeat = 0;
+  int            slot_bursts    [MAX_SLOTS];
+  int            slot_out       [MAX_SLOTS];
+  int            slot_after_err [MAX_SLOTS];
+  bit            slot_err_seen  [MAX_SLOTS];
+  longint        last_b_due = 0;
 
   function automatic int addr_slot(input longint addr);
     if (addr < RING_BASE) return -1;
@@ -237,7 +311,7 @@ module tb_acq_writer;
           burst_t bt;
           bt = aw_q[0];
           for (int k = 0; k < 8; k++) begin
-            mem[(bt.addr + 32 * wbeat + 4 * k) >> 2] = w.data[32*k+:32];
+            mem[(bt.addr+32*wbeat+4*k)>>2] = w.data[32*k+:32];
           end
           if (w.strb != '1) fail("partial strobes");
           if (w.last != (wbeat == bt.len)) fail($sformatf("WLAST on beat %0d", wbeat));
@@ -286,8 +360,9 @@ module tb_acq_writer;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (aw_valid && aw_ready) b_track.push_back('{addr: longint'(aw.addr), len: 15,
-                                                     slot: addr_slot(longint'(aw.addr))});
+      if (aw_valid && aw_ready)
+        b_track.push_back('{addr: longint'(aw.addr), len: 15, slot: addr_slot(longint'(aw.addr))
+                          });
       if (b_valid) begin
         burst_t bt;
         if (b_track.size() == 0) begin
@@ -306,7 +381,12 @@ module tb_acq_writer;
   // ---------------------------------------------------------------------------
   // Slot outcomes and events
   // ---------------------------------------------------------------------------
-  slot_state_e prev_state[MAX_SLOTS];
+  // The sequencer model releases the oldest slot once it has an outcome. It
+  // runs in the same process after the outcome checks, so a slot that gets
+  // its outcome and is released at one edge is always checked first.
+  slot_state_e prev_state       [MAX_SLOTS];
+  int          release_wait = 0;
+  bit          hold_release = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -322,98 +402,7 @@ module tb_acq_writer;
         end
       end
     end
-  end
 
-  task automatic slot_outcome(input int s, input slot_state_e state);
-    int i;
-    i = slot_owner[s];
-    if (i < 0) begin
-      fail($sformatf("slot %0d left FILLING with no acquisition", s));
-      return;
-    end
-    if (slot_out[s] != 0)
-      fail($sformatf("slot %0d took its outcome with %0d responses missing", s, slot_out[s]));
-    if (!acqs[i].done && !slots[s].flags.overflow && !slots[s].flags.bus_error)
-      fail($sformatf("slot %0d took its outcome before its acquisition ended", s));
-    acqs[i].outcome = acqs[i].discard ? EXP_FREED : acqs[i].damaged ? EXP_DAMAGED : EXP_FILLED;
-    case (acqs[i].outcome)
-      EXP_FILLED: begin
-        if (state != SLOT_FILLED)
-          fail($sformatf("acquisition %0d: slot %0d is %s, expected FILLED", acqs[i].num, s,
-                         state.name()));
-        else check_record(i);
-        exp_filled++;
-      end
-      EXP_DAMAGED: begin
-        if (state != SLOT_DAMAGED)
-          fail($sformatf("acquisition %0d: slot %0d is %s, expected DAMAGED", acqs[i].num, s,
-                         state.name()));
-        if (slots[s].flags != acqs[i].flags)
-          fail($sformatf("acquisition %0d: flags %b, expected %b", acqs[i].num, slots[s].flags,
-                         acqs[i].flags));
-        exp_damaged++;
-      end
-      EXP_FREED: begin
-        if (state != SLOT_FREE)
-          fail($sformatf("discarded acquisition %0d: slot %0d is %s, expected FREE", acqs[i].num,
-                         s, state.name()));
-        if (acqs[i].damaged) exp_damaged++;
-      end
-    endcase
-    if (state != SLOT_FREE && (slots[s].acq_num != 16'(acqs[i].num) ||
-                               slots[s].rec_len != LEN_W'(acqs[i].len)))
-      fail($sformatf("slot %0d entry holds number %0d length %0d", s, slots[s].acq_num,
-                     slots[s].rec_len));
-    if (state == SLOT_FREE) slot_owner[s] = -1;
-  endtask
-
-  // Every byte of record and header
-  task automatic check_record(input int i);
-    longint base;
-    int     len;
-    int     bad;
-    logic [31:0] got;
-    logic [31:0] want;
-    base = slot_addr(acqs[i].slot);
-    len  = acqs[i].len;
-    bad  = 0;
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      for (int m = 0; m < len; m++) begin
-        longint a;
-        a = base + 1024 + ((ch / 16) * (len / 16) + m / 16) * 1024 + (ch % 16) * 64 + (m % 16) * 4;
-        want = sample(acqs[i].num, ch, m);
-        got  = mem.exists(a >> 2) ? mem[a>>2] : 32'hxxxx_xxxx;
-        if (got !== want) begin
-          if (bad < 5)
-            fail($sformatf("acquisition %0d ch %0d m %0d: %h, expected %h", acqs[i].num, ch, m,
-                           got, want));
-          bad++;
-        end
-      end
-    end
-    for (int k = 0; k < HDR_WORDS; k++) begin
-      want = '0;
-      if (k == 0) want = {5'b0, 11'(len), 16'(acqs[i].num)};
-      if (k == 1) want = 32'(acqs[i].hdr_flags);
-      if (k >= 72 && k < 104) want = {16'(acqs[i].ovr[2*(k-72)+1]), 16'(acqs[i].ovr[2*(k-72)])};
-      got = mem.exists((base + 4 * k) >> 2) ? mem[(base+4*k)>>2] : 32'hxxxx_xxxx;
-      if (got !== want) begin
-        if (bad < 10)
-          fail($sformatf("acquisition %0d header word %0d: %h, expected %h", acqs[i].num, k, got,
-                         want));
-        bad++;
-      end
-    end
-    if (bad > 0) fail($sformatf("acquisition %0d: %0d words wrong", acqs[i].num, bad));
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Sequencer model: releases the oldest slot once it has an outcome
-  // ---------------------------------------------------------------------------
-  int  release_wait = 0;
-  bit  hold_release = 0;
-
-  always @(posedge clk) begin
     release_slot <= 1'b0;
     if (rst_n && !release_slot && !hold_release && used_count != 0) begin
       int i;
@@ -434,6 +423,94 @@ module tb_acq_writer;
     end
   end
 
+  task automatic slot_outcome(input int s, input slot_state_e state);
+    int i;
+    i = slot_owner[s];
+    if (i < 0) begin
+      fail($sformatf("slot %0d left FILLING with no acquisition", s));
+      return;
+    end
+    if (slot_out[s] != 0)
+      fail($sformatf("slot %0d took its outcome with %0d responses missing", s, slot_out[s]));
+    if (!acqs[i].done && !slots[s].flags.overflow && !slots[s].flags.bus_error)
+      fail($sformatf("slot %0d took its outcome before its acquisition ended", s));
+    acqs[i].outcome = acqs[i].discard ? EXP_FREED : acqs[i].damaged ? EXP_DAMAGED : EXP_FILLED;
+    case (acqs[i].outcome)
+      EXP_FILLED: begin
+        if (state != SLOT_FILLED)
+          fail($sformatf(
+               "acquisition %0d: slot %0d is %s, expected FILLED", acqs[i].num, s, state.name()));
+        else check_record(i);
+        exp_filled++;
+      end
+      EXP_DAMAGED: begin
+        if (state != SLOT_DAMAGED)
+          fail($sformatf(
+               "acquisition %0d: slot %0d is %s, expected DAMAGED", acqs[i].num, s, state.name()));
+        if (slots[s].flags != acqs[i].flags)
+          fail($sformatf(
+               "acquisition %0d: flags %b, expected %b", acqs[i].num, slots[s].flags, acqs[i].flags
+               ));
+        exp_damaged++;
+      end
+      EXP_FREED: begin
+        if (state != SLOT_FREE)
+          fail($sformatf(
+               "discarded acquisition %0d: slot %0d is %s, expected FREE",
+               acqs[i].num,
+               s,
+               state.name()
+               ));
+        if (acqs[i].damaged) exp_damaged++;
+      end
+    endcase
+    if (state != SLOT_FREE && (slots[s].acq_num != 16'(acqs[i].num) ||
+                               slots[s].rec_len != LEN_W'(acqs[i].len)))
+      fail($sformatf(
+           "slot %0d entry holds number %0d length %0d", s, slots[s].acq_num, slots[s].rec_len));
+    if (state == SLOT_FREE) slot_owner[s] = -1;
+  endtask
+
+  // Every byte of record and header
+  task automatic check_record(input int i);
+    longint        base;
+    int            len;
+    int            bad;
+    logic   [31:0] got;
+    logic   [31:0] want;
+    base = slot_addr(acqs[i].slot);
+    len  = acqs[i].len;
+    bad  = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int m = 0; m < len; m++) begin
+        longint a;
+        a = base + 1024 + ((ch / 16) * (len / 16) + m / 16) * 1024 + (ch % 16) * 64 + (m % 16) * 4;
+        want = sample (acqs[i].num, ch, m);
+        got = mem.exists(a >> 2) ? mem[a>>2] : 32'hxxxx_xxxx;
+        if (got !== want) begin
+          if (bad < 5)
+            fail($sformatf(
+                 "acquisition %0d ch %0d m %0d: %h, expected %h", acqs[i].num, ch, m, got, want));
+          bad++;
+        end
+      end
+    end
+    for (int k = 0; k < HDR_WORDS; k++) begin
+      want = '0;
+      if (k == 0) want = {5'b0, 11'(len), 16'(acqs[i].num)};
+      if (k == 1) want = 32'(acqs[i].hdr_flags);
+      if (k >= 72 && k < 104) want = {16'(acqs[i].ovr[2*(k-72)+1]), 16'(acqs[i].ovr[2*(k-72)])};
+      got = mem.exists((base + 4 * k) >> 2) ? mem[(base+4*k)>>2] : 32'hxxxx_xxxx;
+      if (got !== want) begin
+        if (bad < 10)
+          fail($sformatf(
+               "acquisition %0d header word %0d: %h, expected %h", acqs[i].num, k, got, want));
+        bad++;
+      end
+    end
+    if (bad > 0) fail($sformatf("acquisition %0d: %0d words wrong", acqs[i].num, bad));
+  endtask
+
   // ---------------------------------------------------------------------------
   // DDC driver
   // ---------------------------------------------------------------------------
@@ -448,7 +525,7 @@ module tb_acq_writer;
   // Overrange pulses are counted by the testbench too
   always @(posedge clk) begin
     logic [AFE_LANES-1:0] lanes;
-    logic [1:0]           phase;
+    logic [          1:0] phase;
     lanes = '0;
     phase = 2'($urandom_range(3));
     for (int l = 0; l < AFE_LANES; l++) lanes[l] = ($urandom_range(99) < 3);
@@ -481,8 +558,11 @@ module tb_acq_writer;
         acqs[i].kept = (ring_slots != 0) && (slots[tb_newest].state == SLOT_FREE);
         if (acqs[i].kept) begin
           if (slot_owner[tb_newest] >= 0)
-            fail($sformatf("slot %0d reported FREE while acquisition %0d holds it", tb_newest,
-                           acqs[slot_owner[tb_newest]].num));
+            fail($sformatf(
+                 "slot %0d reported FREE while acquisition %0d holds it",
+                 tb_newest,
+                 acqs[slot_owner[tb_newest]].num
+                 ));
           slot_owner[tb_newest] = i;
           tb_newest             = (tb_newest + 1) % ring_slots;
         end else begin
@@ -527,7 +607,7 @@ module tb_acq_writer;
     for (int c = 0; c < NUM_CH; c++) a.ovr[c] = 0;
     tb_next_num = (tb_next_num + 1) % 65536;
     acqs.push_back(a);
-    open_idx  = acqs.size() - 1;
+    open_idx = acqs.size() - 1;
     acq_start <= 1'b1;
     acq_len   <= LEN_W'(len);
     @(posedge clk);
@@ -541,7 +621,7 @@ module tb_acq_writer;
         smp_valid <= 1'b1;
         smp_phase <= 2'(p);
         smp_index <= LEN_W'(m);
-        for (int l = 0; l < AFE_LANES; l++) smp_data[l] <= sample(num, 4 * l + p, m);
+        for (int l = 0; l < AFE_LANES; l++) smp_data[l] <= sample (num, 4 * l + p, m);
         @(posedge clk);
         smp_valid <= 1'b0;
         repeat (gap - 1) @(posedge clk);
@@ -609,10 +689,11 @@ module tb_acq_writer;
     rst_n <= 1'b1;
   endtask
 
-  // Handshake outputs stay low in any cycle with reset low
-  always @(posedge clk) begin
-    if (!rst_n && (aw_valid || w_valid))
-      fail("writer valid high in reset");
+  // Handshake outputs stay low in any cycle with reset low, checked where the
+  // outputs are sampled
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n_pin && (aw_valid_dut || w_valid_dut)) fail("writer valid high in reset");
   end
 
   // ---------------------------------------------------------------------------
@@ -644,14 +725,14 @@ module tb_acq_writer;
 
   // Ring of two slots with no release: the third and fourth starts are dropped
   task automatic run_drop();
-    hold_release = 1'b1;
+    hold_release <= 1'b1;
     for (int k = 0; k < 4; k++) begin
       full_acq(64, 4);
       repeat (50) @(posedge clk);
     end
     wait_idle();
     if (used_count != 2) fail($sformatf("used count %0d, expected 2", used_count));
-    hold_release = 1'b0;
+    hold_release <= 1'b0;
     for (int k = 0; k < 2; k++) begin
       full_acq(128, 4);
       repeat (20) @(posedge clk);
@@ -689,9 +770,9 @@ module tb_acq_writer;
     acqs[$].flags.overflow = 1'b1;
     acqs[$].damaged = 1'b1;
     drive_samples(acqs[$].num, 0, 8, 4);
-    stall_aw = 1'b1;
+    stall_aw <= 1'b1;
     drive_samples(acqs[$].num, 8, 64, 4);
-    stall_aw = 1'b0;
+    stall_aw <= 1'b0;
     drive_samples(acqs[$].num, 64, 256, 4);
     end_acq('0);
     full_acq(64, 4);
@@ -722,10 +803,10 @@ module tb_acq_writer;
   // Release of a slot while it fills
   task automatic run_release_filling();
     full_acq(64, 4);
-    release_filling_acq = 1;
+    release_filling_acq <= 1;
     full_acq(128, 4);
     repeat (5) @(posedge clk);
-    release_filling_acq = 2;
+    release_filling_acq <= 2;
     start_acq(128, 1'b0);
     drive_samples(acqs[$].num, 0, 50, 4);
     abort_acq('0);
@@ -759,7 +840,7 @@ module tb_acq_writer;
     for (int c = 0; c < NUM_CH; c++) a.ovr[c] = 0;
     tb_next_num++;
     acqs.push_back(a);
-    open_idx  = acqs.size() - 1;
+    open_idx = acqs.size() - 1;
     acq_start <= 1'b1;
     acq_len   <= LEN_W'(len);
     @(posedge clk);
@@ -780,7 +861,7 @@ module tb_acq_writer;
     if (!$value$plusargs("LAT_MAX=%d", lat_max)) lat_max = 40;
     if (!$value$plusargs("LEN=%d", fixed_len)) fixed_len = 0;
     if (!$value$plusargs("RELEASE_MAX=%d", release_max)) release_max = 400;
-    ring_stride = 1024 + 256 * 1024 + 4096;
+    ring_stride     = 1024 + 256 * 1024 + 4096;
 
     ring_base       = AXI_ADDR_W'(RING_BASE);
     ring_stride_sig = AXI_ADDR_W'(ring_stride);

@@ -213,8 +213,9 @@ module rdg_comp_wr
   logic                  skid_clear;
   logic [AXI_DATA_W-1:0] skid_data;
 
-  // Filled slots are read out ahead of their addresses. At a flush the words
-  // of slots never issued stay in the skid buffer until it is cleared.
+  // The first words of a filled slot are read into the skid buffer before its
+  // address is taken. At a flush, words of slots never issued stay there
+  // until the buffer is cleared.
   assign fetch = (fetched_r != filled_r) &&
                  ((SKID_CNT_W'(fetch_pending_r) + skid_count) < SKID_CNT_W'(SKID_DEPTH));
 

@@ -8,7 +8,7 @@ Compounder and detector arithmetic
 The compounder (``rdg_compounder``) takes the pass-4 rows of a job from the
 FFT engine and adds them into the coherent sum of its frame. The sum is kept
 in memory as the accumulator. On the last angle of a frame the sum is
-detected instead of stored: a pipelined CORDIC gives the magnitude of every
+detected instead of stored. A pipelined CORDIC gives the magnitude of every
 pixel, a table gives its logarithm, and a gain and range map it to an 8-bit
 B-mode pixel. The sum can also be written as a 16+16-bit complex image. The
 rows arrive already aligned to ``OUT_EXP`` by the FFT engine, so every angle
@@ -55,7 +55,7 @@ minus infinity, which is what an arithmetic right shift gives.
 
 Pass 4 delivers the ``N`` depth rows of the image in strips of 16, each row
 with the 128 lateral positions ``x`` in order. The compounder works on
-four-row beats: beat ``k`` (``0 <= k < 32 N``) holds column ``x = k mod 128``
+four-row beats. Beat ``k`` (``0 <= k < 32 N``) holds column ``x = k mod 128``
 of rows ``4g`` to ``4g + 3`` with ``g = k div 128``. The rows of beat ``k``
 are the real and imaginary parts of four pixels, row ``4g + r`` in place
 ``r``.
@@ -101,12 +101,12 @@ steps.
    (``|-2^31| = 2^31``). If ``X = 0``, ``X`` is set to 1, so a zero pixel is
    detected as a magnitude of 1.
 2. ``z`` is the number of leading zeros of ``X`` as a 32-bit word
-   (0 to 31). Both values are shifted left by ``z`` and their upper 20 bits
-   are kept: ``x0 = floor(X 2^z / 2^12)`` and ``y0 = floor(Y 2^z / 2^12)``,
-   so ``2^19 <= x0 < 2^20``. The normalization exponent is ``e = 12 - z``,
+   (0 to 31). Both values are shifted left by ``z`` and only their upper 20
+   bits are kept, giving ``x0 = floor(X 2^z / 2^12)`` and
+   ``y0 = floor(Y 2^z / 2^12)`` with ``2^19 <= x0 < 2^20``. The normalization exponent is ``e = 12 - z``,
    from -19 to 12.
-3. Two guard bits are added: ``x = 4 x0``, ``y = 4 y0``, as 25-bit signed
-   values.
+3. Two guard bits are added, so ``x = 4 x0`` and ``y = 4 y0`` as 25-bit
+   signed values.
 4. Twelve vectoring iterations ``i = 0 .. 11`` follow. If ``y >= 0``, then
    ``x' = x + (y >> i)`` and ``y' = y - (x >> i)``. Otherwise
    ``x' = x - (y >> i)`` and ``y' = y + (x >> i)``. The shift ``>>`` is
@@ -229,14 +229,15 @@ middle angle, is started only when its slots are free, one slot per
 accumulator burst and up to five per group. A write address is issued only
 for a slot that holds all 16 beats, so the W beats of a burst never wait for
 data, and its W beats are sent only after the address is taken. Past the
-reservation point nothing stalls: the adder, detection and packing are
-fixed-latency pipelines.
+reservation point nothing stalls, because the adder, detection and packing
+are fixed-latency pipelines.
 
 8. Saturation counts
 ====================
 
 Saturation events are reported per cycle on two outputs, as the following
-table lists. Only beats of the current pass count.
+table lists. Only beats of the current pass count, and every event of a pass
+is reported before its ``o_done``.
 
 ===================== ===== ======================================================
 Output                Width Events
@@ -410,7 +411,7 @@ The testbench (``dv/units/comp``) drives the pass-4 stream in the engine's
 order with random gaps, and serves the unit from a memory model with random
 ready and read latency that can answer one chosen read or write burst with
 SLVERR or DECERR. Its reference model (``rdg_comp_model_pkg``) is written
-from this document: the log table is computed from its formula, and the
+from this document. The log table is computed from its formula, and the
 magnitude, level, pixel and complex image follow sections 4 to 6 step by
 step. A test is a list of jobs (first, middle, last, or first and last). After
 each job the testbench compares the whole accumulator, or the whole B-mode
@@ -451,8 +452,8 @@ comp_flush_*, comp_reset_*  reset in the middle of a pass, and a start in the fi
 comp_random_init            Random two-state start
 comp_perf_*                 Rates of section 12
 comp_l2_*                   The same in the two-lane build
-img_out_*                   The output unit: rows, no image, error, stop, flush, reset,
-                            two lanes, random start
+img_out_*                   The output unit with rows, no image, an error, stop, flush,
+                            reset, two lanes and a random start
 =========================== ================================================================
 
 Line and branch coverage has not been measured for this unit. The

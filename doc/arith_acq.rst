@@ -425,8 +425,11 @@ still missing. It counts the three events against its own expectation. The
 manager testbench (``dv/units/axi``) runs four random write clients and three
 random read clients against an AXI memory that reorders responses across IDs,
 and checks data, response codes, routing, per-client order, priority, guard
-pulses, the outstanding peak and reset behaviour. The tests are listed in the
-following table. All of them passed when this document was last revised.
+pulses, the outstanding peak and reset behaviour. Both testbenches change
+the inputs of the design only at the falling clock edge and sample its outputs
+two time units later, so their processes at the rising edge never race the
+design. The tests are listed in the following table. All of them passed in
+the simulator and with Verilator 5.052 when this document was last revised.
 
 =================== ===================================================================
 Test                Case
@@ -452,8 +455,17 @@ axi_no_errors       No guard faults and no error responses
 axi_reset           Reset in mid-traffic, then a write request in the first cycle after it
 =================== ===================================================================
 
-8. Limits
-=========
+8. Synthesis
+============
+
+The AXI manager was synthesized alone at the slow corner with
+``make synth SYNTH_TOP=rdg_axi_mgr SYNTH_LIST=rtl/axi/axi.f SYNTH_PARAMS=``.
+It has 9,756 cells, of which 1,714 are registers, in 0.155 mm2. The worst
+slack before layout repair is +0.20 ns at 12.5 ns, on the guard compare of
+the guard stage. The writer has not been synthesized on its own.
+
+9. Limits
+==========
 
 The following points are known and accepted for this revision.
 

@@ -234,6 +234,12 @@ between ``d`` and ``x << 15``, so ``d`` never leaves the range
 ``[-2^28, 2^28 - 2^15]`` and ``dc`` never leaves the 14-bit range. With
 ``k = 0`` the estimate equals the previous sample.
 
+The correction ``e`` uses the state as it was before the slot, and the new
+state is written three cycles later. Slots of the same channel are at least
+three cycles apart, also across the end of one acquisition and the start of
+the next, so every slot reads the state left by the previous unblanked slot
+of its channel.
+
 7. Mixing and FIR
 =================
 
@@ -293,12 +299,38 @@ Each lane computes one polyphase branch per cycle. For the slot of sample
 with eight multipliers, and the accumulator of channel ``c`` takes
 ``Re = A`` for ``s = 0``, ``Im = -A`` for ``s = 1``, ``Re = Re - A`` for
 ``s = 2`` and ``Im = Im + A`` for ``s = 3``, which completes output
-``m = q``. This equals section 7.1 term by term. Each multiplier spans two
-register stages. The first forms the products of the sample with the four
-4-bit digits of the coefficient (the top digit signed), and the second adds
-them with their weights. The sum of eight products takes two more stages. The samples
-``e[n - 4 i]`` come from a 16-word by 98-bit two-port RAM per lane that is
-written once per slot, so no sample history is shifted.
+``m = q``. This equals section 7.1 term by term.
+
+Every coefficient is split into four 4-bit digits, the top digit signed, so
+``A`` is the weighted sum of four digit sums, each of which is the sum of the
+eight products of a tap with one digit of its coefficient. The multiplication
+spans four register stages, listed in the following table with the cycle
+after the slot enters the lane.
+
+====== ================================================================
+Cycle  Stage
+====== ================================================================
+1      Sample, taps and coefficients registered
+2      Digit sums over taps 0 to 3 and over taps 4 to 7, registered
+3      Digits 0 and 1, and digits 2 and 3, combined with weight 16
+4      ``A``, inverted for ``s = 1`` and ``s = 2``
+5      Lower 17 bits of the accumulator, with the carry of the inversion
+6      Upper 17 bits of the accumulator, with the carry from cycle 5
+7      Rounded and saturated output sample
+====== ================================================================
+
+The slots of an acquisition are contiguous, so ``e[n - 4 i]`` of a channel is
+the sample that entered ``16 i`` cycles earlier. Each lane keeps its samples
+in a delay line of 112 registers of 14 bits that shifts every cycle, and the
+taps are taken from every sixteenth register. Taps with ``n - 4 i < 0`` are
+forced to zero, which also keeps samples of an earlier acquisition and
+unknown values after reset out of the products.
+
+The accumulator holds one entry per channel in two rings of four places, one
+for the lower and one for the upper half of every entry. The upper ring runs
+one cycle behind the lower one, and both shift every cycle. The first step of
+each output (``s = 0``) loads the real part and clears the imaginary part, so
+an entry never depends on the ring contents from before the acquisition.
 
 8. Output stream
 ================
@@ -377,6 +409,9 @@ afe_ingest        Short frames and lost sync inside and outside records, a start
                   starts with ``i_acq_en`` at 0, two seeds
 ================= ===================================================================
 
+Every test of the table also passes when the testbench is built with
+Verilator 5.052.
+
 The following points are not covered. A register write in the cycle of
 ``o_acq_begin`` is left to the register file tests, because the testbench
 models the shadow itself. The tests have not been run from a random initial
@@ -386,22 +421,25 @@ passed.
 11. Synthesis
 =============
 
-The DDC alone was synthesized at the slow corner with
-``make synth SYNTH_TOP=rdg_ddc SYNTH_LIST=rtl/ddc/ddc.f``. The following table
-gives the result.
+The ingest and the DDC were each synthesized alone at the slow corner with
+``make synth SYNTH_TOP=rdg_afe_ingest SYNTH_LIST=rtl/afe/afe.f SYNTH_PARAMS=``
+and ``make synth SYNTH_TOP=rdg_ddc SYNTH_LIST=rtl/ddc/ddc.f SYNTH_PARAMS=``.
+The following table gives the results. The worst slack is the one that
+synthesis reports before any layout repair, with ideal clocks and wires
+estimated from fan-out.
 
-======================== ==========================================
-Figure                   Result
-======================== ==========================================
-Cells                    342,596, of them 47,936 registers
-Area                     5.07 mm2 of standard cells, no macros
-Clock of 12.5 ns         met by the layout estimate with 0.25 ns spare
-======================== ==========================================
+==================== ============== ============== ============================
+Figure               rdg_afe_ingest rdg_ddc        Clock of 12.5 ns
+==================== ============== ============== ============================
+Cells                20,941         222,003
+Registers            4,558          34,952
+Standard-cell area   0.376 mm2      3.466 mm2
+Worst slack          +1.56 ns       +0.54 ns       met before layout repair
+Layout estimate      +1.28 ns       +2.13 ns       met
+==================== ============== ============== ============================
 
-The timing without the layout repair still fails by 1.7 ns on the accumulator
-adder and the branch sum, so these paths have the least margin. The DDC is
-far larger than the plan assumed. Each lane takes about 7,100 cells for its
-16 x 98-bit history, which is below the macro threshold and built of
-flip-flops, and about 14,000 cells for the eight multipliers and their
-pipeline. The ingest has not been synthesized on its own.
-
+A lane of the DDC takes about 13,600 cells, of which 2,153 are registers.
+The delay line accounts for 1,568 of them. The 14 by 16-bit multipliers
+cannot be shared, because every lane forms eight products in every cycle.
+The longest DDC paths are the digit sums of cycle 2 in section 7.3, and the
+longest ingest path runs from ``i_acq_en`` to ``o_acq_begin``.

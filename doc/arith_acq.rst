@@ -407,7 +407,9 @@ rdg_acq_collect  No beat in two consecutive cycles
 rdg_axi_mgr      AXI valid held until ready with the payload stable (AW, W, AR). At
                  most 16 bursts outstanding each way. The client's last bit agrees with
                  the beat count. Client IDs, lengths and 4 KiB pages are legal. No
-                 response for an unknown write ID
+                 response for an unknown write ID. The guard stage never pushes into
+                 a full AW or W order queue. A client holds its request until it is
+                 accepted
 ================ ======================================================================
 
 7. Unit tests

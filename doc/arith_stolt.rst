@@ -339,7 +339,7 @@ slot-minor). Two rules keep one buffer enough.
 
 An assertion checks that ``j0`` never decreases along ``k`` for valid bins of
 a column. The unit computes 1 output per lane per cycle. An output position
-is offered at the output 69 cycles after it is issued when nothing stalls. A
+is offered at the output 82 cycles after it is issued when nothing stalls. A
 shared reciprocal request returns its result 27 cycles later. Loading of
 strip ``g + 1`` trails strip ``g`` by a few positions, so the first strip
 costs one strip of load time and later strips overlap.
@@ -540,11 +540,25 @@ depth.
 11. Limitations
 ===============
 
-* The advance of pass 1 is circular, so up to ``63 rho |sin(theta)| + L/2``
-  samples at the end of a channel wrap to its start. With ``L < N`` the wrap
-  lands in the zero padding for ``L/2`` of them only.
+* The steering advance of pass 1 is circular. The first ``63 rho
+  |sin(theta)|`` samples of the farthest channel (about 31 at 30 degrees for a
+  0.3 mm pitch at 5 MHz baseband) reappear at the end of its line, where they
+  overlay the deepest echoes when ``L = N``. Blanking these samples, or a
+  record with ``L <= N - 32``, avoids it. The centring advance wraps nothing,
+  because the Stolt rotation removes it in the spectrum.
 * The lateral shift of pass 4 is circular over 128 columns. At 30 degrees and
   a depth of 80 mm it exceeds the 64 columns of padding, and deep content
   wraps onto the far side of the image.
 * The exploding-reflector model is exact at 0 degrees only. Its error grows
   with the angle and the aperture, which the float model measures.
+* The sine is resolved to about ``2^-18``. At small angles this is the main
+  error of ``sin(theta)`` and of the steering ramp, and the per-job constant
+  test compares the steering terms against the float values as absolute
+  errors of the sine for that reason.
+* ``rdg_stolt`` does not yet meet the 12.5 ns clock at the slow corner in
+  synthesis. The failing paths are the partial products of the multipliers of
+  the interpolation weight, the obliquity weight, ``a Fo^2`` and ``m^2 B``,
+  and the source-row compare. Computing ``a Fo^2`` by exact forward
+  differences over the positions, forming ``m^2 B`` once per column at the
+  strip start and narrowing the interpolation operands would remove them.
+  The steering unit and the per-job constant datapath meet the clock.

@@ -51,10 +51,12 @@ module rdg_stolt
   localparam int STRIP_CNT_W = $clog2(STRIPS + 1);
   localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
-  localparam int ST_RD = 8 + SQRT_STAGES;
-  localparam int ST_OUT = ST_RD + RECIP_STAGES + 10;
+  localparam int ST_R = 15;
+  localparam int ST_RD = ST_R + SQRT_STAGES + 1;
+  localparam int ST_OUT = ST_RD + RECIP_STAGES + 14;
   localparam int Q_W = RADICAND_W - 1;
   localparam int SQ_W = 40;
+  localparam int AQ_W = SQ_W + A_W;
   localparam int META_W = 3 + POS_W + LINE_SLOT_W + 2;
   localparam int FIFO_DEPTH = 4;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -164,14 +166,11 @@ module rdg_stolt
   // ---------------------------------------------------------------------------
   // Shared term a Fo^2
   // ---------------------------------------------------------------------------
-  logic signed [  FBASE_W-1:0] fo1_r;
-  // Fo is below 2^20 in magnitude, so its square fits 40 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [2*FBASE_W-1:0] fo_sq;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ SQ_W+A_W+1:0] a_fo_sq;
-  logic        [      Q_W-1:0] q5;
-  logic        [   META_W-1:0] meta1_r;
+  logic signed [FBASE_W-1:0] fo1_r;
+  logic signed [   SQ_W+1:0] fo_sq;
+  logic signed [   AQ_W-1:0] a_fo_sq;
+  logic        [    Q_W-1:0] q_shared;
+  logic        [ META_W-1:0] meta1_r;
 
   always_ff @(posedge i_clk) begin
     if (en) begin
@@ -180,29 +179,38 @@ module rdg_stolt
     end
   end
 
-  rdg_mul #(
-      .A_W(FBASE_W),
-      .B_W(FBASE_W)
+  // Fo is below 2^20 in magnitude, so its square fits 40 bits
+  rdg_mac #(
+      .A_W  (FBASE_W),
+      .B_W  (FBASE_W),
+      .OUT_W(SQ_W + 2),
+      .SLICE(11),
+      .CHUNK(21)
   ) u_fo_sq (
-      .i_clk (i_clk),
-      .i_en  (en),
-      .i_a   (fo1_r),
-      .i_b   (fo1_r),
-      .o_prod(fo_sq)
+      .i_clk(i_clk),
+      .i_en (en),
+      .i_a  (fo1_r),
+      .i_b  (fo1_r),
+      .i_c  ('0),
+      .o_sum(fo_sq)
   );
 
-  rdg_mul #(
-      .A_W(SQ_W + 1),
-      .B_W(A_W + 1)
+  rdg_mac #(
+      .A_W  (SQ_W + 2),
+      .B_W  (A_W + 1),
+      .OUT_W(AQ_W),
+      .SLICE(12),
+      .CHUNK(22)
   ) u_a_fo_sq (
-      .i_clk (i_clk),
-      .i_en  (en),
-      .i_a   ($signed({1'b0, fo_sq[SQ_W-1:0]})),
-      .i_b   ($signed({1'b0, i_const.a})),
-      .o_prod(a_fo_sq)
+      .i_clk(i_clk),
+      .i_en (en),
+      .i_a  (fo_sq),
+      .i_b  ($signed({1'b0, i_const.a})),
+      .i_c  ('0),
+      .o_sum(a_fo_sq)
   );
 
-  assign q5 = Q_W'(a_fo_sq >>> 16);
+  assign q_shared = Q_W'(a_fo_sq >>> 16);
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -359,7 +367,7 @@ module rdg_stolt
         .i_strip1     (meta1_r[META_W-1-:3]),
         .i_slot1      (meta1_r[2+:LINE_SLOT_W]),
         .i_fo1        (fo1_r),
-        .i_q5         (q5),
+        .i_q          (q_shared),
         .i_v16        (v16),
         .i_pos16      (pos16),
         .i_slot16     (slot16),

@@ -27,8 +27,8 @@ module rdg_stolt_lane
     input  logic        [            2:0] i_strip1,
     input  logic        [LINE_SLOT_W-1:0] i_slot1,
     input  logic signed [    FBASE_W-1:0] i_fo1,
-    // Shared term a Fo^2, stage 5
-    input  logic        [        Q_W-1:0] i_q5,
+    // Shared term a Fo^2, stage 10
+    input  logic        [        Q_W-1:0] i_q,
     // Read stage
     input  logic                          i_v16,
     input  logic        [      POS_W-1:0] i_pos16,
@@ -49,18 +49,17 @@ module rdg_stolt_lane
     output logic        [            1:0] o_sat_count
 );
 
-  localparam int BTERM_W = B_W + 13;
   localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int SINCOS_LAT = 6;
-  localparam int RAD_LOW_W = RADICAND_W / 2;
-  localparam int ST_FS = 7 + SQRT_STAGES;
+  localparam int ST_Q = 10;
+  localparam int ST_FS = ST_Q + 5 + SQRT_STAGES;
   localparam int ST_RD = ST_FS + 1;
   localparam int ST_T = ST_RD + 5;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
-  localparam int ST_W = ST_Y + 3;
-  localparam int ST_U = ST_W + 3;
-  localparam int ST_SC = ST_RD + 2 + SINCOS_LAT;
+  localparam int ST_W = ST_Y + 5;
+  localparam int ST_U = ST_W + 5;
+  localparam int ST_SC = ST_RD + 3 + SINCOS_LAT;
   localparam int ST_OUT = ST_U + 4;
   localparam int HALF_W = FFT_MAX_LOG2 - 1;
   localparam int ADDR_W = LINE_SLOT_W + HALF_W;
@@ -70,54 +69,56 @@ module rdg_stolt_lane
   localparam int T_W = 30;
   localparam int WGT_W = 19;
   localparam int UPROD_W = T_W + WGT_W;
+  localparam int WPROD_W = FO_W + RECIP_W + 2;
+  localparam int WPROD_LAT = 4;
+  localparam int PPROD_W = PHASE_W - 9;
   localparam int J_W = ROOT_W + 1;
 
   // ---------------------------------------------------------------------------
   // Column term m^2 B
   // ---------------------------------------------------------------------------
-  logic        [                     6:0] line1;
-  logic signed [                     7:0] kx1;
-  logic        [                    12:0] kx_sq;
-  logic        [                    12:0] kx_sq_r;
-  // The product of two non-negative operands leaves its two top bits clear
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [             BTERM_W+1:0] bterm;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [             BTERM_W-1:0] bterm3_r;
-  logic        [          RADICAND_W-1:0] radicand_r;
-  logic        [             RAD_LOW_W:0] rad_low_r;
-  logic        [       Q_W-RAD_LOW_W-1:0] rad_q_r;
-  logic        [   BTERM_W-RAD_LOW_W-1:0] rad_b_r;
-  logic        [RADICAND_W-RAD_LOW_W-1:0] rad_high;
-
-  assign rad_high = (RADICAND_W - RAD_LOW_W)'(rad_q_r) + (RADICAND_W - RAD_LOW_W)'(rad_b_r)
-      + (RADICAND_W - RAD_LOW_W)'(rad_low_r[RAD_LOW_W]);
+  logic        [           6:0] line1;
+  logic signed [           7:0] kx1;
+  logic        [          12:0] kx_sq;
+  logic        [          12:0] kx_sq_r;
+  logic        [          12:0] kx_sq_q;
+  logic signed [RADICAND_W-1:0] radicand;
 
   assign line1 = {i_strip1, 4'((32'(i_slot1) * NUM_LANES) + LANE)};
-  assign kx1 = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
+  assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
   assign kx_sq = 13'(kx1 * kx1);
-
-  rdg_mul #(
-      .A_W(14),
-      .B_W(B_W + 1)
-  ) u_bterm (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   ($signed({1'b0, kx_sq_r})),
-      .i_b   ($signed({1'b0, i_b_factor})),
-      .o_prod(bterm)
-  );
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       kx_sq_r <= kx_sq;
-      bterm3_r <= BTERM_W'(bterm);
-      rad_low_r <= {1'b0, i_q5[RAD_LOW_W-1:0]} + {1'b0, bterm3_r[RAD_LOW_W-1:0]};
-      rad_q_r <= i_q5[Q_W-1:RAD_LOW_W];
-      rad_b_r <= bterm3_r[BTERM_W-1:RAD_LOW_W];
-      radicand_r <= {rad_high, rad_low_r[RAD_LOW_W-1:0]};
     end
   end
+
+  rdg_en_delay #(
+      .WIDTH(13),
+      .DEPTH(ST_Q - 2)
+  ) u_kx_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data (kx_sq_r),
+      .o_data (kx_sq_q)
+  );
+
+  rdg_mac #(
+      .A_W  (14),
+      .B_W  (B_W + 1),
+      .OUT_W(RADICAND_W),
+      .SLICE(12),
+      .CHUNK(17)
+  ) u_radicand (
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  ($signed({1'b0, kx_sq_q})),
+      .i_b  ($signed({1'b0, i_b_factor})),
+      .i_c  ($signed(RADICAND_W'(i_q))),
+      .o_sum(radicand)
+  );
 
   // ---------------------------------------------------------------------------
   // Source frequency
@@ -131,7 +132,7 @@ module rdg_stolt_lane
   ) u_sqrt (
       .i_clk     (i_clk),
       .i_en      (i_en),
-      .i_radicand(radicand_r),
+      .i_radicand(RADICAND_W'(radicand)),
       .o_root    (fs15)
   );
 
@@ -264,22 +265,19 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Interpolation
   // ---------------------------------------------------------------------------
-  logic                            odd17_r;
-  logic                            next17_r;
-  logic        [         MU_W-1:0] mu17_r;
-  logic        [         MU_W-1:0] mu18_r;
-  cplx16_t                         even_word;
-  cplx16_t                         odd_word;
-  cplx16_t                         x0_word;
-  cplx16_t                         x1_word;
-  cplx16_t                         x0_r;
-  cplx16_t                         x0_d      [19:20];
-  logic signed [       SAMPLE_W:0] diff_re_r;
-  logic signed [       SAMPLE_W:0] diff_im_r;
-  logic signed [SAMPLE_W+MU_W+1:0] dprod_re;
-  logic signed [SAMPLE_W+MU_W+1:0] dprod_im;
-  logic signed [          T_W-1:0] t_re_r;
-  logic signed [          T_W-1:0] t_im_r;
+  logic                     odd17_r;
+  logic                     next17_r;
+  logic        [  MU_W-1:0] mu17_r;
+  logic        [  MU_W-1:0] mu18_r;
+  cplx16_t                  even_word;
+  cplx16_t                  odd_word;
+  cplx16_t                  x0_word;
+  cplx16_t                  x1_word;
+  cplx16_t                  x0_r;
+  logic signed [SAMPLE_W:0] diff_re_r;
+  logic signed [SAMPLE_W:0] diff_im_r;
+  logic signed [   T_W-1:0] t_re;
+  logic signed [   T_W-1:0] t_im;
 
   assign even_word = rd_d1_r ? even_rdata : even_hold_r;
   assign odd_word  = rd_d1_r ? odd_rdata : odd_hold_r;
@@ -296,35 +294,37 @@ module rdg_stolt_lane
       diff_re_r <= (SAMPLE_W + 1)'(x1_word.re) - (SAMPLE_W + 1)'(x0_word.re);
       diff_im_r <= (SAMPLE_W + 1)'(x1_word.im) - (SAMPLE_W + 1)'(x0_word.im);
       mu18_r    <= mu17_r;
-
-      x0_d[19]  <= x0_r;
-      x0_d[20]  <= x0_d[19];
-
-      t_re_r    <= (T_W'(x0_d[20].re) <<< MU_W) + T_W'(dprod_re);
-      t_im_r    <= (T_W'(x0_d[20].im) <<< MU_W) + T_W'(dprod_im);
     end
   end
 
-  rdg_mul #(
-      .A_W(SAMPLE_W + 1),
-      .B_W(MU_W + 1)
-  ) u_dprod_re (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (diff_re_r),
-      .i_b   ($signed({1'b0, mu18_r})),
-      .o_prod(dprod_re)
+  rdg_mac #(
+      .A_W  (SAMPLE_W + 1),
+      .B_W  (MU_W + 1),
+      .OUT_W(T_W),
+      .SLICE(13),
+      .CHUNK(T_W)
+  ) u_interp_re (
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  (diff_re_r),
+      .i_b  ($signed({1'b0, mu18_r})),
+      .i_c  (T_W'(x0_r.re) <<< MU_W),
+      .o_sum(t_re)
   );
 
-  rdg_mul #(
-      .A_W(SAMPLE_W + 1),
-      .B_W(MU_W + 1)
-  ) u_dprod_im (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (diff_im_r),
-      .i_b   ($signed({1'b0, mu18_r})),
-      .o_prod(dprod_im)
+  rdg_mac #(
+      .A_W  (SAMPLE_W + 1),
+      .B_W  (MU_W + 1),
+      .OUT_W(T_W),
+      .SLICE(13),
+      .CHUNK(T_W)
+  ) u_interp_im (
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  (diff_im_r),
+      .i_b  ($signed({1'b0, mu18_r})),
+      .i_c  (T_W'(x0_r.im) <<< MU_W),
+      .o_sum(t_im)
   );
 
   // ---------------------------------------------------------------------------
@@ -334,9 +334,8 @@ module rdg_stolt_lane
   logic [RECIP_W-1:0] recip;
   logic [FO_W-1:0] fo_y;
   logic [4:0] msb_y;
-  logic signed [FO_W+RECIP_W+1:0] wprod;
-  logic [4:0] msb_w1_r;
-  logic [4:0] msb_w2_r;
+  logic signed [WPROD_W-1:0] wprod;
+  logic [4:0] msb_w;
   logic [WGT_W-1:0] weight_r;
 
   assign recip_mant = i_share_sel ? i_share_mant : mant_r;
@@ -364,22 +363,35 @@ module rdg_stolt_lane
       .o_data ({fo_y, msb_y})
   );
 
-  rdg_mul #(
-      .A_W(FO_W + 1),
-      .B_W(RECIP_W + 1)
+  rdg_mac #(
+      .A_W  (FO_W + 1),
+      .B_W  (RECIP_W + 1),
+      .OUT_W(WPROD_W),
+      .SLICE(11),
+      .CHUNK(24)
   ) u_wprod (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   ($signed({1'b0, fo_y})),
-      .i_b   ($signed({1'b0, recip})),
-      .o_prod(wprod)
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  ($signed({1'b0, fo_y})),
+      .i_b  ($signed({1'b0, recip})),
+      .i_c  ('0),
+      .o_sum(wprod)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(5),
+      .DEPTH(WPROD_LAT)
+  ) u_msb_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en),
+      .i_data (msb_y),
+      .o_data (msb_w)
   );
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      msb_w1_r <= msb_y;
-      msb_w2_r <= msb_w1_r;
-      weight_r <= WGT_W'(wprod >>> (msb_w2_r + 5'd4));
+      weight_r <= WGT_W'(wprod >>> (msb_w + 5'd4));
     end
   end
 
@@ -388,9 +400,9 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   logic signed [T_W-1:0] t_re_w;
   logic signed [T_W-1:0] t_im_w;
-  logic signed [UPROD_W:0] uprod_re;
-  logic signed [UPROD_W:0] uprod_im;
-  cplx16_t u_r;
+  logic signed [UPROD_W-1:0] uprod_re;
+  logic signed [UPROD_W-1:0] uprod_im;
+  cplx16_t u_data;
 
   rdg_en_delay #(
       .WIDTH(2 * T_W),
@@ -399,46 +411,49 @@ module rdg_stolt_lane
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en),
-      .i_data ({t_re_r, t_im_r}),
+      .i_data ({t_re, t_im}),
       .o_data ({t_re_w, t_im_w})
   );
 
-  rdg_mul #(
-      .A_W(WGT_W + 1),
-      .B_W(T_W)
+  // The rounding constant of the halved output enters as the addend
+  rdg_mac #(
+      .A_W  (WGT_W + 1),
+      .B_W  (T_W),
+      .OUT_W(UPROD_W),
+      .SLICE(10),
+      .CHUNK(17)
   ) u_uprod_re (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   ($signed({1'b0, weight_r})),
-      .i_b   (t_re_w),
-      .o_prod(uprod_re)
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  ($signed({1'b0, weight_r})),
+      .i_b  (t_re_w),
+      .i_c  (UPROD_W'(1) <<< 29),
+      .o_sum(uprod_re)
   );
 
-  rdg_mul #(
-      .A_W(WGT_W + 1),
-      .B_W(T_W)
+  rdg_mac #(
+      .A_W  (WGT_W + 1),
+      .B_W  (T_W),
+      .OUT_W(UPROD_W),
+      .SLICE(10),
+      .CHUNK(17)
   ) u_uprod_im (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   ($signed({1'b0, weight_r})),
-      .i_b   (t_im_w),
-      .o_prod(uprod_im)
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  ($signed({1'b0, weight_r})),
+      .i_b  (t_im_w),
+      .i_c  (UPROD_W'(1) <<< 29),
+      .o_sum(uprod_im)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      u_r.re <= SAMPLE_W'((uprod_re + (UPROD_W + 1)'(1 << 29)) >>> 30);
-      u_r.im <= SAMPLE_W'((uprod_im + (UPROD_W + 1)'(1 << 29)) >>> 30);
-    end
-  end
+  assign u_data.re = SAMPLE_W'(uprod_re >>> 30);
+  assign u_data.im = SAMPLE_W'(uprod_im >>> 30);
 
   // ---------------------------------------------------------------------------
   // Centring phase and rotation
   // ---------------------------------------------------------------------------
   // Only the fraction of a turn is kept from the centring product
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ROOT_W+RSTEP_W+1:0] pprod;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [PPROD_W-1:0] pprod;
   phase_t restore_phase;
   trig_t sc_cos;
   trig_t sc_sin;
@@ -448,15 +463,19 @@ module rdg_stolt_lane
   logic [1:0] rot_sat;
   logic bin_valid_out;
 
-  rdg_mul #(
-      .A_W(RSTEP_W + 1),
-      .B_W(ROOT_W + 1)
+  rdg_mac #(
+      .A_W  (RSTEP_W + 1),
+      .B_W  (ROOT_W + 1),
+      .OUT_W(PPROD_W),
+      .SLICE(13),
+      .CHUNK(PPROD_W)
   ) u_pprod (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   ($signed({1'b0, i_rstep})),
-      .i_b   ($signed({1'b0, fs_r})),
-      .o_prod(pprod)
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  ($signed({1'b0, i_rstep})),
+      .i_b  ($signed({1'b0, fs_r})),
+      .i_c  ('0),
+      .o_sum(pprod)
   );
 
   assign restore_phase = PHASE_W'(-(PHASE_W'(pprod) << (PHASE_W - 23)));
@@ -483,7 +502,7 @@ module rdg_stolt_lane
   rdg_rotator u_rotator (
       .i_clk      (i_clk),
       .i_en       (i_en),
-      .i_data     (u_r),
+      .i_data     (u_data),
       .i_cos      (rot_cos),
       .i_sin      (rot_sin),
       .i_half     (1'b0),

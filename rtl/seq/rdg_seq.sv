@@ -692,7 +692,7 @@ module rdg_seq
       eng_cfg_r <= '0;
     end else if (state_r == JOB_SETUP) begin
       eng_cfg_r.ch_mask <= job_desc_r.ch_mask;
-      eng_cfg_r.sched   <= i_fft_sched[pass_r-pass_num_t'(1)];
+      eng_cfg_r.sched   <= i_fft_sched[2'(pass_r-pass_num_t'(1))];
       unique case (pass_r)
         pass_num_t'(1): begin
           eng_cfg_r.pass        <= PASS_AXIAL;

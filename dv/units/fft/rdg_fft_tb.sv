@@ -666,7 +666,7 @@ module rdg_fft_tb #(
         random_cfg.log2_n = (random_cfg.pass == 4) ? $urandom_range(FFT_MAX_LOG2 - 1, 6) :
             $urandom_range(FFT_MAX_LOG2, 6);
         random_cfg.lines = 16 * $urandom_range(4, 1);
-        random_cfg.inverse = $urandom_range(1);
+        random_cfg.inverse = ($urandom_range(1) == 1);
         random_cfg.schedule = 10'($urandom);
         random_cfg.align_exp = $urandom_range(40) - 20;
         random_cfg.out_exp = $urandom_range(40) - 20;

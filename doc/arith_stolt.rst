@@ -37,7 +37,7 @@ The array has 64 elements at ``x_e = e * p`` (``e = 0..63``). A plane wave is
 transmitted at angle ``theta`` (positive towards increasing ``e``). Time zero
 is the moment at which the wave front passes the first element to fire, the
 reference element ``e_ref = 0`` for ``theta >= 0`` and ``e_ref = 63`` for
-``theta < 0``. A scatterer at ``(x_s, z)`` returns its echo to element ``e`` at
+``theta < 0``, at ``x_ref = e_ref * p``. A scatterer at ``(x_s, z)`` returns its echo to element ``e`` at
 
 ``t_e = (z cos(theta) + (x_s - x_ref) sin(theta) + sqrt((x_e - x_s)^2 + z^2)) / c``.
 
@@ -263,10 +263,10 @@ o_share_cos, _sin   out 20, 20         ``(C, S)`` of section 4.2
 =================== === ============== =================================================
 
 The unit computes 1 element per lane per cycle. An element accepted at the
-input is offered at the output 13 cycles later when nothing stalls. The NCO
+input is offered at the output 15 cycles later when nothing stalls. The NCO
 sets up its lane bases in the three cycles after ``i_start``, so the first
 input beat is accepted in the fourth cycle. A shared
-request returns its result 7 cycles later. A shared request made while
+request returns its result 8 cycles later. A shared request made while
 a pass is running is ignored, and an assertion flags it.
 
 7. Stolt interpolator
@@ -339,7 +339,7 @@ slot-minor). Two rules keep one buffer enough.
 
 An assertion checks that ``j0`` never decreases along ``k`` for valid bins of
 a column. The unit computes 1 output per lane per cycle. An output position
-is offered at the output 82 cycles after it is issued when nothing stalls. A
+is offered at the output 84 cycles after it is issued when nothing stalls. A
 shared reciprocal request returns its result 27 cycles later. Loading of
 strip ``g + 1`` trails strip ``g`` by a few positions, so the first strip
 costs one strip of load time and later strips overlap.

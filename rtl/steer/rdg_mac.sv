@@ -3,16 +3,22 @@
 // =============================================================================
 
 module rdg_mac #(
-    parameter int A_W   = 16,
-    parameter int B_W   = 16,
+    parameter int A_W = 16,
+    parameter int B_W = 16,
     parameter int OUT_W = 32,
     parameter int SLICE = 12,
-    parameter int CHUNK = 20
+    parameter int CHUNK = 20,
+    parameter int PRODUCTS = 1
 ) (
     input  logic                    i_clk,
     input  logic                    i_en,
     input  logic signed [  A_W-1:0] i_a,
     input  logic signed [  B_W-1:0] i_b,
+    // Second product, used when PRODUCTS is 2
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic signed [  A_W-1:0] i_a1,
+    input  logic signed [  B_W-1:0] i_b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic signed [OUT_W-1:0] i_c,
     output logic signed [OUT_W-1:0] o_sum
 );
@@ -20,7 +26,8 @@ module rdg_mac #(
   localparam int CHUNKS = (OUT_W + CHUNK - 1) / CHUNK;
   localparam int A_SLICES = (A_W + SLICE - 1) / SLICE;
   localparam int B_SLICES = (B_W + SLICE - 1) / SLICE;
-  localparam int PARTS = A_SLICES * B_SLICES;
+  localparam int PER_PRODUCT = A_SLICES * B_SLICES;
+  localparam int PARTS = PRODUCTS * PER_PRODUCT;
   localparam int TERMS = PARTS + 1;
   localparam int PART_W = 2 * SLICE + 2;
 
@@ -29,33 +36,45 @@ module rdg_mac #(
   // ---------------------------------------------------------------------------
   // Every slice but the top one is unsigned, so each partial product is a
   // small signed product whose carry chain fits the clock.
-  logic signed [SLICE:0] a_slice[A_SLICES];
-  logic signed [SLICE:0] b_slice[B_SLICES];
+  logic signed [SLICE:0] a_slice[PRODUCTS][A_SLICES];
+  logic signed [SLICE:0] b_slice[PRODUCTS][B_SLICES];
+  logic signed [A_W-1:0] a_in[PRODUCTS];
+  logic signed [B_W-1:0] b_in[PRODUCTS];
   logic signed [PART_W-1:0] part_r[PARTS];
   logic signed [OUT_W-1:0] addend_r;
 
   always_comb begin
-    for (int i = 0; i < A_SLICES; i++) begin
-      if (i == A_SLICES - 1) begin
-        a_slice[i] = (SLICE + 1)'(i_a >>> (i * SLICE));
-      end else begin
-        a_slice[i] = $signed({1'b0, i_a[i*SLICE+:SLICE]});
-      end
+    a_in[0] = i_a;
+    b_in[0] = i_b;
+    if (PRODUCTS > 1) begin
+      a_in[PRODUCTS-1] = i_a1;
+      b_in[PRODUCTS-1] = i_b1;
     end
-    for (int j = 0; j < B_SLICES; j++) begin
-      if (j == B_SLICES - 1) begin
-        b_slice[j] = (SLICE + 1)'(i_b >>> (j * SLICE));
-      end else begin
-        b_slice[j] = $signed({1'b0, i_b[j*SLICE+:SLICE]});
+    for (int p = 0; p < PRODUCTS; p++) begin
+      for (int i = 0; i < A_SLICES; i++) begin
+        if (i == A_SLICES - 1) begin
+          a_slice[p][i] = (SLICE + 1)'(a_in[p] >>> (i * SLICE));
+        end else begin
+          a_slice[p][i] = $signed({1'b0, a_in[p][i*SLICE+:SLICE]});
+        end
+      end
+      for (int j = 0; j < B_SLICES; j++) begin
+        if (j == B_SLICES - 1) begin
+          b_slice[p][j] = (SLICE + 1)'(b_in[p] >>> (j * SLICE));
+        end else begin
+          b_slice[p][j] = $signed({1'b0, b_in[p][j*SLICE+:SLICE]});
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      for (int i = 0; i < A_SLICES; i++) begin
-        for (int j = 0; j < B_SLICES; j++) begin
-          part_r[i*B_SLICES+j] <= a_slice[i] * b_slice[j];
+      for (int p = 0; p < PRODUCTS; p++) begin
+        for (int i = 0; i < A_SLICES; i++) begin
+          for (int j = 0; j < B_SLICES; j++) begin
+            part_r[p*PER_PRODUCT+i*B_SLICES+j] <= a_slice[p][i] * b_slice[p][j];
+          end
         end
       end
       addend_r <= i_c;
@@ -71,9 +90,12 @@ module rdg_mac #(
   logic [OUT_W-1:0] carry_r;
 
   always_comb begin
-    for (int i = 0; i < A_SLICES; i++) begin
-      for (int j = 0; j < B_SLICES; j++) begin
-        term[i*B_SLICES+j] = OUT_W'(OUT_W'(part_r[i*B_SLICES+j]) << ((i + j) * SLICE));
+    for (int p = 0; p < PRODUCTS; p++) begin
+      for (int i = 0; i < A_SLICES; i++) begin
+        for (int j = 0; j < B_SLICES; j++) begin
+          term[p*PER_PRODUCT+i*B_SLICES+j] =
+              OUT_W'(OUT_W'(part_r[p*PER_PRODUCT+i*B_SLICES+j]) << ((i + j) * SLICE));
+        end
       end
     end
     term[PARTS] = addend_r;

@@ -16,78 +16,73 @@ module rdg_rotator
     output logic    [1:0] o_sat_count
 );
 
-  localparam int PROD_W = SAMPLE_W + TRIG_W;
-  localparam int SUM_W = PROD_W + 1;
+  localparam int SUM_W = SAMPLE_W + TRIG_W + 2;
+  localparam int MAC_LAT = 4;
   localparam int OUT_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam int OUT_MIN = -(1 << (SAMPLE_W - 1));
 
   // ---------------------------------------------------------------------------
   // Products and sums
   // ---------------------------------------------------------------------------
-  logic signed [PROD_W-1:0] re_cos;
-  logic signed [PROD_W-1:0] im_sin;
-  logic signed [PROD_W-1:0] re_sin;
-  logic signed [PROD_W-1:0] im_cos;
-  logic signed [ SUM_W-1:0] sum_re_r;
-  logic signed [ SUM_W-1:0] sum_im_r;
-  logic                     half_r   [1:3];
+  // re cos - im sin is formed as re cos + (~im) sin + sin, because ~im is
+  // free and -im would overflow at -32768. The rounding constant joins the
+  // addend.
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+  logic signed [SUM_W-1:0] round_const;
+  logic                    half_d;
 
-  rdg_mul #(
-      .A_W(SAMPLE_W),
-      .B_W(TRIG_W)
-  ) u_re_cos (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (i_data.re),
-      .i_b   (i_cos),
-      .o_prod(re_cos)
+  assign round_const = i_half ? (SUM_W'(1) <<< TRIG_FRAC) : (SUM_W'(1) <<< (TRIG_FRAC - 1));
+
+  rdg_mac #(
+      .A_W     (SAMPLE_W),
+      .B_W     (TRIG_W),
+      .OUT_W   (SUM_W),
+      .SLICE   (10),
+      .CHUNK   (19),
+      .PRODUCTS(2)
+  ) u_real (
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  (i_data.re),
+      .i_b  (i_cos),
+      .i_a1 (~i_data.im),
+      .i_b1 (i_sin),
+      .i_c  (SUM_W'(i_sin) + round_const),
+      .o_sum(sum_re)
   );
 
-  rdg_mul #(
-      .A_W(SAMPLE_W),
-      .B_W(TRIG_W)
-  ) u_im_sin (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (i_data.im),
-      .i_b   (i_sin),
-      .o_prod(im_sin)
+  rdg_mac #(
+      .A_W     (SAMPLE_W),
+      .B_W     (TRIG_W),
+      .OUT_W   (SUM_W),
+      .SLICE   (10),
+      .CHUNK   (19),
+      .PRODUCTS(2)
+  ) u_imag (
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  (i_data.re),
+      .i_b  (i_sin),
+      .i_a1 (i_data.im),
+      .i_b1 (i_cos),
+      .i_c  (round_const),
+      .o_sum(sum_im)
   );
 
-  rdg_mul #(
-      .A_W(SAMPLE_W),
-      .B_W(TRIG_W)
-  ) u_re_sin (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (i_data.re),
-      .i_b   (i_sin),
-      .o_prod(re_sin)
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(MAC_LAT)
+  ) u_half_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(1'b1),
+      .i_en   (i_en),
+      .i_data (i_half),
+      .o_data (half_d)
   );
-
-  rdg_mul #(
-      .A_W(SAMPLE_W),
-      .B_W(TRIG_W)
-  ) u_im_cos (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (i_data.im),
-      .i_b   (i_cos),
-      .o_prod(im_cos)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      half_r[1] <= i_half;
-      half_r[2] <= half_r[1];
-      sum_re_r  <= SUM_W'(re_cos) - SUM_W'(im_sin);
-      sum_im_r  <= SUM_W'(re_sin) + SUM_W'(im_cos);
-      half_r[3] <= half_r[2];
-    end
-  end
 
   // ---------------------------------------------------------------------------
-  // Round and saturate
+  // Saturate
   // ---------------------------------------------------------------------------
   logic signed [SUM_W-1:0] round_re;
   logic signed [SUM_W-1:0] round_im;
@@ -98,12 +93,12 @@ module rdg_rotator
   logic        [      1:0] sat_count_r;
 
   always_comb begin
-    if (half_r[3]) begin
-      round_re = (sum_re_r + SUM_W'(1 << TRIG_FRAC)) >>> (TRIG_FRAC + 1);
-      round_im = (sum_im_r + SUM_W'(1 << TRIG_FRAC)) >>> (TRIG_FRAC + 1);
+    if (half_d) begin
+      round_re = sum_re >>> (TRIG_FRAC + 1);
+      round_im = sum_im >>> (TRIG_FRAC + 1);
     end else begin
-      round_re = (sum_re_r + SUM_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
-      round_im = (sum_im_r + SUM_W'(1 << (TRIG_FRAC - 1))) >>> TRIG_FRAC;
+      round_re = sum_re >>> TRIG_FRAC;
+      round_im = sum_im >>> TRIG_FRAC;
     end
 
     sat_re = (round_re > SUM_W'(OUT_MAX)) || (round_re < SUM_W'(OUT_MIN));

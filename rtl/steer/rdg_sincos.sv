@@ -18,7 +18,9 @@ module rdg_sincos
   localparam int INDEX_W = 12;
   localparam int RESID_W = 13;
   localparam int ANGLE_W = 16;
-  localparam int PROD_W = ANGLE_W + TRIG_W;
+  localparam int SUM_W = TRIG_W + 25;
+  localparam logic [23:0] ROUND_HALF = 24'h80_0000;
+  localparam logic [23:0] ROUND_BELOW_HALF = 24'h7F_FFFF;
   localparam int TWO_PI_Q12 = 25736;
   localparam logic [INDEX_W-1:0] HALF_STEP = 12'd2048;
 
@@ -84,15 +86,14 @@ module rdg_sincos
   // ---------------------------------------------------------------------------
   // Pipeline
   // ---------------------------------------------------------------------------
-  trig_t cos_r[3:5];
-  trig_t sin_r[3:5];
+  trig_t                      cos_r;
+  trig_t                      sin_r;
   logic signed [RESID_W+15:0] angle_prod_r;
-  logic signed [ANGLE_W-1:0] angle_r;
-  logic signed [ANGLE_W-1:0] angle;
-  logic signed [PROD_W-1:0] sin_prod;
-  logic signed [PROD_W-1:0] cos_prod;
-  trig_t cos_out_r;
-  trig_t sin_out_r;
+  logic signed [ ANGLE_W-1:0] angle_r;
+  logic signed [ ANGLE_W-1:0] neg_angle_r;
+  logic signed [ ANGLE_W-1:0] angle;
+  logic signed [   SUM_W-1:0] sin_sum;
+  logic signed [   SUM_W-1:0] cos_sum;
 
   assign angle = ANGLE_W'((angle_prod_r + (RESID_W + 16)'(2048)) >>> 12);
 
@@ -107,43 +108,49 @@ module rdg_sincos
       quadrant_r   <= index_r[11:10];
 
       angle_r      <= angle;
-      cos_r[3]     <= cos_coarse;
-      sin_r[3]     <= sin_coarse;
-
-      cos_r[4]     <= cos_r[3];
-      sin_r[4]     <= sin_r[3];
-
-      cos_r[5]     <= cos_r[4];
-      sin_r[5]     <= sin_r[4];
-
-      sin_out_r    <= sin_r[5] + TRIG_W'((sin_prod + PROD_W'(1 << 23)) >>> 24);
-      cos_out_r    <= cos_r[5] - TRIG_W'((cos_prod + PROD_W'(1 << 23)) >>> 24);
+      neg_angle_r  <= -angle;
+      cos_r        <= cos_coarse;
+      sin_r        <= sin_coarse;
     end
   end
 
-  rdg_mul #(
-      .A_W(ANGLE_W),
-      .B_W(TRIG_W)
+  // Slope correction with its rounding constant as the addend. The cosine
+  // subtracts, so it adds the negated angle and rounds with 2^23 - 1.
+  rdg_mac #(
+      .A_W  (ANGLE_W),
+      .B_W  (TRIG_W),
+      .OUT_W(SUM_W),
+      .SLICE(10),
+      .CHUNK(23)
   ) u_sin_corr (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (angle_r),
-      .i_b   (cos_r[3]),
-      .o_prod(sin_prod)
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  (angle_r),
+      .i_b  (cos_r),
+      .i_a1 ('0),
+      .i_b1 ('0),
+      .i_c  (SUM_W'($signed({sin_r, ROUND_HALF}))),
+      .o_sum(sin_sum)
   );
 
-  rdg_mul #(
-      .A_W(ANGLE_W),
-      .B_W(TRIG_W)
+  rdg_mac #(
+      .A_W  (ANGLE_W),
+      .B_W  (TRIG_W),
+      .OUT_W(SUM_W),
+      .SLICE(10),
+      .CHUNK(23)
   ) u_cos_corr (
-      .i_clk (i_clk),
-      .i_en  (i_en),
-      .i_a   (angle_r),
-      .i_b   (sin_r[3]),
-      .o_prod(cos_prod)
+      .i_clk(i_clk),
+      .i_en (i_en),
+      .i_a  (neg_angle_r),
+      .i_b  (sin_r),
+      .i_a1 ('0),
+      .i_b1 ('0),
+      .i_c  (SUM_W'($signed({cos_r, ROUND_BELOW_HALF}))),
+      .o_sum(cos_sum)
   );
 
-  assign o_cos = cos_out_r;
-  assign o_sin = sin_out_r;
+  assign o_sin = trig_t'(sin_sum >>> 24);
+  assign o_cos = trig_t'(cos_sum >>> 24);
 
 endmodule

@@ -45,9 +45,9 @@ module rdg_steer
     output trig_t                      o_share_sin
 );
 
-  localparam int SINCOS_LAT = 6;
+  localparam int SINCOS_LAT = 7;
   localparam int SETUP_CYCLES = 3;
-  localparam int ROT_LAT = 4;
+  localparam int ROT_LAT = 5;
   localparam int PIPE_LAT = 1 + SINCOS_LAT + ROT_LAT;
   localparam int FIFO_DEPTH = 4;
   localparam int META_W = STRIP_W + LINE_W + POS_W + 1;

@@ -53,7 +53,7 @@ module rdg_stolt
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int ST_R = 15;
   localparam int ST_RD = ST_R + SQRT_STAGES + 1;
-  localparam int ST_OUT = ST_RD + RECIP_STAGES + 14;
+  localparam int ST_OUT = ST_RD + RECIP_STAGES + 15;
   localparam int Q_W = RADICAND_W - 1;
   localparam int SQ_W = 40;
   localparam int AQ_W = SQ_W + A_W;
@@ -67,21 +67,33 @@ module rdg_stolt
   // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
-  logic               active_r;
-  logic [  POS_W-1:0] last_pos;
-  logic               en;
-  logic               wait_load;
-  logic [COUNT_W-1:0] fifo_count;
-  logic               fifo_empty;
-  logic               fifo_full;
-  logic               pop;
-  logic               pop_end;
-  logic               out_pass_end;
+  logic                     active_r;
+  // The steering fields of the shared constants are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_const_t               const_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [  POS_W-1:0] last_pos;
+  logic                     en;
+  logic                     wait_load;
+  logic       [COUNT_W-1:0] fifo_count;
+  logic                     fifo_empty;
+  logic                     fifo_full;
+  logic                     pop;
+  logic                     pop_end;
+  logic                     out_pass_end;
 
-  assign last_pos = POS_W'((1 << i_const.log2_n) - 1);
+  assign last_pos = POS_W'((1 << const_r.log2_n) - 1);
   assign en       = (fifo_count < COUNT_W'(FIFO_DEPTH - 1)) && !wait_load;
   assign pop      = o_valid && i_ready;
   assign pop_end  = pop && out_pass_end;
+
+  // The constants are held for the pass, so that no arithmetic path starts at
+  // a port.
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      const_r <= i_const;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -174,7 +186,7 @@ module rdg_stolt
 
   always_ff @(posedge i_clk) begin
     if (en) begin
-      fo1_r   <= i_const.f_base + (FBASE_W'(is_pos_r) <<< 8);
+      fo1_r   <= const_r.f_base + (FBASE_W'(is_pos_r) <<< 8);
       meta1_r <= {is_strip_r[2:0], is_pos_r, is_slot_r, is_last_strip, is_last_pass};
     end
   end
@@ -191,6 +203,8 @@ module rdg_stolt
       .i_en (en),
       .i_a  (fo1_r),
       .i_b  (fo1_r),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ('0),
       .o_sum(fo_sq)
   );
@@ -205,7 +219,9 @@ module rdg_stolt
       .i_clk(i_clk),
       .i_en (en),
       .i_a  (fo_sq),
-      .i_b  ($signed({1'b0, i_const.a})),
+      .i_b  ($signed({1'b0, const_r.a})),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ('0),
       .o_sum(a_fo_sq)
   );
@@ -359,11 +375,11 @@ module rdg_stolt
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_en         (en),
-        .i_b_factor   (i_const.b_factor),
-        .i_f_base     (i_const.f_base),
-        .i_row_lo     (i_const.row_lo),
-        .i_row_hi     (i_const.row_hi),
-        .i_rstep      (i_const.rstep),
+        .i_b_factor   (const_r.b_factor),
+        .i_f_base     (const_r.f_base),
+        .i_row_lo     (const_r.row_lo),
+        .i_row_hi     (const_r.row_hi),
+        .i_rstep      (const_r.rstep),
         .i_strip1     (meta1_r[META_W-1-:3]),
         .i_slot1      (meta1_r[2+:LINE_SLOT_W]),
         .i_fo1        (fo1_r),

@@ -51,7 +51,7 @@ module rdg_stolt_lane
 
   localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
-  localparam int SINCOS_LAT = 6;
+  localparam int SINCOS_LAT = 7;
   localparam int ST_Q = 10;
   localparam int ST_FS = ST_Q + 5 + SQRT_STAGES;
   localparam int ST_RD = ST_FS + 1;
@@ -60,7 +60,7 @@ module rdg_stolt_lane
   localparam int ST_W = ST_Y + 5;
   localparam int ST_U = ST_W + 5;
   localparam int ST_SC = ST_RD + 3 + SINCOS_LAT;
-  localparam int ST_OUT = ST_U + 4;
+  localparam int ST_OUT = ST_U + 5;
   localparam int HALF_W = FFT_MAX_LOG2 - 1;
   localparam int ADDR_W = LINE_SLOT_W + HALF_W;
   localparam int BANK_DEPTH = LINE_SLOTS << HALF_W;
@@ -116,6 +116,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  ($signed({1'b0, kx_sq_q})),
       .i_b  ($signed({1'b0, i_b_factor})),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ($signed(RADICAND_W'(i_q))),
       .o_sum(radicand)
   );
@@ -308,6 +310,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  (diff_re_r),
       .i_b  ($signed({1'b0, mu18_r})),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  (T_W'(x0_r.re) <<< MU_W),
       .o_sum(t_re)
   );
@@ -323,6 +327,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  (diff_im_r),
       .i_b  ($signed({1'b0, mu18_r})),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  (T_W'(x0_r.im) <<< MU_W),
       .o_sum(t_im)
   );
@@ -374,6 +380,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  ($signed({1'b0, fo_y})),
       .i_b  ($signed({1'b0, recip})),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ('0),
       .o_sum(wprod)
   );
@@ -427,6 +435,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  ($signed({1'b0, weight_r})),
       .i_b  (t_re_w),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  (UPROD_W'(1) <<< 29),
       .o_sum(uprod_re)
   );
@@ -442,6 +452,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  ($signed({1'b0, weight_r})),
       .i_b  (t_im_w),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  (UPROD_W'(1) <<< 29),
       .o_sum(uprod_im)
   );
@@ -474,6 +486,8 @@ module rdg_stolt_lane
       .i_en (i_en),
       .i_a  ($signed({1'b0, i_rstep})),
       .i_b  ($signed({1'b0, fs_r})),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ('0),
       .o_sum(pprod)
   );

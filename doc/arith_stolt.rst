@@ -341,8 +341,9 @@ An assertion checks that ``j0`` never decreases along ``k`` for valid bins of
 a column. The unit computes 1 output per lane per cycle. An output position
 is offered at the output 84 cycles after it is issued when nothing stalls. A
 shared reciprocal request returns its result 27 cycles later. Loading of
-strip ``g + 1`` trails strip ``g`` by a few positions, so the first strip
-costs one strip of load time and later strips overlap.
+strip ``g + 1`` trails strip ``g`` by a few positions, so the strips overlap.
+Without stalls a pass at ``N = 1024`` takes 33,388 cycles for its 32,768 input
+beats (test ``stolt_full_size`` of ``make test``).
 
 7.5 Ports
 ---------
@@ -486,7 +487,7 @@ i_rcp_recip         in  26
 =================== === ============== =================================================
 
 The computation takes at most 300 cycles (``job_const_random`` in the Stolt
-unit tests measures 260).
+unit tests measures 261).
 
 9. Saturation
 =============

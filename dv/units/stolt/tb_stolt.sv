@@ -255,16 +255,20 @@ module tb_stolt #(
 
   task automatic run_pass();
     int done_seen;
+    int pass_start;
     expected_sat = 0;
     seen_sat = 0;
     @(posedge clk);
     start <= 1'b1;
+    pass_start = cycles;
     @(posedge clk);
     start <= 1'b0;
     fork
       drive_pass();
       check_pass();
     join
+    $display("pass of %0d input beats took %0d cycles", LAT_SIZE * n_points / NUM_LANES,
+             cycles - pass_start);
     done_seen = 0;
     repeat (4) begin
       if (done) done_seen++;

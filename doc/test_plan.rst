@@ -245,7 +245,9 @@ Reset in traffic        Reset with APB accesses and with AXI bursts in flight
 The cover points without a name are reached by construction of the tests that
 the previous section lists. Coverage is not yet collected, because the
 coverage run is not in place. The self-test also builds and passes under
-Verilator 5.052, and ``tb_top`` builds there.
+Verilator 5.052. There ``tb_model`` gives the figures of section 3.1 again,
+and ``tb_top`` passes ``job_single_angle``. No other job test has been run
+under Verilator.
 
 5. Known gaps
 =============

@@ -264,8 +264,8 @@ ADC_RATE         0x068 RW      19531        [15:0] ADC sample rate, 2^10 Hz
 HEALTH_DEAD      0x070 RW acq  0            [15:0] dead-element energy ratio
 HEALTH_HOT       0x074 RW acq  0            [15:0] hot-element energy ratio
 HEALTH_IMPULSE   0x078 RW acq  0            [15:0] impulse threshold
-DET_GAIN         0x080 RW frm  see 9        detection gain
-DET_RANGE        0x084 RW frm  see 9        detection dynamic range
+DET_GAIN         0x080 RW frm  0xFAF7       [15:0] signed detection level offset
+DET_RANGE        0x084 RW frm  0x1996       [15:0] detection slope
 CPLX_SHIFT       0x088 RW frm  0            [4:0] complex image right shift
 OUT_EXP          0x08C RW frm  0            [7:0] signed output exponent of pass 4
 FFT_SCHED_P1     0x090 RW      0x3FE        [9:0] stage shifts of pass 1
@@ -689,7 +689,8 @@ Bit Name          Event
 =============
 
 The arithmetic of every stage is specified to the bit in the unit documents,
-which also fix the reset values marked "see 9" in section 3. The following
+which also give the meaning of the geometry, detection and schedule registers of
+section 3. The following
 table lists them.
 
 =========================== ==========================================================

@@ -199,13 +199,13 @@
 
 /* DET_GAIN */
 #define RDG_DET_GAIN_OFFSET                      0x080u
-#define RDG_DET_GAIN_RESET                       0x00000000u
+#define RDG_DET_GAIN_RESET                       0x0000FAF7u
 #define RDG_DET_GAIN_GAIN_SHIFT                  0u
 #define RDG_DET_GAIN_GAIN_MASK                   0x0000FFFFu
 
 /* DET_RANGE */
 #define RDG_DET_RANGE_OFFSET                     0x084u
-#define RDG_DET_RANGE_RESET                      0x00000000u
+#define RDG_DET_RANGE_RESET                      0x00001996u
 #define RDG_DET_RANGE_RANGE_SHIFT                0u
 #define RDG_DET_RANGE_RANGE_MASK                 0x0000FFFFu
 

@@ -149,8 +149,8 @@ package rdg_reg_pkg;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_DEAD = '0;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_HOT = '0;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_IMP = '0;
-  localparam logic [DET_W-1:0] RST_DET_GAIN = '0;
-  localparam logic [DET_W-1:0] RST_DET_RANGE = '0;
+  localparam logic [DET_W-1:0] RST_DET_GAIN = 16'hFAF7;
+  localparam logic [DET_W-1:0] RST_DET_RANGE = 16'h1996;
   localparam logic [SCHED_W-1:0] RST_FFT_SCHED = 10'h3FE;
 
   // ---------------------------------------------------------------------------

@@ -25,32 +25,66 @@ module rdg_nco
   localparam int LANE_W = $clog2(NUM_LANES);
   localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int JUMP_SHIFT = LOG2_LAT;
+  localparam int HALF = PHASE_W / 2;
 
   // ---------------------------------------------------------------------------
-  // Lane bases, set up over the three cycles after the pass start
+  // Lane bases, set up over the cycles after the pass start
   // ---------------------------------------------------------------------------
-  phase_t       start0_r;
-  phase_t       inc0_r;
-  phase_t       start_unit_r;
-  phase_t       inc_unit_r;
-  phase_t       start_step_r;
-  phase_t       inc_step_r;
-  phase_t       start_ofs_r  [NUM_LANES];
-  phase_t       inc_ofs_r    [NUM_LANES];
-  phase_t       start_sum_r  [NUM_LANES];
-  phase_t       inc_sum_r    [NUM_LANES];
-  phase_t       lane_start_r [NUM_LANES];
-  phase_t       lane_inc_r   [NUM_LANES];
-  logic   [2:0] setup_r;
-  logic         step;
+  // Each set-up sum is split into two 16-bit halves in successive free-running
+  // registers. The operands are static once captured, so the halves agree by
+  // the time the lane bases load them.
+
+  typedef struct packed {
+    logic [HALF:0]   low;
+    logic [HALF-1:0] high;
+  } split_t;
+
+  phase_t                        start0_r;
+  phase_t                        inc0_r;
+  phase_t                        start_unit_r;
+  phase_t                        inc_unit_r;
+  split_t                        start_ofs_r  [NUM_LANES];
+  split_t                        inc_ofs_r    [NUM_LANES];
+  split_t                        start_sum_r  [NUM_LANES];
+  split_t                        inc_sum_r    [NUM_LANES];
+  split_t                        first_sum_r  [NUM_LANES];
+  split_t                        jump_sum_r   [NUM_LANES];
+  split_t                        first_step_r;
+  split_t                        jump_step_r;
+  phase_t                        start_step_r;
+  phase_t                        inc_step_r;
+  phase_t                        lane_start_r [NUM_LANES];
+  phase_t                        lane_inc_r   [NUM_LANES];
+  phase_t                        lane_first_r [NUM_LANES];
+  phase_t                        lane_jump_r  [NUM_LANES];
+  logic   [NCO_SETUP_CYCLES-1:0] setup_r;
+  logic                          step;
 
   assign step = i_en && i_beat;
+
+  function automatic split_t split_add(input phase_t a, input phase_t b, input logic carry);
+    split_t result;
+    result.low  = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
+    result.high = a[PHASE_W-1:HALF] + b[PHASE_W-1:HALF] + HALF'(carry);
+    return result;
+  endfunction
+
+  function automatic split_t split_sub(input phase_t a, input phase_t b, input logic borrow);
+    split_t result;
+    result.low  = {1'b0, a[HALF-1:0]} - {1'b0, b[HALF-1:0]};
+    result.high = a[PHASE_W-1:HALF] - b[PHASE_W-1:HALF] - HALF'(borrow);
+    return result;
+  endfunction
+
+  function automatic phase_t joined(input split_t value);
+    return {value.high, value.low[HALF-1:0]};
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       setup_r <= '0;
     end else begin
-      setup_r <= {setup_r[1:0], i_start};
+      setup_r <= {setup_r[NCO_SETUP_CYCLES-2:0], i_start};
     end
   end
 
@@ -63,27 +97,58 @@ module rdg_nco
     end
   end
 
-  // Free-running, so that each sum is a plain adder between registers; the
-  // lane bases take the results once they have settled.
+  phase_t start_add[NUM_LANES];
+  phase_t inc_add  [NUM_LANES];
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      start_add[l] = '0;
+      inc_add[l]   = '0;
+      if (l == 1) begin
+        start_add[l] = start_unit_r;
+        inc_add[l]   = inc_unit_r;
+      end else if (l > 1) begin
+        start_add[l] = joined(start_ofs_r[l]);
+        inc_add[l]   = joined(inc_ofs_r[l]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     start_step_r <= start_unit_r << LANE_W;
     inc_step_r   <= inc_unit_r << LANE_W;
+    first_step_r <= split_add(start_step_r, inc_step_r, first_step_r.low[HALF]);
+    jump_step_r  <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
     for (int l = 0; l < NUM_LANES; l++) begin
-      start_ofs_r[l] <= start_unit_r * PHASE_W'(l);
-      inc_ofs_r[l]   <= inc_unit_r * PHASE_W'(l);
-      start_sum_r[l] <= start0_r + start_ofs_r[l];
-      inc_sum_r[l]   <= inc0_r + inc_ofs_r[l];
+      start_ofs_r[l] <= split_add(
+          start_unit_r << 1, (l % 2 == 1) ? start_unit_r : '0, start_ofs_r[l].low[HALF]
+      );
+      inc_ofs_r[l] <= split_add(
+          inc_unit_r << 1, (l % 2 == 1) ? inc_unit_r : '0, inc_ofs_r[l].low[HALF]
+      );
+      start_sum_r[l] <= split_add(start0_r, start_add[l], start_sum_r[l].low[HALF]);
+      inc_sum_r[l] <= split_add(inc0_r, inc_add[l], inc_sum_r[l].low[HALF]);
+      first_sum_r[l] <= split_add(
+          joined(start_sum_r[l]), joined(inc_sum_r[l]), first_sum_r[l].low[HALF]
+      );
+      jump_sum_r[l] <= split_sub(
+          joined(inc_sum_r[l]), joined(inc_sum_r[l]) << JUMP_SHIFT, jump_sum_r[l].low[HALF]
+      );
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (setup_r[2]) begin
-        lane_start_r[l] <= start_sum_r[l];
-        lane_inc_r[l]   <= inc_sum_r[l];
+      if (setup_r[NCO_SETUP_CYCLES-1]) begin
+        lane_start_r[l] <= joined(start_sum_r[l]);
+        lane_inc_r[l]   <= joined(inc_sum_r[l]);
+        lane_first_r[l] <= joined(first_sum_r[l]);
+        lane_jump_r[l]  <= joined(jump_sum_r[l]);
       end else if (step && i_first) begin
         lane_start_r[l] <= lane_start_r[l] + start_step_r;
         lane_inc_r[l]   <= lane_inc_r[l] + inc_step_r;
+        lane_first_r[l] <= lane_first_r[l] + joined(first_step_r);
+        lane_jump_r[l]  <= lane_jump_r[l] + joined(jump_step_r);
       end
     end
   end
@@ -93,34 +158,37 @@ module rdg_nco
   // ---------------------------------------------------------------------------
   // Each lane keeps its lines in a queue that turns by one slot per beat, so
   // the head always holds the line of the current beat. An entry is used again
-  // only after SLOTS beats, and the jump of pass 4 is applied while it waits.
-  phase_t                 acc_r   [NUM_LANES][SLOTS];
-  phase_t                 inc_r   [NUM_LANES][SLOTS];
-  logic                   jump_r  [NUM_LANES][SLOTS];
+  // only after SLOTS beats, so its sum is split over the tail and the next
+  // place. An entry written before position 64 of pass 4 adds the increment
+  // less 128 increments, which is the jump of the signed kx ramp.
+  phase_t                 acc_r   [NUM_LANES] [SLOTS-1];
+  phase_t                 inc_r   [NUM_LANES] [  SLOTS];
+  phase_t                 jump_r  [NUM_LANES] [  SLOTS];
+  split_t                 tail_r  [NUM_LANES];
   phase_t [NUM_LANES-1:0] phase_r;
 
   always_ff @(posedge i_clk) begin
     if (step) begin
       for (int l = 0; l < NUM_LANES; l++) begin
         for (int s = 0; s < SLOTS - 2; s++) begin
-          acc_r[l][s]  <= acc_r[l][s+1];
+          acc_r[l][s] <= acc_r[l][s+1];
+        end
+        for (int s = 0; s < SLOTS - 1; s++) begin
           inc_r[l][s]  <= inc_r[l][s+1];
           jump_r[l][s] <= jump_r[l][s+1];
         end
-
-        acc_r[l][SLOTS-2]  <= jump_r[l][SLOTS-1]
-            ? acc_r[l][SLOTS-1] - (inc_r[l][SLOTS-1] << JUMP_SHIFT) : acc_r[l][SLOTS-1];
-        inc_r[l][SLOTS-2] <= inc_r[l][SLOTS-1];
-        jump_r[l][SLOTS-2] <= 1'b0;
+        acc_r[l][SLOTS-2] <= {tail_r[l].high + HALF'(tail_r[l].low[HALF]), tail_r[l].low[HALF-1:0]};
 
         if (i_first) begin
-          acc_r[l][SLOTS-1] <= lane_start_r[l] + lane_inc_r[l];
-          inc_r[l][SLOTS-1] <= lane_inc_r[l];
+          tail_r[l].low      <= {1'b0, lane_first_r[l][HALF-1:0]};
+          tail_r[l].high     <= lane_first_r[l][PHASE_W-1:HALF];
+          inc_r[l][SLOTS-1]  <= lane_inc_r[l];
+          jump_r[l][SLOTS-1] <= lane_jump_r[l];
         end else begin
-          acc_r[l][SLOTS-1] <= acc_r[l][0] + inc_r[l][0];
+          tail_r[l] <= split_add(acc_r[l][0], i_before_jump ? jump_r[l][0] : inc_r[l][0], 1'b0);
           inc_r[l][SLOTS-1] <= inc_r[l][0];
+          jump_r[l][SLOTS-1] <= jump_r[l][0];
         end
-        jump_r[l][SLOTS-1] <= i_before_jump;
       end
     end
   end

@@ -46,7 +46,7 @@ module rdg_steer
 );
 
   localparam int SINCOS_LAT = 7;
-  localparam int SETUP_CYCLES = 3;
+  localparam int SETUP_CYCLES = NCO_SETUP_CYCLES;
   localparam int ROT_LAT = 5;
   localparam int PIPE_LAT = 1 + SINCOS_LAT + ROT_LAT;
   localparam int FIFO_DEPTH = 4;

@@ -55,7 +55,7 @@ module rdg_stolt_lane
   localparam int ST_Q = 10;
   localparam int ST_FS = ST_Q + 5 + SQRT_STAGES;
   localparam int ST_RD = ST_FS + 1;
-  localparam int ST_T = ST_RD + 5;
+  localparam int ST_T = ST_RD + 6;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
   localparam int ST_W = ST_Y + 5;
   localparam int ST_U = ST_W + 5;
@@ -269,10 +269,13 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   logic                     odd17_r;
   logic                     next17_r;
+  logic                     odd18_r;
+  logic                     next18_r;
   logic        [  MU_W-1:0] mu17_r;
   logic        [  MU_W-1:0] mu18_r;
-  cplx16_t                  even_word;
-  cplx16_t                  odd_word;
+  logic        [  MU_W-1:0] mu19_r;
+  cplx16_t                  even_word_r;
+  cplx16_t                  odd_word_r;
   cplx16_t                  x0_word;
   cplx16_t                  x1_word;
   cplx16_t                  x0_r;
@@ -281,21 +284,27 @@ module rdg_stolt_lane
   logic signed [   T_W-1:0] t_re;
   logic signed [   T_W-1:0] t_im;
 
-  assign even_word = rd_d1_r ? even_rdata : even_hold_r;
-  assign odd_word  = rd_d1_r ? odd_rdata : odd_hold_r;
-  assign x0_word   = odd17_r ? odd_word : even_word;
-  assign x1_word   = !next17_r ? '0 : (odd17_r ? even_word : odd_word);
+  // The macro output arrives late in the cycle, so it is registered before
+  // any arithmetic.
+  assign x0_word = odd18_r ? odd_word_r : even_word_r;
+  assign x1_word = !next18_r ? '0 : (odd18_r ? even_word_r : odd_word_r);
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      odd17_r   <= j0_r[0];
-      next17_r  <= has_next_r;
-      mu17_r    <= mu_r;
+      odd17_r     <= j0_r[0];
+      next17_r    <= has_next_r;
+      mu17_r      <= mu_r;
 
-      x0_r      <= x0_word;
-      diff_re_r <= (SAMPLE_W + 1)'(x1_word.re) - (SAMPLE_W + 1)'(x0_word.re);
-      diff_im_r <= (SAMPLE_W + 1)'(x1_word.im) - (SAMPLE_W + 1)'(x0_word.im);
-      mu18_r    <= mu17_r;
+      even_word_r <= rd_d1_r ? even_rdata : even_hold_r;
+      odd_word_r  <= rd_d1_r ? odd_rdata : odd_hold_r;
+      odd18_r     <= odd17_r;
+      next18_r    <= next17_r;
+      mu18_r      <= mu17_r;
+
+      x0_r        <= x0_word;
+      diff_re_r   <= (SAMPLE_W + 1)'(x1_word.re) - (SAMPLE_W + 1)'(x0_word.re);
+      diff_im_r   <= (SAMPLE_W + 1)'(x1_word.im) - (SAMPLE_W + 1)'(x0_word.im);
+      mu19_r      <= mu18_r;
     end
   end
 
@@ -303,13 +312,13 @@ module rdg_stolt_lane
       .A_W  (SAMPLE_W + 1),
       .B_W  (MU_W + 1),
       .OUT_W(T_W),
-      .SLICE(13),
+      .SLICE(9),
       .CHUNK(T_W)
   ) u_interp_re (
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (diff_re_r),
-      .i_b  ($signed({1'b0, mu18_r})),
+      .i_b  ($signed({1'b0, mu19_r})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  (T_W'(x0_r.re) <<< MU_W),
@@ -320,13 +329,13 @@ module rdg_stolt_lane
       .A_W  (SAMPLE_W + 1),
       .B_W  (MU_W + 1),
       .OUT_W(T_W),
-      .SLICE(13),
+      .SLICE(9),
       .CHUNK(T_W)
   ) u_interp_im (
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (diff_im_r),
-      .i_b  ($signed({1'b0, mu18_r})),
+      .i_b  ($signed({1'b0, mu19_r})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  (T_W'(x0_r.im) <<< MU_W),

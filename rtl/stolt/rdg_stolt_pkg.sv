@@ -23,6 +23,7 @@ package rdg_stolt_pkg;
   localparam int ROOT_W = 25;
   localparam int MANT_W = 25;
   localparam int RECIP_W = 26;
+  localparam int NCO_SETUP_CYCLES = 8;
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic signed [TRIG_W-1:0] trig_t;

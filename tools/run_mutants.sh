@@ -27,7 +27,7 @@ root=$(pwd)
 # -----------------------------------------------------------------------------
 run_test() {
   local tree=$1 unit=$2 name=$3 log=$4 entry status=0
-  entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree/dv/units/$unit/tests.list")
+  entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree"/dv/units/*/tests.list)
   [ -n "$entry" ] || { echo "missing"; return; }
   read -r top filelist seed plusargs <<< "$entry"
   if [[ " $plusargs " == *" +random_init "* ]]; then
@@ -72,7 +72,7 @@ run_row() {
       pass)    verdict="survived" ;;
       build)   verdict="not run (build error)" ;;
       timeout) verdict="not run (wall-clock limit)" ;;
-      *)       verdict="not run (test $test not in dv/units/$unit/tests.list)" ;;
+      *)       verdict="not run (test $test in no unit test list)" ;;
     esac
   fi
   rm -rf "$tree"

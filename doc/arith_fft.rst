@@ -30,13 +30,44 @@ of the engine units.
 =================
 
 Every value is a two's complement integer. Two operators are used throughout.
-The rounding shift of ``v`` by ``k >= 0`` bits rounds half up:
+The rounding shift ``rnd(v, k)`` divides ``v`` by ``2^k`` (``k >= 0``) and
+rounds to the nearest integer, and a tie goes to the even neighbour
+(convergent rounding). With ``q = floor(v / 2^k)`` and the remainder
+``ρ = v - q * 2^k``, the result for ``k >= 1`` is
 
-``rnd(v, k) = floor((v + 2^(k-1)) / 2^k)`` for ``k >= 1``, and ``rnd(v, 0) = v``.
+* ``q + 1`` if ``ρ > 2^(k-1)``, or if ``ρ = 2^(k-1)`` and ``q`` is odd, and
+* ``q`` otherwise,
+
+and ``rnd(v, 0) = v``. In bits, with the arithmetic shift ``v >>> k``, the
+guard bit ``g`` (bit ``k - 1`` of ``v``), the sticky bit ``t`` (the OR of bits
+``0 .. k-2`` of ``v``, 0 for ``k = 1``) and the lowest kept bit ``l`` (bit
+``k`` of ``v``), the rule is
+
+``rnd(v, k) = (v >>> k) + (g AND (t OR l))``.
+
+For example ``rnd(5, 1) = 2``, ``rnd(7, 1) = 4``, ``rnd(-5, 1) = -2`` and
+``rnd(-7, 1) = -4``. The error of ``rnd`` is at most half a unit of the result
+and has a mean of zero, where rounding half up adds a quarter of a unit to
+every one-bit shift on average. That bias does not cancel in the DC bin of a
+transform and grows through the stages, so no right shift in the engine or
+the aligner rounds half up.
 
 The saturation ``satW(v)`` clamps ``v`` to ``[-2^(W-1), 2^(W-1) - 1]``. A
 component whose value is changed by a saturation counts as one saturation
-event (section 7).
+event (section 7). Saturation always follows rounding.
+
+The following table lists every right shift of the datapath. All of them use
+``rnd``, and every left shift is exact.
+
+============================== ============ ================= ===============
+Shift                          Section      Bits ``k``        Rounding
+============================== ============ ================= ===============
+Butterfly stage shift          3.1          ``σs`` (0 or 1)   ``rnd``
+Twiddle product                3.2          16                ``rnd``
+Normalization, passes 1 to 3   6.1          1 to 3            ``rnd``
+Alignment to ``OUT_EXP``       6.3          ``d >= 1``        ``rnd``
+Input alignment                8            1 to 16           ``rnd``
+============================== ============ ================= ===============
 
 The input components (16 bits) are sign-extended to 18 bits. Each line carries
 a block exponent ``E``, so that a component ``v`` stands for ``v * 2^E``.

@@ -68,9 +68,10 @@ class rdg_mig_model;
 
   // Frame registers of the shadow, set by the tests through the class handle
   /* verilator lint_off UNDRIVEN */
-  int       det_gain   = -1289;
-  int       det_range  = 6550;
+  int       det_gain    = -1289;
+  int       det_range   = 6550;
   int       cplx_shift;
+  bit       compound_en = 1'b1;
   /* verilator lint_on UNDRIVEN */
 
   // Accumulator of the open frame and the images, N x 128 row-major
@@ -631,6 +632,15 @@ class rdg_mig_model;
     if (log_table[255] == 0) build_log_table();
     comp_sat = 0;
     det_sat  = 0;
+
+    // Without the compounder every angle writes its pass-4 rows unchanged
+    if (!compound_en) begin
+      bmode = new[0];
+      cplx  = new[cplx_en ? pixels : 0];
+      foreach (cplx[i]) cplx[i] = image[i];
+      return;
+    end
+
     if (first) begin
       accum_re = new[pixels];
       accum_im = new[pixels];

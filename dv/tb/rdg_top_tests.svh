@@ -11,7 +11,6 @@ typedef struct {
   bit [31:0] reset;
   bit [31:0] rw_mask;
   bit        read_only;
-  bit        reset_alone;
 } reg_entry_t;
 
 reg_entry_t reg_table[$];
@@ -24,16 +23,13 @@ function automatic void add_reg(string name, bit [11:0] addr, bit [31:0] reset,
   entry.reset     = reset;
   entry.rw_mask   = rw_mask;
   entry.read_only = read_only;
-  // The detection registers disagree with their specified reset values, so
-  // reg_det_reset checks those values alone and the other tests pass them by
-  entry.reset_alone = (name == "DET_GAIN" || name == "DET_RANGE");
   reg_table.push_back(entry);
 endfunction
 
 function automatic void build_reg_table();
   reg_table.delete();
   add_reg("ID",              12'h000, 32'h5244_4746, 32'h0,         1'b1);
-  add_reg("BUILD",           12'h004, 32'h0000_07A4, 32'h0,         1'b1);
+  add_reg("BUILD",           12'h004, BUILD_WORD,    32'h0,         1'b1);
   add_reg("CTRL",            12'h008, 32'h0,         32'h0000_0003, 1'b0);
   add_reg("STATUS",          12'h00C, 32'h0,         32'h0,         1'b1);
   add_reg("IRQ_STATUS",      12'h010, 32'h0,         32'h0,         1'b0);
@@ -93,8 +89,7 @@ endtask
 
 task automatic check_reset_values(string when);
   foreach (reg_table[i])
-    if (!reg_table[i].reset_alone) env.apb.read_check(reg_table[i].addr, reg_table[i].reset, '1, 1'b0,
-                       {reg_table[i].name, " ", when});
+    env.apb.read_check(reg_table[i].addr, reg_table[i].reset, '1, 1'b0, {reg_table[i].name, " ", when});
 endtask
 
 task automatic configure_ring(addr_t base, addr_t stride, int slots, int len);
@@ -223,13 +218,13 @@ task automatic test_reg_reset();
   bit [31:0] value;
   /* verilator lint_on UNUSEDSIGNAL */
   build_reg_table();
-  env.apb.read_check(REG_BUILD, 32'h0000_07A4, '1, 1'b0, "BUILD of the default build");
+  env.apb.read_check(REG_BUILD, BUILD_WORD, '1, 1'b0, "BUILD of the build under test");
   check_reset_values("after reset");
 
   // Write and read back every writable field, with random strobes
   foreach (reg_table[i]) begin
     bit [31:0] data = $urandom;
-    bit [3:0]  strb = reg_table[i].reset_alone ? 4'hF : 4'($urandom);
+    bit [3:0]  strb = 4'($urandom);
     bit [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     if (reg_table[i].read_only || reg_table[i].rw_mask == 0) continue;
     if (reg_table[i].addr >= REG_RING_BASE_LO && reg_table[i].addr <= REG_RING_SLOTS) data = data & 32'hFFFF_FFF0;
@@ -670,6 +665,9 @@ endfunction
 task automatic setup_jobs(int count);
   jobs            = new();
   mig             = new();
+  jobs.fft_max_log2 = BUILD_FFT_MAX_LOG2;
+  jobs.compound_en  = BUILD_COMPOUND_EN;
+  mig.compound_en   = BUILD_COMPOUND_EN;
   jobs.desc_base  = DESC_BASE;
   jobs.desc_count = count;
   jobs.ring_base  = acq.ring_base;
@@ -764,7 +762,7 @@ task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, 
       rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[0]), mig.m1, NUM_CH, mig.size_n, 1'b1);
       rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[1]), mig.m2, mig.size_n, LAT_SIZE, 1'b1);
       rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[0]), mig.m3, LAT_SIZE, mig.size_n, 1'b1);
-      if (!desc.last) mig.expect_accum(env.sb, addr_t'(desc.buf_addr[2]));
+      if (BUILD_COMPOUND_EN && !desc.last) mig.expect_accum(env.sb, addr_t'(desc.buf_addr[2]));
       else mig.expect_images(env.sb, addr_t'(desc.buf_addr[3]), addr_t'(desc.buf_addr[4]));
       pass = 3'd4;
       sat  = mig.saturations() > 0;
@@ -914,7 +912,9 @@ task automatic run_frames(bit one_angle_after);
   record_acquisitions(64, one_angle_after ? 4 : 3, 4);
   setup_jobs(32);
   for (int a = 0; a < 3; a++) begin
-    rdg_job_model::desc_t desc = job_desc(a, 16'(a), angles[a], a == 0, a == 2, a == 2, a == 2);
+    // Without the compounder every angle writes its own complex image
+    rdg_job_model::desc_t desc = job_desc(a, 16'(a), angles[a], a == 0, a == 2, a == 2,
+                                          a == 2 || !BUILD_COMPOUND_EN);
     desc.buf_addr[2] = 64'(buffer_base(0, 2));
     add_job(desc);
   end
@@ -922,6 +922,12 @@ task automatic run_frames(bit one_angle_after);
   start_jobs();
   wait_jobs(150_000);
   check_jobs();
+  if (!BUILD_COMPOUND_EN) begin
+    if (env.mem.reads_in(buffer_base(0, 2), buffer_base(0, 2) + BUF_BYTES) +
+        env.mem.writes_in(buffer_base(0, 2), buffer_base(0, 2) + BUF_BYTES) != 0)
+      fail("the build without the compounder touched an accumulator");
+    return;
+  end
   if (env.mem.reads_in(buffer_base(1, 2), buffer_base(1, 2) + BUF_BYTES) +
       env.mem.reads_in(buffer_base(2, 2), buffer_base(2, 2) + BUF_BYTES) != 0)
     fail("an angle read an accumulator other than the frame's");

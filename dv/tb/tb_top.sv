@@ -11,6 +11,34 @@ module tb_top;
   typedef bit [AXI_ADDR_W-1:0] addr_t;
 
   // ---------------------------------------------------------------------------
+  // Build under test
+  // ---------------------------------------------------------------------------
+  // The build's file list defines RDG_BUILD_NOOPT or RDG_BUILD_LAYOUT
+`ifdef RDG_BUILD_NOOPT
+  localparam int BUILD_NUM_LANES    = 4;
+  localparam int BUILD_FFT_MAX_LOG2 = 10;
+  localparam bit BUILD_HEALTH_EN    = 1'b0;
+  localparam bit BUILD_SINC_EN      = 1'b0;
+  localparam bit BUILD_COMPOUND_EN  = 1'b0;
+`elsif RDG_BUILD_LAYOUT
+  localparam int BUILD_NUM_LANES    = 2;
+  localparam int BUILD_FFT_MAX_LOG2 = 9;
+  localparam bit BUILD_HEALTH_EN    = 1'b1;
+  localparam bit BUILD_SINC_EN      = 1'b1;
+  localparam bit BUILD_COMPOUND_EN  = 1'b1;
+`else
+  localparam int BUILD_NUM_LANES    = 4;
+  localparam int BUILD_FFT_MAX_LOG2 = 10;
+  localparam bit BUILD_HEALTH_EN    = 1'b1;
+  localparam bit BUILD_SINC_EN      = 1'b1;
+  localparam bit BUILD_COMPOUND_EN  = 1'b1;
+`endif
+
+  localparam bit [31:0] BUILD_WORD = {
+    21'd0, BUILD_COMPOUND_EN, BUILD_SINC_EN, BUILD_HEALTH_EN, 4'(BUILD_FFT_MAX_LOG2), 1'b0, 3'(BUILD_NUM_LANES)
+  };
+
+  // ---------------------------------------------------------------------------
   // Register addresses
   // ---------------------------------------------------------------------------
   localparam bit [11:0] REG_ID           = 12'h000;
@@ -66,7 +94,13 @@ module tb_top;
   );
   logic irq;
 
-  rdg_top u_dut (
+  rdg_top #(
+      .NUM_LANES   (BUILD_NUM_LANES),
+      .FFT_MAX_LOG2(BUILD_FFT_MAX_LOG2),
+      .HEALTH_EN   (BUILD_HEALTH_EN),
+      .SINC_EN     (BUILD_SINC_EN),
+      .COMPOUND_EN (BUILD_COMPOUND_EN)
+  ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (ctl.rst_n),
       .i_afe_data     (afe.data),

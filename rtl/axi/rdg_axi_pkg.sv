@@ -16,21 +16,25 @@ package rdg_axi_pkg;
   localparam int AX_QUEUE = 2;
   localparam int AW_QUEUE = 4;
   localparam int W_QUEUE = 2;
-  localparam int ORDER_QUEUE = MAX_OUTSTANDING;
+  localparam int PEND_DEPTH = 4;
+  localparam int PEND_COUNT_W = $clog2(PEND_DEPTH + 1);
   localparam int PAGE_BYTES = 4096;
   localparam int PAGE_OFS_W = $clog2(PAGE_BYTES);
   localparam int BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
   localparam int MAX_LEN = BURST_BEATS - 1;
 
+  // Write bursts kept free for the acquisition writer, one group of eight
+  localparam int ACQ_RESERVE = 8;
+
   localparam logic [2:0] AXI_SIZE_32B = 3'd5;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
-  // Write burst in the W order queue
+  // Accepted write burst waiting for its data
   typedef struct packed {
-    logic [WCLIENT_W-1:0] client;
-    logic                 fault;
-    logic [AXI_LEN_W-1:0] len;
-  } w_order_t;
+    logic                  fault;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } w_pend_t;
 
   // ---------------------------------------------------------------------------
   // Fixed IDs

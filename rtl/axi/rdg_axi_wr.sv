@@ -44,39 +44,38 @@ module rdg_axi_wr
 
   // Queue occupancies are not needed, the full flags hold requests back
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [   $clog2(AW_QUEUE+1)-1:0] awq_count;
-  logic       [$clog2(ORDER_QUEUE+1)-1:0] order_count;
-  logic       [    $clog2(W_QUEUE+1)-1:0] wq_count;
+  logic       [$clog2(AW_QUEUE+1)-1:0] awq_count;
+  logic       [ $clog2(W_QUEUE+1)-1:0] wq_count;
+  logic       [      PEND_COUNT_W-1:0] pend_count   [NUM_WCLIENTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Request arbitration
   // ---------------------------------------------------------------------------
-  logic       [         NUM_WCLIENTS-1:0] fault_hold_r;
-  logic       [         NUM_WCLIENTS-1:0] staged;
-  logic       [         NUM_WCLIENTS-1:0] eligible;
-  logic                                   any_eligible;
-  client_t                                grant;
+  logic       [      NUM_WCLIENTS-1:0] fault_hold_r;
+  logic       [      NUM_WCLIENTS-1:0] staged;
+  logic       [      NUM_WCLIENTS-1:0] budget_ok;
+  logic       [      NUM_WCLIENTS-1:0] pend_full;
+  logic       [      NUM_WCLIENTS-1:0] eligible;
+  logic                                any_eligible;
+  client_t                             grant;
   // The AXI ID is fixed per client, so the client's own ID field is only checked
   /* verilator lint_off UNUSEDSIGNAL */
-  axi_ax_t                                grant_aw;
+  axi_ax_t                             grant_aw;
   /* verilator lint_on UNUSEDSIGNAL */
-  out_count_t                             wr_out_r;
-  logic                                   awq_room;
-  logic                                   order_room;
-  logic                                   accept_ok;
-  logic                                   aw_fire;
+  out_count_t                          wr_out_r;
+  logic                                aw_fire;
 
   // A request waits one cycle in the guard stage, with the windows of its
   // client. A client with a request there is not eligible, so a guard fault
   // holds off its next burst in time.
-  logic                                   req_valid_r;
-  client_t                                req_client_r;
-  logic       [           AXI_ADDR_W-1:0] req_addr_r;
-  logic       [            AXI_LEN_W-1:0] req_len_r;
-  logic       [           PAGE_OFS_W-1:0] req_last_r;
-  logic                                   req_cross_r;
-  guard_win_t                             req_guard_r  [GUARD_WINS];
+  logic                                req_valid_r;
+  client_t                             req_client_r;
+  logic       [        AXI_ADDR_W-1:0] req_addr_r;
+  logic       [         AXI_LEN_W-1:0] req_len_r;
+  logic       [        PAGE_OFS_W-1:0] req_last_r;
+  logic                                req_cross_r;
+  guard_win_t                          req_guard_r  [  GUARD_WINS];
 
   always_comb begin
     staged = '0;
@@ -85,16 +84,22 @@ module rdg_axi_wr
     end
   end
 
-  assign eligible = i_aw_valid & ~fault_hold_r & ~staged;
+  // The last ACQ_RESERVE bursts of the budget go only to the writer, so a
+  // group of its bursts never waits for responses to engine traffic
+  always_comb begin
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      if (c == int'(WCLIENT_ACQ)) begin
+        budget_ok[c] = (wr_out_r < out_count_t'(MAX_OUTSTANDING));
+      end else begin
+        budget_ok[c] = (wr_out_r < out_count_t'(MAX_OUTSTANDING - ACQ_RESERVE));
+      end
+    end
+  end
+
+  assign eligible = i_aw_valid & ~fault_hold_r & ~staged & ~pend_full & budget_ok &
+                    {NUM_WCLIENTS{i_rst_n}};
   assign any_eligible = (eligible != '0);
-  assign awq_room = (awq_count + $bits(awq_count)'(req_valid_r)) < $bits(awq_count)'(AW_QUEUE);
-  assign order_room = (order_count + $bits(
-      order_count
-  )'(req_valid_r)) < $bits(
-      order_count
-  )'(ORDER_QUEUE);
-  assign accept_ok = i_rst_n && (wr_out_r < out_count_t'(MAX_OUTSTANDING)) && awq_room && order_room;
-  assign aw_fire = accept_ok && any_eligible;
+  assign aw_fire = any_eligible;
 
   // Fixed priority, client 0 first
   always_comb begin
@@ -106,7 +111,7 @@ module rdg_axi_wr
     end
     grant_aw = i_aw[grant];
     for (int c = 0; c < NUM_WCLIENTS; c++) begin
-      o_aw_ready[c] = accept_ok && any_eligible && (grant == client_t'(c));
+      o_aw_ready[c] = any_eligible && (grant == client_t'(c));
     end
   end
 
@@ -165,14 +170,123 @@ module rdg_axi_wr
   assign req_fault = req_valid_r && !req_pass;
 
   // ---------------------------------------------------------------------------
+  // Pending bursts per client
+  // ---------------------------------------------------------------------------
+  // Accepted bursts wait here, faulted ones included, until the W selection
+  // below takes them in the client's own order.
+  w_pend_t                    pend_wdata;
+  w_pend_t                    pend_head  [NUM_WCLIENTS];
+  logic    [NUM_WCLIENTS-1:0] pend_empty;
+  logic    [NUM_WCLIENTS-1:0] pend_push;
+  logic    [NUM_WCLIENTS-1:0] pend_pop;
+
+  assign pend_wdata = '{fault: !req_pass, addr: req_addr_r, len: req_len_r};
+
+  for (genvar c = 0; c < NUM_WCLIENTS; c++) begin : g_pend
+    assign pend_push[c] = req_valid_r && (req_client_r == client_t'(c));
+
+    rdg_fifo #(
+        .WIDTH($bits(w_pend_t)),
+        .DEPTH(PEND_DEPTH)
+    ) u_pend (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (pend_push[c]),
+        .i_wdata(pend_wdata),
+        .o_full (pend_full[c]),
+        .i_pop  (pend_pop[c]),
+        .o_rdata(pend_head[c]),
+        .o_empty(pend_empty[c]),
+        .o_count(pend_count[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // W selection
+  // ---------------------------------------------------------------------------
+  // A burst is started only when its client presents its first beat, and the
+  // writer wins every selection it takes part in. Its data therefore waits for
+  // at most the one burst already on the W channel. The AW request goes to AXI
+  // in the cycle its burst is selected, so AXI sees W in AW order.
+  logic                       act_valid_r;
+  client_t                    act_client_r;
+  logic                       act_fault_r;
+  logic    [   AXI_LEN_W-1:0] act_len_r;
+  logic    [   AXI_LEN_W-1:0] wbeat_r;
+  logic                       awq_full;
+  logic                       wq_full;
+  logic                       w_take;
+  logic                       w_fire;
+  logic                       w_last;
+  logic                       burst_end;
+  logic                       sel_open;
+  logic    [NUM_WCLIENTS-1:0] candidate;
+  logic                       select;
+  client_t                    sel_client;
+  w_pend_t                    sel_head;
+  axi_w_t                     w_sel;
+
+  assign w_take    = i_rst_n && act_valid_r && (act_fault_r || !wq_full);
+  assign w_sel     = i_w[act_client_r];
+  assign w_fire    = w_take && i_w_valid[act_client_r];
+  assign w_last    = (wbeat_r == act_len_r);
+  assign burst_end = w_fire && w_last;
+  assign sel_open  = i_rst_n && (!act_valid_r || burst_end);
+
+  always_comb begin
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      candidate[c] = !pend_empty[c] && i_w_valid[c] && (pend_head[c].fault || !awq_full);
+    end
+  end
+
+  // Fixed priority, client 0 first
+  always_comb begin
+    sel_client = '0;
+    for (int c = NUM_WCLIENTS - 1; c >= 0; c--) begin
+      if (candidate[c]) begin
+        sel_client = client_t'(c);
+      end
+    end
+    sel_head = pend_head[sel_client];
+    select   = sel_open && (candidate != '0);
+    for (int c = 0; c < NUM_WCLIENTS; c++) begin
+      pend_pop[c]  = select && (sel_client == client_t'(c));
+      o_w_ready[c] = w_take && (act_client_r == client_t'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      act_valid_r  <= 1'b0;
+      act_client_r <= '0;
+      act_fault_r  <= 1'b0;
+      act_len_r    <= '0;
+      wbeat_r      <= '0;
+    end else begin
+      if (select) begin
+        act_valid_r  <= 1'b1;
+        act_client_r <= sel_client;
+        act_fault_r  <= sel_head.fault;
+        act_len_r    <= sel_head.len;
+      end else if (burst_end) begin
+        act_valid_r <= 1'b0;
+      end
+      if (w_fire) begin
+        wbeat_r <= w_last ? '0 : wbeat_r + AXI_LEN_W'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // AW queue
   // ---------------------------------------------------------------------------
   axi_ax_t awq_wdata;
   axi_ax_t awq_head;
+  logic    awq_push;
   logic    awq_empty;
-  logic    awq_full;
 
-  assign awq_wdata = '{id: write_id(req_client_r), addr: req_addr_r, len: req_len_r};
+  assign awq_push  = select && !sel_head.fault;
+  assign awq_wdata = '{id: write_id(sel_client), addr: sel_head.addr, len: sel_head.len};
 
   rdg_fifo #(
       .WIDTH($bits(axi_ax_t)),
@@ -180,7 +294,7 @@ module rdg_axi_wr
   ) u_awq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (req_pass),
+      .i_push (awq_push),
       .i_wdata(awq_wdata),
       .o_full (awq_full),
       .i_pop  (o_axi_awvalid && i_axi_awready),
@@ -197,63 +311,11 @@ module rdg_axi_wr
   assign o_axi_awburst = AXI_BURST_INCR;
 
   // ---------------------------------------------------------------------------
-  // W order queue
-  // ---------------------------------------------------------------------------
-  w_order_t order_wdata;
-  w_order_t order_head;
-  logic     order_empty;
-  logic     order_full;
-  logic     order_pop;
-
-  assign order_wdata = '{client: req_client_r, fault: !req_pass, len: req_len_r};
-
-  rdg_fifo #(
-      .WIDTH($bits(w_order_t)),
-      .DEPTH(ORDER_QUEUE)
-  ) u_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (req_valid_r),
-      .i_wdata(order_wdata),
-      .o_full (order_full),
-      .i_pop  (order_pop),
-      .o_rdata(order_head),
-      .o_empty(order_empty),
-      .o_count(order_count)
-  );
-
-  // ---------------------------------------------------------------------------
   // W beats
   // ---------------------------------------------------------------------------
-  logic   [AXI_LEN_W-1:0] wbeat_r;
-  logic                   wq_full;
-  logic                   wq_empty;
-  logic                   w_take;
-  logic                   w_fire;
-  logic                   w_last;
-  axi_w_t                 w_sel;
-  axi_w_t                 wq_wdata;
-  axi_w_t                 wq_head;
-
-  assign w_take    = i_rst_n && !order_empty && (order_head.fault || !wq_full);
-  assign w_sel     = i_w[order_head.client];
-  assign w_fire    = w_take && i_w_valid[order_head.client];
-  assign w_last    = (wbeat_r == order_head.len);
-  assign order_pop = w_fire && w_last;
-
-  always_comb begin
-    for (int c = 0; c < NUM_WCLIENTS; c++) begin
-      o_w_ready[c] = w_take && (order_head.client == client_t'(c));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wbeat_r <= '0;
-    end else if (w_fire) begin
-      wbeat_r <= w_last ? '0 : wbeat_r + AXI_LEN_W'(1);
-    end
-  end
+  logic   wq_empty;
+  axi_w_t wq_wdata;
+  axi_w_t wq_head;
 
   // WLAST comes from the beat count, not from the client
   assign wq_wdata = '{data: w_sel.data, strb: w_sel.strb, last: w_last};
@@ -264,7 +326,7 @@ module rdg_axi_wr
   ) u_wq (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (w_fire && !order_head.fault),
+      .i_push (w_fire && !act_fault_r),
       .i_wdata(wq_wdata),
       .o_full (wq_full),
       .i_pop  (o_axi_wvalid && i_axi_wready),
@@ -328,7 +390,7 @@ module rdg_axi_wr
         end else if (fault_send[c]) begin
           fault_hold_r[c] <= 1'b0;
         end
-        if (w_fire && w_last && order_head.fault && (order_head.client == client_t'(c))) begin
+        if (burst_end && act_fault_r && (act_client_r == client_t'(c))) begin
           fault_wdone_r[c] <= 1'b1;
         end else if (fault_send[c]) begin
           fault_wdone_r[c] <= 1'b0;
@@ -373,12 +435,31 @@ module rdg_axi_wr
   else $error("%m: WVALID dropped or W payload changed before WREADY");
 
   a_awq_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_pass |-> !awq_full)
-  else $error("%m: guard stage pushed into a full AW queue");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) awq_push |-> !awq_full)
+  else $error("%m: W selection pushed into a full AW queue");
 
-  a_order_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !order_full)
-  else $error("%m: guard stage pushed into a full W order queue");
+  a_pend_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !pend_full[req_client_r])
+  else $error("%m: guard stage pushed into the full pending queue of client %0d", req_client_r);
+
+  a_acq_reserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_fire && (grant != client_t'(WCLIENT_ACQ))) |->
+      (wr_out_r < out_count_t'(MAX_OUTSTANDING - ACQ_RESERVE)))
+  else $error("%m: client %0d took a burst of the writer's reserve", grant);
+
+  a_select_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (act_valid_r && !burst_end) |-> !select)
+  else $error("%m: burst selected while another one is on the W channel");
+
+  a_acq_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (select && candidate[WCLIENT_ACQ]) |-> (sel_client == client_t'(WCLIENT_ACQ)))
+  else $error("%m: writer passed over at a W selection");
+
+  a_w_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_w_ready != '0) |-> act_valid_r)
+  else $error("%m: W ready with no burst selected");
 
   a_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -389,10 +470,7 @@ module rdg_axi_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |-> (w_sel.last == w_last))
   else
     $error(
-        "%m: client %0d W last disagrees with beat %0d of %0d",
-        order_head.client,
-        wbeat_r,
-        order_head.len
+        "%m: client %0d W last disagrees with beat %0d of %0d", act_client_r, wbeat_r, act_len_r
     );
 
   a_known_bid :

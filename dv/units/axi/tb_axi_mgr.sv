@@ -22,6 +22,8 @@ module tb_axi_mgr;
   int                            err_on;
   int                            reset_at;
   int                            expect_full;
+  int                            acq_period;
+  int                            full_load;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -300,11 +302,19 @@ module tb_axi_mgr;
   bit      clients_on;
   bit      first_req;
 
+  // Acquisition load: client 0 asks for eight bursts every acq_period cycles
+  // and must have sent their data before the next period ends, the budget of
+  // the writer's double buffer
+  int      acq_credit;
+  longint  acq_group_start[$];
+  int      acq_beats;
+  longint  acq_worst;
+
   function automatic wburst_t new_wburst(input int c);
     wburst_t bt;
     int      g;
     bt.seq = wseq[c]++;
-    bt.len = $urandom_range(15);
+    bt.len = (full_load != 0) ? 15 : $urandom_range(15);
     if ($urandom_range(99) < fault_pct) begin
       // Straddle the limit of window 0, or land in the disabled window 2
       if ($urandom_range(1) == 0) begin
@@ -324,6 +334,27 @@ module tb_axi_mgr;
     end
     return bt;
   endfunction
+
+  function automatic bit want_request(input int c);
+    if (acq_period > 0 && c == WCLIENT_ACQ) begin
+      if (acq_credit == 0) return 0;
+      acq_credit--;
+      return 1;
+    end
+    return (full_load != 0) || ($urandom_range(99) < 60);
+  endfunction
+
+  task automatic acq_beat_sent();
+    longint took;
+    acq_beats++;
+    if (acq_beats % (8 * BURST_BEATS) == 0) begin
+      took = cycle - acq_group_start.pop_front();
+      if (took > acq_worst) acq_worst = took;
+      if (took > longint'(acq_period))
+        fail($sformatf("acquisition group %0d took %0d cycles, period %0d",
+                       acq_beats / (8 * BURST_BEATS) - 1, took, acq_period));
+    end
+  endtask
 
   for (genvar c = 0; c < NUM_WCLIENTS; c++) begin : g_wclient
     always @(posedge clk) begin
@@ -375,10 +406,13 @@ module tb_axi_mgr;
           end
           aw_valid[c] <= 1'b0;
         end
+        if (acq_period > 0 && c == WCLIENT_ACQ && clients_on && wseq[c] < bursts_per_client &&
+            cycle % longint'(acq_period) == 0) begin
+          acq_credit += 8;
+          acq_group_start.push_back(cycle);
+        end
         if ((!aw_valid[c] || aw_ready[c]) && clients_on && wseq[c] < bursts_per_client &&
-            $urandom_range(
-                99
-            ) < 60) begin
+            want_request(c)) begin
           wburst_t bt;
           bt = new_wburst(c);
           wpend[c].push_back(bt);
@@ -392,6 +426,7 @@ module tb_axi_mgr;
 
         // Data, in request order
         if (w_valid[c] && w_ready[c]) begin
+          if (acq_period > 0 && c == WCLIENT_ACQ) acq_beat_sent();
           if (wbeat[c] == wdata_q[c][0].len) begin
             void'(wdata_q[c].pop_front());
             wbeat[c] = 0;
@@ -400,7 +435,8 @@ module tb_axi_mgr;
           end
           w_valid[c] <= 1'b0;
         end
-        if ((!w_valid[c] || w_ready[c]) && wdata_q[c].size() > 0 && $urandom_range(99) < 85) begin
+        if ((!w_valid[c] || w_ready[c]) && wdata_q[c].size() > 0 &&
+            ((full_load != 0) || $urandom_range(99) < 85)) begin
           w_valid[c] <= 1'b1;
           w[c] <= '{
               data: beat_data(c, wdata_q[c][0].seq, wbeat[c]),
@@ -651,6 +687,8 @@ module tb_axi_mgr;
   // These run with the sampling of the DUT outputs, which are what the next
   // rising edge will see. A write client whose request was accepted at the
   // last rising edge sits in the guard stage and cannot be granted.
+  int tb_wr_out;
+
   always @(negedge clk) begin
     #2;
     if (!rst_n_pin) begin
@@ -659,11 +697,18 @@ module tb_axi_mgr;
         fail("handshake output high in reset");
     end else if (cycle > 0) begin
       if (!bready_dut || !rready_dut) fail("BREADY or RREADY low out of reset");
-      // Fixed priority among clients that can be granted
+      // Fixed priority among clients that can be granted. A client is also
+      // held off with a full pending queue, which needs at least PEND_DEPTH
+      // bursts without all their data, and every client but the writer is
+      // held off once the writer's reserve is reached.
+      tb_wr_out = 0;
+      for (int c = 0; c < NUM_WCLIENTS; c++) tb_wr_out += bexp[c].size();
       for (int c = 0; c < NUM_WCLIENTS; c++) begin
         if (aw_ready_dut[c]) begin
           for (int h = 0; h < c; h++) begin
-            if (aw_valid_pin[h] && !fault_waiting[h] && !aw_staged[h])
+            if (aw_valid_pin[h] && !fault_waiting[h] && !aw_staged[h] &&
+                wdata_q[h].size() < PEND_DEPTH &&
+                (h == WCLIENT_ACQ || tb_wr_out < MAX_OUTSTANDING - ACQ_RESERVE))
               fail($sformatf("write client %0d granted over client %0d", c, h));
           end
         end
@@ -725,6 +770,11 @@ module tb_axi_mgr;
     if (!$value$plusargs("ERR=%d", err_on)) err_on = 1;
     if (!$value$plusargs("RESET_AT=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("EXPECT_FULL=%d", expect_full)) expect_full = 0;
+    if (!$value$plusargs("ACQ_PERIOD=%d", acq_period)) acq_period = 0;
+    if (!$value$plusargs("FULL_LOAD=%d", full_load)) full_load = 0;
+    acq_credit = 0;
+    acq_beats  = 0;
+    acq_worst  = 0;
 
     for (int c = 0; c < NUM_WCLIENTS; c++) begin
       for (int g = 0; g < GUARD_WINS; g++) begin
@@ -801,6 +851,11 @@ module tb_axi_mgr;
            ));
     $display("%0d write and %0d read bursts, peak outstanding %0d and %0d, %0d cycles", total_w,
              total_r, max_wr_out, max_rd_out, cycle);
+    if (acq_period > 0) begin
+      if (acq_group_start.size() != 0) fail("acquisition groups left unsent");
+      $display("acquisition groups: worst %0d cycles from request to last beat, period %0d",
+               acq_worst, acq_period);
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

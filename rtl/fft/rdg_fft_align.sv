@@ -145,14 +145,22 @@ module rdg_fft_align
   beat_info_t                    in_info;
   beat_info_t                    out_info;
 
+  // Round half to even: keep one guard bit, OR the bits below it into a sticky
+  // bit, and round up on a guard bit above a nonzero sticky bit or an odd result
   function automatic logic signed [SAMPLE_W-1:0] round_shift(logic signed [SAMPLE_W-1:0] value,
                                                              logic [AMOUNT_W-1:0] shift);
-    logic signed [SAMPLE_W+1:0] wide;
+    logic signed [SAMPLE_W:0] wide;
+    logic signed [SAMPLE_W:0] halved;
+    logic signed [SAMPLE_W:0] below;
+    logic                     sticky;
     if (shift == '0) begin
       return value;
     end
-    wide = (SAMPLE_W + 2)'(value) + ((SAMPLE_W + 2)'(1) <<< (shift - 1));
-    return SAMPLE_W'(wide >>> shift);
+    wide   = (SAMPLE_W + 1)'(value);
+    halved = wide >>> (shift - 1);
+    below  = ~('1 << (shift - 1));
+    sticky = |(wide & below);
+    return SAMPLE_W'((halved >>> 1) + (SAMPLE_W + 1)'(halved[0] && (sticky || halved[1])));
   endfunction
 
   assign accept  = o_ready && i_valid;

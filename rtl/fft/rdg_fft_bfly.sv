@@ -34,7 +34,11 @@ module rdg_fft_bfly
   logic                      read_pending_r;
   sum_t                      c_re;
   sum_t                      c_im;
-  sum_t                      carry;
+  logic                      round_en;
+  logic    [            1:0] upper_low_re;
+  logic    [            1:0] upper_low_im;
+  logic    [            1:0] lower_low_re;
+  logic    [            1:0] lower_low_im;
   csum_t                     upper;
   csum_t                     lower;
   csum_t                     upper_r;
@@ -50,7 +54,7 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Round and saturate one component
   // ---------------------------------------------------------------------------
-  // The rounding bit is already added as the carry into the sum
+  // The rounding carry is already added into the sum
   function automatic logic [DATA_W:0] round_saturate(sum_t value, logic shift);
     sum_t                     rounded;
     logic signed [DATA_W-1:0] result;
@@ -128,9 +132,22 @@ module rdg_fft_bfly
     end
   end
 
+  // Round half to even by a carry into the sum that the next register halves.
+  // The carry is left out only for a tie with an even half (low bits 01). Those
+  // two bits come from a small adder of their own, so the carry does not wait
+  // for the wide one.
+  function automatic sum_t round_carry(logic [1:0] low_bits, logic enable);
+    return sum_t'(enable && (low_bits != 2'b01));
+  endfunction
+
+  assign round_en     = i_ctrl.shift && !i_ctrl.fill;
+  assign upper_low_re = delayed_r.re[1:0] + c_re[1:0];
+  assign upper_low_im = delayed_r.im[1:0] + c_im[1:0];
+  assign lower_low_re = delayed_r.re[1:0] - c_re[1:0];
+  assign lower_low_im = delayed_r.im[1:0] - c_im[1:0];
+
   // In the fill phase the delayed word leaves and the input enters the delay
   // line, both unchanged
-  assign carry = sum_t'(i_ctrl.shift && !i_ctrl.fill);
 
   always_comb begin
     if (i_ctrl.fill) begin
@@ -139,10 +156,10 @@ module rdg_fft_bfly
       lower.re = sum_t'(i_data.re);
       lower.im = sum_t'(i_data.im);
     end else begin
-      upper.re = sum_t'(delayed_r.re) + c_re + carry;
-      upper.im = sum_t'(delayed_r.im) + c_im + carry;
-      lower.re = sum_t'(delayed_r.re) - c_re + carry;
-      lower.im = sum_t'(delayed_r.im) - c_im + carry;
+      upper.re = sum_t'(delayed_r.re) + c_re + round_carry(upper_low_re, round_en);
+      upper.im = sum_t'(delayed_r.im) + c_im + round_carry(upper_low_im, round_en);
+      lower.re = sum_t'(delayed_r.re) - c_re + round_carry(lower_low_re, round_en);
+      lower.im = sum_t'(delayed_r.im) - c_im + round_carry(lower_low_im, round_en);
     end
   end
 
@@ -158,7 +175,7 @@ module rdg_fft_bfly
       shift_r <= 1'b0;
       count_r <= 1'b0;
     end else if (i_step) begin
-      shift_r <= i_ctrl.shift && !i_ctrl.fill;
+      shift_r <= round_en;
       count_r <= i_ctrl.count && !i_ctrl.fill;
     end
   end

@@ -366,8 +366,8 @@ module rdg_fft_obuf
   shift_t                        stage1_shift_r [NUM_LANES];
   shift_t                        stage2_shift_r [NUM_LANES];
   cplx18_t                       stage2_data_r  [NUM_LANES];
-  scaled_t                       stage3_re_r    [NUM_LANES];
-  scaled_t                       stage3_im_r    [NUM_LANES];
+  shifted_t                      stage3_re_r    [NUM_LANES];
+  shifted_t                      stage3_im_r    [NUM_LANES];
   cplx16_t                       stage4_data_r  [NUM_LANES];
   logic       [FIFO_COUNT_W-1:0] fifo_count;
   logic                          fifo_empty;

@@ -138,34 +138,51 @@ package rdg_fft_pkg;
   endfunction
 
   // Scaling by a signed shift amount (left when positive) takes two steps. The
-  // shift keeps one bit below the result, and the rounding adds it and
-  // saturates to 16 bits, with the saturation flag on top.
+  // shift keeps one guard bit below the result and ORs the bits under it into
+  // a sticky bit. The rounding then goes half to even and saturates to 16
+  // bits, with the saturation flag on top.
   typedef logic signed [SCALE_W-1:0] scaled_t;
 
-  function automatic scaled_t scale_shift(logic signed [DATA_W-1:0] value,
-                                          logic signed [SHIFT_W-1:0] amount);
-    scaled_t doubled;
+  typedef struct packed {
+    scaled_t value;
+    logic    sticky;
+  } shifted_t;
+
+  function automatic shifted_t scale_shift(logic signed [DATA_W-1:0] value,
+                                           logic signed [SHIFT_W-1:0] amount);
+    shifted_t result;
+    scaled_t  doubled;
+    scaled_t  below;
     doubled = scaled_t'(value) <<< 1;
     if (amount >= 0) begin
-      return doubled <<< amount;
+      result.value  = doubled <<< amount;
+      result.sticky = 1'b0;
+    end else begin
+      below         = ~('1 << (-amount));
+      result.value  = doubled >>> (-amount);
+      result.sticky = |(doubled & below);
     end
-    return doubled >>> (-amount);
+    return result;
   endfunction
 
-  function automatic logic [SAMPLE_W:0] scale_round(scaled_t value);
-    scaled_t                    rounded;
+  // The range check looks at the value before the rounding increment, so the
+  // wide compare does not wait for the carry chain
+  function automatic logic [SAMPLE_W:0] scale_round(shifted_t shifted);
+    scaled_t                    truncated;
+    logic                       round_up;
     logic signed [SAMPLE_W-1:0] result;
     logic                       saturated;
-    rounded   = (value + scaled_t'(1)) >>> 1;
-    saturated = 1'b0;
-    if (rounded > scaled_t'(2 ** (SAMPLE_W - 1) - 1)) begin
-      result    = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-      saturated = 1'b1;
-    end else if (rounded < -scaled_t'(2 ** (SAMPLE_W - 1))) begin
-      result    = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
-      saturated = 1'b1;
+    truncated = shifted.value >>> 1;
+    round_up  = shifted.value[0] && (shifted.sticky || shifted.value[1]);
+    saturated = 1'b1;
+    if ((truncated > scaled_t'(2 ** (SAMPLE_W - 1) - 1)) ||
+        ((truncated == scaled_t'(2 ** (SAMPLE_W - 1) - 1)) && round_up)) begin
+      result = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+    end else if (truncated < -scaled_t'(2 ** (SAMPLE_W - 1))) begin
+      result = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
     end else begin
-      result = SAMPLE_W'(rounded);
+      result    = SAMPLE_W'(truncated) + SAMPLE_W'(round_up);
+      saturated = 1'b0;
     end
     return {saturated, result};
   endfunction

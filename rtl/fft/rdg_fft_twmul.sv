@@ -16,14 +16,29 @@ module rdg_fft_twmul
     output logic     [STAGE_SAT_W-1:0] o_sat_count
 );
 
-  localparam int PSUM_W = PROD_W + 1;
   localparam int HALF_W = DATA_W / 2;
   localparam int PART_W = 2 * HALF_W + 2;
+  localparam int LOW_W = TW_FRAC + 2;
+  localparam int HIGH_W = PROD_W - TW_FRAC + 1;
+  localparam int ROUND_W = HIGH_W + 1;
 
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [PSUM_W-1:0] psum_t;
   typedef logic signed [HALF_W:0] half_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
+
+  // A complex sum is kept as high * 2^16 + low, with each part summed on its
+  // own. The high part sums the product bits above the fraction and the low
+  // part the fraction bits zero-extended. Only the top bits of the low part,
+  // its guard bit and a sticky OR of the bits below are registered.
+  typedef struct packed {
+    high_t                    high;
+    logic [LOW_W-TW_FRAC-1:0] overflow;
+    logic                     guard;
+    logic                     sticky;
+  } split_t;
 
   // Partial products of one real product: with x = xh * 2^9 + xl and
   // w = wh * 2^9 + wl (xh, wh signed, xl, wl unsigned),
@@ -43,8 +58,8 @@ module rdg_fft_twmul
   prod_t                      im_im_prod_r;
   prod_t                      re_im_prod_r;
   prod_t                      im_re_prod_r;
-  psum_t                      sum_re_r;
-  psum_t                      sum_im_r;
+  split_t                     sum_re_r;
+  split_t                     sum_im_r;
   twiddle_t                   twiddle_r;
   logic                       count0_r;
   logic                       count1_r;
@@ -78,19 +93,50 @@ module rdg_fft_twmul
         prod_t'(value.low_low);
   endfunction
 
+  function automatic split_t split_sum(prod_t left, prod_t right, logic subtract);
+    split_t value;
+    low_t   low;
+    low_t   left_low;
+    low_t   right_low;
+    high_t  left_high;
+    high_t  right_high;
+    left_low   = low_t'({1'b0, left[TW_FRAC-1:0]});
+    right_low  = low_t'({1'b0, right[TW_FRAC-1:0]});
+    left_high  = high_t'($signed(left[PROD_W-1:TW_FRAC]));
+    right_high = high_t'($signed(right[PROD_W-1:TW_FRAC]));
+    if (subtract) begin
+      value.high = left_high - right_high;
+      low        = left_low - right_low;
+    end else begin
+      value.high = left_high + right_high;
+      low        = left_low + right_low;
+    end
+    value.overflow = low[LOW_W-1:TW_FRAC];
+    value.guard    = low[TW_FRAC-1];
+    value.sticky   = |low[TW_FRAC-2:0];
+    return value;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Round by 16 bits and saturate one component
+  // Round by 16 bits half to even and saturate one component
   // ---------------------------------------------------------------------------
-  function automatic logic [DATA_W:0] round_saturate(psum_t value);
-    psum_t                    rounded;
+  // The low part lies in (-2^16, 2^17). The quotient by 2^16 is high plus
+  // low[17:16] as a signed value, and low[15:0] is the remainder.
+  function automatic logic [DATA_W:0] round_saturate(split_t value);
+    round_t                   adjust;
+    round_t                   rounded;
+    logic                     kept_lsb;
     logic signed [DATA_W-1:0] component;
     logic                     saturated;
-    rounded   = (value + (psum_t'(1) <<< (TW_FRAC - 1))) >>> TW_FRAC;
+    kept_lsb = value.high[0] ^ value.overflow[0];
+    adjust = round_t'($signed(value.overflow)) +
+        round_t'(value.guard && (value.sticky || kept_lsb));
+    rounded = round_t'(value.high) + adjust;
     saturated = 1'b0;
-    if (rounded > psum_t'(2 ** (DATA_W - 1) - 1)) begin
+    if (rounded > round_t'(2 ** (DATA_W - 1) - 1)) begin
       component = {1'b0, {(DATA_W - 1) {1'b1}}};
       saturated = 1'b1;
-    end else if (rounded < -psum_t'(2 ** (DATA_W - 1))) begin
+    end else if (rounded < -round_t'(2 ** (DATA_W - 1))) begin
       component = {1'b1, {(DATA_W - 1) {1'b0}}};
       saturated = 1'b1;
     end else begin
@@ -149,8 +195,8 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      sum_re_r <= psum_t'(re_re_prod_r) - psum_t'(im_im_prod_r);
-      sum_im_r <= psum_t'(re_im_prod_r) + psum_t'(im_re_prod_r);
+      sum_re_r <= split_sum(re_re_prod_r, im_im_prod_r, 1'b1);
+      sum_im_r <= split_sum(re_im_prod_r, im_re_prod_r, 1'b0);
     end
   end
 

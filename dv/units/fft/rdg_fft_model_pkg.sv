@@ -24,9 +24,19 @@ package rdg_fft_model_pkg;
   // ---------------------------------------------------------------------------
   // Operators
   // ---------------------------------------------------------------------------
+  // Division by 2^k, rounded to nearest with ties to the even quotient
   function automatic longint rnd(longint value, int k);
+    longint quotient;
+    longint remainder;
+    longint half;
     if (k <= 0) return value;
-    return (value + (64'sd1 <<< (k - 1))) >>> k;
+    quotient  = value >>> k;
+    remainder = value - (quotient <<< k);
+    half      = 64'sd1 <<< (k - 1);
+    if ((remainder > half) || ((remainder == half) && (quotient[0] == 1'b1))) begin
+      return quotient + 1;
+    end
+    return quotient;
   endfunction
 
   function automatic longint sat(longint value, int width, ref int count);

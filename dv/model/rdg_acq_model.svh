@@ -28,6 +28,7 @@ class rdg_acq_model;
   int              oldest;
   int              used;
   int              next_num;
+  bit              discard[MAX_SLOTS];
 
   // Counters
   int              cnt_done;
@@ -45,8 +46,9 @@ class rdg_acq_model;
 
   function void reset();
     foreach (state[i]) begin
-      state[i]  = SLOT_FREE;
-      number[i] = 0;
+      state[i]   = SLOT_FREE;
+      number[i]  = 0;
+      discard[i] = 1'b0;
     end
     newest          = 0;
     oldest          = 0;
@@ -103,6 +105,7 @@ class rdg_acq_model;
     slot          = newest;
     state[slot]   = SLOT_FILLING;
     number[slot]  = taken;
+    discard[slot] = 1'b0;
     newest        = (newest + 1) % ring_slots;
     used++;
     return slot;
@@ -110,6 +113,18 @@ class rdg_acq_model;
 
   function void finish(int slot, bit good);
     if (slot < 0) return;
+
+    // A slot released while FILLING is freed, and only a damaged outcome counts
+    if (discard[slot]) begin
+      state[slot]   = SLOT_FREE;
+      discard[slot] = 1'b0;
+      if (!good) begin
+        cnt_damaged++;
+        irq[IRQ_ACQ_DAMAGED] = 1'b1;
+      end
+      return;
+    end
+
     if (good) begin
       state[slot] = SLOT_FILLED;
       cnt_done++;

@@ -145,7 +145,8 @@ class rdg_job_model;
   endfunction
 
   static function void release_slot(rdg_acq_model acq, int slot);
-    acq.state[slot] = SLOT_FREE;
+    if (acq.state[slot] == SLOT_FILLING) acq.discard[slot] = 1'b1;
+    else acq.state[slot] = SLOT_FREE;
     acq.used--;
     acq.oldest = (slot + 1) % acq.ring_slots;
   endfunction

@@ -166,10 +166,12 @@ endfunction
 task automatic settle_acquisitions();
   for (int n = settled; n < result_slot.size(); n++) begin
     int slot = result_slot[n];
+    bit discarded;
     if (slot < 0) continue;
     wait_slot_done(slot, 16 * AFE_PHASES * results[n].len + 8000);
+    discarded = acq.discard[slot];
     acq.finish(slot, results[n].complete && results[n].flags == 0 && !bus_error[slot]);
-    if (results[n].complete && !bus_error[slot]) check_slot_written(slot);
+    if (results[n].complete && !bus_error[slot] && !discarded) check_slot_written(slot);
   end
   settled = result_slot.size();
 endtask
@@ -723,8 +725,11 @@ endfunction
 
 // Models one job, writes its descriptor and sets the expected memory image.
 // With exact_status 0 the PASS and SAT bits of the status word are left to
-// the caller, for a job that an error or abort ends part way.
-task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, bit exact_status = 1'b1);
+// the caller, for a job that an error or abort ends part way. With may_wait 1
+// a job whose record is still FILLING in the model is taken as done, and the
+// caller releases its slot once the record has settled.
+task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, bit exact_status = 1'b1,
+                       bit may_wait = 1'b0);
   int       slot;
   int       code;
   bit [2:0] pass = 3'd0;
@@ -734,7 +739,12 @@ task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, 
   cplx16_t  record[NUM_CH][$];
   code = jobs.outcome(acq, desc, slot);
   jobs.write_desc(env.mem, entry, desc);
-  if (code == int'(ST_DONE) && slot < 0) fail("model: a job took no slot");
+  if (code == rdg_job_model::PAIR_WAIT && may_wait) begin
+    code = int'(ST_DONE);
+    jobs.end_job(desc, ST_DONE);
+  end else if (code == int'(ST_DONE) && slot < 0) begin
+    fail("model: a job took no slot");
+  end
   if (code == rdg_job_model::PAIR_WAIT) begin
     fail($sformatf("descriptor %0d: the model finds no record yet for number %0d", jobs_queued, desc.acq_num));
     code = int'(ST_ERR_NO_RECORD);
@@ -1265,6 +1275,293 @@ task automatic test_throughput_single();
 endtask
 
 // -----------------------------------------------------------------------------
+// Review cases
+// -----------------------------------------------------------------------------
+longint status_aw_cycle;
+longint damage_irq_cycle;
+longint last_slot_aw_cycle;
+
+// First AW of the status line, first rise of o_irq and the last AW that
+// starts into the slot, all in testbench cycles
+task automatic watch_review(addr_t status_line, addr_t slot_base, addr_t slot_limit);
+  bit irq_before = 1'b0;
+  bit aw_waiting = 1'b0;
+  status_aw_cycle    = -1;
+  damage_irq_cycle   = -1;
+  last_slot_aw_cycle = -1;
+  forever begin
+    @(posedge clk);
+    if (axi.awvalid && status_aw_cycle < 0 && addr_t'(axi.awaddr) == status_line) status_aw_cycle = ctl.cycle;
+    if (irq && !irq_before && damage_irq_cycle < 0) damage_irq_cycle = ctl.cycle;
+    if (axi.awvalid && !aw_waiting && addr_t'(axi.awaddr) >= slot_base && addr_t'(axi.awaddr) < slot_limit)
+      last_slot_aw_cycle = ctl.cycle;
+    irq_before = irq;
+    aw_waiting = axi.awvalid && !axi.awready;
+  end
+endtask
+
+// The frame strobe stops during a record that a job waits for: the slot
+// becomes DAMAGED without waiting for the end of the record, the job ends
+// with ERR_DAMAGED within JOB_END_BOUND, and a later record migrates
+task automatic test_job_strobe_stop();
+  localparam int DAMAGE_BOUND = 512;
+  rdg_job_model::desc_t desc;
+  afe_instant_t instant;
+  addr_t        status_addr;
+  longint       stop_cycle = -1;
+  longint       damage_cycle;
+  int           good_instants = $urandom_range(AFE_PHASES * 64 - 40, 60);
+
+  configure_ring(RING_BASE, stride_for(64), 4, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DAMAGED));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  setup_jobs(32);
+
+  // Job 0 is queued before its acquisition starts, so it waits for the record
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  status_addr = status_addr_of(0);
+  jobs.write_desc(env.mem, desc_entry(0), desc);
+  jobs.end_job(desc, ST_ERR_DAMAGED);
+  last_low_exp = rdg_job_model::status_low(ST_ERR_DAMAGED, 3'd0, 1'b0, 16'd0);
+  env.sb.expect_word_later(status_addr, last_low_exp);
+  env.sb.allow(status_addr + 4, status_addr + 8, "status cycle count");
+  jobs_err_exp++;
+  jobs_queued++;
+  fork
+    watch_review(status_addr & ~addr_t'(31), acq.slot_addr(0), acq.slot_limit(0));
+  join_none
+  start_jobs();
+  env.wait_cycles(400);
+
+  // Strobe stops for 64 instants part way through the record, then returns
+  instant = rdg_afe_drv::quiet();
+  instant.start_phase = $urandom_range(AFE_PHASES - 1, 0);
+  env.afe.push(instant);
+  for (int n = 0; n < good_instants; n++) env.afe.push(rdg_afe_drv::noise(4000));
+  for (int n = 0; n < 64; n++) begin
+    instant = rdg_afe_drv::noise(4000);
+    instant.strobe = 1'b0;
+    env.afe.push(instant);
+  end
+  repeat (4) env.afe.push(rdg_afe_drv::quiet());
+  predict();
+  if (results.size() != 1 || results[0].complete || !results[0].flags[1] || result_slot[0] != 0)
+    fail("model: the stopped strobe did not end record 0 with lost sync");
+  env.afe.drain();
+  foreach (env.afe.played[i])
+    if (!env.afe.played[i].strobe && stop_cycle < 0) stop_cycle = env.afe.played[i].cycle;
+  settle_acquisitions();
+  rdg_job_model::release_slot(acq, 0);
+
+  // The written part of the record was checked as it was written
+  env.sb.forget(acq.slot_addr(0), acq.slot_limit(0));
+  wait_jobs(20_000);
+  check_jobs();
+
+  damage_cycle = damage_irq_cycle - 3;
+  $display("STROBE STOP: strobe stops at cycle %0d, slot DAMAGED at %0d, last slot AW at %0d, status AW at %0d",
+           stop_cycle, damage_cycle, last_slot_aw_cycle, status_aw_cycle);
+  if (damage_irq_cycle < 0 || damage_cycle - stop_cycle > longint'(DAMAGE_BOUND))
+    fail($sformatf("slot 0 became DAMAGED %0d cycles after the strobe stopped, bound %0d",
+                   damage_cycle - stop_cycle, DAMAGE_BOUND));
+  if (status_aw_cycle < 0 || status_aw_cycle - damage_cycle > longint'(JOB_END_BOUND))
+    fail($sformatf("status of job 0 presented %0d cycles after the slot became DAMAGED, bound %0d",
+                   status_aw_cycle - damage_cycle, JOB_END_BOUND));
+  if (status_aw_cycle >= 0 && status_aw_cycle < damage_cycle)
+    fail("job 0 ended before its record was damaged");
+
+  // The port resynchronizes and the next record migrates
+  more_acquisitions(1);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// A descriptor is rejected while its record is FILLING. The next job
+// releases that slot as stale, which sets its discard flag, the writer frees
+// it when the record ends, and a later acquisition takes it
+task automatic test_job_discard();
+  rdg_job_model::desc_t desc;
+  // Only slot 0 is polled
+  /* verilator lint_off UNUSEDSIGNAL */
+  bit [31:0] state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bit [31:0] stale;
+  int waited = 0;
+
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_IRQ_ENABLE, 32'h1FF);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  setup_jobs(32);
+  queue_separated(2);
+  predict();
+  if (result_slot.size() != 2 || result_slot[0] != 0 || result_slot[1] != 1)
+    fail("model: records 0 and 1 are not in slots 0 and 1");
+
+  // Job 0 fails its checks, job 1 releases slot 0 and waits for record 1
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  desc.sound_speed = 16'd999;
+  add_job(desc);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0), 1'b1, 1'b1, 1'b1);
+  if (!acq.discard[0] || jobs.cnt_stale != 1) fail("model: job 1 did not release slot 0 while FILLING");
+
+  // The sequencer starts once record 0 is being written
+  fork
+    env.afe.drain();
+  join_none
+  do begin
+    env.wait_cycles(4);
+    waited += 4;
+    env.apb.read(REG_SLOT_STATE, state);
+  end while (state[1:0] != SLOT_FILLING && waited < 4000);
+  start_jobs();
+  waited = 0;
+  do begin
+    env.wait_cycles(4);
+    waited += 4;
+    env.apb.read(REG_CNT_SLOT_STALE, stale);
+    env.apb.read(REG_SLOT_STATE, state);
+    if (state[1:0] == SLOT_FILLED) fail("slot 0 became FILLED after its release");
+  end while (stale == 0 && waited < 4000);
+  if (stale != 32'd1) fail($sformatf("CNT_SLOT_STALE %0d after job 1 paired", stale));
+  if (state[1:0] != SLOT_FILLING) fail("slot 0 was no longer FILLING when job 1 released it, so the case was not reached");
+
+  // Slot 0 drains to FREE and never shows FILLED
+  waited = 0;
+  do begin
+    env.wait_cycles(4);
+    waited += 4;
+    env.apb.read(REG_SLOT_STATE, state);
+    if (state[1:0] == SLOT_FILLED) fail("slot 0 became FILLED after its release");
+  end while (state[1:0] == SLOT_FILLING && waited < 8000);
+  if (state[1:0] != SLOT_FREE) fail($sformatf("slot 0 is in state %0d after its record ended, expected FREE", state[1:0]));
+  env.afe.drain();
+  settle_acquisitions();
+  rdg_job_model::release_slot(acq, 1);
+  wait_jobs(60_000);
+  check_jobs();
+
+  // Record 2 takes slot 0 and is not dropped
+  more_acquisitions(1);
+  if (result_slot.size() != 3 || result_slot[2] != 0) fail("model: record 2 did not take slot 0");
+  add_job(job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs();
+  env.apb.read_check(REG_CNT_ACQ_DROP, 32'h0, '1, 1'b0, "CNT_ACQ_DROP");
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'(acq.cnt_done), '1, 1'b0, "CNT_ACQ_DONE");
+  env.apb.read_check(REG_CNT_ACQ_DMG, 32'h0, '1, 1'b0, "CNT_ACQ_DAMAGED");
+endtask
+
+// Scene of fixed channel data at a chosen amplitude, behind a start instant
+int scene[AFE_PHASES * 64][NUM_CH];
+
+function automatic void push_scene(ref afe_instant_t stream[$], input int amplitude);
+  afe_instant_t instant = rdg_afe_drv::quiet();
+  instant.start_phase = 0;
+  stream.push_back(instant);
+  for (int n = 0; n < AFE_PHASES * 64; n++) begin
+    instant = rdg_afe_drv::quiet();
+    foreach (instant.sample[ch]) instant.sample[ch] = ADC_W'(scene[n][ch] * amplitude / 1000);
+    stream.push_back(instant);
+  end
+  repeat (2) stream.push_back(rdg_afe_drv::quiet());
+endfunction
+
+// Common pass-4 input exponent of the scene at each amplitude, from a record
+// taken after reset on its own
+function automatic int scene_exponent(int amplitude, rdg_job_model::desc_t desc);
+  rdg_acq_model                trial = new();
+  rdg_mig_model                model = new();
+  rdg_acq_model::acq_result_t  found[$];
+  afe_instant_t                stream[$];
+  trial.acq_len  = acq.acq_len;
+  trial.fir_coef = acq.fir_coef;
+  repeat (2) stream.push_back(rdg_afe_drv::quiet());
+  push_scene(stream, amplitude);
+  trial.run_front(stream, found);
+  model.angle       = int'(desc.angle);
+  model.sound_speed = int'(desc.sound_speed);
+  model.rec_len     = int'(desc.rec_len);
+  model.demod       = int'(desc.demod);
+  model.band_lo     = int'(desc.band_lo);
+  model.band_hi     = int'(desc.band_hi);
+  model.out_exp     = 127;
+  model.run(found[0].record);
+  return model.align_exp[3];
+endfunction
+
+// Two frames of one scene whose largest pass-3 component crosses a power of
+// two: the B-mode levels move only by the amplitude ratio
+task automatic test_job_bfp_step();
+  rdg_job_model::desc_t desc;
+  afe_instant_t stream[$];
+  int     low = 1500;
+  int     high = 3000;
+  int     exp_low;
+  int     exp_high;
+  int     exp_seen[2];
+  real    expected;
+  real    mean;
+  int     count = 0;
+  longint sum = 0;
+
+  foreach (scene[n, ch]) scene[n][ch] = $urandom_range(2000, 0) - 1000;
+  configure_ring(RING_BASE, stride_for(64), 4, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  setup_jobs(32);
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+
+  // Bisect the amplitude to a pair within 2% that straddles the crossing
+  exp_low  = scene_exponent(low, desc);
+  exp_high = scene_exponent(high, desc);
+  if (exp_high <= exp_low) fail("model: doubling the scene left the pass-3 exponent unchanged");
+  while (high - low > low / 64) begin
+    int middle = (low + high) / 2;
+    if (scene_exponent(middle, desc) > exp_low) high = middle;
+    else low = middle;
+  end
+
+  // Both frames, then one job each with the same OUT_EXP
+  push_scene(stream, low);
+  push_scene(stream, high);
+  foreach (stream[i]) env.afe.push(stream[i]);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  for (int f = 0; f < 2; f++) begin
+    rdg_job_model::desc_t frame_desc = job_desc(f, 16'(f), desc.angle, 1'b1, 1'b1, 1'b1, 1'b0);
+    add_job(frame_desc);
+    exp_seen[f] = mig.align_exp[3];
+  end
+  $display("BFP STEP: amplitudes %0d and %0d, pass-3 exponents %0d and %0d, OUT_EXP %0d", low, high,
+           exp_seen[0], exp_seen[1], out_exp_reg);
+  if (exp_seen[1] != exp_seen[0] + 1) fail("the two frames do not straddle a power of two in pass 3, so the case was not reached");
+  start_jobs();
+  wait_jobs(120_000);
+  check_jobs();
+
+  // Level change between the frames, over pixels clear of both clamps
+  for (int i = 0; i < 64 * LAT_SIZE; i++) begin
+    int first  = int'(env.mem.peek(buffer_base(0, 3) + addr_t'(i)));
+    int second = int'(env.mem.peek(buffer_base(1, 3) + addr_t'(i)));
+    if (first == 0 || first == 255 || second == 0 || second == 255) continue;
+    sum += longint'(second) - longint'(first);
+    count++;
+  end
+  expected = real'(mig.det_range) * 256.0 * ($ln(real'(high) / real'(low)) / $ln(2.0)) / 65536.0;
+  mean     = (count > 0) ? real'(sum) / real'(count) : 1.0e9;
+  $display("BFP STEP: mean B-mode change %.2f over %0d pixels, %.2f expected from the amplitude ratio", mean,
+           count, expected);
+  if (count < 64 * LAT_SIZE / 2 || mean - expected > 2.0 || expected - mean > 2.0)
+    fail($sformatf("B-mode level moved by %.2f between the frames, %.2f expected", mean, expected));
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch
 // -----------------------------------------------------------------------------
 task automatic run_test(string name);
@@ -1300,6 +1597,9 @@ task automatic run_test(string name);
     "job_overranged":    test_job_overranged();
     "throughput_single": test_throughput_single();
     "throughput_middle": test_throughput_middle();
+    "job_strobe_stop":   test_job_strobe_stop();
+    "job_discard":       test_job_discard();
+    "job_bfp_step":      test_job_bfp_step();
     default:             test_not_modelled(name);
   endcase
 endtask

@@ -15,8 +15,11 @@ state of every slot and is shared with the sequencer. The AXI manager
 the block to the single AXI4 manager port, with fixed priority, fixed IDs,
 outstanding limits and a write guard.
 
-The writer is a write client of the manager like any other. It never stalls
-the DDC. When memory is too slow, the acquisition is abandoned instead.
+The writer is the first write client of the manager. Its bursts go ahead of
+every other client's, both for the address and for the write data, and part
+of the outstanding budget is kept for it. It never stalls the DDC. When
+memory is slower than the service of section 2.9, the acquisition is
+abandoned instead.
 
 The slot format, header words and acquisition numbering are those of the
 interface datasheet (Raw-record ring). This document adds the exact order of
@@ -215,6 +218,35 @@ slot becomes FILLED. ``o_evt_damaged`` pulses when a slot becomes DAMAGED, and
 also when a discarded slot with a damaged outcome is freed. A discarded slot
 with a good outcome raises no event.
 
+2.9 Bus service
+---------------
+
+At 5 MS/s per channel a group of 16 samples arrives every 256 cycles, and
+its 4 KiB leave as eight bursts of 16 beats, which is 0.5 W beats per cycle.
+The half that holds group ``t`` must be read out before the first beat of
+group ``t + 2`` arrives, about 256 cycles after group ``t`` completed. Within
+that window the writer needs the 128 beats of its own bursts and, at most,
+the rest of one burst of another client that was already on the W channel
+(section 4.4). About 12 cycles go to the job queue, the AW register, the
+manager's guard stage and the read pipeline of the buffer.
+
+No acquisition is lost to other traffic when the memory gives the service of
+the following table. The manager testbench checks the W budget in the test
+``axi_acq_load`` (section 7) at 70 % W ready against three clients that
+keep full bursts ready at all times.
+
+============================= =========================================================
+Channel                       Service
+============================= =========================================================
+W                             At least 160 beats accepted in every 256 cycles (62.5 %)
+AW                            Every request accepted within 16 cycles
+B                             Every response within 64 cycles of its WLAST beat
+============================= =========================================================
+
+The writer keeps at most 16 bursts waiting for a response, which is two
+groups, and the manager keeps 8 of its 16 write bursts for the writer alone
+(section 4.3), so engine bursts with slow responses cannot hold off a group.
+
 3. Slot table
 =============
 
@@ -296,9 +328,10 @@ write request spends the next cycle in the guard stage, where the write guard
 (section 4.5) is evaluated against the windows of its client as they were in
 the cycle of acceptance. Priority is fixed and a lower client can be held off
 for as long as a higher one keeps requesting. A write client is eligible when
-fewer than 16 write bursts are outstanding, its previous request is not in the
-guard stage and it has no guard fault waiting (section 4.5). A read client is
-eligible when fewer than 16 read bursts are outstanding.
+its share of the outstanding budget (section 4.3) is not used up, its previous
+request is not in the guard stage, its pending queue (section 4.4) is not full
+and it has no guard fault waiting (section 4.5). A read client is eligible
+when fewer than 16 read bursts are outstanding.
 
 The write ID on AXI is the client's own ``WR_ID_*``. The read ID is the
 client's ``id`` field, which must be ``RD_ID_DESC`` for the descriptor client,
@@ -314,16 +347,28 @@ A write burst counts from the cycle its request is accepted from the client
 until its response is delivered to the client. A read burst counts from the
 cycle its request is accepted until its RLAST beat arrives. Each count stays
 at or below 16, so the AXI port never has more than 16 bursts outstanding in
-either direction.
+either direction. Write clients other than the acquisition writer are
+eligible only while fewer than 8 write bursts are outstanding
+(``ACQ_RESERVE`` in ``rdg_axi_pkg``), so the writer can always start a whole
+group.
 
 4.4 Write data order
 --------------------
 
-Accepted write bursts form one queue. W beats are taken only from the client
-of the burst at the head of the queue, and a burst's beats are all sent
-before the next burst's. The manager counts the beats and drives ``WLAST`` on
-beat ``len``. The client's ``last`` bit must agree, which an assertion checks.
-W beats may reach AXI before their AW request, as AXI allows.
+Each write client has a pending queue of four accepted bursts, faulted ones
+included, in its own order. The W channel carries one burst at a time. When it
+is free, or in the cycle of the last beat of the current burst, the manager
+selects the next burst among the clients whose pending queue is not empty and
+whose first W beat is valid, with the fixed priority of section 4.2. The AW
+request of the selected burst enters the AXI AW queue in the same cycle, so
+AXI sees the write data in AW order. A client whose data is not ready never
+holds the W channel, and the acquisition writer waits for at most the rest of
+the burst already on it.
+
+The manager counts the beats and drives ``WLAST`` on beat ``len``. The
+client's ``last`` bit must agree, which an assertion checks. W beats may
+reach AXI before their AW request, as AXI allows. A lower client can be held
+off the W channel for as long as a higher one keeps its data ready.
 
 4.5 Write guard
 ---------------
@@ -357,15 +402,17 @@ dropped, and an assertion fires.
 -----------
 
 The cycle counts of the following table hold with an idle manager and ready
-AXI. A read request accepted from a client in cycle ``T`` appears on AXI in
-cycle ``T + 1``, and a write request in cycle ``T + 2``.
+AXI, and for a write they assume that the client's first W beat is valid by
+the cycle after its request was accepted. A read request accepted from a
+client in cycle ``T`` appears on AXI in cycle ``T + 1``, and a write request
+in cycle ``T + 3``.
 
 ================================================ =========
 Path                                             Cycles
 ================================================ =========
-Client AW accepted to AXI valid                  2
+Client AW accepted to AXI valid                  3
 Client AR accepted to AXI valid                  1
-Burst's AW accepted to its first client W ready  2
+Burst's AW accepted to its first client W ready  3
 Client W beat accepted to AXI WVALID             1
 AXI B or R beat to the client                    1
 Last W beat of a faulted burst to its B          2
@@ -408,8 +455,11 @@ rdg_axi_mgr      AXI valid held until ready with the payload stable (AW, W, AR).
                  most 16 bursts outstanding each way. The client's last bit agrees with
                  the beat count. Client IDs, lengths and 4 KiB pages are legal. No
                  response for an unknown write ID. The guard stage never pushes into
-                 a full AW or W order queue. A client holds its request until it is
-                 accepted
+                 a full pending queue and the W selection never into a full AW
+                 queue. No other client takes a burst of the writer's reserve. A
+                 burst is selected only when the W channel is free or at the last
+                 beat of the current burst, and the writer is never passed over at
+                 a selection. A client holds its request until it is accepted
 ================ ======================================================================
 
 7. Unit tests
@@ -455,6 +505,9 @@ axi_outstanding     Latency of 150 to 250 cycles, so 16 bursts are outstanding e
 axi_faults          40 % guard faults
 axi_no_errors       No guard faults and no error responses
 axi_reset           Reset in mid-traffic, then a write request in the first cycle after it
+axi_acq_load        Client 0 asks for eight 16-beat bursts every 256 cycles while the
+                    other three keep full bursts ready, 70 % ready. Each group must
+                    have all its data taken within 256 cycles of its request
 =================== ===================================================================
 
 8. Synthesis
@@ -462,9 +515,11 @@ axi_reset           Reset in mid-traffic, then a write request in the first cycl
 
 The AXI manager was synthesized alone at the slow corner with
 ``make synth SYNTH_TOP=rdg_axi_mgr SYNTH_LIST=rtl/axi/axi.f SYNTH_PARAMS=``.
-It has 9,756 cells, of which 1,714 are registers, in 0.155 mm2. The worst
-slack before layout repair is +0.20 ns at 12.5 ns, on the guard compare of
-the guard stage. The writer has not been synthesized on its own.
+It has 12,532 cells, of which 2,349 are registers, in 0.206 mm2. The pending
+queues account for most of the growth. The worst slack before layout repair
+is +0.02 ns at 12.5 ns, from ``i_rst_n`` through the write grant to the page
+crossing bit of the guard stage. The writer has not been synthesized on its
+own.
 
 9. Limits
 ==========
@@ -480,3 +535,14 @@ The following points are known and accepted for this revision.
   once. Only the stopped slot, which ends DAMAGED, receives them.
 * The writer issues at most one AW request every two cycles. A group needs one
   every 32 cycles, so this does not limit throughput.
+* The service of section 2.9 is derived, not measured at its limit. The test
+  ``axi_acq_load`` runs at 70 % random W ready. Run by hand at 60 %, which is
+  below the stated service, it missed the 256-cycle budget by 4 and 7 cycles
+  with seeds 12 and 13 and met it with seed 11.
+* ``axi_acq_load`` uses model clients. The writer and the manager together
+  under engine traffic are exercised only by the top-level tests.
+* While an acquisition runs, the engine's writes get what the writer leaves
+  of the W channel, at most 0.3 beats per cycle at 80 % ready, and a client
+  other than the writer can wait on the W channel for as long as a higher
+  one keeps its data ready.
+* The slack of the manager after synthesis is +0.02 ns, on the write grant.

@@ -114,6 +114,18 @@ class rdg_mig_model;
     return (v + (64'sd1 <<< (k - 1))) >>> k;
   endfunction
 
+  // Half to even, for every right shift of the FFT engine and the aligner
+  static function longint rnd_even(longint v, int k);
+    longint kept;
+    bit     guard;
+    bit     sticky;
+    if (k <= 0) return v;
+    kept   = v >>> k;
+    guard  = v[k-1];
+    sticky = (k > 1) && ((v & ((64'sd1 <<< (k - 1)) - 1)) != 0);
+    return kept + longint'(guard && (sticky || kept[0]));
+  endfunction
+
   static function longint sat(longint v, int width, ref int count);
     longint high = (64'sd1 <<< (width - 1)) - 1;
     longint low = -(64'sd1 <<< (width - 1));
@@ -262,10 +274,10 @@ class rdg_mig_model;
             rotated.im = inverse ? c.re : -c.re;
             c = rotated;
           end
-          x[i0].re = sat(rnd(a.re + c.re, shift), DATA_W, count);
-          x[i0].im = sat(rnd(a.im + c.im, shift), DATA_W, count);
-          x[i1].re = sat(rnd(a.re - c.re, shift), DATA_W, count);
-          x[i1].im = sat(rnd(a.im - c.im, shift), DATA_W, count);
+          x[i0].re = sat(rnd_even(a.re + c.re, shift), DATA_W, count);
+          x[i0].im = sat(rnd_even(a.im + c.im, shift), DATA_W, count);
+          x[i1].re = sat(rnd_even(a.re - c.re, shift), DATA_W, count);
+          x[i1].im = sat(rnd_even(a.im - c.im, shift), DATA_W, count);
         end
       end
 
@@ -280,8 +292,8 @@ class rdg_mig_model;
           longint wi;
           cint_t  y;
           twiddle(e, inverse, wr, wi);
-          y.re = sat(rnd(x[i].re * wr - x[i].im * wi, 16), DATA_W, count);
-          y.im = sat(rnd(x[i].re * wi + x[i].im * wr, 16), DATA_W, count);
+          y.re = sat(rnd_even(x[i].re * wr - x[i].im * wi, 16), DATA_W, count);
+          y.im = sat(rnd_even(x[i].re * wi + x[i].im * wr, 16), DATA_W, count);
           x[i] = y;
         end
       end
@@ -309,8 +321,8 @@ class rdg_mig_model;
         x[i].re = x[i].re <<< shift;
         x[i].im = x[i].im <<< shift;
       end else begin
-        x[i].re = sat(rnd(x[i].re, -shift), SAMPLE_W, count);
-        x[i].im = sat(rnd(x[i].im, -shift), SAMPLE_W, count);
+        x[i].re = sat(rnd_even(x[i].re, -shift), SAMPLE_W, count);
+        x[i].im = sat(rnd_even(x[i].im, -shift), SAMPLE_W, count);
       end
     end
     begin
@@ -323,8 +335,8 @@ class rdg_mig_model;
   static function cint_t align(cint_t v, int common, int line_exp);
     int    shift = (common - line_exp > 16) ? 16 : common - line_exp;
     cint_t y;
-    y.re = rnd(v.re, shift);
-    y.im = rnd(v.im, shift);
+    y.re = rnd_even(v.re, shift);
+    y.im = rnd_even(v.im, shift);
     return y;
   endfunction
 
@@ -550,8 +562,8 @@ class rdg_mig_model;
       for (int x = 0; x < lat; x++) begin
         cint_t v = line[x];
         if (d >= 0) begin
-          v.re = sat(rnd(v.re, d), SAMPLE_W, align_sat);
-          v.im = sat(rnd(v.im, d), SAMPLE_W, align_sat);
+          v.re = sat(rnd_even(v.re, d), SAMPLE_W, align_sat);
+          v.im = sat(rnd_even(v.im, d), SAMPLE_W, align_sat);
         end else begin
           v.re = sat(v.re <<< -d, SAMPLE_W, align_sat);
           v.im = sat(v.im <<< -d, SAMPLE_W, align_sat);

@@ -515,11 +515,11 @@ axi_acq_load        Client 0 asks for eight 16-beat bursts every 256 cycles whil
 
 The AXI manager was synthesized alone at the slow corner with
 ``make synth SYNTH_TOP=rdg_axi_mgr SYNTH_LIST=rtl/axi/axi.f SYNTH_PARAMS=``.
-It has 12,532 cells, of which 2,349 are registers, in 0.206 mm2. The pending
+It has 12,540 cells, of which 2,349 are registers, in 0.205 mm2. The pending
 queues account for most of the growth. The worst slack before layout repair
-is +0.02 ns at 12.5 ns, from ``i_rst_n`` through the write grant to the page
-crossing bit of the guard stage. The writer has not been synthesized on its
-own.
+is +0.03 ns at 12.5 ns, on the combinational path from a client's
+``i_aw_valid`` through the write grant to another client's ``o_aw_ready``.
+The writer has not been synthesized on its own.
 
 9. Limits
 ==========
@@ -545,4 +545,4 @@ The following points are known and accepted for this revision.
   of the W channel, at most 0.3 beats per cycle at 80 % ready, and a client
   other than the writer can wait on the W channel for as long as a higher
   one keeps its data ready.
-* The slack of the manager after synthesis is +0.02 ns, on the write grant.
+* The slack of the manager after synthesis is +0.03 ns, on the write grant.

@@ -96,10 +96,11 @@ module rdg_axi_wr
     end
   end
 
-  assign eligible = i_aw_valid & ~fault_hold_r & ~staged & ~pend_full & budget_ok &
-                    {NUM_WCLIENTS{i_rst_n}};
+  // Reset gates only the handshake, which keeps i_rst_n off the grant mux
+  // and the page compare behind it
+  assign eligible = i_aw_valid & ~fault_hold_r & ~staged & ~pend_full & budget_ok;
   assign any_eligible = (eligible != '0);
-  assign aw_fire = any_eligible;
+  assign aw_fire = any_eligible && i_rst_n;
 
   // Fixed priority, client 0 first
   always_comb begin
@@ -111,7 +112,7 @@ module rdg_axi_wr
     end
     grant_aw = i_aw[grant];
     for (int c = 0; c < NUM_WCLIENTS; c++) begin
-      o_aw_ready[c] = any_eligible && (grant == client_t'(c));
+      o_aw_ready[c] = aw_fire && (grant == client_t'(c));
     end
   end
 

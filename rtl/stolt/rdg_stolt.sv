@@ -213,7 +213,7 @@ module rdg_stolt
       .A_W  (SQ_W + 2),
       .B_W  (A_W + 1),
       .OUT_W(AQ_W),
-      .SLICE(12),
+      .SLICE(10),
       .CHUNK(22)
   ) u_a_fo_sq (
       .i_clk(i_clk),

@@ -109,7 +109,7 @@ module rdg_stolt_lane
       .A_W  (14),
       .B_W  (B_W + 1),
       .OUT_W(RADICAND_W),
-      .SLICE(12),
+      .SLICE(10),
       .CHUNK(17)
   ) u_radicand (
       .i_clk(i_clk),
@@ -382,7 +382,7 @@ module rdg_stolt_lane
       .A_W  (FO_W + 1),
       .B_W  (RECIP_W + 1),
       .OUT_W(WPROD_W),
-      .SLICE(11),
+      .SLICE(9),
       .CHUNK(24)
   ) u_wprod (
       .i_clk(i_clk),
@@ -488,7 +488,7 @@ module rdg_stolt_lane
       .A_W  (RSTEP_W + 1),
       .B_W  (ROOT_W + 1),
       .OUT_W(PPROD_W),
-      .SLICE(13),
+      .SLICE(9),
       .CHUNK(PPROD_W)
   ) u_pprod (
       .i_clk(i_clk),

@@ -395,7 +395,10 @@ is
 
 which is the SDF delay ``I * (N - 1)``, two registers per butterfly (sums,
 then rounding and saturation) and four per twiddle multiplier (9 x 9 partial
-products, products, complex sums, then rounding and saturation). A strip is read only
+products, products, complex sums, then rounding and saturation). Each complex
+sum of the twiddle multiplier is formed in two parts split at bit 16, a 21-bit
+sum of the bits above and an 18-bit sum of the fraction bits, so no carry
+crosses the split before the rounding register. A strip is read only
 when all of it is written, and the next strip is written behind the read, so
 the lanes wait about two cycles at each strip boundary. Without stalls, the
 first beat of a pass leaves the engine ``Λ(n) + I * N + 7`` cycles after the
@@ -444,28 +447,35 @@ and the adders.
 12. Synthesis
 =============
 
-The engine and the aligner were synthesized alone at the slow corner with
-``make synth SYNTH_TOP=rdg_fft_engine SYNTH_LIST=rtl/fft/fft.f`` (with
-``SYNTH_BUILD=default SYNTH_PARAMS="NUM_LANES=4 FFT_MAX_LOG2=10"`` and with
-``SYNTH_BUILD=layout SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``) and with
-``make synth SYNTH_TOP=rdg_fft_align SYNTH_LIST=rtl/fft/fft.f
-SYNTH_PARAMS=NUM_LANES=4``. The following table gives the results. The worst
-slack is the one that synthesis reports before any layout repair, with ideal
-clocks and wires estimated from fan-out. The area includes the SRAM macros.
+The engine was synthesized alone at the slow corner with
+``make synth SYNTH_TOP=rdg_fft_engine SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS=``
+(default build, the parameter defaults ``NUM_LANES = 4`` and
+``FFT_MAX_LOG2 = 10``) and with ``make synth BUILD=layout
+SYNTH_TOP=rdg_fft_engine SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS="NUM_LANES=2
+FFT_MAX_LOG2=9"``. The aligner was synthesized with ``make synth
+SYNTH_TOP=rdg_fft_align SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS=NUM_LANES=4``.
+The following table gives the results. The worst slack is the one that
+synthesis reports before any layout repair, with ideal clocks and wires
+estimated from fan-out. The area includes the SRAM macros.
 
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                301,934          153,680          5,721
-Registers            40,395           20,498           1,009
+Cells                306,140          156,035          5,680
+Registers            40,467           20,534           1,009
 SRAM macros          120              60               2
-Area                 19.89 mm2        9.98 mm2         0.40 mm2
-Worst slack          -0.94 ns         -0.87 ns         +0.87 ns       missed by the engine
-Layout estimate      -1.34 ns         -0.87 ns         +0.30 ns       missed by the engine
+Area                 19.94 mm2        10.01 mm2        0.40 mm2
+Worst slack          -2.98 ns         -0.56 ns         +0.94 ns       missed by the engine
+Layout estimate      -2.98 ns         -0.94 ns         +0.37 ns       missed by the engine
 ==================== ================ ================ ============== ====================
 
-The latest path of both engine builds runs from ``i_rst_n`` to the input beat
-counter of the control. The synchronous reset enters with the port delay of
-the constraints (40% of the period) and then fans out to every control
-register of the lanes. The timing of the engine is not closed, and the engine
-has not been placed and routed.
+In the default build the latest path runs from the start register of the
+engine to the count bit of a stage control register. It passes the start
+multiplexer of the stage step counter, the counter increment and the
+comparison with the pass length, and the start register drives the control of
+every stage and the output buffer. In the layout build the latest
+path runs from ``i_rst_n`` to the input beat counter of the control. The
+synchronous reset enters with the port delay of the constraints (40% of the
+period) and then fans out to every control register of the lanes. Neither
+path lies in the datapath. The timing of the engine is not closed, and the
+engine has not been placed and routed.

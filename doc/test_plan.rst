@@ -32,6 +32,12 @@ Watchdog            Fails the test after ``+MAX_CYCLES`` clock cycles (200,000 u
                     set)
 =================== ==================================================================
 
+The testbench builds the default build from ``dv/tb/tb.f``. The file lists
+``dv/tb/tb_noopt.f`` and ``dv/tb/tb_layout.f`` define ``RDG_BUILD_NOOPT`` or
+``RDG_BUILD_LAYOUT``, which set the parameters of ``rdg_top``, the expected
+``BUILD`` value and the build options of the job and migration models, and
+read the file list of that build.
+
 A second top, ``tb_model``, runs the migration model alone. It checks the
 model against its own definitions (FFT stages against a float DFT, sine and
 cosine, per-job constants, detection level) and against the float64 migration
@@ -67,7 +73,14 @@ the slot table of the acquisition model, the frame rules and the four passes,
 and predicts M1, M2 and M3 in the tile format, the accumulator, the B-mode and
 complex images, the status word, the saturation counters and the slot states.
 It computes every table from its formula (twiddles, quarter-wave sine, log
-table) and never reads a generated ROM. The scoreboard accepts a queue of
+table) and never reads a generated ROM. Every right shift of the FFT engine
+and the aligner (butterfly, twiddle product, normalization, input alignment
+and the pass-4 alignment to ``OUT_EXP``) rounds half to even, and the shifts
+of the other units round half up, as their documents state. Without the
+compounder each angle with ``CPLX_EN`` writes its pass-4 rows unchanged as
+its complex image. The slot table carries the discard flag: a slot released
+while FILLING stays FILLING, becomes FREE at its outcome, and counts only a
+damaged outcome. The scoreboard accepts a queue of
 values per address, so scratch A holds M1 and then M3, and an accumulator can
 be written by every angle of a frame. The model's readings of the documents
 are listed in the following table.
@@ -92,7 +105,12 @@ Float reference of the migration            ``stolt_float.migrate``, which uses 
 ========
 
 The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
-following table gives what each one checks. Tests marked *known issue* in the
+long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
+does not read, because it reads only ``dv/units/*/tests.list`` and
+``dv/tests/*.list``. No make target runs the long list yet, so each of its
+lines is run by hand with the simulator from the repository root. On 8
+cores ``make test`` took 111 seconds with every unit and top-level list. The
+following table gives what each test checks. Tests marked *known issue* in the
 list fail for the reason given on their line.
 
 ======================= ===============================================================
@@ -160,10 +178,25 @@ job_overranged          Every sample overranged after 16 blanked samples: header
                         then an exact job
 job_reset               Reset in pass 3, an APB read in the first cycle after it, reset
                         values, then a clean job from a new acquisition
-throughput_single_long  One angle at 64 x 512 into 128 x 512 in the throughput mode,
-                        against the 90,000-cycle target, every output checked
-throughput_middle_long  The middle angle of a three-angle frame at 64 x 512 with an
-                        acquisition recorded during it
+job_strobe_stop         The frame strobe stops for 64 instants in a record that a queued
+                        job waits for: the slot becomes DAMAGED within 512 cycles of the
+                        stop, the job's status write is presented within
+                        ``JOB_END_BOUND`` of that, ERR_DAMAGED, then a clean record and
+                        job after the port resynchronizes
+job_discard             Two-slot ring. A descriptor fails its checks while its record is
+                        FILLING, the next job releases that slot as stale, the slot never
+                        shows FILLED and drains to FREE, and the next acquisition takes
+                        it without a drop
+job_bfp_step            Two one-angle frames of one scene at amplitudes within 2% that
+                        straddle a step of the pass-3 exponent, found by bisection on the
+                        model. Both images are exact, and the mean B-mode change between
+                        the frames is within 2 levels of the change that the amplitude
+                        ratio gives
+noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
+                        ``job_frame_3``, in which every angle writes its own complex image
+                        and no accumulator is touched
+layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3`` and
+                        ``job_desc_checks``
 ======================= ===============================================================
 
 3.1 Accuracy of the specified arithmetic
@@ -175,26 +208,22 @@ record. The records and reference images are written by
 ``dv/py/gen_mig_cases.py`` on the register-encoded geometry (ARRAY_PITCH 5033,
 ADC_RATE 19531, 1,540 m/s, DEMOD 16384, full band). ``OUT_EXP`` is chosen so
 that the image peak fills 15 bits. The figures in the following table were
-printed by these tests under ``make test``.
+printed by these tests under ``make test``, with the FFT shifts rounding half
+to even.
 
 =============== ====== ================ ================ ====================
 Case            Angle  Worst pixel      RMS error        Worst peak offset
                        below peak       below peak       against float
 =============== ====== ================ ================ ====================
-mig_points_0    0      50.9 dB          75.7 dB          0 pixel
-mig_points_10   10     51.3 dB          74.8 dB          0 pixel
-mig_speckle_0   0      42.6 dB          68.8 dB          no point targets
-mig_speckle_10  10     42.8 dB          66.9 dB          no point targets
+mig_points_0    0      64.9 dB          79.9 dB          0 pixel
+mig_points_10   10     66.8 dB          77.9 dB          0 pixel
+mig_speckle_0   0      62.8 dB          72.7 dB          no point targets
+mig_speckle_10  10     59.9 dB          70.4 dB          no point targets
 =============== ====== ================ ================ ====================
 
-Every point peak lands on the float model's pixel, but the worst pixel error
-misses the 60 dB target in all four cases. The error is concentrated in depth
-rows 0 and N/2. It comes from the half-up rounding of the butterfly shifts,
-which adds a bias of a quarter LSB per shifted stage, and the bias adds up
-coherently in those rows. With round-half-even in the butterflies, tried on a
-copy of the model outside the repository, the same cases reach 64.9, 60.4
-(speckle at 10 degrees) and 62.8 dB. The tests stay in the list as known
-issues until the FFT arithmetic changes or the target is restated.
+Every point peak lands on the float model's pixel. Three cases meet the
+60 dB target, and ``mig_speckle_10`` misses it by 0.1 dB, so it stays in the
+list as a known issue. Where its worst pixel lies has not been analysed.
 
 ``dv/py/gen_cases.py`` checks the float model of ``fkmig.py`` itself: point
 targets at -10, 0 and +10 degrees and their compounded image peak within one
@@ -257,14 +286,21 @@ The following gaps remain in this plan.
 * The tests listed with a known issue fail for the reasons in the following
   table.
 * Jobs run only at L = 64 in the default CI tests and at L = 512 in the long
-  throughput tests. Lengths between, the layout build and the build without
-  options are not run at the top level.
+  throughput tests. Lengths between are not run. The build without options
+  and the layout build run three and four tests each, at L = 64.
 * Channel repair and impulse clipping are not modelled, and no test plants
   dead, hot or impulsive channels.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
-* ``JOB_END_BOUND`` is not measured at the top level. The error tests check
-  the outcome and the registers, not the cycle of the status write.
+* ``JOB_END_BOUND`` is measured at the top level only by ``job_strobe_stop``,
+  for a job ended by pairing. The other error tests check the outcome and the
+  registers, not the cycle of the status write.
+* The interface states that a slot becomes DAMAGED "at once" after lost
+  sync, without a cycle count. The 512-cycle bound of ``job_strobe_stop`` is
+  the test's own, half the duration of a 64-sample record.
+* A slot released while FILLING is not checked for completeness, because
+  whether the writer goes on writing a discarded record is not specified. The
+  writes that do occur are checked.
 * The status CYCLES field and JOB_CYCLES are read but only checked against
   the throughput targets.
 * The random reset option is applied by named tests only (``apb_reset``,
@@ -274,25 +310,25 @@ The following gaps remain in this plan.
   placed before the point from which the model replays.
 * Per-channel counters are read for three random channels per check, not all 64.
 
-The known issues of the job path are listed in the following table.
+The known issues are listed in the following table.
 
 ======================== =============================================================
 Test                     Failure
 ======================== =============================================================
-model_acc_*              Worst pixel error 42.6 to 51.3 dB below peak, target 60 dB
+model_acc_speckle_10     Worst pixel error 59.9 dB below peak, target 60 dB
                          (section 3.1)
-reg_det_reset            DET_GAIN and DET_RANGE read 0 after reset, the compounder
-                         arithmetic gives 0xFAF7 and 0x1996
 job_evanescent           The job is still in pass 3 after 60,000 cycles (STATUS
                          0x31), so no status is written
-job_resync               The acquisition recorded during the job is abandoned: its
-                         slot becomes DAMAGED, the rest of the record and the header
-                         are never written, and its job ends with ERR_DAMAGED. The
-                         same happens without the short frame
-throughput_middle_long   The middle angle takes 104,722 cycles against the 90,000
-                         target, and the acquisition during it is abandoned as in
-                         job_resync
+noopt_*                  ``rtl/rdg_noopt.f`` leaves out ``rdg_comp_quad``,
+                         ``rdg_comp_pack`` and ``rdg_comp_wr``, which
+                         ``rdg_img_out`` instantiates, so the build does not
+                         elaborate. With those three files added on a copy of the
+                         list outside the repository, all three tests passed
+throughput_middle_long   The middle angle takes 106,308 cycles against the 90,000
+                         target
 ======================== =============================================================
 
-The long throughput test ``throughput_single_long`` measured 69,524 cycles
-for one angle at 64 x 512, within the 90,000-cycle target.
+The long throughput test ``throughput_single_long`` measured 69,423 cycles
+for one angle at 64 x 512, within the 90,000-cycle target. No make target
+runs the long list, so both long figures were printed by its tests run
+through ``tools/run_tests.sh`` on a copy of the tree that listed them.

@@ -135,11 +135,13 @@ of its descriptor entry, ``DESC_BASE + 128 index + 96``. The status word is in
 bytes 16 to 23 of the beat, the strobes are ``0x00FF0000`` and the other
 bytes are 0. The address is presented one cycle after the status word is
 formed and the data after the address is accepted. ``CYCLES`` is the count
-from the end of the descriptor fetch to the cycle in which the word is formed,
-which is one cycle before the address is presented.
+from the cycle in which the job becomes the running job (its checks are done
+and the job before it has ended, so a descriptor prefetched during pass 4 is
+not charged for the wait) to the cycle in which the word is formed, which is
+one cycle before the address is presented.
 
 When the write response arrives, ``LAST_STATUS`` takes the word,
-``JOB_CYCLES`` takes the count from the end of the fetch to the response, the
+``JOB_CYCLES`` takes the count from the same start to the response, the
 JOB_DONE or JOB_ERR event is raised by the code of the word, and the
 DESC_EMPTY event is raised if no descriptor is waiting or being fetched and
 ``DESC_HEAD`` equals ``DESC_TAIL``. The events reach the register file one

@@ -272,7 +272,9 @@ FFT_SCHED_P1     0x090 RW      0x3FE        [9:0] stage shifts of pass 1
 FFT_SCHED_P2     0x094 RW      0x3FE        [9:0] stage shifts of pass 2
 FFT_SCHED_P3     0x098 RW      0x3FE        [9:0] stage shifts of pass 3
 FFT_SCHED_P4     0x09C RW      0x3FE        [9:0] stage shifts of pass 4
-JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job
+JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job, from the
+                                            job becoming the running job to its status
+                                            write response
 LAST_STATUS_LO   0x0A8 RO      0            last status word, bits 31:0
 LAST_STATUS_HI   0x0AC RO      0            last status word, bits 63:32
 FATAL_STATUS     0x0B0 RO      0            [7:0] fatal code, [28:16] descriptor index
@@ -562,7 +564,7 @@ Bits    Field
 11      SAT, a saturation counter of the job's units was incremented
 15:12   reserved, 0
 31:16   ACQ_NUM of the descriptor
-63:32   CYCLES from the end of the descriptor fetch to the status write
+63:32   CYCLES from the job becoming the running job to the status write
 ======= ================================================================
 
 6.5 Status codes

@@ -232,7 +232,6 @@ module rdg_seq
   // next fetch, which is not allowed while one is waiting.
   logic                  take;
   logic                  pend_valid_r;
-  logic [   STAMP_W-1:0] pend_stamp_r;
   logic                  fatal_pend_r;
   logic [DESC_IDX_W-1:0] fatal_pend_index_r;
   logic                  stop_fatal_fetch;
@@ -244,13 +243,9 @@ module rdg_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pend_valid_r       <= 1'b0;
-      pend_stamp_r       <= '0;
       fatal_pend_r       <= 1'b0;
       fatal_pend_index_r <= '0;
     end else begin
-      if (fetch_valid) begin
-        pend_stamp_r <= now_r;
-      end
       if (check_valid) begin
         pend_valid_r <= 1'b1;
       end else if (take) begin
@@ -300,7 +295,7 @@ module rdg_seq
       job_check_r <= check_result;
       job_index_r <= fetch_index;
       job_entry_r <= fetch_entry;
-      job_stamp_r <= pend_stamp_r;
+      job_stamp_r <= now_r;
       job_geom_r  <= i_geom_cfg;
     end
   end

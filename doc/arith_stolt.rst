@@ -129,7 +129,7 @@ Pass 1 also advances every channel by ``L/2`` samples, half the record, and
 the Stolt interpolator multiplies each output by ``e^(-j 2 pi F_src L / (2N))``
 at the fractional source frequency, which removes that advance exactly. The
 interpolation then works on a spectrum whose phase turns by at most
-``180 L / N`` degrees per bin rather than ``360 L / N`` (section 10).
+``180 L / N`` degrees per bin rather than ``360 L / N`` (section 11).
 
 3. Registers
 ============
@@ -264,8 +264,8 @@ o_share_cos, _sin   out 20, 20         ``(C, S)`` of section 4.2
 
 The unit computes 1 element per lane per cycle. An element accepted at the
 input is offered at the output 15 cycles later when nothing stalls. The NCO
-sets up its lane bases in the three cycles after ``i_start``, so the first
-input beat is accepted in the fourth cycle. A shared
+sets up its lane bases in the eight cycles after ``i_start``, so the first
+input beat is accepted in the ninth cycle. A shared
 request returns its result 8 cycles later. A shared request made while
 a pass is running is ignored, and an assertion flags it.
 
@@ -489,14 +489,25 @@ i_rcp_recip         in  26
 The computation takes at most 300 cycles (``job_const_random`` in the Stolt
 unit tests measures 261).
 
-9. Saturation
-=============
+9. Implementation
+=================
+
+Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
+forms narrow partial products in one register stage, reduces them with an
+addend to two carry-save vectors in the next and propagates the carry over
+one further stage per chunk of about 20 bits. The square root and the
+reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
+two halves, which the line queue and the free-running set-up registers allow.
+None of this changes the arithmetic of sections 4 to 8.
+
+10. Saturation
+==============
 
 The steering unit counts the components saturated by its rotator into
 CNT_STEER_SAT. The Stolt interpolator and the sign stage count theirs into
 CNT_STOLT_SAT. No other step of these units can overflow.
 
-10. Interpolation with a full-length record
+11. Interpolation with a full-length record
 ===========================================
 
 An echo at sample ``n0`` of the record turns the phase of its spectrum by
@@ -538,7 +549,7 @@ target. A record with ``L <= N/2`` keeps every turn below 90 degrees with the
 centred origin and is the recommended setting when accuracy matters more than
 depth.
 
-11. Limitations
+12. Limitations
 ===============
 
 * The steering advance of pass 1 is circular. The first ``63 rho
@@ -556,10 +567,9 @@ depth.
   error of ``sin(theta)`` and of the steering ramp, and the per-job constant
   test compares the steering terms against the float values as absolute
   errors of the sine for that reason.
-* ``rdg_stolt`` does not yet meet the 12.5 ns clock at the slow corner in
-  synthesis. The failing paths are the partial products of the multipliers of
-  the interpolation weight, the obliquity weight, ``a Fo^2`` and ``m^2 B``,
-  and the source-row compare. Computing ``a Fo^2`` by exact forward
-  differences over the positions, forming ``m^2 B`` once per column at the
-  strip start and narrowing the interpolation operands would remove them.
-  The steering unit and the per-job constant datapath meet the clock.
+* The timing margin of ``rdg_stolt`` is small. Synthesis at the slow
+  corner meets the 12.5 ns clock with almost no slack (``make synth`` with
+  ``SYNTH_TOP=rdg_stolt`` and a file list of the common, macro and Stolt
+  lists), and the closest paths are the partial products of the obliquity
+  multiply-add. The steering unit and the per-job constant datapath meet it
+  with more margin. No routed layout of these units has been made.

@@ -60,5 +60,8 @@ rtl/seq/rdg_desc_fetch.sv
 rtl/seq/rdg_desc_check.sv
 rtl/seq/rdg_pairing.sv
 rtl/seq/rdg_seq.sv
+rtl/comp/rdg_comp_quad.sv
+rtl/comp/rdg_comp_pack.sv
+rtl/comp/rdg_comp_wr.sv
 rtl/comp/rdg_img_out.sv
 rtl/rdg_top.sv

@@ -54,17 +54,26 @@ run_row() {
   tree=$MUTANT_OUT_DIR/$id
   mkdir -p "$tree"
   tar -C "$MUTANT_ROOT" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
+  # A line that moved since the draw is found again as the nearest line with
+  # the same text, so edits elsewhere in the file do not drop its row.
   if ! OLD="$old" NEW="$new" awk -v n="$line" '
-      NR == n {
+      function body(s) { sub(/^[[:space:]]*/, "", s); sub(/[[:space:]]+$/, "", s); return s }
+      NR == FNR {
+        if (body($0) == ENVIRON["OLD"]) {
+          d = (FNR > n) ? FNR - n : n - FNR
+          if (best == "" || d < best) { best = d; target = FNR }
+        }
+        next
+      }
+      FNR == target {
         match($0, /^[[:space:]]*/)
-        indent = substr($0, 1, RLENGTH)
-        text = substr($0, RLENGTH + 1)
-        sub(/[[:space:]]+$/, "", text)
-        if (text == ENVIRON["OLD"]) { print indent ENVIRON["NEW"]; found = 1; next }
+        print substr($0, 1, RLENGTH) ENVIRON["NEW"]
+        found = 1
+        next
       }
       { print }
-      END { exit !found }' "$tree/$file" > "$tree/$file.mutant"; then
-    verdict="not run (line $line of $file no longer matches)"
+      END { exit !found }' "$tree/$file" "$tree/$file" > "$tree/$file.mutant"; then
+    verdict="not run (the text of line $line is gone from $file)"
   else
     mv "$tree/$file.mutant" "$tree/$file"
     case $(run_test "$tree" "$unit" "$test" "$MUTANT_OUT_DIR/$id.log") in

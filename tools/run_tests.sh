@@ -18,7 +18,10 @@ command -v poppy >/dev/null || { echo "error: simulator 'poppy' is not on PATH";
 # Test lists
 # -----------------------------------------------------------------------------
 shopt -s nullglob
-if [ -n "${1:-}" ]; then
+if [[ ${1:-} == *.list ]]; then
+  lists=("$1")
+  [ -f "${lists[0]}" ] || { echo "error: ${lists[0]} is missing"; exit 1; }
+elif [ -n "${1:-}" ]; then
   lists=("dv/units/$1/tests.list")
   [ -f "${lists[0]}" ] || { echo "error: ${lists[0]} is missing"; exit 1; }
 else

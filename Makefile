@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test elab synth mutants mutant-units clean
+.PHONY: all lint test test-long elab synth mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -63,6 +63,10 @@ lint-%:
 test:
 	python3 scripts/regmap.py --check
 	TEST_OUT=$(OUT)/test $(TEST_RUN) $(UNIT)
+
+# Long runs (throughput at 64 x 512), outside CI
+test-long:
+	TEST_OUT=$(OUT)/test-long $(TEST_RUN) dv/tests/long/top_long.list
 
 # -----------------------------------------------------------------------------
 # Elaboration check

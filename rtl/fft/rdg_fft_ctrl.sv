@@ -59,8 +59,12 @@ module rdg_fft_ctrl
   logic        [MAX_LOG2-1:0] entry_sel_r;
   logic        [MAX_LOG2-1:0] shift_mask_r;
   step_t                      total_r;
+  step_t                      last_r;
   step_t                      in_count_r;
   step_t                      push_count_r;
+  logic                       push_r;
+  logic                       push_open_r;
+  logic                       push_final;
   step_t                      out_count_r;
   logic                       out_real_r;
   step_t                      stage_count_r[MAX_LOG2];
@@ -96,6 +100,33 @@ module rdg_fft_ctrl
     return (count >= 0) && (count < total);
   endfunction
 
+  // Same as in_pass(count + 1, last + 1), without the increment ahead of the
+  // compare
+  function automatic logic next_in_pass(step_t count, step_t last);
+    return ((count >= 0) || (count == -1)) && (count < last);
+  endfunction
+
+  // Fill and rotation controls of stage t for a step count. The caller sets
+  // the shift and count fields.
+  function automatic stage_ctrl_t stage_ctrl(int t, step_t count, logic [LOG2_N_W-1:0] log2_n,
+                                             logic inverse);
+    stage_ctrl_t ctrl;
+    int          r;
+    int          phase_bit;
+    logic        rotate;
+    r         = MAX_LOG2 - t;
+    phase_bit = r - 1 + LOG2_I;
+    ctrl      = '0;
+    ctrl.fill = !count[phase_bit];
+    rotate    = 1'b0;
+    if ((r % 2 == 1) && (r < MAX_LOG2)) begin
+      rotate = count[phase_bit] && count[phase_bit+1] && (r < int'(log2_n));
+    end
+    ctrl.rotate_neg = rotate && !inverse;
+    ctrl.rotate_pos = rotate && inverse;
+    return ctrl;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Pass configuration
   // ---------------------------------------------------------------------------
@@ -117,6 +148,7 @@ module rdg_fft_ctrl
       entry_sel_r  <= '0;
       shift_mask_r <= '0;
       total_r      <= '0;
+      last_r       <= -1;
     end else if (i_start) begin
       log2_n_r     <= i_log2_n;
       inverse_r    <= i_inverse;
@@ -124,6 +156,7 @@ module rdg_fft_ctrl
       entry_sel_r  <= MAX_LOG2'(1) << start_entry;
       shift_mask_r <= start_mask;
       total_r      <= start_total;
+      last_r       <= start_total - 1;
     end
   end
 
@@ -139,7 +172,7 @@ module rdg_fft_ctrl
     if (i_start || i_flush) begin
       out_real_nxt = 1'b0;
     end else if (step) begin
-      out_real_nxt = in_pass(out_count_r + 1, total_r);
+      out_real_nxt = next_in_pass(out_count_r, last_r);
     end else begin
       out_real_nxt = out_real_r;
     end
@@ -175,12 +208,12 @@ module rdg_fft_ctrl
         end
       end
       ST_FEED: begin
-        if (step && (in_count_r == total_r - 1)) begin
+        if (step && (in_count_r == last_r)) begin
           state_nxt = ST_DRAIN;
         end
       end
       ST_DRAIN: begin
-        if (step && out_real_r && (out_count_r == total_r - 1)) begin
+        if (step && out_real_r && (out_count_r == last_r)) begin
           state_nxt = ST_FINISH;
         end
       end
@@ -209,13 +242,26 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   // Beat counters
   // ---------------------------------------------------------------------------
+  // The push counter runs one cycle behind i_push, so the input handshake
+  // only reaches an enable. The open flag is exact, from the lagging count
+  // and the push it has not yet counted.
+  assign push_final = (push_count_r + step_t'(push_r)) == last_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      push_r       <= 1'b0;
       push_count_r <= '0;
+      push_open_r  <= 1'b0;
     end else if (i_start) begin
+      push_r       <= 1'b0;
       push_count_r <= '0;
-    end else if (i_push) begin
-      push_count_r <= push_count_r + 1;
+      push_open_r  <= 1'b1;
+    end else begin
+      push_r       <= i_push;
+      push_count_r <= push_count_r + step_t'(push_r);
+      if (i_push && push_final) begin
+        push_open_r <= 1'b0;
+      end
     end
   end
 
@@ -243,40 +289,35 @@ module rdg_fft_ctrl
   // Stage counters and controls
   // ---------------------------------------------------------------------------
   for (genvar t = 0; t < MAX_LOG2; t++) begin : g_stage
-    localparam int R = MAX_LOG2 - t;
-    localparam int PHASE_BIT = R - 1 + LOG2_I;
     localparam int DELAY = stage_delay(MAX_LOG2, INTERLEAVE, t);
 
-    step_t                      count_nxt;
-    stage_ctrl_t                ctrl_nxt;
-    logic        [LOG2_N_W-1:0] log2_n_use;
-    logic                       inverse_use;
-    logic        [ ENTRY_W-1:0] entry_use;
-    logic                       rotate;
+    step_t       count_start;
+    step_t       count_step;
+    step_t       count_nxt;
+    stage_ctrl_t ctrl_start;
+    stage_ctrl_t ctrl_step;
+    stage_ctrl_t ctrl_nxt;
 
-    assign log2_n_use  = i_start ? i_log2_n : log2_n_r;
-    assign inverse_use = i_start ? i_inverse : inverse_r;
-    assign entry_use   = i_start ? start_entry : entry_r;
+    // Start and step values are formed apart and chosen last, so the start
+    // pulse, which reaches every stage, only drives the final multiplexer
+    assign count_start = stage_start(start_entry, t);
+    assign count_step  = stage_count_r[t] + 1;
 
     always_comb begin
-      if (i_start) begin
-        count_nxt = stage_start(start_entry, t);
-      end else begin
-        count_nxt = stage_count_r[t] + 1;
-      end
-      ctrl_nxt.fill = !count_nxt[PHASE_BIT];
-      ctrl_nxt.shift = i_start ? start_mask[t] : shift_mask_r[t];
+      ctrl_start = stage_ctrl(t, count_start, i_log2_n, i_inverse);
+      ctrl_start.shift = start_mask[t];
+      // Every stage from the entry on starts before the first beat reaches it
+      ctrl_start.count = 1'b0;
+
+      ctrl_step = stage_ctrl(t, count_step, log2_n_r, inverse_r);
+      ctrl_step.shift = shift_mask_r[t];
       // Stages ahead of the entry stage still step on the input data, so they
       // must not count saturations
-      ctrl_nxt.count = in_pass(count_nxt, i_start ? start_total : total_r) &&
-          (t >= int'(entry_use));
-      rotate = 1'b0;
-      if ((R % 2 == 1) && (R < MAX_LOG2)) begin
-        rotate = count_nxt[PHASE_BIT] && count_nxt[PHASE_BIT+1] && (R < int'(log2_n_use));
-      end
-      ctrl_nxt.rotate_neg = rotate && !inverse_use;
-      ctrl_nxt.rotate_pos = rotate && inverse_use;
+      ctrl_step.count = next_in_pass(stage_count_r[t], last_r) && (t >= int'(entry_r));
     end
+
+    assign count_nxt = i_start ? count_start : count_step;
+    assign ctrl_nxt  = i_start ? ctrl_start : ctrl_step;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -287,6 +328,11 @@ module rdg_fft_ctrl
         stage_ctrl_r[t]  <= ctrl_nxt;
       end
     end
+
+    a_start_before_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_start && (t >= int'(start_entry)) |-> (count_start < 0))
+    else $error("%m: stage %0d starts inside the pass", t);
 
     // Delay line address
     always_ff @(posedge i_clk) begin
@@ -425,7 +471,7 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_accept     = (state_r == ST_FEED) && (push_count_r < total_r);
+  assign o_accept     = (state_r == ST_FEED) && push_open_r;
   assign o_pop        = step && (state_r == ST_FEED);
   assign o_step       = step;
   assign o_entry_sel  = entry_sel_r;

@@ -456,6 +456,11 @@ img_out_*                   The output unit with rows, no image, an error, stop,
                             reset, two lanes and a random start
 =========================== ================================================================
 
-Line and branch coverage has not been measured for this unit. The
-testbench also builds and runs under Verilator (``--binary --timing``), which
-was tried on two of the tests but is not part of ``make test``.
+The testbench also builds and runs under Verilator (``--binary --timing
+--assert``). All tests of the list were run once that way by hand with
+``--coverage-line``, which no make target does yet. Every line and branch of
+the unit's modules was reached except the unreachable ``default`` of the two
+state machines and three early ``return`` lines of the saturation and
+shift functions of ``rdg_compounder``. Verilator counts those three as not
+reached, although each is taken by every sum that does not clip or by every
+complex image with ``CPLX_SHIFT = 0``, whose values the tests check.

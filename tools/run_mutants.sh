@@ -50,7 +50,7 @@ run_test() {
 # One mutant
 # -----------------------------------------------------------------------------
 run_row() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 tree verdict
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 waiver=$8 tree verdict
   tree=$MUTANT_OUT_DIR/$id
   mkdir -p "$tree"
   tar -C "$MUTANT_ROOT" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
@@ -78,7 +78,7 @@ run_row() {
     mv "$tree/$file.mutant" "$tree/$file"
     case $(run_test "$tree" "$unit" "$test" "$MUTANT_OUT_DIR/$id.log") in
       fail)    verdict="killed" ;;
-      pass)    verdict="survived" ;;
+      pass)    verdict=${waiver:+"survived, waived ($waiver)"}; verdict=${verdict:-survived} ;;
       build)   verdict="not run (build error)" ;;
       timeout) verdict="not run (wall-clock limit)" ;;
       *)       verdict="not run (test $test in no unit test list)" ;;
@@ -96,7 +96,7 @@ export MUTANT_OUT_DIR=$root/$out MUTANT_ROOT=$root TEST_LIMIT=$limit
 rows=$out/rows.txt
 : > "$rows"
 baseline_failed=0
-while IFS=$'\t' read -r id unit file line old new test; do
+while IFS=$'\t' read -r id unit file line old new test waiver; do
   [[ $id =~ ^M[0-9]+$ ]] || continue
   [[ $units == *" $unit "* ]] || continue
   if [ ! -f "$out/baseline_$unit.$test" ]; then
@@ -104,12 +104,12 @@ while IFS=$'\t' read -r id unit file line old new test; do
     echo "$result" > "$out/baseline_$unit.$test"
     [ "$result" = pass ] || { echo "baseline $unit/$test: $result"; baseline_failed=1; }
   fi
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" >> "$rows"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test" "$waiver" >> "$rows"
 done < "$table"
 [ $baseline_failed -eq 0 ] || { echo "error: a test fails without its mutant"; exit 1; }
 [ -s "$rows" ] || { echo "error: no rows for units:$units"; exit 1; }
 
-xargs -0 -n 7 -P "$jobs" bash -c 'run_row "$@"' _ < "$rows"
+xargs -0 -n 8 -P "$jobs" bash -c 'run_row "$@"' _ < "$rows"
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -118,5 +118,6 @@ cat "$out"/*.result
 killed=$(cat "$out"/*.result | grep -c ': killed$' || true)
 survived=$(cat "$out"/*.result | grep -c ': survived$' || true)
 not_run=$(cat "$out"/*.result | grep -c ': not run' || true)
-echo "$killed killed, $survived survived, $not_run not run"
+waived=$(cat "$out"/*.result | grep -c ': survived, waived' || true)
+echo "$killed killed, $survived survived, $waived waived, $not_run not run"
 [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]

@@ -442,7 +442,8 @@ comp_rows_1024
 comp_saturation             Accumulator saturation against a preloaded full-scale
                             accumulator, pixel and complex image saturation
 comp_random_latency,        Random latency and ready on every channel, stalls on the
-comp_slow_memory            stream
+comp_random_frames,         stream
+comp_slow_memory
 comp_read_*, comp_write_*,  Error responses on accumulator reads and on accumulator and
 comp_image_write_decerr     image writes. In comp_read_error_on_write the read error
                             arrives in the cycle a write-back burst would be loaded

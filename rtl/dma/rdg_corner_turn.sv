@@ -80,7 +80,7 @@ module rdg_corner_turn
   logic                 rd_issue;
   logic                 out_tile_end;
 
-  assign o_in_ready   = !full_r[wr_buf_r];
+  assign o_in_ready   = i_rst_n && !full_r[wr_buf_r];
   assign in_fire      = i_in_valid && o_in_ready;
   assign in_tile_end  = in_fire && (in_count_r == IN_CNT_W'(IN_BEATS - 1));
   assign out_tile_end = rd_issue && (out_count_r == OUT_CNT_W'(OUT_BEATS - 1));
@@ -204,7 +204,7 @@ module rdg_corner_turn
   // at this cycle's pop to keep one beat per cycle with two entries.
   assign out_fire  = o_out_valid && i_out_ready;
   assign occupancy = skid_count_r + 2'(rd_pend_r);
-  assign rd_issue  = full_r[rd_buf_r] && (occupancy <= 2'(1) + 2'(out_fire));
+  assign rd_issue  = i_rst_n && full_r[rd_buf_r] && (occupancy <= 2'(1) + 2'(out_fire));
 
   always_comb begin
     for (int e = 0; e < OUT_ELEMS; e++) begin

@@ -39,7 +39,8 @@ module rdg_dma_rob
   tag_t                 head;
   logic                 head_filled;
   logic                 slot_done;
-  logic                 slot_drop;
+  logic                 drop_all;
+  ptr_t                 pending_r;
 
   assign occupancy     = alloc_ptr_r - drain_ptr_r;
   assign o_alloc_ready = (occupancy != ptr_t'(ROB_SLOTS));
@@ -141,15 +142,19 @@ module rdg_dma_rob
 
   assign o_drain_avail = head_filled && !i_discard;
   assign slot_done     = i_drain && (drain_beat_r == beat_t'(BURST_BEATS - 1));
-  assign slot_drop     = i_discard && head_filled;
+  // On discard every slot is freed at once when no burst is still arriving
+  assign drop_all      = i_discard && (pending_r == '0);
 
   always_comb begin
     filled_nxt = filled_r;
     if (burst_end) begin
       filled_nxt[wr_tag] = 1'b1;
     end
-    if (slot_done || slot_drop) begin
+    if (slot_done) begin
       filled_nxt[head] = 1'b0;
+    end
+    if (drop_all) begin
+      filled_nxt = '0;
     end
   end
 
@@ -157,6 +162,7 @@ module rdg_dma_rob
     if (!i_rst_n) begin
       alloc_ptr_r  <= '0;
       drain_ptr_r  <= '0;
+      pending_r    <= '0;
       filled_r     <= '0;
       drain_beat_r <= '0;
       beat_valid_r <= 1'b0;
@@ -166,10 +172,13 @@ module rdg_dma_rob
       if (i_alloc) begin
         alloc_ptr_r <= alloc_ptr_r + 1'b1;
       end
-      if (slot_done || slot_drop) begin
+      pending_r <= pending_r + ptr_t'(i_alloc) - ptr_t'(burst_end);
+      if (drop_all) begin
+        drain_ptr_r <= alloc_ptr_r;
+      end else if (slot_done) begin
         drain_ptr_r <= drain_ptr_r + 1'b1;
       end
-      if (slot_drop) begin
+      if (drop_all) begin
         drain_beat_r <= '0;
       end else if (i_drain) begin
         drain_beat_r <= drain_beat_r + 1'b1;
@@ -187,7 +196,7 @@ module rdg_dma_rob
       .DEPTH(ROB_DEPTH)
   ) u_ram (
       .i_clk    (i_clk),
-      .i_wr_en  (r_valid_r),
+      .i_wr_en  (r_valid_r && i_rst_n),
       .i_wr_addr({wr_tag, wr_beat}),
       .i_wdata  (r_data_r),
       .i_rd_en  (i_drain),

@@ -312,8 +312,8 @@ module tb_dma
           err_from_rd   = rd_err;
         end
       end
-      // No new burst is presented after an error is reported
-      if (err_seen && cycle > err_cycle + 1) begin
+      // No burst is loaded in or after the cycle that reports an error
+      if (err_seen && cycle > err_cycle) begin
         if (ar_valid && (!ar_valid_q || ar_fire_q)) fail("AR issued after a read error");
         if (aw_valid && (!aw_valid_q || aw_fire_q)) fail("AW issued after a write error");
       end
@@ -344,23 +344,24 @@ module tb_dma
       end
     end
     u_mem.clear(longint'(WR_BASE), longint'(WR_BASE) + longint'(num_lines() * line_len * 4));
-    u_mem.rd_lo  = longint'(RD_BASE);
-    u_mem.rd_hi  = longint'(RD_BASE) + longint'(rows * cols * 4);
-    u_mem.wr_lo  = longint'(WR_BASE);
-    u_mem.wr_hi  = longint'(WR_BASE) + longint'(num_lines() * line_len * 4);
-    cfg_rows     = LEN_W'(rows);
-    cfg_cols     = LEN_W'(cols);
-    cfg_by_col   = by_col[0];
-    cfg_line_len = LEN_W'(line_len);
-    cfg_lines    = LEN_W'(num_lines());
-    exp_strip    = 0;
-    exp_pos      = 0;
-    exp_slot     = 0;
-    beats_seen   = 0;
-    rd_done_seen = 1'b0;
-    wr_done_seen = 1'b0;
-    err_seen     = 1'b0;
-    check_en     = 1'b1;
+    u_mem.rd_pass_first = u_mem.rd_bursts;
+    u_mem.rd_lo         = longint'(RD_BASE);
+    u_mem.rd_hi         = longint'(RD_BASE) + longint'(rows * cols * 4);
+    u_mem.wr_lo         = longint'(WR_BASE);
+    u_mem.wr_hi         = longint'(WR_BASE) + longint'(num_lines() * line_len * 4);
+    cfg_rows            = LEN_W'(rows);
+    cfg_cols            = LEN_W'(cols);
+    cfg_by_col          = by_col[0];
+    cfg_line_len        = LEN_W'(line_len);
+    cfg_lines           = LEN_W'(num_lines());
+    exp_strip           = 0;
+    exp_pos             = 0;
+    exp_slot            = 0;
+    beats_seen          = 0;
+    rd_done_seen        = 1'b0;
+    wr_done_seen        = 1'b0;
+    err_seen            = 1'b0;
+    check_en            = 1'b1;
   endtask
 
   task automatic pulse_start();

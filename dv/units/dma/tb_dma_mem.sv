@@ -44,6 +44,7 @@ module tb_dma_mem
   // ---------------------------------------------------------------------------
   int                      errors = 0;
   int                      rd_bursts = 0;
+  int                      rd_pass_first = 0;
   int                      wr_bursts = 0;
   longint                  cycle = 0;
 
@@ -140,8 +141,9 @@ module tb_dma_mem
         if (b.addr < rd_lo || b.addr + BURST_BYTES > rd_hi) begin
           fail($sformatf("AR addr %h outside the source matrix", i_ar.addr));
         end
-        if (i_ar.id < RD_ID_DMA_BASE || int'(i_ar.id) >= int'(RD_ID_DMA_BASE) + RD_DMA_IDS) begin
-          fail($sformatf("AR id %0d", i_ar.id));
+        // Bursts of a pass take the read IDs in turn
+        if (int'(i_ar.id) != int'(RD_ID_DMA_BASE) + (rd_bursts - rd_pass_first) % RD_DMA_IDS) begin
+          fail($sformatf("AR id %0d on burst %0d of the pass", i_ar.id, rd_bursts - rd_pass_first));
         end
         rd_q[i_ar.id].push_back(b);
         rd_bursts++;

@@ -271,4 +271,15 @@ module rdg_log_rom
     endcase
   end
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  always_comb begin
+    a_value_known :
+    assert ($isunknown(i_index) || !$isunknown(o_value))
+    else $error("%m: no table entry for index %0d", i_index);
+  end
+`endif
+
 endmodule

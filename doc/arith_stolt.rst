@@ -241,26 +241,26 @@ apply.
 follows the engine's conventions. The configuration inputs are stable from
 ``i_start`` to ``o_done``.
 
-=================== === ============== =================================================
-Port                Dir Width          Meaning
-=================== === ============== =================================================
-i_clk, i_rst_n      in  1              Clock, synchronous active-low reset
-i_start             in  1              Pass start pulse
-i_pass              in  pass_e         PASS_AXIAL or PASS_INV_LAT
-i_const             in  job_const_t    Per-job constants (section 8)
-i_flush             in  1              Clears all control state in one cycle
-o_done              out 1              One-cycle pulse when the last element has left
-i_valid, o_ready    in, out 1          Input handshake
-i_data              in  NUM_LANES x 32 One ``cplx16_t`` per lane
-i_strip, i_line     in  6, 4           Strip and lane-0 line of the beat
-i_pos, i_last       in  10, 1          Position and last beat of the strip
-o_valid, i_ready    out, in 1          Output handshake, same fields as the input
-o_sat_inc           out 4              Saturated components in this cycle
-i_share_valid       in  1              Shared sine and cosine request (idle only)
-i_share_phase       in  32             Phase of the request
-o_share_valid       out 1              Result valid, a fixed latency later
-o_share_cos, _sin   out 20, 20         ``(C, S)`` of section 4.2
-=================== === ============== =================================================
+=================== ======= ============== =================================================
+Port                Dir     Width          Meaning
+=================== ======= ============== =================================================
+i_clk, i_rst_n      in      1              Clock, synchronous active-low reset
+i_start             in      1              Pass start pulse
+i_pass              in      pass_e         PASS_AXIAL or PASS_INV_LAT
+i_const             in      job_const_t    Per-job constants (section 8)
+i_flush             in      1              Clears all control state in one cycle
+o_done              out     1              One-cycle pulse when the last element has left
+i_valid, o_ready    in, out 1              Input handshake
+i_data              in      NUM_LANES x 32 One ``cplx16_t`` per lane
+i_strip, i_line     in      6, 4           Strip and lane-0 line of the beat
+i_pos, i_last       in      10, 1          Position and last beat of the strip
+o_valid, i_ready    out, in 1              Output handshake, same fields as the input
+o_sat_inc           out     4              Saturated components in this cycle
+i_share_valid       in      1              Shared sine and cosine request (idle only)
+i_share_phase       in      32             Phase of the request
+o_share_valid       out     1              Result valid, a fixed latency later
+o_share_cos, _sin   out     20, 20         ``(C, S)`` of section 4.2
+=================== ======= ============== =================================================
 
 The unit computes 1 element per lane per cycle. An element accepted at the
 input is offered at the output 15 cycles later when nothing stalls. The NCO
@@ -337,6 +337,13 @@ slot-minor). Two rules keep one buffer enough.
   whose bins are all invalid (an entirely evanescent column, or one pushed off
   the band window) streams zeros at once and never holds back the load.
 
+Because invalid outputs never wait, the interpolation can finish strips, and
+even the whole pass, before they are loaded. A beat of a strip whose reads
+have all been issued is always accepted, and the pass ends only when the last
+output has left and the last input beat has been written. Test
+``stolt_dead_slow_input`` of ``make test`` runs a pass in which no bin is valid
+and the input is slower than the output.
+
 An assertion checks that ``j0`` never decreases along ``k`` for valid bins of
 a column. The unit computes 1 output per lane per cycle. An output position
 is offered at the output 84 cycles after it is issued when nothing stalls. A
@@ -351,24 +358,24 @@ beats (test ``stolt_full_size`` of ``make test``).
 ``rdg_stolt`` has the ports in the following table, with the element stream
 and per-pass control of the engine.
 
-=================== === ============== =================================================
-Port                Dir Width          Meaning
-=================== === ============== =================================================
-i_clk, i_rst_n      in  1              Clock, synchronous active-low reset
-i_start             in  1              Pass start pulse
-i_const             in  job_const_t    Per-job constants (section 8)
-i_flush             in  1              Clears all control state in one cycle
-o_done              out 1              One-cycle pulse when the last output has left
-i_valid, o_ready    in, out 1          Input element stream (M2 columns)
-i_data ... i_last   in                 As the engine stream
-o_valid, i_ready    out, in 1          Output element stream to the FFT lanes
-o_data ... o_last   out                As the engine stream
-o_sat_inc           out 4              Saturated components in this cycle
-i_share_valid       in  1              Shared reciprocal request (idle only)
-i_share_mant        in  25             ``M``, ``2^24 <= M < 2^25``
-o_share_valid       out 1              Result valid, a fixed latency later
-o_share_recip       out 26             ``Y = floor(2^49 / M)``
-=================== === ============== =================================================
+=================== ======= ============== =================================================
+Port                Dir     Width          Meaning
+=================== ======= ============== =================================================
+i_clk, i_rst_n      in      1              Clock, synchronous active-low reset
+i_start             in      1              Pass start pulse
+i_const             in      job_const_t    Per-job constants (section 8)
+i_flush             in      1              Clears all control state in one cycle
+o_done              out     1              One-cycle pulse when both streams are complete
+i_valid, o_ready    in, out 1              Input element stream (M2 columns)
+i_data ... i_last   in                     As the engine stream
+o_valid, i_ready    out, in 1              Output element stream to the FFT lanes
+o_data ... o_last   out                    As the engine stream
+o_sat_inc           out     4              Saturated components in this cycle
+i_share_valid       in      1              Shared reciprocal request (idle only)
+i_share_mant        in      25             ``M``, ``2^24 <= M < 2^25``
+o_share_valid       out     1              Result valid, a fixed latency later
+o_share_recip       out     26             ``Y = floor(2^49 / M)``
+=================== ======= ============== =================================================
 
 7.6 Sign stage
 --------------
@@ -419,35 +426,36 @@ otherwise, and returns ``Y = floor(2^49 / M)`` and ``e``, so that ``1/x``
 is about ``Y 2^-(25+e)``. The steps run in the order of the following table,
 one at a time. ``N = 2^n`` with ``n = max(6, ceil(log2(L)))``.
 
-==== ================================================ =========================
-Step Operation                                        Meaning
-==== ================================================ =========================
-1    ``(CS, SN) = sincos(ANGLE << 16)``                cos, sin, 18 frac bits
-2    ``PR = ARRAY_PITCH * ADC_RATE``                   unsigned, 32 bits
-3    ``(YC, eC) = rcp(SOUND_SPEED)``                   ``1/c``
-4    ``RHO = (PR * YC) >> (9 + eC)``                   ``rho``, 32 frac bits
-5    ``D = (RHO * SN) >> 16``                          ``d``, 34 frac bits
-6    ``D0 = L 2^33 - XREF * D``                        ``D0``, 34 frac bits
-7    ``GD = 2 DEMOD - 16384``                          ``g``, 15 frac bits
+==== ==================================================== =========================
+Step Operation                                            Meaning
+==== ==================================================== =========================
+1    ``(CS, SN) = sincos(ANGLE << 16)``                   cos, sin, 18 frac bits
+2    ``PR = ARRAY_PITCH * ADC_RATE``                      unsigned, 32 bits
+3    ``(YC, eC) = rcp(SOUND_SPEED)``                      ``1/c``
+4    ``RHO = (PR * YC) >> (9 + eC)``                      ``rho``, 32 frac bits
+5    ``D = (RHO * SN) >> 16``                             ``d``, 34 frac bits
+6    ``D0 = L 2^33 - XREF * D``                           ``D0``, 34 frac bits
+7    ``GD = 2 DEMOD - 16384``                             ``g``, 15 frac bits
 8    ``p1_inc_step = D >> (n + 2) mod 2^32``
 9    ``p1_inc0 = D0 >> (n + 2) mod 2^32``
 10   ``p1_start_step = (GD * D) >> 17 mod 2^32``
 11   ``p1_start0 = (GD * D0) >> 17 mod 2^32``
-12   ``U = 2^18 + CS + ((SN * SN) >> 18)``             ``1 + cos + sin^2``
+12   ``U = 2^18 + CS + ((SN * SN) >> 18)``                ``1 + cos + sin^2``
 13   ``(YU, eU) = rcp(U)``
-14   ``V = 2^18 + CS``, ``(YV, eV) = rcp(V)``           ``1 + cos``
-15   ``G = 2^19 - CS``, ``(YG, eG) = rcp(G)``           ``2 - cos``
-16   ``(YR, eR) = rcp(RHO)``                           ``1 / rho``
+14   ``V = 2^18 + CS``, ``(YV, eV) = rcp(V)``             ``1 + cos``
+15   ``G = 2^19 - CS``, ``(YG, eG) = rcp(G)``             ``2 - cos``
+16   ``(YR, eR) = rcp(RHO)``                              ``1 / rho``
 17   ``T1 = (YV * YV) >> 24``
 18   ``a = (G * T1) >> (2 eV - 18)``
 19   ``T2 = (YR * YR) >> 25``
 20   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 42)``
 21   ``T3 = (YR * YG) >> 25``
 22   ``p4_slope = (SN * T3) >> (eR + eG - 31) mod 2^32``
-23   ``f_base = (GD << n) >> 7``                        exact
-24   ``row_lo = BAND_LO + 2^(n-1)``, ``row_hi = BAND_HI + 2^(n-1)``
-25   ``rstep = L << (10 - n)``                          exact
-==== ================================================ =========================
+23   ``f_base = (GD << n) >> 7``                          exact
+24   ``row_lo = BAND_LO + 2^(n-1)``,
+     ``row_hi = BAND_HI + 2^(n-1)``
+25   ``rstep = L << (10 - n)``                            exact
+==== ==================================================== =========================
 
 ``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
 of section 1. A ``mod 2^32`` takes the low 32 bits of the two's complement
@@ -461,30 +469,30 @@ result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
 ``i_start`` with the descriptor fields and registers stable, waits for
 ``o_done`` and keeps ``o_const`` stable for the job.
 
-=================== === ============== =================================================
-Port                Dir Width          Meaning
-=================== === ============== =================================================
-i_clk, i_rst_n      in  1              Clock, synchronous active-low reset
-i_start             in  1              Start pulse, steering and Stolt must be idle
-i_flush             in  1              Abandons the computation
-i_angle             in  16             Descriptor ANGLE (signed)
-i_sound_speed       in  16             Descriptor SOUND_SPEED
-i_rec_len           in  11             Descriptor REC_LEN
-i_demod             in  16             Descriptor DEMOD
-i_band_lo, _hi      in  11, 11         Descriptor BAND_LO, BAND_HI (signed)
-i_pitch, i_rate     in  16, 16         ARRAY_PITCH, ADC_RATE
-o_busy              out 1              High from ``i_start`` to ``o_done``
-o_done              out 1              One-cycle pulse, ``o_const`` valid from then on
-o_const             out job_const_t    Results (section 8.1)
-o_sin_valid         out 1              Request to the steering unit's shared port
-o_sin_phase         out 32
-i_sin_valid         in  1
-i_sin_cos, _sin     in  20, 20
-o_rcp_valid         out 1              Request to the Stolt unit's shared port
-o_rcp_mant          out 25
-i_rcp_valid         in  1
-i_rcp_recip         in  26
-=================== === ============== =================================================
+=================== ======= ============== =================================================
+Port                Dir     Width          Meaning
+=================== ======= ============== =================================================
+i_clk, i_rst_n      in      1              Clock, synchronous active-low reset
+i_start             in      1              Start pulse, steering and Stolt must be idle
+i_flush             in      1              Abandons the computation
+i_angle             in      16             Descriptor ANGLE (signed)
+i_sound_speed       in      16             Descriptor SOUND_SPEED
+i_rec_len           in      11             Descriptor REC_LEN
+i_demod             in      16             Descriptor DEMOD
+i_band_lo, _hi      in      11, 11         Descriptor BAND_LO, BAND_HI (signed)
+i_pitch, i_rate     in      16, 16         ARRAY_PITCH, ADC_RATE
+o_busy              out     1              High from ``i_start`` to ``o_done``
+o_done              out     1              One-cycle pulse, ``o_const`` valid from then on
+o_const             out     job_const_t    Results (section 8.1)
+o_sin_valid         out     1              Request to the steering unit's shared port
+o_sin_phase         out     32
+i_sin_valid         in      1
+i_sin_cos, _sin     in      20, 20
+o_rcp_valid         out     1              Request to the Stolt unit's shared port
+o_rcp_mant          out     25
+i_rcp_valid         in      1
+i_rcp_recip         in      26
+=================== ======= ============== =================================================
 
 The computation takes at most 300 cycles (``job_const_random`` in the Stolt
 unit tests measures 261).

@@ -95,16 +95,30 @@ module rdg_stolt
     end
   end
 
+  // The pass ends when its last output beat has left and every input beat has
+  // been loaded. Columns with no valid bin never wait for their samples, so the
+  // output can finish while the input still arrives.
+  logic out_end_r;
+  logic load_end;
+  logic pass_end;
+
+  assign pass_end = active_r && (out_end_r || pop_end) && load_end;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      active_r <= 1'b0;
-      o_done   <= 1'b0;
+      active_r  <= 1'b0;
+      out_end_r <= 1'b0;
+      o_done    <= 1'b0;
     end else begin
-      o_done <= pop_end;
+      o_done <= pass_end && !i_start;
       if (i_start) begin
-        active_r <= 1'b1;
+        active_r  <= 1'b1;
+        out_end_r <= 1'b0;
+      end else if (pass_end) begin
+        active_r  <= 1'b0;
+        out_end_r <= 1'b0;
       end else if (pop_end) begin
-        active_r <= 1'b0;
+        out_end_r <= 1'b1;
       end
     end
   end
@@ -120,9 +134,13 @@ module rdg_stolt
   logic                   load_free;
   logic                   beat;
 
-  assign load_free = (ld_strip_r == rd_strip_r)
+  // A strip whose reads have all been issued is free to load. The read side
+  // passes the load whenever a strip has no valid bin, so the load may trail it
+  // by several strips.
+  assign load_free = (ld_strip_r <= rd_strip_r)
       || ((ld_strip_r == rd_strip_r + STRIP_CNT_W'(1)) && (ld_pos_r < rd_pos_r));
-  assign o_ready = active_r && (ld_strip_r != END_STRIP) && load_free;
+  assign load_end = (ld_strip_r == END_STRIP);
+  assign o_ready = active_r && !load_end && load_free;
   assign beat = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -470,6 +488,9 @@ module rdg_stolt
   a_load_behind_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat |-> (ld_strip_r <= rd_strip_r + STRIP_CNT_W'(1)));
+
+  a_done_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_done |-> load_end);
 
   a_share_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);

@@ -322,6 +322,7 @@ module tb_stolt #(
       "steep": set_case(30.0, 0.974, 16384, -n_points / 4, n_points / 4, n_points);
       "evanescent": set_case(30.0, 0.25, 16384, -n_points / 2, n_points / 4, n_points);
       "lowdemod": set_case(10.0, 0.974, 4096, -n_points / 2, n_points / 2 - 1, n_points);
+      "dead": set_case(0.0, 0.974, 4096, -n_points / 2, -n_points / 2 + 12, n_points);
       default: $fatal(1, "unknown case %s", test_case);
     endcase
     fill_columns(test_case == "steer");
@@ -403,6 +404,11 @@ module tb_stolt #(
     if (test_case == "evanescent" && evanescent_columns == 0) begin
       errors++;
       $error("no entirely evanescent column was exercised");
+    end
+    if (test_case == "dead" && (valid_bins != 0 || evanescent_columns != LAT_SIZE)) begin
+      errors++;
+      $error("%0d valid bins and %0d all-invalid columns, expected none and %0d", valid_bins,
+             evanescent_columns, LAT_SIZE);
     end
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -197,7 +197,9 @@ module rdg_fft_ctrl
     end
   end
 
-  assign step = step_r;
+  // The engine resets this module one cycle after its own reset, so the step
+  // is held low in reset to keep the RAM enables known and quiet
+  assign step = step_r && i_rst_n;
 
   always_comb begin
     state_nxt = state_r;

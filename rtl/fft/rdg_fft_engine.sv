@@ -54,6 +54,8 @@ module rdg_fft_engine
 
   localparam int IN_DEPTH = 2;
 
+  logic                 rst_n_r;
+  logic                 live;
   logic                 start_r;
   pass_e                cfg_pass_r;
   logic  [LOG2_N_W-1:0] cfg_log2_n_r;
@@ -102,6 +104,27 @@ module rdg_fft_engine
   logic        [       SAT_COUNT_W-1:0] obuf_sat;
   logic        [       SAT_COUNT_W-1:0] sat_sum;
   logic        [       SAT_COUNT_W-1:0] sat_count_r;
+  logic                                 obuf_valid;
+  logic                                 obuf_exp_valid;
+  logic        [       ALIGN_SAT_W-1:0] obuf_align_sat;
+  logic                                 done;
+
+  // ---------------------------------------------------------------------------
+  // Reset pipeline
+  // ---------------------------------------------------------------------------
+  // The control of the lanes, the stage counters and the output buffer take
+  // the reset one cycle late, so the port delay of i_rst_n does not meet the
+  // fan-out of its tree. The ports are held off from both, to keep the engine
+  // quiet while the late reset is still under way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rst_n_r <= 1'b0;
+    end else begin
+      rst_n_r <= 1'b1;
+    end
+  end
+
+  assign live = i_rst_n && rst_n_r;
 
   // ---------------------------------------------------------------------------
   // Pass configuration
@@ -148,7 +171,7 @@ module rdg_fft_engine
     end
   end
 
-  assign o_ready = i_rst_n && accept && !in_full;
+  assign o_ready = live && accept && !in_full;
   assign push    = i_valid && o_ready;
 
   rdg_fifo #(
@@ -156,7 +179,7 @@ module rdg_fft_engine
       .DEPTH(IN_DEPTH)
   ) u_in_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_flush),
+      .i_rst_n(rst_n_r && !i_flush),
       .i_push (push),
       .i_wdata(in_word),
       .o_full (in_full),
@@ -181,7 +204,7 @@ module rdg_fft_engine
       .MAX_LOG2 (FFT_MAX_LOG2)
   ) u_ctrl (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_r),
       .i_start         (start_r),
       .i_flush         (i_flush),
       .i_log2_n        (cfg_log2_n_r),
@@ -207,7 +230,7 @@ module rdg_fft_engine
       .o_twiddle       (twiddle),
       .o_tw_count      (tw_count),
       .o_wr_en         (wr_en),
-      .o_done          (o_done)
+      .o_done          (done)
   );
 
   // ---------------------------------------------------------------------------
@@ -219,7 +242,7 @@ module rdg_fft_engine
         .INTERLEAVE(INTERLEAVE)
     ) u_lane (
         .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
+        .i_rst_n     (rst_n_r),
         .i_step      (step),
         .i_entry_sel (entry_sel),
         .i_stage_ctrl(stage_ctrl),
@@ -240,7 +263,7 @@ module rdg_fft_engine
       .MAX_LOG2 (FFT_MAX_LOG2)
   ) u_obuf (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n_r),
       .i_start          (start_r),
       .i_flush          (i_flush),
       .i_pass           (cfg_pass_r),
@@ -254,18 +277,18 @@ module rdg_fft_engine
       .o_wr_ok          (wr_ok),
       .o_wr_ok_nxt      (wr_ok_nxt),
       .o_idle           (obuf_idle),
-      .o_valid          (o_valid),
-      .i_ready          (i_ready),
+      .o_valid          (obuf_valid),
+      .i_ready          (i_ready && live),
       .o_data           (o_data),
       .o_strip          (o_strip),
       .o_line           (o_line),
       .o_pos            (o_pos),
       .o_last           (o_last),
-      .o_exp_valid      (o_exp_valid),
+      .o_exp_valid      (obuf_exp_valid),
       .o_exp_line       (o_exp_line),
       .o_exp            (o_exp),
       .o_sat_count      (obuf_sat),
-      .o_align_sat_count(o_align_sat_count)
+      .o_align_sat_count(obuf_align_sat)
   );
 
   // ---------------------------------------------------------------------------
@@ -279,14 +302,21 @@ module rdg_fft_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       sat_count_r <= '0;
     end else begin
       sat_count_r <= sat_sum;
     end
   end
 
-  assign o_sat_count = sat_count_r;
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_valid           = live && obuf_valid;
+  assign o_done            = live && done;
+  assign o_exp_valid       = live && obuf_exp_valid;
+  assign o_sat_count       = live ? sat_count_r : '0;
+  assign o_align_sat_count = live ? obuf_align_sat : '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -300,11 +330,11 @@ module rdg_fft_engine
   end
 
   a_ready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_ready && !o_valid)
-  else $error("%m: handshake offered during reset");
+  assert property (@(posedge i_clk) !live |-> !o_ready && !o_valid && !o_done && !o_exp_valid)
+  else $error("%m: handshake or event offered during reset");
 
   a_pop_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> (in_count != '0))
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) pop |-> (in_count != '0))
   else $error("%m: input FIFO popped while empty");
 
   a_input_stable :

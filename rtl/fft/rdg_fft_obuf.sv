@@ -397,7 +397,7 @@ module rdg_fft_obuf
   assign rd_frame_end = (rd_index_r == frame_last_r);
   assign credit = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r) +
                    32'(stage3_valid_r) + 32'(stage4_valid_r)) < FIFO_DEPTH;
-  assign rd_issue = (rd_frame_r < wr_frame_r) && credit;
+  assign rd_issue = i_rst_n && (rd_frame_r < wr_frame_r) && credit;
 
   assign rd_info.strip = STRIP_W'(rd_frame_r);
   assign rd_info.line = LINE_W'(rd_slot * NUM_LANES);

@@ -32,8 +32,16 @@ module rdg_fft_bfly
   cplx18_t                   delayed_r;
   cplx18_t                   delay_wdata;
   logic                      read_pending_r;
-  sum_t                      c_re;
-  sum_t                      c_im;
+  sum_t                      swap_re;
+  sum_t                      swap_im;
+  logic                      negate_re;
+  logic                      negate_im;
+  sum_t                      upper_term_re;
+  sum_t                      upper_term_im;
+  sum_t                      lower_term_re;
+  sum_t                      lower_term_im;
+  logic    [            1:0] c_low_re;
+  logic    [            1:0] c_low_im;
   logic                      round_en;
   logic    [            1:0] upper_low_re;
   logic    [            1:0] upper_low_im;
@@ -118,19 +126,29 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Butterfly sums
   // ---------------------------------------------------------------------------
-  // Trivial rotation of the lower input by -j or +j
+  // Trivial rotation of the lower input by -j or +j. The negation is kept
+  // as an inversion and a carry into the butterfly sum, so the rotation
+  // control reaches one carry network instead of two in a row.
   always_comb begin
+    swap_re   = sum_t'(i_data.re);
+    swap_im   = sum_t'(i_data.im);
+    negate_re = 1'b0;
+    negate_im = 1'b0;
     if (i_ctrl.rotate_neg) begin
-      c_re = sum_t'(i_data.im);
-      c_im = -sum_t'(i_data.re);
+      swap_re   = sum_t'(i_data.im);
+      swap_im   = sum_t'(i_data.re);
+      negate_im = 1'b1;
     end else if (i_ctrl.rotate_pos) begin
-      c_re = -sum_t'(i_data.im);
-      c_im = sum_t'(i_data.re);
-    end else begin
-      c_re = sum_t'(i_data.re);
-      c_im = sum_t'(i_data.im);
+      swap_re   = sum_t'(i_data.im);
+      swap_im   = sum_t'(i_data.re);
+      negate_re = 1'b1;
     end
   end
+
+  assign upper_term_re = swap_re ^ {SUM_W{negate_re}};
+  assign upper_term_im = swap_im ^ {SUM_W{negate_im}};
+  assign lower_term_re = ~upper_term_re;
+  assign lower_term_im = ~upper_term_im;
 
   // Round half to even by a carry into the sum that the next register halves.
   // The carry is left out only for a tie with an even half (low bits 01). Those
@@ -141,10 +159,12 @@ module rdg_fft_bfly
   endfunction
 
   assign round_en     = i_ctrl.shift && !i_ctrl.fill;
-  assign upper_low_re = delayed_r.re[1:0] + c_re[1:0];
-  assign upper_low_im = delayed_r.im[1:0] + c_im[1:0];
-  assign lower_low_re = delayed_r.re[1:0] - c_re[1:0];
-  assign lower_low_im = delayed_r.im[1:0] - c_im[1:0];
+  assign c_low_re     = upper_term_re[1:0] + 2'(negate_re);
+  assign c_low_im     = upper_term_im[1:0] + 2'(negate_im);
+  assign upper_low_re = delayed_r.re[1:0] + c_low_re;
+  assign upper_low_im = delayed_r.im[1:0] + c_low_im;
+  assign lower_low_re = delayed_r.re[1:0] - c_low_re;
+  assign lower_low_im = delayed_r.im[1:0] - c_low_im;
 
   // In the fill phase the delayed word leaves and the input enters the delay
   // line, both unchanged
@@ -156,10 +176,14 @@ module rdg_fft_bfly
       lower.re = sum_t'(i_data.re);
       lower.im = sum_t'(i_data.im);
     end else begin
-      upper.re = sum_t'(delayed_r.re) + c_re + round_carry(upper_low_re, round_en);
-      upper.im = sum_t'(delayed_r.im) + c_im + round_carry(upper_low_im, round_en);
-      lower.re = sum_t'(delayed_r.re) - c_re + round_carry(lower_low_re, round_en);
-      lower.im = sum_t'(delayed_r.im) - c_im + round_carry(lower_low_im, round_en);
+      upper.re = sum_t'(delayed_r.re) + upper_term_re + sum_t'(negate_re) +
+          round_carry(upper_low_re, round_en);
+      upper.im = sum_t'(delayed_r.im) + upper_term_im + sum_t'(negate_im) +
+          round_carry(upper_low_im, round_en);
+      lower.re = sum_t'(delayed_r.re) + lower_term_re + sum_t'(!negate_re) +
+          round_carry(lower_low_re, round_en);
+      lower.im = sum_t'(delayed_r.im) + lower_term_im + sum_t'(!negate_im) +
+          round_carry(lower_low_im, round_en);
     end
   end
 

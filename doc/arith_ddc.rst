@@ -357,17 +357,17 @@ carry the input of the slot concerned. The testbench of ``dv/units/ddc``
 checks the cycles of the record events and sample beats (``make test``). The
 cycles of the counter pulses are not checked, only their totals.
 
-============================== ==========================================
-Output                         Cycle after the pins
-============================== ==========================================
-``o_acq_start``                9 after slot 0
-Overrange pulse of a slot      10
-Sample beat (slot with s = 3)  10
-``o_acq_abort``                10 after the cycle of its cause
-``o_acq_end``                  11 after slot ``16 L - 1``
-``o_dc_sat_lanes``             3
+================================== ===============================
+Output                             Cycle after the pins
+================================== ===============================
+``o_acq_start``                    9 after slot 0
+Overrange pulse of a slot          10
+Sample beat (slot with s = 3)      10
+``o_acq_abort``                    10 after the cycle of its cause
+``o_acq_end``                      11 after slot ``16 L - 1``
+``o_dc_sat_lanes``                 3
 ``o_short_frame``, ``o_lost_sync`` 2
-============================== ==========================================
+================================== ===============================
 
 9. Reset
 ========

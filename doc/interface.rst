@@ -342,18 +342,19 @@ The record is a matrix of 64 rows (channels) by ``L`` columns (output samples)
 of 16+16-bit complex elements in the tile format of section 7.1. The header
 contains the words in the following table. Words not listed are written as 0.
 
-======== =========================================================================
-Word     Content
-======== =========================================================================
-0        [15:0] acquisition number, [26:16] L
-1        [4:0] damage flags: short frame, lost sync, bus error, overflow, restarted
-2 to 3   dead-channel mask (channel 0 in bit 0 of word 2), 0 without channel health
-4 to 5   hot-channel mask, 0 without channel health
-6        impulse threshold, 0 without channel health
-8 to 71  per-channel record energy, 0 without channel health
+========= ========================================================================
+Word      Content
+========= ========================================================================
+0         [15:0] acquisition number, [26:16] L
+1         damage flags: bit 0 short frame, 1 lost sync, 2 bus error, 3 overflow,
+          4 restarted
+2 to 3    dead-channel mask (channel 0 in bit 0 of word 2), 0 without channel health
+4 to 5    hot-channel mask, 0 without channel health
+6         impulse threshold, 0 without channel health
+8 to 71   per-channel record energy, 0 without channel health
 72 to 103 per-channel overrange count of the acquisition, 16 bits each,
-         channel 2w in bits 15:0 of word 72 + w
-======== =========================================================================
+          channel 2w in bits 15:0 of word 72 + w
+========= ========================================================================
 
 The exact burst order of the acquisition writer is given in
 ``doc/arith_acq.rst``.

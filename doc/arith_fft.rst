@@ -379,8 +379,16 @@ The aligner passes the sideband fields through unchanged.
 ==========
 
 Both modules take and deliver one beat per cycle when neither side stalls.
-``o_ready`` and ``o_valid`` depend on registers only and are low while
-``i_rst_n`` is low.
+``o_ready`` and ``o_valid`` depend on registers and ``i_rst_n`` only and are
+low while ``i_rst_n`` is low.
+
+Inside the engine the stage control, the lanes and the output buffer take the
+reset from a register, one cycle after ``i_rst_n``. The engine holds
+``o_ready``, ``o_valid``, ``o_done`` and ``o_exp_valid`` low and the
+saturation counts at zero until both resets are released, and no step takes
+place in that time. An ``i_start`` in the first cycle after ``i_rst_n`` is
+sampled high is taken, because the start and settings registers take
+``i_rst_n`` directly and the pass begins one cycle later.
 
 The engine takes the settings and starts the pass one cycle after
 ``i_start``. Input beats enter a FIFO of two beats, so ``o_ready`` does not
@@ -461,21 +469,57 @@ estimated from fan-out. The area includes the SRAM macros.
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                306,140          156,035          5,680
-Registers            40,467           20,534           1,009
+Cells                305,797          156,589          5,680
+Registers            40,491           20,573           1,009
 SRAM macros          120              60               2
 Area                 19.94 mm2        10.01 mm2        0.40 mm2
-Worst slack          -2.98 ns         -0.56 ns         +0.94 ns       missed by the engine
-Layout estimate      -2.98 ns         -0.94 ns         +0.37 ns       missed by the engine
+Worst slack          -0.39 ns         -0.13 ns         +0.94 ns       missed by the engine
+Layout estimate      -0.39 ns         -0.13 ns         +0.37 ns       missed by the engine
 ==================== ================ ================ ============== ====================
 
-In the default build the latest path runs from the start register of the
-engine to the count bit of a stage control register. It passes the start
-multiplexer of the stage step counter, the counter increment and the
-comparison with the pass length, and the start register drives the control of
-every stage and the output buffer. In the layout build the latest
-path runs from ``i_rst_n`` to the input beat counter of the control. The
-synchronous reset enters with the port delay of the constraints (40% of the
-period) and then fans out to every control register of the lanes. Neither
-path lies in the datapath. The timing of the engine is not closed, and the
-engine has not been placed and routed.
+The aligner figures were not measured again after the engine changes below,
+which do not touch the aligner.
+
+In the default build the latest path runs from the rotation bit of a stage
+control register in ``rdg_fft_ctrl`` to the lower sum register of the
+butterfly of that stage in every lane. Synthesis builds the butterfly once
+for all lanes and gives its control input a guessed share of the period, and
+then forms the 20-bit sum as a ripple chain. In the layout build the latest
+path lies inside the partial product adder of a twiddle multiplier. The
+timing of the engine is not closed, and the engine has not been placed and
+routed.
+
+12.1 Timing changes
+-------------------
+
+Four changes of the control removed the worst paths without altering a
+result bit or the cycle figures of section 10:
+
+1. The stage start values and start controls are formed apart from the step
+   values and chosen last, and the pass length compares use a registered
+   last index instead of an increment ahead of the compare.
+2. The input accept flag is a register, and the push counter runs one cycle
+   behind the input handshake.
+3. The stage control, lanes and output buffer take the reset from a register
+   inside the engine (section 10).
+4. The butterfly forms the rotation by -j or +j as an inversion and a carry
+   into its sums, not as a negation ahead of them.
+
+The following table gives the layout estimate of the worst slack after each
+change, from the two ``make synth`` commands above run on the tree of that
+change.
+
+====================== ================ ================ ==================================
+After change           Default build    Layout build     Latest path, default build
+====================== ================ ================ ==================================
+None                   -2.98 ns         -0.94 ns         Start register to stage control
+1 and 2                -0.58 ns         -0.25 ns         ``i_rst_n`` to twiddle lead counter
+3                      -0.51 ns         -0.06 ns         Pass 4 shift of the output buffer
+4                      -0.39 ns         -0.13 ns         Butterfly rotation (section 12)
+====================== ================ ================ ==================================
+
+In the first row synthesis had given up the clock because one path missed by
+far, so paths other than the worst were not built for the clock. The step
+register of the control still drives the enable of every lane register (some
+20,000 per lane pair in the layout build) through one buffer tree. It has
+not been duplicated per lane.

@@ -336,13 +336,22 @@ module rdg_steer
       .o_count(fifo_count)
   );
 
-  assign o_valid   = !fifo_empty;
-  assign o_data    = out_data;
-  assign o_strip   = out_strip;
-  assign o_line    = out_line;
-  assign o_pos     = out_pos;
-  assign o_last    = out_last;
-  assign o_sat_inc = pop ? out_sat : '0;
+  assign o_valid = !fifo_empty;
+  assign o_data  = out_data;
+  assign o_strip = out_strip;
+  assign o_line  = out_line;
+  assign o_pos   = out_pos;
+  assign o_last  = out_last;
+
+  // The count follows its beat by one cycle, so that i_ready does not reach
+  // the saturation counters in the same cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_sat_inc <= '0;
+    end else begin
+      o_sat_inc <= pop ? out_sat : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -356,6 +365,9 @@ module rdg_steer
 
   a_share_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);
+
+  a_sat_after_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_inc != '0) |-> $past(pop));
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (o_valid && !i_ready && !i_flush) |=> (o_valid && $stable(

@@ -247,9 +247,11 @@ module tb_steer #(
       monitor();
     join
     done_seen = 0;
+    // The saturation count of the last beat arrives one cycle after it
     repeat (4) begin
       if (done) done_seen++;
       @(posedge clk);
+      seen_sat += int'(sat_inc);
     end
     if (done_seen != 1) begin
       errors++;

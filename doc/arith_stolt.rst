@@ -255,7 +255,7 @@ i_data              in      NUM_LANES x 32 One ``cplx16_t`` per lane
 i_strip, i_line     in      6, 4           Strip and lane-0 line of the beat
 i_pos, i_last       in      10, 1          Position and last beat of the strip
 o_valid, i_ready    out, in 1              Output handshake, same fields as the input
-o_sat_inc           out     4              Saturated components in this cycle
+o_sat_inc           out     4              Saturations of the beat taken one cycle earlier
 i_share_valid       in      1              Shared sine and cosine request (idle only)
 i_share_phase       in      32             Phase of the request
 o_share_valid       out     1              Result valid, a fixed latency later

@@ -275,6 +275,7 @@ module tb_engine #(
     u_mem.rd_hi = rd_hi;
     u_mem.wr_lo = wr_lo;
     u_mem.wr_hi = wr_hi;
+    u_mem.rd_pass_first = u_mem.rd_bursts;
     @(negedge clk);
     cfg = pass_cfg(pass, mask);
     @(negedge clk);

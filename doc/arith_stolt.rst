@@ -579,5 +579,8 @@ depth.
   corner meets the 12.5 ns clock with almost no slack (``make synth`` with
   ``SYNTH_TOP=rdg_stolt`` and a file list of the common, macro and Stolt
   lists), and the closest paths are the partial products of the obliquity
-  multiply-add. The steering unit and the per-job constant datapath meet it
-  with more margin. No routed layout of these units has been made.
+  multiply-add. The per-job constant datapath meets it with more margin. The
+  steering unit alone meets it with an estimated 0.98 ns of slack, on the
+  NCO lane increments (``make synth`` with ``SYNTH_TOP=rdg_steer``, empty
+  ``SYNTH_PARAMS`` and a file list of the common, macro and steering lists).
+  No routed layout of these units has been made.

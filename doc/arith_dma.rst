@@ -193,8 +193,9 @@ of its reserved bursts. The top level connects each side's ``o_err`` to the
 other side's ``i_stop``, so an error on either side stops both.
 
 ``i_flush`` stops both the walk and the stream at once. The read side drops
-the contents of the corner turn and frees each slot of the reorder buffer as
-its burst completes. The write side takes no more stream beats, sends the
+the contents of the corner turn and keeps taking read data until no reserved
+burst is still arriving, and then frees every slot of the reorder buffer in
+one cycle. The write side takes no more stream beats, sends the
 write data of every accepted AW, and clears its corner turn once that is done.
 ``o_idle`` rises no later than four cycles after the last read beat or write
 response of that side, or two cycles after ``i_flush`` when nothing is
@@ -271,15 +272,19 @@ Port              Dir   Width        Meaning
 9. Verification
 ===============
 
+9.1 Testbench
+-------------
+
 The testbench (``dv/units/dma``) connects the read side to the write side
 through a gate with random stalls and serves both from a memory model with
 random ready and latency that returns bursts of different IDs in random
 order, optionally interleaving their beats. It checks every stream beat's
 fields and every lane's value against the source matrix, the whole output
-matrix after the pass, the exact number of bursts, that every burst lies in
-its matrix, that nothing moves in reset, that no burst is loaded after an
-error, and that each side is idle within four cycles of its last response
-after a flush. Each test then runs a clean pass to show that the unit
+matrix after the pass, the exact number of bursts, the read ID of every
+burst, that every burst lies in its matrix, that nothing moves in reset, that
+no burst is loaded in or after the cycle that reports an error, and that each
+side is idle within four cycles of its last response after a flush. Each
+error, flush and reset test then runs a clean pass to show that the unit
 recovers.
 
 The throughput tests use a fixed 32-cycle read latency and 80% ready on
@@ -296,3 +301,60 @@ dma_perf_col_64x128    4     4,096        4,263 and 4,255
 dma_perf_col_512x128   4     16,384       16,539 (one pass)
 dma_l2_perf_col_128x64 2     4,096        4,191 and 4,194
 ====================== ===== ============ ============================
+
+9.2 Oracle properties
+---------------------
+
+The corner turns and the reorder buffer are checked by the oracle-address,
+oracle-data abstraction of memory. A harness (``formal/*_fv.sv``) picks one
+element (tile, row and column) or one read beat (burst and beat) and its
+data, and every other input differs from that data. The element must then
+leave at its own output position with its own data, and no other output may
+carry that data, so it is neither lost, duplicated nor misplaced. Each
+property is written twice in the harness, as a clocked assertion of one
+expression for the proofs and as a concurrent assertion for simulation.
+
+The ``dma_oracle`` test runs the harnesses in the simulator with the RAM
+wrappers, random stalls on every port and random data, 30 runs of 1,500
+cycles with a new oracle each, on both corner turns in the four-lane and
+two-lane builds and on the reorder buffer. Every run must deliver the oracle
+exactly once in each harness.
+
+The proofs (``cd formal && sby -f NAME.sby``) are bounded model checks with
+the engine ``abc bmc3``. They replace the RAM wrapper by a model that stores
+only the word holding a fixed marker and returns its complement for every
+other read, which is sound because the units never look at data. To keep the
+depth in reach, the corner-turn input never stalls and the reorder buffer is
+offered a new burst and a read beat in every cycle it can take them (the ID of
+each beat stays free). The following table lists the proofs as run.
+
+=================== =================== ===== ======= ==================================
+Proof               Unit                Depth Result  Output covered
+=================== =================== ===== ======= ==================================
+corner_turn_rd.sby  read corner turn    48    passed  first 13 beats of tile 0
+corner_turn_wr.sby  write corner turn   80    passed  first 13 beats of tile 0
+rob.sby             reorder buffer      36    passed  up to 16 beats of the first burst
+=================== =================== ===== ======= ==================================
+
+Each proof was also run on a copy of the unit with one deliberate test bug (a
+lane rotation off by one in the corner turn, and the reorder buffer writing
+every burst of an ID to its first tag), and failed at step 36 and step 22.
+The reorder proof reports its failure but gives no trace.
+
+9.3 Known weaknesses
+--------------------
+
+The known weaknesses of the unit and its checks are the following.
+
+* The proofs are bounded and shallow. Their run time grows about 1.5 times
+  per step beyond these depths. Neither corner turn reaches its second buffer
+  and the reorder buffer never reuses a slot within the depth, so buffer and
+  slot reuse are covered only by simulation. Unbounded proofs need
+  strengthening invariants that have not been written.
+* The proofs never flush, and the flush and error paths are checked only in
+  simulation.
+* A one-cycle late stop after a read error (a burst loaded in the cycle of
+  ``o_err``) is caught only when a reorder slot is free in that cycle, which
+  the error tests with 25% ready reach on some seeds only.
+* The testbench builds and runs under Verilator 5.052 (four tests tried by
+  hand), but no coverage has been measured.

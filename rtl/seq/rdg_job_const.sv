@@ -40,7 +40,9 @@ module rdg_job_const
   localparam int MUL_B_W = 28;
   localparam int PROD_W = MUL_A_W + MUL_B_W;
   localparam int DIGIT_W = 7;
-  localparam logic [2:0] MUL_LAST = 3'd6;
+  localparam int HALF_A_W = MUL_A_W / 2;
+  localparam int CNT_W = 4;
+  localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(8);
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
 
@@ -98,7 +100,7 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   state_e                    state_r;
   step_e                     step_r;
-  logic        [        2:0] mul_cnt_r;
+  logic        [  CNT_W-1:0] mul_cnt_r;
   trig_t                     cs_r;
   trig_t                     sn_r;
   wide_t                     pr_r;
@@ -235,18 +237,26 @@ module rdg_job_const
   // Digit-serial multiplier
   // ---------------------------------------------------------------------------
   // The multiplier takes b in four 7-bit digits, one partial product per
-  // cycle, so that no cycle holds more than a 48 x 8 product or one sum.
-  wide_t                           mul_a_r;
-  logic signed [      MUL_B_W-1:0] mul_b_r;
-  logic        [              6:0] shift_r;
-  logic signed [        DIGIT_W:0] digit;
-  logic signed [MUL_A_W+DIGIT_W:0] part_r;
-  logic        [              1:0] part_idx_r;
-  logic                            part_valid_r;
-  prod_t                           acc_r;
+  // cycle. Each 48 x 8 product is split into two 24 x 8 halves that are
+  // registered before they are summed, so the multiply spans two stages.
+  wide_t                              mul_a_r;
+  logic signed [         MUL_B_W-1:0] mul_b_r;
+  logic        [                 6:0] shift_r;
+  logic signed [           DIGIT_W:0] digit;
+  logic signed [           DIGIT_W:0] digit_r;
+  logic        [                 1:0] digit_idx_r;
+  logic                               digit_valid_r;
+  logic signed [  HALF_A_W+DIGIT_W:0] prod_hi_r;
+  logic signed [HALF_A_W+DIGIT_W+1:0] prod_lo_r;
+  logic        [                 1:0] prod_idx_r;
+  logic                               prod_valid_r;
+  logic signed [   MUL_A_W+DIGIT_W:0] part_r;
+  logic        [                 1:0] part_idx_r;
+  logic                               part_valid_r;
+  prod_t                              acc_r;
   // Every step result fits 48 bits after its shift in the supported ranges
   /* verilator lint_off UNUSEDSIGNAL */
-  prod_t                           result_r;
+  prod_t                              result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -268,15 +278,24 @@ module rdg_job_const
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      part_valid_r <= 1'b0;
+      digit_valid_r <= 1'b0;
+      prod_valid_r  <= 1'b0;
+      part_valid_r  <= 1'b0;
     end else begin
-      part_valid_r <= (state_r == ST_MUL_WAIT) && (mul_cnt_r < 3'd4);
+      digit_valid_r <= (state_r == ST_MUL_WAIT) && (mul_cnt_r < CNT_W'(4));
+      prod_valid_r  <= digit_valid_r;
+      part_valid_r  <= prod_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    part_r     <= mul_a_r * digit;
-    part_idx_r <= mul_cnt_r[1:0];
+    digit_r     <= digit;
+    digit_idx_r <= mul_cnt_r[1:0];
+    prod_hi_r   <= $signed(mul_a_r[MUL_A_W-1:HALF_A_W]) * digit_r;
+    prod_lo_r   <= $signed({1'b0, mul_a_r[HALF_A_W-1:0]}) * digit_r;
+    prod_idx_r  <= digit_idx_r;
+    part_r      <= (($bits(part_r))'(prod_hi_r) <<< HALF_A_W) + ($bits(part_r))'(prod_lo_r);
+    part_idx_r  <= prod_idx_r;
     if (state_r == ST_ISSUE) begin
       acc_r <= '0;
     end else if (part_valid_r) begin
@@ -360,7 +379,7 @@ module rdg_job_const
             state_r <= last_step ? ST_FINISH : ST_ISSUE;
             step_r  <= step_e'(step_r + 1'b1);
           end else begin
-            mul_cnt_r <= mul_cnt_r + 3'd1;
+            mul_cnt_r <= mul_cnt_r + CNT_W'(1);
           end
         end
         ST_RCP_WAIT: begin

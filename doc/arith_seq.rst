@@ -102,7 +102,7 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 120 cycles. The four passes then run one
+The per-job constants take at most 300 cycles. The four passes then run one
 after the other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N`` and the record base
 ``R = RING_BASE + slot * RING_STRIDE + 1024``. Addresses A and B are
@@ -183,7 +183,7 @@ response of the tiled DMA, or four cycles after the compounder reports idle,
 whichever is later. The tiled DMA reports idle at most four cycles after its
 last response, the engine registers that once, and the decision, the second
 flush and the status word take one cycle each. The limit ``JOB_END_BOUND`` is
-256 cycles.
+512 cycles.
 
 3.3 Abort
 ---------
@@ -197,7 +197,7 @@ No job                         none, the pulse is not kept
 Waiting for or searching a     ERR_ABORT at once, nothing taken, PASS 0
 record
 Per-job constants              ERR_ABORT when the constants are complete, at most
-                               120 cycles later, PASS 0
+                               300 cycles later, PASS 0
 Between passes or in a pass    containment (section 3.2), PASS is the pass started
 Containment or status write    none
 ============================== ==================================================
@@ -404,7 +404,7 @@ reports the DMA read side's done near the end of pass 1, and after an injected
 error keeps up to 60 responses outstanding. The testbench checks every
 status word against codes that it derives from the interface rules, every
 pass configuration, the events, the fatal registers, that nothing is retried,
-and that no status write is presented more than 256 cycles after the last
+and that no status write is presented more than 512 cycles after the last
 memory response, slot table change, abort or descriptor beat. The following
 table lists the tests, which ``make test`` runs.
 

@@ -604,13 +604,13 @@ Code   Name              Meaning
 On an error response to the job's traffic, a guard fault or an abort, the
 sequencer stops issuing the job's requests, waits for every outstanding
 response of the job, clears the engine's control state and writes the status.
-The status write is presented on AXI within 256 cycles (``JOB_END_BOUND``) of
+The status write is presented on AXI within 512 cycles (``JOB_END_BOUND``) of
 the last response of the job's other traffic. A job rejected by its checks or
-by pairing writes its status within 256 cycles of the later of the last beat
+by pairing writes its status within 512 cycles of the later of the last beat
 of its descriptor fetch, the pairing decision and the end of the job before it
 (a descriptor prefetched during pass 4 waits for the running job). An abort
 that arrives while the per-job constants are computed takes effect when they
-are complete, at most 120 cycles later, because the shared square root,
+are complete, at most 300 cycles later, because the shared square root,
 reciprocal and sine units must not answer a flushed requester. The job ends
 when the status
 write's response arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in

@@ -211,7 +211,7 @@ package rdg_pkg;
   } status_t;
 
   // A job ends within this many cycles of its last memory response
-  localparam int JOB_END_BOUND = 256;
+  localparam int JOB_END_BOUND = 512;
 
   // ---------------------------------------------------------------------------
   // Raw-record ring

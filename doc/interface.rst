@@ -396,6 +396,19 @@ flag instead. The writer then frees the slot when the acquisition has ended and
 all its responses are back, and a discarded slot never becomes FILLED. The
 sequencer's oldest pointer moves past a released slot at once.
 
+4.3 Channel health
+------------------
+
+Channel health is an option (``HEALTH_EN``) that is not built yet. Without it
+the health words of the slot header are 0, channels whose ``CH_MASK`` bit is 0
+are zeroed in pass 2, and the dead, hot and impulse counters stay 0. The option
+must follow two rules when it is built. Impulses are detected and replaced on
+the ADC samples, by comparison with the neighbouring samples of the same
+channel in time, before DC tracking and the FIR, because after the decimation
+filter a single-sample spike is spread over about eight outputs and looks like
+an echo. The energy of each channel is accumulated after that replacement, so
+that spikes cannot hide a dead channel.
+
 5. Descriptors
 ==============
 

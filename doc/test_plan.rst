@@ -293,7 +293,11 @@ The following gaps remain in this plan.
   throughput tests. Lengths between are not run. The build without options
   and the layout build run three and four tests each, at L = 64.
 * Channel repair and impulse clipping are not modelled, and no test plants
-  dead, hot or impulsive channels.
+  dead, hot or impulsive channels, because channel health is not built. When
+  it is, a planned test plants 1% single-sample spikes at the ADC together with
+  four dead and two hot channels, and checks that every bad channel is flagged
+  in the first acquisition and that no spike reaches the DDC output (interface
+  4.3).
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
 * ``JOB_END_BOUND`` is measured at the top level only by ``job_strobe_stop``,
@@ -321,18 +325,10 @@ Test                     Failure
 ======================== =============================================================
 model_acc_speckle_10     Worst pixel error 59.9 dB below peak, target 60 dB
                          (section 3.1)
-job_evanescent           The job is still in pass 3 after 60,000 cycles (STATUS
-                         0x31), so no status is written
-noopt_*                  ``rtl/rdg_noopt.f`` leaves out ``rdg_comp_quad``,
-                         ``rdg_comp_pack`` and ``rdg_comp_wr``, which
-                         ``rdg_img_out`` instantiates, so the build does not
-                         elaborate. With those three files added on a copy of the
-                         list outside the repository, all three tests passed
-throughput_middle_long   The middle angle takes 106,308 cycles against the 90,000
-                         target
 ======================== =============================================================
 
-The long throughput test ``throughput_single_long`` measured 69,423 cycles
-for one angle at 64 x 512, within the 90,000-cycle target. No make target
-runs the long list, so both long figures were printed by its tests run
-through ``tools/run_tests.sh`` on a copy of the tree that listed them.
+The long list ``dv/tests/long/top_long.list`` runs with ``make test-long``.
+It measured 69,419 cycles for one angle at 64 x 512 (``throughput_single_long``)
+and 84,562 cycles for the middle angle of a frame with an acquisition running
+(``throughput_middle_long``), both within the 90,000-cycle target. The job
+cycles are counted from the cycle in which the job becomes the running job.

@@ -341,10 +341,33 @@ lane rotation off by one in the corner turn, and the reorder buffer writing
 every burst of an ID to its first tag), and failed at step 36 and step 22.
 The reorder proof reports its failure but gives no trace.
 
-9.3 Known weaknesses
+9.3 Synthesis
+-------------
+
+Each side was synthesized alone by ``make synth`` with ``SYNTH_TOP`` set to
+the side and a file list of ``rtl/dma/dma.f``, ``rtl/common/common.f`` and
+``rtl/macros/macros.f``, under the block's constraints (60% of the period
+left at every port). The results are in the following table. The corner-turn
+banks are below the macro threshold of the RAM wrapper, so most of the
+registers are their 16 kbit per corner turn.
+
+========== ====== ========= ========== ====== ==================================
+Side       Lanes  Cells     Registers  Macros Clock at 12.5 ns
+========== ====== ========= ========== ====== ==================================
+read       4      85,011    18,289     8      met, 0.35 ns to spare
+write      4      80,988    17,580     0      missed by 1.51 ns
+========== ====== ========= ========== ====== ==================================
+
+9.4 Known weaknesses
 --------------------
 
 The known weaknesses of the unit and its checks are the following.
+
+* The write side misses the clock by 1.51 ns when synthesized alone. The
+  worst path runs from the ``i_flush`` port, which is given 40% of the period
+  as input delay, through the AW load decision into the 40-bit address
+  register. Inside the block ``i_flush`` and ``i_stop`` come from registers,
+  but the path has not been shortened or timed at the top level yet.
 
 * The proofs are bounded and shallow. Their run time grows about 1.5 times
   per step beyond these depths. Neither corner turn reaches its second buffer

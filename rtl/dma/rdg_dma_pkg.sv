@@ -2,6 +2,7 @@
 // rdg_dma_pkg.sv : tiled DMA constants and types
 // =============================================================================
 
+// The read and write sides each use only part of these constants
 // verilator lint_off UNUSEDPARAM
 package rdg_dma_pkg;
 
@@ -27,8 +28,6 @@ package rdg_dma_pkg;
   // ---------------------------------------------------------------------------
   localparam int STRIP_W = 6;
   localparam int TILE_CNT_W = POS_W - TILE_W;
-  // Bytes of one tile row of a matrix, cols x 64 at most
-  localparam int ROW_STEP_W = LEN_W + TILE_W + 2;
 
   // ---------------------------------------------------------------------------
   // Read reorder buffer
@@ -36,7 +35,6 @@ package rdg_dma_pkg;
   localparam int ROB_SLOTS = 8;
   localparam int ROB_SLOT_W = $clog2(ROB_SLOTS);
   localparam int ROB_DEPTH = ROB_SLOTS * BURST_BEATS;
-  localparam int ROB_AW = $clog2(ROB_DEPTH);
   localparam int RD_IDX_W = $clog2(RD_DMA_IDS);
   // Eight consecutive bursts on six IDs in turn put at most two on one ID
   localparam int TAG_DEPTH = (ROB_SLOTS + RD_DMA_IDS - 1) / RD_DMA_IDS;

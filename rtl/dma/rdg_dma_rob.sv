@@ -28,6 +28,10 @@ module rdg_dma_rob
   typedef logic [BURST_BEAT_W-1:0] beat_t;
   typedef logic [$clog2(TAG_DEPTH+1)-1:0] tag_count_t;
 
+  // Per-ID state covers the whole index range, so that no read passes the
+  // end of an array. The two spare entries are never pushed.
+  localparam int ID_ENTRIES = 1 << RD_IDX_W;
+
   // ---------------------------------------------------------------------------
   // Slot reservation
   // ---------------------------------------------------------------------------
@@ -80,12 +84,12 @@ module rdg_dma_rob
   // ---------------------------------------------------------------------------
   // Tag queues, one per read ID
   // ---------------------------------------------------------------------------
-  tag_t             tag_q_r    [RD_DMA_IDS] [TAG_DEPTH];
-  logic             tag_wr_r   [RD_DMA_IDS];
-  logic             tag_rd_r   [RD_DMA_IDS];
-  tag_count_t       tag_count_r[RD_DMA_IDS];
-  beat_t            beat_r     [RD_DMA_IDS];
-  logic       [1:0] resp_r     [RD_DMA_IDS];
+  tag_t             tag_q_r    [ID_ENTRIES] [TAG_DEPTH];
+  logic             tag_wr_r   [ID_ENTRIES];
+  logic             tag_rd_r   [ID_ENTRIES];
+  tag_count_t       tag_count_r[ID_ENTRIES];
+  beat_t            beat_r     [ID_ENTRIES];
+  logic       [1:0] resp_r     [ID_ENTRIES];
   tag_t             wr_tag;
   beat_t            wr_beat;
   logic       [1:0] burst_resp;
@@ -96,7 +100,7 @@ module rdg_dma_rob
   assign burst_end  = r_valid_r && (wr_beat == beat_t'(BURST_BEATS - 1));
   assign burst_resp = (resp_r[r_idx_r] != AXI_RESP_OKAY) ? resp_r[r_idx_r] : r_resp_r;
 
-  for (genvar i = 0; i < RD_DMA_IDS; i++) begin : g_id
+  for (genvar i = 0; i < ID_ENTRIES; i++) begin : g_id
     logic push;
     logic beat_in;
     logic pop;

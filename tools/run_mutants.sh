@@ -78,7 +78,12 @@ run_row() {
     mv "$tree/$file.mutant" "$tree/$file"
     case $(run_test "$tree" "$unit" "$test" "$MUTANT_OUT_DIR/$id.log") in
       fail)    verdict="killed" ;;
-      pass)    verdict=${waiver:+"survived, waived ($waiver)"}; verdict=${verdict:-survived} ;;
+      pass)
+        case $waiver in
+          proved*) verdict="survived, $waiver" ;;
+          ?*)      verdict="survived, waived ($waiver)" ;;
+          *)       verdict=survived ;;
+        esac ;;
       build)   verdict="not run (build error)" ;;
       timeout) verdict="not run (wall-clock limit)" ;;
       *)       verdict="not run (test $test in no unit test list)" ;;
@@ -119,5 +124,6 @@ killed=$(cat "$out"/*.result | grep -c ': killed$' || true)
 survived=$(cat "$out"/*.result | grep -c ': survived$' || true)
 not_run=$(cat "$out"/*.result | grep -c ': not run' || true)
 waived=$(cat "$out"/*.result | grep -c ': survived, waived' || true)
-echo "$killed killed, $survived survived, $waived waived, $not_run not run"
+proved=$(cat "$out"/*.result | grep -c ': survived, proved' || true)
+echo "$killed killed, $survived survived, $proved proved equivalent, $waived waived, $not_run not run"
 [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]

@@ -236,22 +236,19 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // Digit-serial multiplier
   // ---------------------------------------------------------------------------
-  // The multiplier takes b in four 7-bit digits, one partial product per
-  // cycle. Each 48 x 8 product is split into two 24 x 8 halves that are
+  // The multiplier takes b in four 7-bit digits, most significant first, one
+  // partial product per cycle, and the sum shifts by one digit per step. Each 48 x 8 product is split into two 24 x 8 halves that are
   // registered before they are summed, so the multiply spans two stages.
   wide_t                              mul_a_r;
   logic signed [         MUL_B_W-1:0] mul_b_r;
   logic        [                 6:0] shift_r;
   logic signed [           DIGIT_W:0] digit;
   logic signed [           DIGIT_W:0] digit_r;
-  logic        [                 1:0] digit_idx_r;
   logic                               digit_valid_r;
   logic signed [  HALF_A_W+DIGIT_W:0] prod_hi_r;
   logic signed [HALF_A_W+DIGIT_W+1:0] prod_lo_r;
-  logic        [                 1:0] prod_idx_r;
   logic                               prod_valid_r;
   logic signed [   MUL_A_W+DIGIT_W:0] part_r;
-  logic        [                 1:0] part_idx_r;
   logic                               part_valid_r;
   prod_t                              acc_r;
   // Every step result fits 48 bits after its shift in the supported ranges
@@ -261,10 +258,10 @@ module rdg_job_const
 
   always_comb begin
     unique case (mul_cnt_r[1:0])
-      2'd0: digit = $signed({1'b0, mul_b_r[0+:DIGIT_W]});
-      2'd1: digit = $signed({1'b0, mul_b_r[DIGIT_W+:DIGIT_W]});
-      2'd2: digit = $signed({1'b0, mul_b_r[2*DIGIT_W+:DIGIT_W]});
-      default: digit = (DIGIT_W + 1)'($signed(mul_b_r[MUL_B_W-1-:DIGIT_W]));
+      2'd0: digit = (DIGIT_W + 1)'($signed(mul_b_r[MUL_B_W-1-:DIGIT_W]));
+      2'd1: digit = $signed({1'b0, mul_b_r[2*DIGIT_W+:DIGIT_W]});
+      2'd2: digit = $signed({1'b0, mul_b_r[DIGIT_W+:DIGIT_W]});
+      default: digit = $signed({1'b0, mul_b_r[0+:DIGIT_W]});
     endcase
   end
 
@@ -289,17 +286,14 @@ module rdg_job_const
   end
 
   always_ff @(posedge i_clk) begin
-    digit_r     <= digit;
-    digit_idx_r <= mul_cnt_r[1:0];
-    prod_hi_r   <= $signed(mul_a_r[MUL_A_W-1:HALF_A_W]) * digit_r;
-    prod_lo_r   <= $signed({1'b0, mul_a_r[HALF_A_W-1:0]}) * digit_r;
-    prod_idx_r  <= digit_idx_r;
-    part_r      <= (($bits(part_r))'(prod_hi_r) <<< HALF_A_W) + ($bits(part_r))'(prod_lo_r);
-    part_idx_r  <= prod_idx_r;
+    digit_r   <= digit;
+    prod_hi_r <= $signed(mul_a_r[MUL_A_W-1:HALF_A_W]) * digit_r;
+    prod_lo_r <= $signed({1'b0, mul_a_r[HALF_A_W-1:0]}) * digit_r;
+    part_r    <= (($bits(part_r))'(prod_hi_r) <<< HALF_A_W) + ($bits(part_r))'(prod_lo_r);
     if (state_r == ST_ISSUE) begin
       acc_r <= '0;
     end else if (part_valid_r) begin
-      acc_r <= acc_r + (PROD_W'(part_r) <<< (DIGIT_W * part_idx_r));
+      acc_r <= (acc_r <<< DIGIT_W) + PROD_W'(part_r);
     end
     result_r <= acc_r >>> shift_r;
   end

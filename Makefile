@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long elab synth mutants mutant-units clean
+.PHONY: all lint test test-long elab formal synth mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -75,6 +75,15 @@ elab: $(addprefix elab-,$(RUN_BUILDS))
 
 elab-%:
 	$(ELAB_RUN) $(TOP) $(FILELIST_$*) $(OUT)/elab/$*.log $(PARAMS_$*)
+
+# -----------------------------------------------------------------------------
+# Formal (bounded proofs of the corner turns and reorder buffer), outside CI
+# -----------------------------------------------------------------------------
+FORMAL_JOBS := corner_turn_rd corner_turn_wr rob
+
+formal:
+	@command -v sby >/dev/null || { echo "error: sby is not on PATH"; exit 1; }
+	cd formal && for job in $(FORMAL_JOBS); do sby -f $$job.sby || exit 1; done
 
 # -----------------------------------------------------------------------------
 # Synthesis

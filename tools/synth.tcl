@@ -67,6 +67,13 @@ set_keep_hierarchy -all -across -min_size 200
 set_thread_count 8
 read_sdc $sdc_file
 
+# The reset is not buffered before placement, so its fan-out to every register
+# would set the worst path. Synthesis times data pins only; the layout flow
+# times the reset once its tree is built.
+if {$reset_port ne "-"} {
+  set_false_path -from [get_ports $reset_port] -comment "reset tree is built in layout"
+}
+
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------

@@ -27,7 +27,7 @@ module rdg_desc_check
     output check_t                  o_result
 );
 
-  localparam int STAGES = 3;
+  localparam int STAGES = 4;
   localparam int NUM_RINGS = 2;
   localparam int NUM_PAIRS = NUM_BUFS * (NUM_BUFS - 1) / 2;
   localparam int LOG2_W = 4;
@@ -73,17 +73,22 @@ module rdg_desc_check
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: scalar fields, axial size and buffer ends
+  // Stage 1: scalar fields, axial size and buffer fields
   // ---------------------------------------------------------------------------
-  logic  bad_len_r;
-  logic  bad_angle_r;
-  logic  bad_speed_r;
-  logic  bad_demod_r;
-  logic  bad_mask_r;
-  log2_t log2_n;
-  log2_t log2_n_r;
-  end_t  buf_end_r   [NUM_BUFS];
-  end_t  desc_end_r;
+  // The buffer fields are copied before the end adders because the decode
+  // drives them straight from the fetch buffer, whose wide fanout leaves no
+  // room for a 41-bit add in the same cycle.
+  logic                   bad_len_r;
+  logic                   bad_angle_r;
+  logic                   bad_speed_r;
+  logic                   bad_demod_r;
+  logic                   bad_mask_r;
+  log2_t                  log2_n;
+  log2_t                  log2_n_r;
+  logic  [AXI_ADDR_W-1:0] buf_addr_r  [NUM_BUFS];
+  logic  [    SIZE_W-1:0] buf_size_r  [NUM_BUFS];
+  logic  [  NUM_BUFS-1:0] used_r;
+  logic  [  NUM_BUFS-1:0] addr_high_r;
 
   always_comb begin
     log2_n = log2_t'(FFT_MAX_LOG2);
@@ -107,27 +112,51 @@ module rdg_desc_check
       // Fewer than two bits set: zero, or one bit that the decrement clears
       bad_mask_r <= ((i_desc.ch_mask & (i_desc.ch_mask - NUM_CH'(1))) == '0);
       log2_n_r <= log2_n;
+      buf_addr_r <= buf_addr;
+      buf_size_r <= buf_size;
+      used_r <= used;
+      addr_high_r <= i_addr_high;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: buffer ends, band window and alignment
+  // ---------------------------------------------------------------------------
+  logic                       bad_band_r;
+  logic                       bad_align_r;
+  logic signed [   LEN_W-1:0] half_n;
+  logic        [NUM_BUFS-1:0] misaligned;
+  end_t                       buf_end_r   [NUM_BUFS];
+  end_t                       desc_end_r;
+
+  assign half_n = LEN_W'(1) << (log2_n_r - log2_t'(1));
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUFS; b++) begin
+      misaligned[b] = used_r[b] && (addr_high_r[b] || (buf_addr_r[b][BUF_ALIGN-1:0] != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      bad_band_r <= (i_desc.band_lo < -half_n) || (i_desc.band_hi >= half_n) ||
+                    (i_desc.band_lo > i_desc.band_hi);
+      bad_align_r <= (misaligned != '0);
       for (int b = 0; b < NUM_BUFS; b++) begin
-        buf_end_r[b] <= end_t'(buf_addr[b]) + end_t'(buf_size[b]);
+        buf_end_r[b] <= end_t'(buf_addr_r[b]) + end_t'(buf_size_r[b]);
       end
       desc_end_r <= end_t'(i_desc_base) + (end_t'(i_desc_count) << DESC_SHIFT);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: band window, alignment, sizes and overlaps
+  // Stage 3: sizes and overlaps
   // ---------------------------------------------------------------------------
-  logic                        bad_band_r;
-  logic                        bad_align_r;
-  logic                        bad_small_r;
-  logic        [NUM_PAIRS-1:0] pair_hit_r;
-  logic        [ NUM_BUFS-1:0] ring_hit_r  [NUM_RINGS];
-  logic signed [    LEN_W-1:0] half_n;
-  logic        [     SIZE_W:0] need        [ NUM_BUFS];
-  logic        [ NUM_BUFS-1:0] too_small;
-  logic        [ NUM_BUFS-1:0] misaligned;
-
-  assign half_n = LEN_W'(1) << (log2_n_r - log2_t'(1));
+  logic                 bad_small_r;
+  logic [NUM_PAIRS-1:0] pair_hit_r;
+  logic [ NUM_BUFS-1:0] ring_hit_r  [NUM_RINGS];
+  logic [     SIZE_W:0] need        [ NUM_BUFS];
+  logic [ NUM_BUFS-1:0] too_small;
 
   always_comb begin
     need[BUF_SCRATCH_A] = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_SCRATCH);
@@ -136,9 +165,8 @@ module rdg_desc_check
     need[BUF_BMODE]     = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_BMODE);
     need[BUF_CPLX]      = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_CPLX);
     for (int b = 0; b < NUM_BUFS; b++) begin
-      misaligned[b] = used[b] && (i_addr_high[b] || (buf_addr[b][BUF_ALIGN-1:0] != '0));
-      too_small[b] = used[b] && (({1'b0, buf_size[b]} < need[b]) ||
-                             (buf_end_r[b][AXI_ADDR_W] && (buf_end_r[b][AXI_ADDR_W-1:0] != '0)));
+      too_small[b] = used_r[b] && (({1'b0, buf_size_r[b]} < need[b]) ||
+                               (buf_end_r[b][AXI_ADDR_W] && (buf_end_r[b][AXI_ADDR_W-1:0] != '0)));
     end
   end
 
@@ -148,17 +176,14 @@ module rdg_desc_check
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[0]) begin
-      bad_band_r <= (i_desc.band_lo < -half_n) || (i_desc.band_hi >= half_n) ||
-                    (i_desc.band_lo > i_desc.band_hi);
-      bad_align_r <= (misaligned != '0);
+    if (stage_r[1]) begin
       bad_small_r <= (too_small != '0);
       for (int b = 0; b < NUM_BUFS; b++) begin
-        ring_hit_r[0][b] <= used[b] && overlap(
-            end_t'(buf_addr[b]), buf_end_r[b], end_t'(i_desc_base), desc_end_r
+        ring_hit_r[0][b] <= used_r[b] && overlap(
+            end_t'(buf_addr_r[b]), buf_end_r[b], end_t'(i_desc_base), desc_end_r
         );
-        ring_hit_r[1][b] <= used[b] && overlap(
-            end_t'(buf_addr[b]), buf_end_r[b], end_t'(i_ring_base), i_ring_end
+        ring_hit_r[1][b] <= used_r[b] && overlap(
+            end_t'(buf_addr_r[b]), buf_end_r[b], end_t'(i_ring_base), i_ring_end
         );
       end
     end
@@ -170,16 +195,16 @@ module rdg_desc_check
       localparam int P = a * (2 * NUM_BUFS - a - 1) / 2 + (b - a - 1);
 
       always_ff @(posedge i_clk) begin
-        if (stage_r[0]) begin
-          pair_hit_r[P] <= used[a] && used[b] &&
-              overlap(end_t'(buf_addr[a]), buf_end_r[a], end_t'(buf_addr[b]), buf_end_r[b]);
+        if (stage_r[1]) begin
+          pair_hit_r[P] <= used_r[a] && used_r[b] &&
+              overlap(end_t'(buf_addr_r[a]), buf_end_r[a], end_t'(buf_addr_r[b]), buf_end_r[b]);
         end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: first failing check
+  // Stage 4: first failing check
   // ---------------------------------------------------------------------------
   status_code_e code;
   logic         bad_overlap;
@@ -214,7 +239,7 @@ module rdg_desc_check
     if (!i_rst_n) begin
       o_result <= '{code: ST_DONE, log2_n: log2_t'(LOG2_N_MIN), used: '0};
     end else if (stage_r[STAGES-2]) begin
-      o_result <= '{code: code, log2_n: log2_n_r, used: used};
+      o_result <= '{code: code, log2_n: log2_n_r, used: used_r};
     end
   end
 

@@ -177,6 +177,7 @@ module rdg_stolt_lane
   end
 
   logic [POS_W-1:0] j0_r;
+  logic [POS_W-1:0] need_row_r;
   logic [MU_W-1:0] mu_r;
   logic bin_valid_r;
   logic has_next_r;
@@ -188,6 +189,7 @@ module rdg_stolt_lane
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       j0_r        <= POS_W'(j0);
+      need_row_r  <= has_next ? (POS_W'(j0) + POS_W'(1)) : POS_W'(j0);
       mu_r        <= js[MU_W-1:0];
       bin_valid_r <= bin_valid;
       has_next_r  <= has_next;
@@ -199,7 +201,9 @@ module rdg_stolt_lane
   end
 
   assign o_bin_valid16 = bin_valid_r;
-  assign o_need_row16  = has_next_r ? (j0_r + POS_W'(1)) : j0_r;
+  // The needed row is registered because it feeds the load wait of every lane,
+  // which enables the whole pipeline.
+  assign o_need_row16  = need_row_r;
 
   // ---------------------------------------------------------------------------
   // Column buffer, even and odd rows

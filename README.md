@@ -97,10 +97,28 @@ it. The targets are the requirements' figures.
 | Image error of the specified arithmetic, speckle at 0 and 10 degrees | 62.8 and 59.9 dB below peak | 60 dB | `make test` (model_acc_speckle_*) |
 | Point peaks against the float64 migration | within one pixel | one pixel | `make test` (model_acc_points_*) |
 
+`make test` runs 253 unit and top-level tests, which pass, and one known
+issue (`model_acc_speckle_10`). `make formal` proves the read and write corner
+turns and the read reorder buffer lose, duplicate or misplace no element, by
+bounded proofs to depths 48, 80 and 36 (about nine minutes, outside CI). The
+mutant table `dv/mutants.tsv` holds 30 deliberate one-line faults, and
+`make mutants` kills every one it runs except one proved equivalent and two
+waived as equivalent by reading.
+
 The accuracy figures compare the bit-exact reference model with a float64
 f-k migration of the same record (64 x 64 into 128 x 64). The RTL matches that
 model bit for bit in every top-level job test, but the accuracy cases
-themselves run on the model. SYNTH_RESULTS
+themselves run on the model.
+
+Synthesis at the slow corner and 12.5 ns (`make synth`, the reset left out of
+timing before placement) gives the figures in the following table. Neither
+build meets the clock yet; the layout estimate of the worst path is given.
+
+| Build | Cells | Registers | SRAM macros | Area | Worst path, layout estimate | Make target |
+|---|---|---|---|---|---|---|
+| default | 1,271,587 | 198,938 | 170 | 42.8 mm2 | misses by 3.27 ns (descriptor checks) | `make synth BUILD=default` |
+| layout | 936,241 | 155,713 | 102 | 28.1 mm2 | not re-run since the reset change | `make synth BUILD=layout` |
+
 
 ## Known issues
 
@@ -114,8 +132,11 @@ with its reason.
   (Stolt interpolator +0.01 ns, AXI manager +0.03 ns), and the FFT engine alone
   misses by 0.39 ns (default) and 0.13 ns (layout build). No layout, timing at
   the fast corner or equivalence check has been run.
-- `make pnr`, `make coverage`, `make formal` and the gate-level reset test are
-  not in place, so none of their checks has been run.
+- `make pnr`, `make coverage`, the equivalence check and the gate-level reset
+  test are not in place, so none of their checks has been run. The formal
+  proofs are bounded and shallow (about the first 13 output beats of a corner
+  turn and the first burst of the reorder buffer), never stall the corner-turn
+  input and never flush.
 - Area: the default build is about 1.27 million cells and the layout build
   about 0.94 million, far above the plan's 150,000 for the layout build. The
   DDC alone is about 220,000 cells and the steering unit about 300,000.

@@ -47,7 +47,7 @@ starts in the cycle after the last beat of its fetch.
 ----------
 
 The checks are those of the interface datasheet (Descriptor checks) in the
-order given there. They take four cycles after the fetch and use the ring
+order given there. They take five cycles after the fetch and use the ring
 registers of that time. Buffers and rings are compared as half-open byte
 ranges, ``[address, address + size)`` with the declared size, and two ranges
 overlap when each starts below the end of the other. The descriptor ring is

@@ -27,13 +27,17 @@ module rdg_desc_check
     output check_t                  o_result
 );
 
-  localparam int STAGES = 4;
+  localparam int STAGES = 5;
   localparam int NUM_RINGS = 2;
   localparam int NUM_PAIRS = NUM_BUFS * (NUM_BUFS - 1) / 2;
   localparam int LOG2_W = 4;
+  localparam int LOW_W = END_W / 2;
+  localparam int HIGH_W = END_W - LOW_W;
 
   typedef logic [END_W-1:0] end_t;
   typedef logic [LOG2_W-1:0] log2_t;
+  typedef logic [LOW_W:0] low_sum_t;
+  typedef logic [HIGH_W-1:0] high_t;
 
   logic [STAGES-1:0] stage_r;
 
@@ -120,19 +124,30 @@ module rdg_desc_check
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: buffer ends, band window and alignment
+  // Stage 2: low halves of the ends, band window and alignment
   // ---------------------------------------------------------------------------
+  // Each end is summed over two cycles, the low half with its carry first,
+  // because a 41-bit carry chain does not fit one cycle here.
   logic                       bad_band_r;
   logic                       bad_align_r;
   logic signed [   LEN_W-1:0] half_n;
   logic        [NUM_BUFS-1:0] misaligned;
-  end_t                       buf_end_r   [NUM_BUFS];
-  end_t                       desc_end_r;
+  end_t                       buf_base    [NUM_BUFS];
+  end_t                       buf_span    [NUM_BUFS];
+  end_t                       desc_start;
+  end_t                       desc_span;
+  high_t                      desc_high_r;
+  low_sum_t                   buf_low_r   [NUM_BUFS];
+  low_sum_t                   desc_low_r;
 
-  assign half_n = LEN_W'(1) << (log2_n_r - log2_t'(1));
+  assign half_n    = LEN_W'(1) << (log2_n_r - log2_t'(1));
+  assign desc_start = end_t'(i_desc_base);
+  assign desc_span  = end_t'(i_desc_count) << DESC_SHIFT;
 
   always_comb begin
     for (int b = 0; b < NUM_BUFS; b++) begin
+      buf_base[b]   = end_t'(buf_addr_r[b]);
+      buf_span[b]   = end_t'(buf_size_r[b]);
       misaligned[b] = used_r[b] && (addr_high_r[b] || (buf_addr_r[b][BUF_ALIGN-1:0] != '0));
     end
   end
@@ -143,14 +158,33 @@ module rdg_desc_check
                     (i_desc.band_lo > i_desc.band_hi);
       bad_align_r <= (misaligned != '0);
       for (int b = 0; b < NUM_BUFS; b++) begin
-        buf_end_r[b] <= end_t'(buf_addr_r[b]) + end_t'(buf_size_r[b]);
+        buf_low_r[b] <= low_sum_t'(buf_base[b][LOW_W-1:0]) + low_sum_t'(buf_span[b][LOW_W-1:0]);
       end
-      desc_end_r <= end_t'(i_desc_base) + (end_t'(i_desc_count) << DESC_SHIFT);
+      desc_low_r  <= low_sum_t'(desc_start[LOW_W-1:0]) + low_sum_t'(desc_span[LOW_W-1:0]);
+      desc_high_r <= desc_start[END_W-1:LOW_W] + desc_span[END_W-1:LOW_W];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: sizes and overlaps
+  // Stage 3: high halves of the ends
+  // ---------------------------------------------------------------------------
+  end_t buf_end_r  [NUM_BUFS];
+  end_t desc_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[1]) begin
+      for (int b = 0; b < NUM_BUFS; b++) begin
+        buf_end_r[b] <= {
+          buf_base[b][END_W-1:LOW_W] + buf_span[b][END_W-1:LOW_W] + high_t'(buf_low_r[b][LOW_W]),
+          buf_low_r[b][LOW_W-1:0]
+        };
+      end
+      desc_end_r <= {desc_high_r + high_t'(desc_low_r[LOW_W]), desc_low_r[LOW_W-1:0]};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: sizes and overlaps
   // ---------------------------------------------------------------------------
   logic                 bad_small_r;
   logic [NUM_PAIRS-1:0] pair_hit_r;
@@ -176,7 +210,7 @@ module rdg_desc_check
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[1]) begin
+    if (stage_r[2]) begin
       bad_small_r <= (too_small != '0);
       for (int b = 0; b < NUM_BUFS; b++) begin
         ring_hit_r[0][b] <= used_r[b] && overlap(
@@ -195,7 +229,7 @@ module rdg_desc_check
       localparam int P = a * (2 * NUM_BUFS - a - 1) / 2 + (b - a - 1);
 
       always_ff @(posedge i_clk) begin
-        if (stage_r[1]) begin
+        if (stage_r[2]) begin
           pair_hit_r[P] <= used_r[a] && used_r[b] &&
               overlap(end_t'(buf_addr_r[a]), buf_end_r[a], end_t'(buf_addr_r[b]), buf_end_r[b]);
         end
@@ -204,7 +238,7 @@ module rdg_desc_check
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: first failing check
+  // Stage 5: first failing check
   // ---------------------------------------------------------------------------
   status_code_e code;
   logic         bad_overlap;

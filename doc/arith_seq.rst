@@ -102,7 +102,7 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 300 cycles. The four passes then run one
+The per-job constants take at most 320 cycles. The four passes then run one
 after the other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N`` and the record base
 ``R = RING_BASE + slot * RING_STRIDE + 1024``. Addresses A and B are
@@ -197,7 +197,7 @@ No job                         none, the pulse is not kept
 Waiting for or searching a     ERR_ABORT at once, nothing taken, PASS 0
 record
 Per-job constants              ERR_ABORT when the constants are complete, at most
-                               300 cycles later, PASS 0
+                               320 cycles later, PASS 0
 Between passes or in a pass    containment (section 3.2), PASS is the pass started
 Containment or status write    none
 ============================== ==================================================

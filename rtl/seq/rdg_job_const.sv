@@ -41,8 +41,10 @@ module rdg_job_const
   localparam int PROD_W = MUL_A_W + MUL_B_W;
   localparam int DIGIT_W = 7;
   localparam int HALF_A_W = MUL_A_W / 2;
+  localparam int ACC_LOW_W = PROD_W / 2;
+  localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
   localparam int CNT_W = 4;
-  localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(8);
+  localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(10);
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
 
@@ -239,6 +241,8 @@ module rdg_job_const
   // The multiplier takes b in four 7-bit digits, most significant first, one
   // partial product per cycle, and the sum shifts by one digit per step. Each 48 x 8 product is split into two 24 x 8 halves that are
   // registered before they are summed, so the multiply spans two stages.
+  // The sum is kept in carry-save form and resolved over two cycles, low half
+  // first, because a 76-bit carry chain does not fit one cycle.
   wide_t                              mul_a_r;
   logic signed [         MUL_B_W-1:0] mul_b_r;
   logic        [                 6:0] shift_r;
@@ -250,11 +254,23 @@ module rdg_job_const
   logic                               prod_valid_r;
   logic signed [   MUL_A_W+DIGIT_W:0] part_r;
   logic                               part_valid_r;
+  logic        [          PROD_W-1:0] acc_sum_r;
+  logic        [          PROD_W-1:0] acc_carry_r;
+  logic        [          PROD_W-1:0] csa_a;
+  logic        [          PROD_W-1:0] csa_b;
+  logic        [          PROD_W-1:0] csa_c;
+  logic        [         ACC_LOW_W:0] acc_low_r;
+  logic        [      ACC_HIGH_W-1:0] acc_high_r;
   prod_t                              acc_r;
   // Every step result fits 48 bits after its shift in the supported ranges
   /* verilator lint_off UNUSEDSIGNAL */
   prod_t                              result_r;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Carry-save accumulate
+  assign csa_a = acc_sum_r << DIGIT_W;
+  assign csa_b = acc_carry_r << DIGIT_W;
+  assign csa_c = PROD_W'(part_r);
 
   always_comb begin
     unique case (mul_cnt_r[1:0])
@@ -291,10 +307,16 @@ module rdg_job_const
     prod_lo_r <= $signed({1'b0, mul_a_r[HALF_A_W-1:0]}) * digit_r;
     part_r    <= (($bits(part_r))'(prod_hi_r) <<< HALF_A_W) + ($bits(part_r))'(prod_lo_r);
     if (state_r == ST_ISSUE) begin
-      acc_r <= '0;
+      acc_sum_r   <= '0;
+      acc_carry_r <= '0;
     end else if (part_valid_r) begin
-      acc_r <= (acc_r <<< DIGIT_W) + PROD_W'(part_r);
+      acc_sum_r   <= csa_a ^ csa_b ^ csa_c;
+      acc_carry_r <= ((csa_a & csa_b) | (csa_a & csa_c) | (csa_b & csa_c)) << 1;
     end
+    acc_low_r  <= (ACC_LOW_W + 1)'(acc_sum_r[ACC_LOW_W-1:0]) +
+                  (ACC_LOW_W + 1)'(acc_carry_r[ACC_LOW_W-1:0]);
+    acc_high_r <= acc_sum_r[PROD_W-1:ACC_LOW_W] + acc_carry_r[PROD_W-1:ACC_LOW_W];
+    acc_r <= {acc_high_r + ACC_HIGH_W'(acc_low_r[ACC_LOW_W]), acc_low_r[ACC_LOW_W-1:0]};
     result_r <= acc_r >>> shift_r;
   end
 

@@ -43,6 +43,8 @@ module rdg_job_const
   localparam int HALF_A_W = MUL_A_W / 2;
   localparam int ACC_LOW_W = PROD_W / 2;
   localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
+  localparam int D0_LOW_W = MUL_A_W / 2;
+  localparam int D0_HIGH_W = MUL_A_W - D0_LOW_W;
   localparam int CNT_W = 4;
   localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(10);
   localparam int MSB_W = 6;
@@ -422,6 +424,32 @@ module rdg_job_const
   logic rcp_done;
 
   assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
+
+  // D0 difference in halves
+  // The difference is finished in the cycle after its step, which is early
+  // enough because the first step that reads d0_r is two steps later.
+  logic [  MUL_A_W-1:0] d0_minuend;
+  logic [  MUL_A_W-1:0] d0_subtrahend;
+  logic [   D0_LOW_W:0] d0_low_r;
+  logic [D0_HIGH_W-1:0] d0_high_r;
+  logic                 d0_pend_r;
+
+  assign d0_minuend    = MUL_A_W'(wide_t'(i_rec_len) <<< 33);
+  assign d0_subtrahend = MUL_A_W'(wide_t'(result_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      d0_pend_r <= 1'b0;
+    end else begin
+      d0_pend_r <= mul_done && (step_r == STEP_D0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d0_pend_r) begin
+      d0_r <= wide_t'({d0_high_r - D0_HIGH_W'(d0_low_r[D0_LOW_W]), d0_low_r[D0_LOW_W-1:0]});
+    end
+  end
   assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
 
   always_ff @(posedge i_clk) begin
@@ -435,7 +463,11 @@ module rdg_job_const
         STEP_PR:         pr_r <= wide_t'(result_r);
         STEP_RHO:        rho_r <= wide_t'(result_r);
         STEP_D:          d_r <= wide_t'(result_r);
-        STEP_D0:         d0_r <= (wide_t'(i_rec_len) <<< 33) - wide_t'(result_r);
+        STEP_D0: begin
+          d0_low_r  <= (D0_LOW_W + 1)'(d0_minuend[D0_LOW_W-1:0]) -
+                       (D0_LOW_W + 1)'(d0_subtrahend[D0_LOW_W-1:0]);
+          d0_high_r <= d0_minuend[MUL_A_W-1:D0_LOW_W] - d0_subtrahend[MUL_A_W-1:D0_LOW_W];
+        end
         STEP_START_STEP: o_const.p1_start_step <= PHASE_W'(result_r);
         STEP_START0:     o_const.p1_start0 <= PHASE_W'(result_r);
         STEP_U:          u_r <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r) + wide_t'(result_r);

@@ -494,8 +494,8 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes at most 300 cycles (``job_const_random`` in the Stolt
-unit tests measures 261).
+The computation takes at most 320 cycles (``job_const_random`` in the Stolt
+unit tests measures 313).
 
 9. Implementation
 =================

@@ -116,8 +116,8 @@ build meets the clock yet; the layout estimate of the worst path is given.
 
 | Build | Cells | Registers | SRAM macros | Area | Worst path, layout estimate | Make target |
 |---|---|---|---|---|---|---|
-| default | 1,271,587 | 198,938 | 170 | 42.8 mm2 | misses by 3.27 ns (descriptor checks) | `make synth BUILD=default` |
-| layout | 936,241 | 155,713 | 102 | 28.1 mm2 | not re-run since the reset change | `make synth BUILD=layout` |
+| default | 1,272,618 | 199,759 | 170 | 42.8 mm2 | misses by 1.55 ns (Stolt sine table index) | `make synth BUILD=default` |
+| layout | 936,241 | 155,713 | 102 | 28.1 mm2 | missed by 4.13 ns before the reset and per-job constant changes, not re-run since | `make synth BUILD=layout` |
 
 
 ## Known issues

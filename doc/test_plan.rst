@@ -328,7 +328,7 @@ model_acc_speckle_10     Worst pixel error 59.9 dB below peak, target 60 dB
 ======================== =============================================================
 
 The long list ``dv/tests/long/top_long.list`` runs with ``make test-long``.
-It measured 69,419 cycles for one angle at 64 x 512 (``throughput_single_long``)
-and 84,562 cycles for the middle angle of a frame with an acquisition running
+It measured 69,484 cycles for one angle at 64 x 512 (``throughput_single_long``)
+and 84,564 cycles for the middle angle of a frame with an acquisition running
 (``throughput_middle_long``), both within the 90,000-cycle target. The job
 cycles are counted from the cycle in which the job becomes the running job.

@@ -91,8 +91,8 @@ it. The targets are the requirements' figures.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| One angle, 64 x 512 into 128 x 512, 32-cycle read latency, 80% ready | 69,419 cycles | 90,000 | `make test-long` (throughput_single_long) |
-| Middle angle of a frame with an acquisition running | 84,562 cycles | 90,000 | `make test-long` (throughput_middle_long) |
+| One angle, 64 x 512 into 128 x 512, 32-cycle read latency, 80% ready | 69,484 cycles | 90,000 | `make test-long` (throughput_single_long) |
+| Middle angle of a frame with an acquisition running | 84,564 cycles | 90,000 | `make test-long` (throughput_middle_long) |
 | Image error of the specified arithmetic, points at 0 and 10 degrees | 64.9 and 66.8 dB below peak | 60 dB | `make test` (model_acc_points_*) |
 | Image error of the specified arithmetic, speckle at 0 and 10 degrees | 62.8 and 59.9 dB below peak | 60 dB | `make test` (model_acc_speckle_*) |
 | Point peaks against the float64 migration | within one pixel | one pixel | `make test` (model_acc_points_*) |
@@ -117,7 +117,7 @@ build meets the clock yet; the layout estimate of the worst path is given.
 | Build | Cells | Registers | SRAM macros | Area | Worst path, layout estimate | Make target |
 |---|---|---|---|---|---|---|
 | default | 1,272,618 | 199,759 | 170 | 42.8 mm2 | misses by 1.55 ns (Stolt sine table index) | `make synth BUILD=default` |
-| layout | 936,241 | 155,713 | 102 | 28.1 mm2 | missed by 4.13 ns before the reset and per-job constant changes, not re-run since | `make synth BUILD=layout` |
+| layout | 937,083 | 156,617 | 102 | 28.2 mm2 | misses by 4.07 ns (detector CORDIC) | `make synth BUILD=layout` |
 
 
 ## Known issues

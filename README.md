@@ -102,8 +102,8 @@ issue (`model_acc_speckle_10`). `make formal` proves the read and write corner
 turns and the read reorder buffer lose, duplicate or misplace no element, by
 bounded proofs to depths 48, 80 and 36 (about nine minutes, outside CI). The
 mutant table `dv/mutants.tsv` holds 30 deliberate one-line faults, and
-`make mutants` kills every one it runs except one proved equivalent and two
-waived as equivalent by reading.
+`make mutants` kills all of them except two proved equivalent and two waived
+as equivalent by reading.
 
 The accuracy figures compare the bit-exact reference model with a float64
 f-k migration of the same record (64 x 64 into 128 x 64). The RTL matches that
@@ -151,10 +151,9 @@ with its reason.
   case 12). The time origin is centred in pass 1 and restored in the Stolt
   interpolator, which reduces the loss, but the 2N-bin source spectrum that
   would remove it is not built, and no accuracy figure at L = 512 exists.
-- Mutant M025 of the compounder survives. It is equivalent by reading (an
-  out-of-range loop iteration whose writes are discarded) but not proved by a
-  tool, so the compounder's rows are not yet in the CI mutant run. M018 and
-  M022 are waived as equivalent by reading, not by a tool.
+- Mutants M018 and M031 are waived as equivalent by reading, not by a tool.
+  M022 and M025 are proved equivalent by the Yosys equivalence scripts in
+  `formal/`, run by hand, not in CI.
 - The write-guard window limit is 40 bits wide, so a buffer that ends exactly
   at 2^40 faults on its last burst.
 - The descriptor checks do not check that pitch times ADC rate over sound

@@ -61,7 +61,10 @@ module rdg_acq_pace
   logic                         push;
   logic                         pop;
   logic                         empty;
+  // The FIFO itself asserts that nothing is pushed while it is full
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                         full;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Occupancy is not needed, the queue cannot fill at the DDC's beat rate
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [$clog2(DEPTH+1)-1:0] count;
@@ -112,7 +115,7 @@ module rdg_acq_pace
     if (!i_rst_n) begin
       beat_last_r <= 1'b0;
     end else begin
-      beat_last_r <= pop && (head.kind == KIND_BEAT);
+      beat_last_r <= o_smp_valid;
     end
   end
 
@@ -129,10 +132,6 @@ module rdg_acq_pace
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !full)
-  else $error("%m: record queue overflow");
-
   a_one_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_acq_start, i_smp_valid, i_acq_end, i_acq_abort}

@@ -241,8 +241,9 @@ module rdg_job_const
   // Digit-serial multiplier
   // ---------------------------------------------------------------------------
   // The multiplier takes b in four 7-bit digits, most significant first, one
-  // partial product per cycle, and the sum shifts by one digit per step. Each 48 x 8 product is split into two 24 x 8 halves that are
-  // registered before they are summed, so the multiply spans two stages.
+  // partial product per cycle, and the sum shifts by one digit per step. Each
+  // 48 x 8 product is split into two 24 x 8 halves that are registered before
+  // they are summed, so the multiply spans two stages.
   // The sum is kept in carry-save form and resolved over two cycles, low half
   // first, because a 76-bit carry chain does not fit one cycle.
   wide_t                              mul_a_r;

@@ -442,13 +442,17 @@ Offset Bits       Field
 0x00   17         LAST, last angle of a frame
 0x00   18         BMODE_EN, write the B-mode image at the end of the frame
 0x00   19         CPLX_EN, write the 16+16-bit complex image
+0x00   20         SINC, six-tap windowed-sinc interpolation in pass 3 (linear
+                  when 0, and always linear where SINC_EN is 0)
 0x04   15:0       ANGLE, signed steering angle in units of 2^-16 turn
 0x04   31:16      SOUND_SPEED in m/s
 0x08   10:0       REC_LEN, record length L in output samples
 0x08   31:16      DEMOD, demodulation frequency as a fraction 2^-16 of the ADC rate
-0x0C   10:0       BAND_LO, signed lowest baseband bin of the band window
-0x0C   26:16      BAND_HI, signed highest baseband bin of the band window
+0x0C   10:0       BAND_LO, signed lowest bin of the band window on the 2N grid
+0x0C   26:16      BAND_HI, signed highest bin of the band window on the 2N grid
 0x10   63:0       CH_MASK, channel x used when bit x is 1
+0x18   15:0       TIME_OFFSET, signed delay of every echo in the record, in units
+                  of 2^-6 output samples (FIR group delay and transmit delay)
 0x20   63:0       SCRATCH_A address
 0x28   31:0       SCRATCH_A size in bytes
 0x30   63:0       SCRATCH_B address
@@ -476,8 +480,11 @@ Error           Condition
 ERR_LEN         L below 64, above 2^FFT_MAX_LOG2 or not a multiple of 16
 ERR_ANGLE       abs(ANGLE) above 5461 (30 degrees)
 ERR_SPEED       SOUND_SPEED below 1000 or above 2000
+ERR_GEOMETRY    ARRAY_PITCH * ADC_RATE below 2^14 * SOUND_SPEED or at or above
+                2^18 * SOUND_SPEED (``rho`` of ``doc/arith_stolt.rst`` outside 1/4 to 4)
 ERR_DEMOD       DEMOD equal to 0 or at or above 32768
-ERR_BAND        BAND_LO below -N/2, BAND_HI above N/2 - 1, or BAND_LO above BAND_HI
+ERR_BAND        BAND_LO below -N, BAND_HI above N - 1, BAND_LO above BAND_HI,
+                or BAND_LO or BAND_HI + 1 not a multiple of 32
 ERR_MASK        fewer than two channels in CH_MASK
 ERR_ALIGN       a used buffer not aligned to 4 KiB, or address bits 63:40 not 0
 ERR_SMALL       a used buffer smaller than the job needs, or ending beyond 2^40
@@ -485,6 +492,9 @@ ERR_OVERLAP     two used buffers overlap, or a used buffer overlaps the descript
                 or the raw-record ring
 =============== ========================================================================
 
+The band window is given on the source grid of 2N bins, in which bin ``j``
+is the baseband frequency ``j fs / (8 N)`` for the ADC rate ``fs``. Its width
+is ``B = BAND_HI - BAND_LO + 1`` bins, a multiple of 32 from 32 to ``2 N``.
 The buffers a job uses and the sizes it needs are listed in the following
 table. ``COMPOUND_EN`` is the build option.
 
@@ -492,7 +502,7 @@ table. ``COMPOUND_EN`` is the build option.
 Buffer      Used when                                       Size needed
 =========== =============================================== ===================
 SCRATCH_A   always                                          512 N bytes
-SCRATCH_B   always                                          512 N bytes
+SCRATCH_B   always                                          512 B bytes
 ACCUM       COMPOUND_EN and not (FIRST and LAST)            1024 N bytes
 BMODE       COMPOUND_EN, BMODE_EN and LAST                  128 N bytes
 CPLX        CPLX_EN and (LAST or not COMPOUND_EN)           512 N bytes
@@ -518,8 +528,9 @@ the ring. The following rules are applied until one ends the search.
    plus the writer's drain.
 4. A slot with the job's number that is DAMAGED is released and the job ends
    with ERR_DAMAGED. A FILLED slot whose record length differs from REC_LEN is
-   released and the job ends with ERR_REC_LEN. Otherwise the job takes the
-   slot.
+   released and the job ends with ERR_REC_LEN. A FILLED slot that channel
+   health marked unusable (section 4.3) is released and the job ends with
+   ERR_UNUSABLE. Otherwise the job takes the slot.
 5. A slot with a newer number means that the record was dropped. The job ends
    with ERR_NO_RECORD and takes nothing.
 
@@ -544,22 +555,42 @@ releases its record. ``CTRL.SEQ_RESTART`` closes the open frame.
 A job runs four passes over its record. Pass ``P + 1`` reads nothing until
 every write of pass ``P`` has its response, because AXI orders neither reads
 after writes nor responses across IDs. The following table lists the passes
-for a record of ``L`` samples and axial size ``N``.
+for a record of ``L`` samples, axial size ``N`` and a band window of ``B``
+bins of the 2N grid.
 
-==== ======================== ========= ================= ====================== =============================================
-Pass Reads                    Line      Transform         Writes                 Applied on the way
-==== ======================== ========= ================= ====================== =============================================
-1    record, rows (64 x L)    channel   N forward         M1 in A (64 x N)       zero padding L to N in; increasing-frequency
-                                                                                 order, steering ramp and band window out
-2    M1, columns              frequency 128 forward       M2 in B (N x 128)      channel mask in; aperture padding 64 to 128
-3    M2, columns              kx        N inverse         M3 in A (128 x N)      Stolt interpolation in; (-1)^n sign out
-4    M3, columns              depth     128 inverse       accumulator, images    lateral correction in; alignment to OUT_EXP
-==== ======================== ========= ================= ====================== =============================================
+==== ===================== ========== ============ ==================== =============================================
+Pass Reads                 Lines      Transform    Writes               Applied on the way
+==== ===================== ========== ============ ==================== =============================================
+1    record, rows (64 x L) 128        N forward    M1 in A (64 x B)     zero padding L to N and half-bin rotation of
+                                                                        the odd half-grid in; band window out
+2    M1, columns           B          128 forward  M2 in B (B x 128)    channel repair or mask, steering delay and
+                                                                        time origin in; aperture padding 64 to 128
+3    M2, columns           128        N inverse    M3 in A (128 x N)    Stolt interpolation from B source bins to N
+                                                                        output bins in; (-1)^n sign out
+4    M3, columns           N          128 inverse  accumulator, images  lateral correction in; alignment to OUT_EXP
+==== ===================== ========== ============ ==================== =============================================
 
-M1 and M2 hold frequency in increasing order: row or column ``k`` is baseband
-bin ``k - N/2``. The kx axis of M2 and M3 stays in FFT order (0 to 63, then
--64 to -1). The depth axis of M3 and of the image is ``z = 0`` to ``N - 1``.
-Without channel health, channels whose CH_MASK bit is 0 are zeroed in pass 2.
+Pass 1 transforms every channel twice. Line ``l`` (0 to 127) is channel
+``l mod 64`` of half-grid ``h = l div 64``. Half-grid 0 is the record as it
+is and gives the even bins of the 2N grid. Half-grid 1 is the record with
+sample ``n`` rotated by ``e^(-j pi n / N)`` and gives the odd bins. Strips 0
+to 3 are half-grid 0 and strips 4 to 7 half-grid 1. Each line keeps only the
+``B / 2`` bins of its half-grid that lie in the band window, in increasing
+frequency: position ``c`` of a half-grid-0 line is 2N-grid bin
+``BAND_LO + 2 c`` and of a half-grid-1 line bin ``BAND_LO + 2 c + 1``.
+
+M1 and M2 store the band window as two half-grids. Column ``c`` of M1 and row
+``c`` of M2 hold 2N-grid bin ``BAND_LO + 2 c`` for ``c < B / 2`` and bin
+``BAND_LO + 2 (c - B / 2) + 1`` for ``c >= B / 2``. Line ``c`` of pass 2 is
+column ``c`` of M1. Each half-grid is a whole number of tiles, so a pass-3
+column is read as pairs of tiles, one from each half-grid, and the Stolt
+column buffers take one even and one odd source bin per lane per cycle. The
+kx axis of M2 and M3 stays in FFT order (0 to 63, then -64 to -1). The depth
+axis of M3 and of the image is ``z = 0`` to ``N - 1``.
+
+The line exponents of a pass are kept in a table of ``2 N_max`` entries, since
+pass 2 has up to ``2 N`` lines. Without channel health, channels whose CH_MASK
+bit is 0 are zeroed in pass 2.
 
 6.4 Status word
 ---------------
@@ -599,9 +630,11 @@ Code   Name              Meaning
 0x07   ERR_ALIGN         Buffer misaligned
 0x08   ERR_SMALL         Buffer too small
 0x09   ERR_OVERLAP       Buffers overlap
+0x0A   ERR_GEOMETRY      Pitch, ADC rate and sound speed out of range
 0x10   ERR_NO_RECORD     The record was dropped
 0x11   ERR_REC_LEN       The record length differs from REC_LEN
 0x12   ERR_DAMAGED       The record is damaged
+0x13   ERR_UNUSABLE      Channel health marked the record unusable
 0x18   ERR_FRAME         No open frame, or an earlier job of the frame failed
 0x20   ERR_SLVERR        SLVERR on the job's traffic
 0x21   ERR_DECERR        DECERR on the job's traffic
@@ -655,7 +688,7 @@ columns are multiples of 16. A tile is always read or written as two 16-beat
 bursts.
 
 The matrices are the raw record (64 x L, channels by samples, after the slot
-header), M1 (64 x N in SCRATCH_A), M2 (N x 128 in SCRATCH_B) and M3 (128 x N in
+header), M1 (64 x B in SCRATCH_A), M2 (B x 128 in SCRATCH_B) and M3 (128 x N in
 SCRATCH_A).
 
 7.2 Accumulator

@@ -29,6 +29,8 @@ package rdg_pkg;
   localparam int POS_W           = LOG2_N_MAX;
   localparam int LAT_SIZE        = 128;
   localparam int LOG2_LAT        = 7;
+  localparam int GRID_MAX        = 2 << LOG2_N_MAX;
+  localparam int GRID_W          = LOG2_N_MAX + 1;
   localparam int REC_LEN_MIN     = 64;
   localparam int REC_LEN_MAX     = 1024;
   localparam int TILE_DIM        = 16;
@@ -156,12 +158,14 @@ package rdg_pkg;
     logic                  last_angle;
     logic                  bmode_en;
     logic                  cplx_en;
+    logic                  sinc_sel;
     logic signed [15:0]    angle;
     logic [15:0]           sound_speed;
     logic [LEN_W-1:0]      rec_len;
     logic [15:0]           demod;
     logic signed [LEN_W-1:0] band_lo;
     logic signed [LEN_W-1:0] band_hi;
+    logic signed [15:0]    time_offset;
     logic [NUM_CH-1:0]     ch_mask;
     logic [AXI_ADDR_W-1:0] scratch_a;
     logic [31:0]           scratch_a_size;
@@ -189,9 +193,11 @@ package rdg_pkg;
     ST_ERR_ALIGN     = 8'h07,
     ST_ERR_SMALL     = 8'h08,
     ST_ERR_OVERLAP   = 8'h09,
+    ST_ERR_GEOMETRY  = 8'h0A,
     ST_ERR_NO_RECORD = 8'h10,
     ST_ERR_REC_LEN   = 8'h11,
     ST_ERR_DAMAGED   = 8'h12,
+    ST_ERR_UNUSABLE  = 8'h13,
     ST_ERR_FRAME     = 8'h18,
     ST_ERR_SLVERR    = 8'h20,
     ST_ERR_DECERR    = 8'h21,

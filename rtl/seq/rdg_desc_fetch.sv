@@ -142,6 +142,7 @@ module rdg_desc_fetch
     o_desc.last_angle     = raw_r[17];
     o_desc.bmode_en       = raw_r[18];
     o_desc.cplx_en        = raw_r[19];
+    o_desc.sinc_sel       = raw_r[20];
     o_desc.angle          = raw_r[32+:16];
     o_desc.sound_speed    = raw_r[48+:16];
     o_desc.rec_len        = raw_r[64+:LEN_W];
@@ -149,6 +150,7 @@ module rdg_desc_fetch
     o_desc.band_lo        = raw_r[96+:LEN_W];
     o_desc.band_hi        = raw_r[112+:LEN_W];
     o_desc.ch_mask        = raw_r[128+:NUM_CH];
+    o_desc.time_offset    = raw_r[192+:16];
     o_desc.scratch_a      = buf_addr(BUF_SCRATCH_A) [AXI_ADDR_W-1:0];
     o_desc.scratch_a_size = buf_size(BUF_SCRATCH_A);
     o_desc.scratch_b      = buf_addr(BUF_SCRATCH_B) [AXI_ADDR_W-1:0];

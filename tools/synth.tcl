@@ -64,7 +64,11 @@ if {$reset_port ne "-"} {
   set_reset_inputs $reset_port
 }
 set_keep_hierarchy -all -across -min_size 200
-set_thread_count 8
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 read_sdc $sdc_file
 
 # The reset is not buffered before placement, so its fan-out to every register

@@ -23,5 +23,5 @@ define SYNTH_RUN
 	$(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) syn/constraints.sdc $(4) $(5) > $(3)/synth.log 2>&1 \
 	  || { tail -20 $(3)/synth.log; echo "synth: failed, see $(3)/synth.log"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[0-26]\]' $(3)/synth.log
-	@ls rtl/*/*.sv | awk -v top=$(1) -f tools/cells_per_unit.awk - $(3)/cells.rpt | tee $(3)/cells_per_unit.txt
+	@python3 tools/cells_per_instance.py $(3)/$(1).v $(3)/cells.rpt $(1) | tee $(3)/cells_per_instance.txt
 endef

@@ -18,9 +18,12 @@ pipeline at stage ``t0 = FFT_MAX_LOG2 - n``, so a smaller size skips the
 leading stages and has a shorter fill. Natural order goes in, bit-reversed
 order comes out of the last stage, and the output buffer of each lane restores
 natural order, normalizes each line to a block exponent and writes that
-exponent into an on-chip table. The aligner ``rdg_fft_align`` sits at the
-tiled DMA's output in the next pass and shifts every element to the common
-exponent of its pass.
+exponent into an on-chip table. In pass 1 only the ``B / 2`` bins of the
+band window leave each line, where ``B`` is the width of the band window on the
+2N grid. The aligner ``rdg_fft_align`` sits at the tiled DMA's output in the
+next pass and shifts every element to the common exponent of its pass. In pass
+3 it takes two elements per lane and cycle, one from each half-grid of the
+source spectrum.
 
 Sections 2 to 8 give the arithmetic of one line, and section 9 lists the
 ports of both modules. Lines map to lanes and slots as on the element stream
@@ -191,13 +194,15 @@ fewer shifts trades headroom for precision on signals that are not full scale.
 ----------------------------------
 
 Each lane writes its output into a buffer of ``I * 2^FFT_MAX_LOG2`` words.
-While a line is written, the buffer tracks its width ``B``, the largest
-``bits(v)`` over both components of every element of the line, where
-``bits(v)`` is the number of significant bits of ``v`` for ``v >= 0`` and of
-``-v - 1`` for ``v < 0`` (0 for 0 and -1). The line is read out with the
-shift ``sh = F - 1 - B``, where the fill width ``F`` is 15 in pass 1 and 16
-in passes 2 and 3. Pass 1 leaves one bit free because the steering rotation
-that follows can raise a component by up to √2.
+While a line is written, the buffer tracks its width ``W``, the largest
+``bits(v)`` over both components of every element of the line that is read
+out (section 6.2), where ``bits(v)`` is the number of significant bits of
+``v`` for ``v >= 0`` and of ``-v - 1`` for ``v < 0`` (0 for 0 and -1). In
+passes 2 and 3 every element is read out. In pass 1 the bins outside the band
+window are left out of ``W``. The line is read out with the shift
+``sh = F - 1 - W``, where the fill width ``F`` is 15 in pass 1 and 16 in
+passes 2 and 3. Pass 1 leaves one bit free because the steering rotation at
+the input of pass 2 can raise a component by up to √2.
 
 * If ``sh >= 0``: ``y = v * 2^sh``, which always fits in ``F`` bits.
 * If ``sh < 0``: ``y = sat16(rnd(v, -sh))``.
@@ -206,24 +211,38 @@ The exponent of the line is ``E = sat8(A + S - sh)``, where ``A`` is the
 common exponent of the pass. ``sh`` lies in ``[F - 18, F - 1]``, so a line of
 zeros leaves with ``sh = F - 1``.
 
-6.2 Output order and the pass-1 offset
---------------------------------------
+6.2 Output order and the band window
+------------------------------------
 
 In passes 1 to 3 a strip leaves in the order of the element stream (position
-major, slot minor). Output position ``p`` of a line holds bin
-``(p + N/2) mod N`` in pass 1, so its lines leave in increasing frequency,
-and bin ``p`` in passes 2 and 3.
+major, slot minor). In passes 2 and 3 a line leaves all ``N`` positions, and
+position ``p`` holds bin ``p``.
+
+In pass 1 a line leaves only the ``B / 2`` bins of the band window, with
+``B = BAND_HI - BAND_LO + 1`` on the 2N grid. Position ``c`` (0 to
+``B / 2 - 1``) holds bin ``(BAND_LO / 2 + c) mod N`` of the N-point
+transform, so a line leaves in increasing frequency. The same positions are
+read out of half-grid-0 and half-grid-1 lines, because the half-bin rotation
+of the half-grid-1 input is applied before the engine. The descriptor checks
+keep the window inside ``-N / 2 <= BAND_LO / 2`` and
+``BAND_LO / 2 + B / 2 <= N / 2``, so the positions never wrap. The engine
+takes ``BAND_LO`` and ``B`` on ``i_band_lo`` and ``i_band_bins`` and ignores
+them in passes 2 to 4.
 
 The buffer is single. Frame ``f`` (one strip, ``I`` lines) is read in output
 order while frame ``f + 1`` is written, word for word, into the addresses
-just read. The write address of beat ``k = I * j + slot`` of a frame is
-``slot + I * g(j)``, where ``g`` starts as the identity and after every frame
-becomes ``g(π(j))`` with ``π(j) = rev_n(j) xor o`` and ``o`` = 1 in pass 1
-and 0 otherwise. Every ``g`` has the form ``R(j) xor X``, where ``R`` is the
-identity or ``rev_n`` and ``X`` a constant. The state therefore toggles ``R``
-and updates ``X`` once per frame, and no address table is needed. A frame is
-read only when all of it is written, because its normalization depends on
-every element.
+just read. For the address map, pass 1 counts ``N`` output positions ``q``
+per line, where ``q`` holds bin ``(q + N/2) mod N``, and reads only
+``q = q0 + c`` with ``q0 = BAND_LO / 2 + N / 2``. A position outside the
+window is never read and is free as soon as the frame is written. The write
+address of beat ``k = I * j + slot`` of a frame is ``slot + I * g(j)``, where
+``g`` starts as the identity and after every frame becomes ``g(π(j))`` with
+``π(j) = rev_n(j) xor o`` and ``o`` = 1 in pass 1 and 0 otherwise. Every
+``g`` has the form ``R(j) xor X``, where ``R`` is the identity or ``rev_n``
+and ``X`` a constant. The state therefore toggles ``R`` and updates ``X``
+once per frame, and no address table is needed. A frame is read only when
+all of it is written, because its normalization depends on every element
+that is read out.
 
 6.3 Pass 4
 ----------
@@ -279,28 +298,45 @@ The input alignment of section 8 cannot saturate.
 8. Exponent tables and input alignment
 ======================================
 
-The aligner holds two tables of 1,024 exponents (``exp_t``). At every
-``i_start`` they swap roles: the table written in the previous pass becomes
-the read table and the other table is written in the new pass. While a pass
-runs, the engine writes the exponent of each output line at the global line
-index ``strip * 16 + line``, and the aligner tracks the largest exponent
-written (``o_pass_exp_max``) and the number of lines, one more than the
-largest index written. The engine writes the 16 exponents of a strip on 16
+The aligner holds two tables of ``2 * N_max`` exponents (``exp_t``,
+``N_max = 2^LOG2_N_MAX``), each in two banks of ``N_max`` entries. At every
+``i_start`` the tables swap roles: the table written in the previous pass
+becomes the read table and the other table is written in the new pass. While a
+pass runs, the engine writes the exponent of each output line at the global
+line index ``l = strip * 16 + line``. With ``H = i_lines / 2`` (64 in passes
+1 and 3, ``B / 2`` in pass 2), line ``l`` is stored in bank ``b = (l >= H)``
+at address ``l - b * H``. The aligner tracks the largest exponent written
+(``o_pass_exp_max``). The engine writes the 16 exponents of a strip on 16
 consecutive cycles once the strip is complete, in increasing line order, and
 all of them before ``o_done``.
 
 At the start of pass 2, 3 or 4 the largest exponent of the previous pass
-becomes the common exponent ``A`` (``o_align_exp``), and the line count of the
-previous pass becomes ``C``. In pass 1, ``A = 0`` and no element is shifted.
-The source line of an element is its position in the current line (``o_pos``).
-An element at position ``p`` is aligned as follows:
+becomes the common exponent ``A`` (``o_align_exp``). In pass 1, ``A = 0`` and
+no element is shifted. Each lane carries two elements per beat, of which
+element 1 is used in pass 3 only. Element ``k`` at position ``p`` of a beat
+is aligned with the exponent ``T`` of its source line, as the following table
+lists. ``H`` is the half line count of the current pass in pass 2.
 
-* If ``p < C``: ``y = rnd(v, min(A - T[p], 16))`` for both components, where
-  ``T`` is the read table.
-* Otherwise: ``y = v`` (aperture padding in pass 2).
+====== =========================================== ===========================
+Pass   Element 0                                   Element 1
+====== =========================================== ===========================
+1      not shifted                                 not shifted
+2      line ``64 h + p`` (bank ``h``, address      not shifted
+       ``p``) for ``p < 64``, with ``h = 1`` when
+       the strip's first line ``16 * strip`` is
+       at least ``H``; not shifted for ``p >= 64``
+3      line ``p`` (bank 0, address ``p``)          line ``B / 2 + p`` (bank
+                                                   1, address ``p``)
+4      line ``p`` (bank ``p >= 64``, address       not shifted
+       ``p mod 64``)
+====== =========================================== ===========================
 
-A shift of 16 or more gives 0, and a rounding shift of at least one bit
-cannot leave the 16-bit range, so the aligner never saturates.
+A shifted component becomes ``y = rnd(v, min(A - T, 16))``, and an element
+that is not shifted passes unchanged. A shift of 16 or more gives 0, and a
+rounding shift of at least one bit cannot leave the 16-bit range, so the
+aligner never saturates. Every lane of a beat uses the same two exponents,
+because the lanes' lines share the position in passes 3 and 4 and, in pass
+2, the strip.
 
 9. Ports
 ========
@@ -325,24 +361,27 @@ i_inverse             in    1            Inverse transform
 i_sched               in    10           Schedule of the pass (section 5)
 i_out_exp             in    exp_t        ``OUT_EXP``, used in pass 4
 i_align_exp           in    exp_t        Common exponent ``A`` of the pass
-i_lines               in    11           Lines of the pass, a multiple of 16
+i_lines               in    12           Lines of the pass, a multiple of 16 up to
+                                         ``2 N_max``
+i_band_lo             in    11           ``BAND_LO``, signed, used in pass 1
+i_band_bins           in    12           ``B``, used in pass 1
 o_done                out   1            Pulse after the last beat of the pass has left
 i_valid               in    1            Input beat valid
 o_ready               out   1            Input beat accepted when both are high
 i_data                in    L x cplx16_t One element per lane
-i_strip               in    6            Strip of the beat (assertion only)
+i_strip               in    7            Strip of the beat (assertion only)
 i_line                in    4            Line of lane 0 (assertion only)
 i_pos                 in    10           Position of the beat (assertion only)
 i_last                in    1            Last beat of the strip (assertion only)
 o_valid               out   1            Output beat valid
 i_ready               in    1            Output beat taken when both are high
 o_data                out   L x cplx16_t One element per lane
-o_strip               out   6            Strip of the beat
+o_strip               out   7            Strip of the beat
 o_line                out   4            Line of lane 0
 o_pos                 out   10           Position of the beat
 o_last                out   1            Last beat of the strip
 o_exp_valid           out   1            Line exponent write, no ready
-o_exp_line            out   10           Global line index of the write
+o_exp_line            out   11           Global line index of the write
 o_exp                 out   exp_t        Line exponent
 o_sat_count           out   8            FFT saturation events in the cycle
 o_align_sat_count     out   4            Pass-4 alignment saturation events
@@ -352,7 +391,8 @@ o_align_sat_count     out   4            Pass-4 alignment saturation events
 -----------
 
 The aligner ``rdg_fft_align`` has the parameter ``NUM_LANES`` and the ports
-in the following table.
+in the following table. An element pair (``cplx16_pair_t``) holds element 0
+in index 0.
 
 ===================== ===== ============ ===============================================
 Port                  Dir   Width        Description
@@ -362,12 +402,17 @@ i_rst_n               in    1            Synchronous reset, active low
 i_start               in    1            Pass start pulse, swaps the tables
 i_flush               in    1            Clears all control state in one cycle
 i_pass                in    pass_e       Pass of the run
-i_valid, o_ready,     in,   stream       Element stream in (from the tiled DMA)
-i_data ... i_last     out
-o_valid, i_ready,     out,  stream       Element stream out
-o_data ... o_last     in
+i_lines               in    12           Lines of the pass, stable from ``i_start``
+i_valid, o_ready      in,   1            Element stream in (from the tiled DMA)
+                      out
+i_data                in    L x pair     Two elements per lane
+i_strip ... i_last    in    stream       Sideband of the beat
+o_valid, i_ready      out,  1            Element stream out
+                      in
+o_data                out   L x pair     Two elements per lane
+o_strip ... o_last    out   stream       Sideband of the beat
 i_exp_valid           in    1            Line exponent write from the engine
-i_exp_line            in    10           Global line index
+i_exp_line            in    11           Global line index
 i_exp                 in    exp_t        Line exponent
 o_align_exp           out   exp_t        Common exponent ``A`` of the pass
 o_pass_exp_max        out   exp_t        Largest exponent written in the current pass
@@ -432,8 +477,10 @@ RAM contents, which are never read before they are written in a pass.
 11. RAMs
 ========
 
-Every RAM is an ``rdg_ram_2p`` with 36-bit words (8 bits for the exponent
-tables). The following table lists them per lane for the default build
+The delay lines and output buffers are ``rdg_ram_2p`` arrays with 36-bit
+words. The exponent tables are ``rdg_ram_1p`` arrays with 8-bit words,
+because a bank is either written (write table) or read (read table) for a
+whole pass. The following table lists them per lane for the default build
 (``I = 4``, ``FFT_MAX_LOG2 = 10``). The layout build (``I = 8``,
 ``FFT_MAX_LOG2 = 9``) has delay lines of ``I * 2^(8 - t)`` words, from 2,048
 down to 8, and the same output buffer.
@@ -443,7 +490,7 @@ Array                            Words                            Notes
 ================================ ================================ ==========================
 Delay line of stage ``t``        ``I * 2^(9 - t)``                2,048 down to 4
 Output buffer                    4,096
-Exponent tables (aligner, two)   1,024                            8-bit words, not per lane
+Exponent table banks (four)      ``N_max`` = 1,024                8-bit words, not per lane
 ================================ ================================ ==========================
 
 A delay line of ``D`` steps uses ``D - 3`` of its ``D`` words at one address

@@ -459,14 +459,15 @@ first beat enters.
 
 The following table lists the cycles measured from the first input beat to
 ``o_done`` for the pass sizes of the throughput case (64 channels of 512
-samples) with four lanes and no stalls. They are printed by the tests named in
-the table, which ``make test`` runs.
+samples, a band window of ``B = 768`` bins) with four lanes and no stalls. In
+pass 1 the 16,384 input beats give 12,288 output beats. The figures are
+printed by the tests named in the table, which ``make test`` runs.
 
 ====== ======= ======= ============== ============== ========== ===============================
-Pass   N       Lines   Beats          First output   Done       Test
+Pass   N       Lines   Input beats    First output   Done       Test
 ====== ======= ======= ============== ============== ========== ===============================
-1      512     64      8,192          4,134          12,333     ``fft_cycles_pass1``
-2      128     512     16,384         1,054          17,501     ``fft_cycles_pass2``
+1      512     128     16,384         4,134          20,014     ``fft_cycles_pass1``
+2      128     768     24,576         1,054          25,725     ``fft_cycles_pass2``
 3      512     128     16,384         4,134          20,533     ``fft_cycles_pass3``
 4      128     512     16,384         1,054          17,470     ``fft_cycles_pass4``
 ====== ======= ======= ============== ============== ========== ===============================

@@ -230,12 +230,17 @@ module rdg_engine
   // ===========================================================================
   // Input alignment
   // ===========================================================================
-  cplx16_t al_in_lanes [NUM_LANES];
-  cplx16_t al_out_lanes[NUM_LANES];
+  rdg_fft_pkg::cplx16_pair_t al_in_lanes [NUM_LANES];
+  rdg_fft_pkg::cplx16_pair_t al_out_lanes[NUM_LANES];
   logic    exp_valid;
-  logic [LOG2_N_MAX-1:0] exp_line;
+  logic [GRID_W-1:0] exp_line;
   exp_t    exp_value;
   exp_t    align_exp;
+  // The engine's strip tag is narrower than the FFT unit's, which counts the
+  // 128 strips of pass 2 at B = 2,048
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [rdg_fft_pkg::STRIP_W-1:0] al_strip;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The largest exponent of the running pass is for observation only
   /* verilator lint_off UNUSEDSIGNAL */
   exp_t    pass_exp_max;
@@ -243,10 +248,12 @@ module rdg_engine
   logic [rdg_fft_pkg::ALIGN_SAT_W-1:0] fft_align_sat;
   logic [rdg_fft_pkg::SAT_COUNT_W-1:0] fft_sat;
 
+  assign al_tag.strip = STRIP_W'(al_strip);
+
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      al_in_lanes[l] = rd_data[l];
-      al_data[l]     = al_out_lanes[l];
+      al_in_lanes[l] = {cplx16_t'('0), rd_data[l]};
+      al_data[l]     = al_out_lanes[l][0];
     end
   end
 
@@ -258,17 +265,18 @@ module rdg_engine
       .i_start       (i_start),
       .i_flush       (i_flush),
       .i_pass        (i_cfg.pass),
+      .i_lines       (rdg_fft_pkg::LINES_W'(i_cfg.lines)),
       .i_valid       (rd_valid),
       .o_ready       (rd_ready),
       .i_data        (al_in_lanes),
-      .i_strip       (rd_tag.strip),
+      .i_strip       (rdg_fft_pkg::STRIP_W'(rd_tag.strip)),
       .i_line        (rd_tag.line),
       .i_pos         (rd_tag.pos),
       .i_last        (rd_tag.last),
       .o_valid       (al_valid),
       .i_ready       (al_ready),
       .o_data        (al_out_lanes),
-      .o_strip       (al_tag.strip),
+      .o_strip       (al_strip),
       .o_line        (al_tag.line),
       .o_pos         (al_tag.pos),
       .o_last        (al_tag.last),
@@ -386,6 +394,17 @@ module rdg_engine
   cplx16_t ff_in_lanes [NUM_LANES];
   cplx16_t ff_out_lanes[NUM_LANES];
   logic    fft_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [rdg_fft_pkg::STRIP_W-1:0] ff_strip;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [GRID_W-1:0] band_lo;
+  logic [rdg_fft_pkg::LINES_W-1:0] band_bins;
+
+  // The pass configuration carries no band window yet, so pass 1 reads out
+  // every bin
+  assign band_bins = rdg_fft_pkg::LINES_W'(2) << i_cfg.log2_n;
+  assign band_lo = -(GRID_W'(1) << i_cfg.log2_n);
+  assign ff_tag.strip = STRIP_W'(ff_strip);
 
   always_comb begin
     if (is_p3_r) begin
@@ -421,19 +440,21 @@ module rdg_engine
       .i_sched          (i_cfg.sched),
       .i_out_exp        (i_out_exp),
       .i_align_exp      (align_exp),
-      .i_lines          (i_cfg.lines),
+      .i_lines          (rdg_fft_pkg::LINES_W'(i_cfg.lines)),
+      .i_band_lo        (band_lo),
+      .i_band_bins      (band_bins),
       .o_done           (fft_done),
       .i_valid          (ff_in_valid),
       .o_ready          (ff_in_ready),
       .i_data           (ff_in_lanes),
-      .i_strip          (ff_in_tag.strip),
+      .i_strip          (rdg_fft_pkg::STRIP_W'(ff_in_tag.strip)),
       .i_line           (ff_in_tag.line),
       .i_pos            (ff_in_tag.pos),
       .i_last           (ff_in_tag.last),
       .o_valid          (ff_valid),
       .i_ready          (ff_ready),
       .o_data           (ff_out_lanes),
-      .o_strip          (ff_tag.strip),
+      .o_strip          (ff_strip),
       .o_line           (ff_tag.line),
       .o_pos            (ff_tag.pos),
       .o_last           (ff_tag.last),

@@ -8,46 +8,49 @@ module rdg_fft_align
 #(
     parameter int NUM_LANES = 4
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Pass control
-    input  logic                     i_start,
-    input  logic                     i_flush,
-    input  pass_e                    i_pass,
+    input  logic                       i_start,
+    input  logic                       i_flush,
+    input  pass_e                      i_pass,
+    input  logic         [LINES_W-1:0] i_lines,
     // Element stream in
-    input  logic                     i_valid,
-    output logic                     o_ready,
-    input  cplx16_t                  i_data        [NUM_LANES],
-    input  logic    [   STRIP_W-1:0] i_strip,
-    input  logic    [    LINE_W-1:0] i_line,
-    input  logic    [     POS_W-1:0] i_pos,
-    input  logic                     i_last,
+    input  logic                       i_valid,
+    output logic                       o_ready,
+    input  cplx16_pair_t               i_data        [NUM_LANES],
+    input  logic         [STRIP_W-1:0] i_strip,
+    input  logic         [ LINE_W-1:0] i_line,
+    input  logic         [  POS_W-1:0] i_pos,
+    input  logic                       i_last,
     // Element stream out
-    output logic                     o_valid,
-    input  logic                     i_ready,
-    output cplx16_t                  o_data        [NUM_LANES],
-    output logic    [   STRIP_W-1:0] o_strip,
-    output logic    [    LINE_W-1:0] o_line,
-    output logic    [     POS_W-1:0] o_pos,
-    output logic                     o_last,
+    output logic                       o_valid,
+    input  logic                       i_ready,
+    output cplx16_pair_t               o_data        [NUM_LANES],
+    output logic         [STRIP_W-1:0] o_strip,
+    output logic         [ LINE_W-1:0] o_line,
+    output logic         [  POS_W-1:0] o_pos,
+    output logic                       o_last,
     // Line exponents from the engine
-    input  logic                     i_exp_valid,
-    input  logic    [LOG2_N_MAX-1:0] i_exp_line,
-    input  exp_t                     i_exp,
-    output exp_t                     o_align_exp,
-    output exp_t                     o_pass_exp_max
+    input  logic                       i_exp_valid,
+    input  logic         [ GRID_W-1:0] i_exp_line,
+    input  exp_t                       i_exp,
+    output exp_t                       o_align_exp,
+    output exp_t                       o_pass_exp_max
 );
 
-  localparam int TABLE_DEPTH = 1 << LOG2_N_MAX;
-  localparam int COUNT_W = LOG2_N_MAX + 1;
+  localparam int BANK_DEPTH = 1 << LOG2_N_MAX;
+  localparam int BANK_ADDR_W = LOG2_N_MAX;
+  localparam int HALF_LAT = LAT_SIZE / 2;
   localparam int DIFF_W = EXP_W + 1;
   localparam int MAX_SHIFT = SAMPLE_W;
   localparam int AMOUNT_W = $clog2(MAX_SHIFT + 1);
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int ELEMENT_W = 2 * SAMPLE_W;
+  localparam int PAIR_W = $bits(cplx16_pair_t);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   typedef struct packed {
     logic [STRIP_W-1:0] strip;
@@ -56,42 +59,39 @@ module rdg_fft_align
     logic               last;
   } beat_info_t;
 
-  localparam int FIFO_W = NUM_LANES * ELEMENT_W + $bits(beat_info_t);
+  localparam int FIFO_W = NUM_LANES * PAIR_W + $bits(beat_info_t);
 
   // ---------------------------------------------------------------------------
   // Table roles and pass exponents
   // ---------------------------------------------------------------------------
   logic               read_table_r;
+  pass_e              pass_r;
   logic               shift_en_r;
+  logic  [GRID_W-1:0] half_r;
   exp_t               align_exp_r;
   exp_t               max_r;
-  logic [COUNT_W-1:0] lines_r;
-  logic [COUNT_W-1:0] prev_lines_r;
   logic               written_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_table_r <= 1'b0;
+      pass_r       <= PASS_AXIAL;
       shift_en_r   <= 1'b0;
+      half_r       <= '0;
       align_exp_r  <= '0;
       max_r        <= '0;
-      lines_r      <= '0;
-      prev_lines_r <= '0;
       written_r    <= 1'b0;
     end else if (i_start) begin
       read_table_r <= !read_table_r;
+      pass_r       <= i_pass;
       shift_en_r   <= (i_pass != PASS_AXIAL);
+      half_r       <= GRID_W'(i_lines >> 1);
       align_exp_r  <= (i_pass == PASS_AXIAL) ? '0 : max_r;
-      prev_lines_r <= lines_r;
       max_r        <= '0;
-      lines_r      <= '0;
       written_r    <= 1'b0;
     end else if (i_exp_valid) begin
       if (!written_r || (i_exp > max_r)) begin
         max_r <= i_exp;
-      end
-      if (COUNT_W'(i_exp_line) >= lines_r) begin
-        lines_r <= COUNT_W'(i_exp_line) + 1;
       end
       written_r <= 1'b1;
     end
@@ -103,47 +103,112 @@ module rdg_fft_align
   // ---------------------------------------------------------------------------
   // Exponent tables
   // ---------------------------------------------------------------------------
-  logic accept;
-  exp_t table_rdata[2];
+  // Line l of a pass with H = lines / 2 goes to bank l >= H at address l mod H,
+  // so the two source lines of a pass-3 beat sit at one address in the two
+  // banks. A bank is only written or only read during a pass, so one port
+  // serves.
+  logic                    accept;
+  logic                    write_bank;
+  bank_addr_t              write_addr;
+  logic                    read_en      [2];
+  bank_addr_t              read_addr    [2];
+  logic       [ POS_W-1:0] lateral_addr;
+  logic                    lateral_bank;
+  logic       [GRID_W-1:0] strip_first;
+  exp_t                    bank_rdata   [2] [2];
 
-  for (genvar b = 0; b < 2; b++) begin : g_table
-    rdg_ram_2p #(
-        .WIDTH(EXP_W),
-        .DEPTH(TABLE_DEPTH)
-    ) u_table (
-        .i_clk    (i_clk),
-        .i_wr_en  (i_exp_valid && (read_table_r != 1'(b))),
-        .i_wr_addr(i_exp_line),
-        .i_wdata  (i_exp),
-        .i_rd_en  (accept && (read_table_r == 1'(b))),
-        .i_rd_addr(i_pos),
-        .o_rdata  (table_rdata[b])
-    );
+  assign write_bank   = (i_exp_line >= half_r);
+  assign write_addr   = BANK_ADDR_W'(write_bank ? i_exp_line - half_r : i_exp_line);
+
+  // Source banks and addresses of the beat
+  assign strip_first  = GRID_W'(i_strip) << LINE_W;
+  assign lateral_bank = (i_pos >= POS_W'(HALF_LAT));
+  assign lateral_addr = lateral_bank ? i_pos - POS_W'(HALF_LAT) : i_pos;
+
+  always_comb begin
+    read_en   = '{1'b0, 1'b0};
+    read_addr = '{'0, '0};
+    unique case (pass_r)
+      PASS_LATERAL: begin
+        for (int b = 0; b < 2; b++) begin
+          read_en[b]   = accept && ((strip_first >= half_r) == 1'(b)) && (i_pos < POS_W'(NUM_CH));
+          read_addr[b] = BANK_ADDR_W'(i_pos);
+        end
+      end
+      PASS_STOLT: begin
+        for (int b = 0; b < 2; b++) begin
+          read_en[b]   = accept;
+          read_addr[b] = BANK_ADDR_W'(i_pos);
+        end
+      end
+      PASS_INV_LAT: begin
+        for (int b = 0; b < 2; b++) begin
+          read_en[b]   = accept && (lateral_bank == 1'(b));
+          read_addr[b] = BANK_ADDR_W'(lateral_addr);
+        end
+      end
+      default: begin
+        read_en   = '{1'b0, 1'b0};
+        read_addr = '{'0, '0};
+      end
+    endcase
+  end
+
+  for (genvar t = 0; t < 2; t++) begin : g_table
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      logic       write_here;
+      logic       read_here;
+      bank_addr_t addr;
+
+      assign write_here = i_exp_valid && (read_table_r != 1'(t)) && (write_bank == 1'(b));
+      assign read_here  = read_en[b] && (read_table_r == 1'(t));
+      assign addr       = write_here ? write_addr : read_addr[b];
+
+      rdg_ram_1p #(
+          .WIDTH(EXP_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .i_clk  (i_clk),
+          .i_en   (write_here || read_here),
+          .i_we   (write_here),
+          .i_addr (addr),
+          .i_wdata(i_exp),
+          .o_rdata(bank_rdata[t][b])
+      );
+
+      a_one_role :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_here && read_en[b] &&
+          (read_table_r == 1'(t))))
+      else $error("%m: exponent bank written and read in one cycle");
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Pipeline
   // ---------------------------------------------------------------------------
-  logic                          stage1_valid_r;
-  logic                          stage2_valid_r;
-  logic                          stage1_table_r;
-  logic                          stage1_inside_r;
-  beat_info_t                    stage1_info_r;
-  beat_info_t                    stage2_info_r;
-  cplx16_t                       stage1_data_r   [NUM_LANES];
-  cplx16_t                       stage2_data_r   [NUM_LANES];
-  logic       [    AMOUNT_W-1:0] stage2_amount_r;
-  logic       [    AMOUNT_W-1:0] amount;
-  diff_t                         difference;
-  exp_t                          source_exp;
-  cplx16_t                       aligned         [NUM_LANES];
-  logic       [FIFO_COUNT_W-1:0] fifo_count;
-  logic                          fifo_empty;
-  logic                          fifo_full;
-  logic       [      FIFO_W-1:0] fifo_wdata;
-  logic       [      FIFO_W-1:0] fifo_rdata;
-  beat_info_t                    in_info;
-  beat_info_t                    out_info;
+  logic                            stage1_valid_r;
+  logic                            stage2_valid_r;
+  logic                            stage1_table_r;
+  logic                            stage1_inside_r[        2];
+  logic                            stage1_bank_r  [        2];
+  logic                            shifted        [        2];
+  logic                            source_bank    [        2];
+  beat_info_t                      stage1_info_r;
+  beat_info_t                      stage2_info_r;
+  cplx16_pair_t                    stage1_data_r  [NUM_LANES];
+  cplx16_pair_t                    stage2_data_r  [NUM_LANES];
+  logic         [    AMOUNT_W-1:0] stage2_amount_r[        2];
+  logic         [    AMOUNT_W-1:0] amount         [        2];
+  diff_t                           difference     [        2];
+  exp_t                            source_exp     [        2];
+  cplx16_pair_t                    aligned        [NUM_LANES];
+  logic         [FIFO_COUNT_W-1:0] fifo_count;
+  logic                            fifo_empty;
+  logic                            fifo_full;
+  logic         [      FIFO_W-1:0] fifo_wdata;
+  logic         [      FIFO_W-1:0] fifo_rdata;
+  beat_info_t                      in_info;
+  beat_info_t                      out_info;
 
   // Round half to even: keep one guard bit, OR the bits below it into a sticky
   // bit, and round up on a guard bit above a nonzero sticky bit or an odd result
@@ -166,27 +231,54 @@ module rdg_fft_align
   assign accept  = o_ready && i_valid;
   assign in_info = '{strip: i_strip, line: i_line, pos: i_pos, last: i_last};
 
+  // Which element is shifted, and from which bank
+  always_comb begin
+    shifted     = '{1'b0, 1'b0};
+    source_bank = '{1'b0, 1'b1};
+    unique case (pass_r)
+      PASS_LATERAL: begin
+        shifted[0]     = (i_pos < POS_W'(NUM_CH));
+        source_bank[0] = (strip_first >= half_r);
+      end
+      PASS_STOLT: begin
+        shifted = '{1'b1, 1'b1};
+      end
+      PASS_INV_LAT: begin
+        shifted[0]     = 1'b1;
+        source_bank[0] = lateral_bank;
+      end
+      default: begin
+        shifted = '{1'b0, 1'b0};
+      end
+    endcase
+  end
+
   // Stage 1: table read
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      stage1_info_r   <= in_info;
-      stage1_data_r   <= i_data;
-      stage1_table_r  <= read_table_r;
-      stage1_inside_r <= shift_en_r && (COUNT_W'(i_pos) < prev_lines_r);
+      stage1_info_r  <= in_info;
+      stage1_data_r  <= i_data;
+      stage1_table_r <= read_table_r;
+      for (int k = 0; k < 2; k++) begin
+        stage1_inside_r[k] <= shift_en_r && shifted[k];
+        stage1_bank_r[k]   <= source_bank[k];
+      end
     end
   end
 
-  // Stage 2: shift amount
-  assign source_exp = table_rdata[stage1_table_r];
-  assign difference = diff_t'(align_exp_r) - diff_t'(source_exp);
+  // Stage 2: shift amounts
+  for (genvar k = 0; k < 2; k++) begin : g_amount
+    assign source_exp[k] = bank_rdata[stage1_table_r][stage1_bank_r[k]];
+    assign difference[k] = diff_t'(align_exp_r) - diff_t'(source_exp[k]);
 
-  always_comb begin
-    if (!stage1_inside_r || (difference <= 0)) begin
-      amount = '0;
-    end else if (difference >= diff_t'(MAX_SHIFT)) begin
-      amount = AMOUNT_W'(MAX_SHIFT);
-    end else begin
-      amount = AMOUNT_W'(difference);
+    always_comb begin
+      if (!stage1_inside_r[k] || (difference[k] <= 0)) begin
+        amount[k] = '0;
+      end else if (difference[k] >= diff_t'(MAX_SHIFT)) begin
+        amount[k] = AMOUNT_W'(MAX_SHIFT);
+      end else begin
+        amount[k] = AMOUNT_W'(difference[k]);
+      end
     end
   end
 
@@ -214,15 +306,17 @@ module rdg_fft_align
   // Stage 3: rounding shift into the FIFO
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      aligned[l].re = round_shift(stage2_data_r[l].re, stage2_amount_r);
-      aligned[l].im = round_shift(stage2_data_r[l].im, stage2_amount_r);
+      for (int k = 0; k < 2; k++) begin
+        aligned[l][k].re = round_shift(stage2_data_r[l][k].re, stage2_amount_r[k]);
+        aligned[l][k].im = round_shift(stage2_data_r[l][k].im, stage2_amount_r[k]);
+      end
     end
   end
 
   always_comb begin
     fifo_wdata = FIFO_W'(stage2_info_r);
     for (int l = 0; l < NUM_LANES; l++) begin
-      fifo_wdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W] = aligned[l];
+      fifo_wdata[$bits(beat_info_t)+l*PAIR_W+:PAIR_W] = aligned[l];
     end
   end
 
@@ -251,7 +345,7 @@ module rdg_fft_align
   assign o_last = out_info.last;
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_out
-    assign o_data[l] = fifo_rdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W];
+    assign o_data[l] = fifo_rdata[$bits(beat_info_t)+l*PAIR_W+:PAIR_W];
   end
 
   // ---------------------------------------------------------------------------
@@ -273,9 +367,21 @@ module rdg_fft_align
   ))
   else $error("%m: output beat changed while stalled");
 
-  a_shift_not_negative :
+  for (genvar k = 0; k < 2; k++) begin : g_check
+    a_shift_not_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stage1_valid_r && stage1_inside_r[k] |-> (difference[k] >= 0))
+    else $error("%m: line exponent above the pass maximum");
+  end
+
+  a_half_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage1_valid_r && stage1_inside_r |-> (difference >= 0))
-  else $error("%m: line exponent above the pass maximum");
+      i_start |-> (i_lines[LINE_W:0] == '0) && (int'(i_lines) <= GRID_MAX))
+  else $error("%m: line count %0d is not a multiple of 32 up to %0d", i_lines, GRID_MAX);
+
+  a_line_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_exp_valid |-> ((LINES_W)'(i_exp_line) < (LINES_W)'(half_r) << 1))
+  else $error("%m: exponent of line %0d past the pass", i_exp_line);
 
 endmodule

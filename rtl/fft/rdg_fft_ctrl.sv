@@ -523,8 +523,8 @@ module rdg_fft_ctrl
 
   a_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> (i_lines != 0) && (i_lines[LINE_W-1:0] == '0) && (int'(i_lines) <= 1024))
-  else $error("%m: line count %0d is not a multiple of 16 up to 1024", i_lines);
+      i_start |-> (i_lines != 0) && (i_lines[LINE_W-1:0] == '0) && (int'(i_lines) <= GRID_MAX))
+  else $error("%m: line count %0d is not a multiple of 16 up to %0d", i_lines, GRID_MAX);
 
   // Lanes in lockstep: every stage keeps its fixed offset from the one before
   for (genvar t = 1; t < MAX_LOG2; t++) begin : g_lockstep

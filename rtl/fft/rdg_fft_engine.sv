@@ -21,6 +21,8 @@ module rdg_fft_engine
     input  exp_t                      i_out_exp,
     input  exp_t                      i_align_exp,
     input  logic    [    LINES_W-1:0] i_lines,
+    input  logic    [     GRID_W-1:0] i_band_lo,
+    input  logic    [    LINES_W-1:0] i_band_bins,
     output logic                      o_done,
     // Element stream in
     input  logic                      i_valid,
@@ -40,7 +42,7 @@ module rdg_fft_engine
     output logic                      o_last,
     // Line exponents
     output logic                      o_exp_valid,
-    output logic    [ LOG2_N_MAX-1:0] o_exp_line,
+    output logic    [     GRID_W-1:0] o_exp_line,
     output exp_t                      o_exp,
     // Saturation events
     output logic    [SAT_COUNT_W-1:0] o_sat_count,
@@ -64,6 +66,8 @@ module rdg_fft_engine
   exp_t                 cfg_out_exp_r;
   exp_t                 cfg_align_exp_r;
   logic  [ LINES_W-1:0] cfg_lines_r;
+  logic  [  GRID_W-1:0] cfg_band_lo_r;
+  logic  [ LINES_W-1:0] cfg_band_bins_r;
 
   typedef struct packed {
     logic [STRIP_W-1:0] strip;
@@ -148,6 +152,8 @@ module rdg_fft_engine
       cfg_out_exp_r   <= '0;
       cfg_align_exp_r <= '0;
       cfg_lines_r     <= '0;
+      cfg_band_lo_r   <= '0;
+      cfg_band_bins_r <= '0;
     end else if (i_start) begin
       cfg_pass_r      <= i_pass;
       cfg_log2_n_r    <= i_log2_n;
@@ -156,6 +162,8 @@ module rdg_fft_engine
       cfg_out_exp_r   <= i_out_exp;
       cfg_align_exp_r <= i_align_exp;
       cfg_lines_r     <= i_lines;
+      cfg_band_lo_r   <= i_band_lo;
+      cfg_band_bins_r <= i_band_bins;
     end
   end
 
@@ -270,6 +278,8 @@ module rdg_fft_engine
       .i_log2_n         (cfg_log2_n_r),
       .i_sched          (cfg_sched_r),
       .i_lines          (cfg_lines_r),
+      .i_band_lo        (cfg_band_lo_r),
+      .i_band_bins      (cfg_band_bins_r),
       .i_align_exp      (cfg_align_exp_r),
       .i_out_exp        (cfg_out_exp_r),
       .i_wr_en          (wr_en),
@@ -356,7 +366,17 @@ module rdg_fft_engine
 
   a_config_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) busy_r && !o_done |-> $stable(
-      {i_pass, i_log2_n, i_inverse, i_sched, i_out_exp, i_align_exp, i_lines}
+      {
+        i_pass,
+        i_log2_n,
+        i_inverse,
+        i_sched,
+        i_out_exp,
+        i_align_exp,
+        i_lines,
+        i_band_lo,
+        i_band_bins
+      }
   ))
   else $error("%m: configuration changed during a pass");
 

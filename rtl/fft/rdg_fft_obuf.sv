@@ -20,6 +20,8 @@ module rdg_fft_obuf
     input  logic    [   LOG2_N_W-1:0] i_log2_n,
     input  logic    [    SCHED_W-1:0] i_sched,
     input  logic    [    LINES_W-1:0] i_lines,
+    input  logic    [     GRID_W-1:0] i_band_lo,
+    input  logic    [    LINES_W-1:0] i_band_bins,
     input  exp_t                      i_align_exp,
     input  exp_t                      i_out_exp,
     input  logic                      i_wr_en,
@@ -35,7 +37,7 @@ module rdg_fft_obuf
     output logic    [      POS_W-1:0] o_pos,
     output logic                      o_last,
     output logic                      o_exp_valid,
-    output logic    [ LOG2_N_MAX-1:0] o_exp_line,
+    output logic    [     GRID_W-1:0] o_exp_line,
     output exp_t                      o_exp,
     output logic    [SAT_COUNT_W-1:0] o_sat_count,
     output logic    [ALIGN_SAT_W-1:0] o_align_sat_count
@@ -72,6 +74,10 @@ module rdg_fft_obuf
   logic      [LOG2_N_W-1:0] log2_n_r;
   frame_t                   strips_r;
   index_t                   frame_last_r;
+  index_t                   rd_first_r;
+  index_t                   rd_last_r;
+  logic      [   POS_W-1:0] band_first_r;
+  logic      [   POS_W-1:0] band_last_r;
   shift_t                   fill_top_r;
   exp_calc_t                line_base_r;
   shift_t                   pass4_shift_r;
@@ -79,8 +85,27 @@ module rdg_fft_obuf
   exp_calc_t                start_delta;
   shift_t                   start_pass4_shift;
   logic      [ SCHED_W-1:0] start_sched;
+  logic      [   POS_W-1:0] start_band_first;
+  logic      [     POS_W:0] start_band_end;
+  index_t                   start_rd_first;
+  logic      [   INDEX_W:0] start_rd_end;
 
   assign start_sched = i_sched & SCHED_W'((1 << i_log2_n) - 1);
+
+  // Band window of pass 1 in output positions q, where q holds bin
+  // (q + N/2) mod N. The other passes read every position.
+  always_comb begin
+    if (i_pass == PASS_AXIAL) begin
+      start_band_first = POS_W'(i_band_lo >> 1) + POS_W'(1 << (i_log2_n - 1));
+      start_band_end   = (POS_W + 1)'(start_band_first) + (POS_W + 1)'(i_band_bins >> 1);
+    end else begin
+      start_band_first = '0;
+      start_band_end   = (POS_W + 1)'(1 << i_log2_n);
+    end
+  end
+
+  assign start_rd_first = index_t'(start_band_first) << LOG2_I;
+  assign start_rd_end   = (INDEX_W + 1)'(start_band_end) << LOG2_I;
 
   always_comb begin
     start_base = exp_calc_t'(i_align_exp);
@@ -109,6 +134,10 @@ module rdg_fft_obuf
       log2_n_r      <= LOG2_N_W'(MAX_LOG2);
       strips_r      <= '0;
       frame_last_r  <= '0;
+      rd_first_r    <= '0;
+      rd_last_r     <= '0;
+      band_first_r  <= '0;
+      band_last_r   <= '0;
       fill_top_r    <= '0;
       line_base_r   <= '0;
       pass4_shift_r <= '0;
@@ -120,6 +149,10 @@ module rdg_fft_obuf
       log2_n_r      <= i_log2_n;
       strips_r      <= frame_t'(i_lines >> LINE_W);
       frame_last_r  <= index_t'((INTERLEAVE << i_log2_n) - 1);
+      rd_first_r    <= start_rd_first;
+      rd_last_r     <= index_t'(start_rd_end - 1'b1);
+      band_first_r  <= start_band_first;
+      band_last_r   <= POS_W'(start_band_end - 1);
       fill_top_r    <= (i_pass == PASS_AXIAL) ? shift_t'(SAMPLE_W - 2) : shift_t'(SAMPLE_W - 1);
       line_base_r   <= start_base;
       pass4_shift_r <= start_pass4_shift;
@@ -136,6 +169,8 @@ module rdg_fft_obuf
   logic   [  POS_W-1:0] wr_xor_r;
   logic   [  POS_W-1:0] wr_position;
   logic   [  POS_W-1:0] wr_mapped;
+  logic   [  POS_W-1:0] wr_output_position;
+  logic                 wr_in_band;
   logic   [INDEX_W-1:0] wr_addr;
   logic                 wr_frame_end;
   index_t               rd_index_r;
@@ -147,12 +182,19 @@ module rdg_fft_obuf
   logic                 wr_ok_nxt;
   logic                 wr_ok_r;
   frame_t               rd_frame_r;
-  shift_t               norm_shift   [NUM_LANES][INTERLEAVE];
-  exp_t                 line_exp     [NUM_LANES][INTERLEAVE];
+  shift_t               norm_shift         [NUM_LANES][INTERLEAVE];
+  exp_t                 line_exp           [NUM_LANES][INTERLEAVE];
 
   assign wr_position = POS_W'(wr_index_r >> LOG2_I);
   assign wr_mapped = (wr_reverse_r ? reverse_bits(wr_position, log2_n_r) : wr_position) ^ wr_xor_r;
   assign wr_frame_end = (wr_index_r == frame_last_r);
+
+  // Output position of the bin being written, for the width of the read-out
+  // part of the line
+  assign wr_output_position = reverse_bits(
+      wr_position, log2_n_r
+  ) ^ (offset_r ? POS_W'(1 << (log2_n_r - 1)) : '0);
+  assign wr_in_band = (wr_output_position >= band_first_r) && (wr_output_position <= band_last_r);
 
   always_comb begin
     if (pass4_r) begin
@@ -261,7 +303,7 @@ module rdg_fft_obuf
           width_slot_r <= '0;
         end else if (i_start || complete_r) begin
           width_slot_r <= '0;
-        end else if (i_wr_en && (wr_index_r[LOG2_I-1:0] == LOG2_I'(s))) begin
+        end else if (i_wr_en && wr_in_band && (wr_index_r[LOG2_I-1:0] == LOG2_I'(s))) begin
           width_slot_r <= width_slot_r | magnitude(i_wr_data[l].re) | magnitude(i_wr_data[l].im);
         end
       end
@@ -394,24 +436,27 @@ module rdg_fft_obuf
     end
   end
 
-  assign rd_frame_end = (rd_index_r == frame_last_r);
+  assign rd_frame_end = (rd_index_r == rd_last_r);
   assign credit = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r) +
                    32'(stage3_valid_r) + 32'(stage4_valid_r)) < FIFO_DEPTH;
   assign rd_issue = i_rst_n && (rd_frame_r < wr_frame_r) && credit;
 
   assign rd_info.strip = STRIP_W'(rd_frame_r);
   assign rd_info.line = LINE_W'(rd_slot * NUM_LANES);
-  assign rd_info.pos = rd_position;
+  assign rd_info.pos = pass4_r ? rd_position : rd_position - band_first_r;
   assign rd_info.last = rd_frame_end;
 
   always_comb begin
     rd_index_nxt = rd_index_r;
     rd_frame_nxt = rd_frame_r;
-    if (i_start || i_flush) begin
+    if (i_start) begin
+      rd_index_nxt = start_rd_first;
+      rd_frame_nxt = '0;
+    end else if (i_flush) begin
       rd_index_nxt = '0;
       rd_frame_nxt = '0;
     end else if (rd_issue) begin
-      rd_index_nxt = rd_frame_end ? '0 : rd_index_r + 1;
+      rd_index_nxt = rd_frame_end ? rd_first_r : rd_index_r + 1;
       rd_frame_nxt = rd_frame_end ? rd_frame_r + 1 : rd_frame_r;
     end
   end
@@ -582,6 +627,20 @@ module rdg_fft_obuf
   a_exp_writer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r && !pass4_r |-> !exp_busy_r)
   else $error("%m: line exponents of the previous strip still being written");
+
+  a_band_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && (i_pass == PASS_AXIAL) |->
+      (i_band_bins != '0) && (i_band_bins[4:0] == '0) && (i_band_lo[4:0] == '0) &&
+      (int'(start_band_end) <= (1 << i_log2_n)) && (start_band_end > (POS_W + 1)'(start_band_first)))
+  else
+    $error(
+        "%m: band window %0d bins from %0d outside the pass-1 spectrum",
+        i_band_bins,
+        $signed(
+            i_band_lo
+        )
+    );
 
   a_pass4_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

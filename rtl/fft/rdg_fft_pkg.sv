@@ -15,9 +15,12 @@ package rdg_fft_pkg;
   localparam int MAG_W = DATA_W - 1;
   localparam int BITS_W = $clog2(MAG_W + 1);
   localparam int LOG2_N_W = 4;
-  localparam int LINES_W = LOG2_N_MAX + 1;
-  localparam int STRIP_W = 6;
+  localparam int LINES_W = GRID_W + 1;
+  localparam int STRIP_W = GRID_W - LINE_W;
   localparam int SCHED_W = 10;
+
+  // Two elements of one lane, index 0 first (pass 3 takes both)
+  typedef cplx16_t [1:0] cplx16_pair_t;
 
   // ---------------------------------------------------------------------------
   // Twiddles

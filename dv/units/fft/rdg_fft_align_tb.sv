@@ -12,39 +12,40 @@ module rdg_fft_align_tb #(
 
   localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES;
 
-  int                       stall_in = 0;
-  int                       stall_out = 0;
-  int                       errors = 0;
-  longint                   cycle;
-  longint                   watchdog_limit = 0;
+  int                         stall_in = 0;
+  int                         stall_out = 0;
+  int                         errors = 0;
+  longint                     cycle;
+  longint                     watchdog_limit = 0;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
-  logic                     clk;
-  logic                     rst_n = 1'b0;
-  logic                     start = 1'b0;
-  logic                     flush = 1'b0;
-  pass_e                    pass = PASS_AXIAL;
-  logic                     in_valid = 1'b0;
-  logic                     in_ready;
-  cplx16_t                  in_data            [NUM_LANES];
-  logic    [   STRIP_W-1:0] in_strip = '0;
-  logic    [    LINE_W-1:0] in_line = '0;
-  logic    [     POS_W-1:0] in_pos = '0;
-  logic                     in_last = 1'b0;
-  logic                     out_valid;
-  logic                     out_ready = 1'b0;
-  cplx16_t                  out_data           [NUM_LANES];
-  logic    [   STRIP_W-1:0] out_strip;
-  logic    [    LINE_W-1:0] out_line;
-  logic    [     POS_W-1:0] out_pos;
-  logic                     out_last;
-  logic                     exp_valid = 1'b0;
-  logic    [LOG2_N_MAX-1:0] exp_line = '0;
-  exp_t                     exp_value = '0;
-  exp_t                     align_exp;
-  exp_t                     pass_exp_max;
+  logic                       clk;
+  logic                       rst_n = 1'b0;
+  logic                       start = 1'b0;
+  logic                       flush = 1'b0;
+  pass_e                      pass = PASS_AXIAL;
+  logic         [LINES_W-1:0] lines = '0;
+  logic                       in_valid = 1'b0;
+  logic                       in_ready;
+  cplx16_pair_t               in_data            [NUM_LANES];
+  logic         [STRIP_W-1:0] in_strip = '0;
+  logic         [ LINE_W-1:0] in_line = '0;
+  logic         [  POS_W-1:0] in_pos = '0;
+  logic                       in_last = 1'b0;
+  logic                       out_valid;
+  logic                       out_ready = 1'b0;
+  cplx16_pair_t               out_data           [NUM_LANES];
+  logic         [STRIP_W-1:0] out_strip;
+  logic         [ LINE_W-1:0] out_line;
+  logic         [  POS_W-1:0] out_pos;
+  logic                       out_last;
+  logic                       exp_valid = 1'b0;
+  logic         [ GRID_W-1:0] exp_line = '0;
+  exp_t                       exp_value = '0;
+  exp_t                       align_exp;
+  exp_t                       pass_exp_max;
 
   initial begin
     clk   = 1'b0;
@@ -61,6 +62,7 @@ module rdg_fft_align_tb #(
       .i_start       (start),
       .i_flush       (flush),
       .i_pass        (pass),
+      .i_lines       (lines),
       .i_valid       (in_valid),
       .o_ready       (in_ready),
       .i_data        (in_data),
@@ -97,7 +99,7 @@ module rdg_fft_align_tb #(
   end
 
   typedef struct {
-    cval_t element[NUM_LANES];
+    cval_t element[NUM_LANES][2];
     int    strip;
     int    line;
     int    pos;
@@ -114,13 +116,30 @@ module rdg_fft_align_tb #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // One pass streams lines of `size` positions while the engine side writes
-  // `next_lines` random exponents, and `table_prev` holds the previous pass
+  // Source line of element k at a position, or -1 where it is not shifted
   // ---------------------------------------------------------------------------
-  task automatic run_pass(input int pass_number, input int lines, input int size,
+  function automatic int source_line(int pass_number, int lines, int prev_lines, int strip,
+                                     int position, int k);
+    case (pass_number)
+      2: begin
+        if ((k == 0) && (position < 64)) return ((strip * 16 >= lines / 2) ? 64 : 0) + position;
+      end
+      3: return (k == 0) ? position : prev_lines / 2 + position;
+      4: if (k == 0) return position;
+      default: return -1;
+    endcase
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One pass streams `lines` lines of `size` positions while the engine side
+  // writes `next_lines` random exponents, and `table_prev` holds the previous
+  // pass
+  // ---------------------------------------------------------------------------
+  task automatic run_pass(input int pass_number, input int line_count, input int size,
                           input int prev_lines, input int table_prev[], input int next_lines,
                           output int table_next[]);
-    int    beats = lines * size / NUM_LANES;
+    int    beats = line_count * size / NUM_LANES;
     int    strip_beats = INTERLEAVE * size;
     int    common = 0;
     sent_beat_t sent[$];
@@ -145,6 +164,7 @@ module rdg_fft_align_tb #(
 
     @(negedge clk);
     pass  = pass_e'(pass_number - 1);
+    lines = LINES_W'(line_count);
     start = 1'b1;
     @(negedge clk);
     start = 1'b0;
@@ -168,8 +188,10 @@ module rdg_fft_align_tb #(
           if (!in_valid) in_valid = ($urandom_range(99) >= stall_in);
           if (!accepted) begin
             for (int l = 0; l < NUM_LANES; l++) begin
-              in_data[l].re = 16'($urandom);
-              in_data[l].im = 16'($urandom);
+              for (int k = 0; k < 2; k++) begin
+                in_data[l][k].re = 16'($urandom);
+                in_data[l][k].im = 16'($urandom);
+              end
             end
           end
           in_strip = STRIP_W'(beat / strip_beats);
@@ -181,8 +203,10 @@ module rdg_fft_align_tb #(
           if (accepted) begin
             sent_beat_t record;
             for (int l = 0; l < NUM_LANES; l++) begin
-              record.element[l].re = longint'(in_data[l].re);
-              record.element[l].im = longint'(in_data[l].im);
+              for (int k = 0; k < 2; k++) begin
+                record.element[l][k].re = longint'(in_data[l][k].re);
+                record.element[l][k].im = longint'(in_data[l][k].im);
+              end
             end
             record.strip = int'(in_strip);
             record.line  = int'(in_line);
@@ -206,14 +230,21 @@ module rdg_fft_align_tb #(
           #1;
           if (out_valid && out_ready) begin
             int         position;
-            int         shift;
+            int         shift    [2];
+            int         source;
             sent_beat_t record;
-            record = sent.pop_front();
+            record   = sent.pop_front();
             position = record.pos;
-            shift = 0;
-            if ((pass_number != 1) && (position < prev_lines)) begin
-              shift = common - table_prev[position];
-              if (shift > 16) shift = 16;
+            for (int k = 0; k < 2; k++) begin
+              shift[k] = 0;
+              source = source_line(pass_number, line_count, prev_lines, record.strip, position, k);
+              if (source >= prev_lines) begin
+                error($sformatf(
+                      "pass %0d: source line %0d past the previous pass", pass_number, source));
+              end else if (source >= 0) begin
+                shift[k] = common - table_prev[source];
+                if (shift[k] > 16) shift[k] = 16;
+              end
             end
             if ((out_pos != POS_W'(position)) || (out_strip != STRIP_W'(record.strip)) ||
                 (out_line != LINE_W'(record.line)) || (out_last != record.last)) begin
@@ -231,20 +262,23 @@ module rdg_fft_align_tb #(
                     ));
             end
             for (int l = 0; l < NUM_LANES; l++) begin
-              longint expected_re = sat(rnd(record.element[l].re, shift), 16, dummy_sats);
-              longint expected_im = sat(rnd(record.element[l].im, shift), 16, dummy_sats);
-              if ((longint'(out_data[l].re) != expected_re) ||
-                  (longint'(out_data[l].im) != expected_im)) begin
-                error($sformatf(
-                      "beat %0d lane %0d pos %0d: got (%0d, %0d), expected (%0d, %0d)",
-                      received,
-                      l,
-                      position,
-                      out_data[l].re,
-                      out_data[l].im,
-                      expected_re,
-                      expected_im
-                      ));
+              for (int k = 0; k < 2; k++) begin
+                longint expected_re = sat(rnd(record.element[l][k].re, shift[k]), 16, dummy_sats);
+                longint expected_im = sat(rnd(record.element[l][k].im, shift[k]), 16, dummy_sats);
+                if ((longint'(out_data[l][k].re) != expected_re) ||
+                    (longint'(out_data[l][k].im) != expected_im)) begin
+                  error($sformatf(
+                        "beat %0d lane %0d element %0d pos %0d: got (%0d, %0d), expected (%0d, %0d)",
+                        received,
+                        l,
+                        k,
+                        position,
+                        out_data[l][k].re,
+                        out_data[l][k].im,
+                        expected_re,
+                        expected_im
+                        ));
+                end
               end
             end
             received++;
@@ -260,7 +294,7 @@ module rdg_fft_align_tb #(
         line = 0;
         while (line < next_lines) begin
           exp_valid = ($urandom_range(3) == 0);
-          exp_line  = LOG2_N_MAX'(line);
+          exp_line  = GRID_W'(line);
           exp_value = exp_t'(table_next[line]);
           @(negedge clk);
           if (exp_valid) line++;
@@ -289,6 +323,7 @@ module rdg_fft_align_tb #(
     int table_4[];
     int n;
     int abort_kind;
+    int band;
 
     void'($value$plusargs("stall_in=%d", stall_in));
     void'($value$plusargs("stall_out=%d", stall_out));
@@ -296,6 +331,8 @@ module rdg_fft_align_tb #(
     abort_kind = 0;
     void'($value$plusargs("log2n=%d", n));
     void'($value$plusargs("abort=%d", abort_kind));
+    band = 2 << n;
+    void'($value$plusargs("band_bins=%d", band));
 
     for (int l = 0; l < NUM_LANES; l++) in_data[l] = '0;
     repeat (3) @(negedge clk);
@@ -305,7 +342,7 @@ module rdg_fft_align_tb #(
     // and the next pass starts in the first cycle after the abort ends
     if (abort_kind != 0) begin
       fork
-        run_pass(1, 64, 1 << n, 0, table_4, 64, table_1);
+        run_pass(1, 128, 1 << n, 0, table_4, 128, table_1);
       join_none
       repeat (200 + $urandom_range(300)) @(negedge clk);
       disable fork;
@@ -329,11 +366,11 @@ module rdg_fft_align_tb #(
       $display("pass 1 cut by a %s", (abort_kind == 1) ? "reset" : "flush");
     end
 
-    // The four passes of a job: 64 channels of N, N rows of 128 with
-    // aperture padding, 128 columns of N, N rows of 128
-    run_pass(1, 64, 1 << n, 0, table_4, 64, table_1);
-    run_pass(2, 1 << n, 128, 64, table_1, 1 << n, table_2);
-    run_pass(3, 128, 1 << n, 1 << n, table_2, 128, table_3);
+    // The four passes of a job: 128 lines of the two half-grids of N, B rows
+    // of 128 with aperture padding, 128 columns of B / 2 pairs, N rows of 128
+    run_pass(1, 128, 1 << n, 0, table_4, 128, table_1);
+    run_pass(2, band, 128, 128, table_1, band, table_2);
+    run_pass(3, 128, band / 2, band, table_2, 128, table_3);
     run_pass(4, 1 << n, 128, 128, table_3, 0, table_4);
 
     repeat (10) @(negedge clk);

@@ -215,6 +215,34 @@ package rdg_fft_model_pkg;
     end
   endfunction
 
+  // Radix-2 transform in double precision, natural order in and out
+  function automatic void fft_double(input creal_t line[], input bit inverse,
+                                     output creal_t result[]);
+    int  size = line.size();
+    int  bits = $clog2(size);
+    real sign = inverse ? 1.0 : -1.0;
+    result = new[size];
+    for (int i = 0; i < size; i++) result[reverse(i, bits)] = line[i];
+    for (int span = 1; span < size; span *= 2) begin
+      for (int j = 0; j < span; j++) begin
+        real angle = sign * PI * j / span;
+        real wr = $cos(angle);
+        real wi = $sin(angle);
+        for (int b = 0; b < size; b += 2 * span) begin
+          creal_t a = result[b+j];
+          creal_t c = result[b+j+span];
+          creal_t t;
+          t.re = c.re * wr - c.im * wi;
+          t.im = c.re * wi + c.im * wr;
+          result[b+j].re = a.re + t.re;
+          result[b+j].im = a.im + t.im;
+          result[b+j+span].re = a.re - t.re;
+          result[b+j+span].im = a.im - t.im;
+        end
+      end
+    end
+  endfunction
+
   // Worst-case norm of the error vector of one transform in absolute units,
   // for input norm input_norm at exponent base, by the triangle inequality:
   // rounding of every shifted stage and twiddle multiplier, the quantization of

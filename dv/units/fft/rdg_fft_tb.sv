@@ -25,6 +25,8 @@ module rdg_fft_tb #(
     logic [9:0] schedule;
     int         out_exp;
     int         align_exp;
+    int         band_lo;
+    int         band_bins;
   } pass_cfg_t;
 
   typedef enum int {
@@ -55,7 +57,9 @@ module rdg_fft_tb #(
   logic       [    SCHED_W-1:0] schedule = 10'h3fe;
   exp_t                         out_exp = '0;
   exp_t                         align_exp = '0;
-  logic       [    LINES_W-1:0] lines = 11'd16;
+  logic       [    LINES_W-1:0] lines = 12'd16;
+  logic       [     GRID_W-1:0] band_lo = '0;
+  logic       [    LINES_W-1:0] band_bins = '0;
   logic                         done;
   logic                         in_valid = 1'b0;
   logic                         in_ready;
@@ -72,7 +76,7 @@ module rdg_fft_tb #(
   logic       [      POS_W-1:0] out_pos;
   logic                         out_last;
   logic                         exp_valid;
-  logic       [ LOG2_N_MAX-1:0] exp_line;
+  logic       [     GRID_W-1:0] exp_line;
   exp_t                         exp_value;
   logic       [SAT_COUNT_W-1:0] sat_count;
   logic       [ALIGN_SAT_W-1:0] align_sat_count;
@@ -99,6 +103,8 @@ module rdg_fft_tb #(
       .i_out_exp        (out_exp),
       .i_align_exp      (align_exp),
       .i_lines          (lines),
+      .i_band_lo        (band_lo),
+      .i_band_bins      (band_bins),
       .o_done           (done),
       .i_valid          (in_valid),
       .o_ready          (in_ready),
@@ -220,11 +226,25 @@ module rdg_fft_tb #(
               align_component(spectrum[i].im, cfg.out_exp - base, golden.align_sats);
         end
         golden.exponent[l] = cfg.out_exp;
+      end else if (cfg.pass == 1) begin
+        cval_t band[] = new[cfg.band_bins / 2];
+        foreach (band[c]) band[c] = spectrum[band_bin(cfg, c)];
+        normalize(band, 15, base, golden.out[l], golden.exponent[l], golden.fft_sats);
       end else begin
-        normalize(spectrum, (cfg.pass == 1) ? 15 : 16, base, golden.out[l], golden.exponent[l],
-                  golden.fft_sats);
+        normalize(spectrum, 16, base, golden.out[l], golden.exponent[l], golden.fft_sats);
       end
     end
+  endfunction
+
+  // Bin of output position c of a pass-1 line
+  function automatic int band_bin(pass_cfg_t cfg, int c);
+    int size = 1 << cfg.log2_n;
+    return ((cfg.band_lo / 2) + c + size) % size;
+  endfunction
+
+  // Output positions of a line
+  function automatic int out_positions(pass_cfg_t cfg);
+    return (cfg.pass == 1) ? cfg.band_bins / 2 : (1 << cfg.log2_n);
   endfunction
 
   // Line, bin and fields of output beat k of a strip
@@ -240,7 +260,7 @@ module rdg_fft_tb #(
       slot = k % INTERLEAVE;
       position = k / INTERLEAVE;
     end
-    bin = (cfg.pass == 1) ? (position + size / 2) % size : position;
+    bin = (cfg.pass == 1) ? band_bin(cfg, position) : position;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -259,10 +279,12 @@ module rdg_fft_tb #(
     int      size = 1 << cfg.log2_n;
     int      beats = cfg.lines * size / NUM_LANES;
     int      strip_beats = INTERLEAVE * size;
+    int      out_beats = cfg.lines * out_positions(cfg) / NUM_LANES;
+    int      out_strip_beats = INTERLEAVE * out_positions(cfg);
     int      received = 0;
     int      fft_sats = 0;
     int      align_sats = 0;
-    int      exp_seen                             [] = new[cfg.lines];
+    int      exp_seen                                               [] = new[cfg.lines];
     bit      done_seen = 1'b0;
     bit      stop = 1'b0;
     longint  first_in = -1;
@@ -273,12 +295,17 @@ module rdg_fft_tb #(
     model_pass(cfg, data, golden);
     pass_result = new[cfg.lines];
     pass_result_exp = new[cfg.lines];
-    foreach (pass_result[l]) pass_result[l] = new[size];
+    foreach (pass_result[l]) begin
+      pass_result[l] = new[size];
+      for (int i = 0; i < size; i++) pass_result[l][i] = '{0, 0};
+    end
 
     @(negedge clk);
     pass      = pass_e'(cfg.pass - 1);
     log2_n    = LOG2_N_W'(cfg.log2_n);
     lines     = LINES_W'(cfg.lines);
+    band_lo   = GRID_W'(cfg.band_lo);
+    band_bins = LINES_W'(cfg.band_bins);
     inverse   = cfg.inverse;
     schedule  = cfg.schedule;
     out_exp   = exp_t'(cfg.out_exp);
@@ -327,7 +354,7 @@ module rdg_fft_tb #(
 
       // Output beats
       begin
-        while ((received < beats) && !stop) begin
+        while ((received < out_beats) && !stop) begin
           out_ready = ($urandom_range(99) >= stall_out);
           #1;
           if (out_valid && out_ready) begin
@@ -336,12 +363,12 @@ module rdg_fft_tb #(
             int slot;
             int position;
             int bin;
-            k = received % strip_beats;
-            strip = received / strip_beats;
+            k = received % out_strip_beats;
+            strip = received / out_strip_beats;
             if (first_out < 0) first_out = cycle;
             output_beat(cfg, k, slot, position, bin);
             if ((out_strip != STRIP_W'(strip)) || (out_line != LINE_W'(slot * NUM_LANES)) ||
-                (out_pos != POS_W'(position)) || (out_last != (k == strip_beats - 1))) begin
+                (out_pos != POS_W'(position)) || (out_last != (k == out_strip_beats - 1))) begin
               error($sformatf(
                     "beat %0d: fields strip %0d line %0d pos %0d last %0b, expected %0d %0d %0d",
                     received,
@@ -358,7 +385,7 @@ module rdg_fft_tb #(
               int line;
               cval_t expected;
               line = strip * 16 + slot * NUM_LANES + l;
-              expected = golden.out[line][bin];
+              expected = golden.out[line][(cfg.pass==1)?position : bin];
               if ((longint'(out_data[l].re) != expected.re) ||
                   (longint'(out_data[l].im) != expected.im)) begin
                 error($sformatf(
@@ -406,8 +433,8 @@ module rdg_fft_tb #(
           if (done) begin
             done_seen  = 1'b1;
             done_cycle = cycle;
-            if (received != beats) begin
-              error($sformatf("done after %0d of %0d beats", received, beats));
+            if (received != out_beats) begin
+              error($sformatf("done after %0d of %0d beats", received, out_beats));
             end
           end
           @(negedge clk);
@@ -471,8 +498,11 @@ module rdg_fft_tb #(
     if (cfg.pass == 4) begin
       foreach (pass_result_exp[l]) pass_result_exp[l] = cfg.out_exp;
     end
-    $display("pass %0d N=%0d lines=%0d inverse=%0b sched=%03h: %0d beats", cfg.pass, size,
-             cfg.lines, cfg.inverse, cfg.schedule, beats);
+    $display("pass %0d N=%0d lines=%0d inverse=%0b sched=%03h: %0d beats in, %0d out", cfg.pass,
+             size, cfg.lines, cfg.inverse, cfg.schedule, beats, out_beats);
+    if (cfg.pass == 1) begin
+      $display("  band window of %0d bins from %0d", cfg.band_bins, cfg.band_lo);
+    end
     $display("  first output after %0d cycles, done after %0d cycles", first_out - first_in,
              done_cycle - first_in);
     $display("  FFT saturations %0d, alignment saturations %0d", fft_sats, align_sats);
@@ -519,6 +549,47 @@ module rdg_fft_tb #(
       end
     end
     $display("Parseval: largest difference %.3f of its bound", worst);
+  endfunction
+
+  // Pass 1: the bins of the band window match a double-precision transform of
+  // the input within the error bound of the whole line
+  function automatic void check_band(pass_cfg_t cfg, cline_t data[], cline_t result[],
+                                     int result_exp[]);
+    real worst = 0.0;
+    foreach (data[l]) begin
+      creal_t x[];
+      creal_t y[];
+      creal_t reference[];
+      real    error_norm = 0.0;
+      real    bound;
+      to_real(data[l], cfg.align_exp, x);
+      to_real(result[l], result_exp[l], y);
+      fft_double(x, cfg.inverse, reference);
+      for (int c = 0; c < cfg.band_bins / 2; c++) begin
+        int  bin = band_bin(cfg, c);
+        real dr = y[bin].re - reference[bin].re;
+        real di = y[bin].im - reference[bin].im;
+        error_norm += dr * dr + di * di;
+      end
+      error_norm = $sqrt(error_norm);
+      bound = error_bound(cfg.log2_n, cfg.schedule, cfg.align_exp, result_exp[l], norm_of(x));
+      if (error_norm > bound) begin
+        error($sformatf("line %0d: band error %g beyond bound %g", l, error_norm, bound));
+      end
+      if (error_norm / bound > worst) worst = error_norm / bound;
+    end
+    $display("band window: largest error %.3f of its bound", worst);
+  endfunction
+
+  function automatic bit full_band(pass_cfg_t cfg);
+    return (cfg.pass != 1) || (cfg.band_bins == (2 << cfg.log2_n));
+  endfunction
+
+  // Band window of pass 1 at random, in multiples of 32 bins of the 2N grid
+  function automatic void random_band(inout pass_cfg_t cfg);
+    int grid = 2 << cfg.log2_n;
+    cfg.band_bins = 32 * $urandom_range(grid / 32, 1);
+    cfg.band_lo   = -(grid / 2) + 32 * $urandom_range((grid - cfg.band_bins) / 32, 0);
   endfunction
 
   // Forward then inverse returns N times the input within the bound
@@ -585,6 +656,8 @@ module rdg_fft_tb #(
     cfg.schedule = 10'h3fe;
     cfg.out_exp = 0;
     cfg.align_exp = 0;
+    cfg.band_lo = 0;
+    cfg.band_bins = 0;
     void'($value$plusargs("pass=%d", cfg.pass));
     void'($value$plusargs("log2n=%d", cfg.log2_n));
     void'($value$plusargs("lines=%d", cfg.lines));
@@ -592,6 +665,12 @@ module rdg_fft_tb #(
     void'($value$plusargs("sched=%h", cfg.schedule));
     void'($value$plusargs("out_exp=%d", cfg.out_exp));
     void'($value$plusargs("align_exp=%d", cfg.align_exp));
+    void'($value$plusargs("band_lo=%d", cfg.band_lo));
+    void'($value$plusargs("band_bins=%d", cfg.band_bins));
+    if (cfg.band_bins == 0) begin
+      cfg.band_lo   = -(1 << cfg.log2_n);
+      cfg.band_bins = 2 << cfg.log2_n;
+    end
     void'($value$plusargs("stall_in=%d", stall_in));
     void'($value$plusargs("stall_out=%d", stall_out));
     void'($value$plusargs("data=%d", mode));
@@ -619,7 +698,8 @@ module rdg_fft_tb #(
       // The rounding bound holds only without saturation, and not for a line
       // exponent clamped to 8 bits
       if ((cfg.pass != 4) && (last_sats == 0) && !$test$plusargs("no_parseval")) begin
-        check_parseval(cfg, data, result, result_exp);
+        if (full_band(cfg)) check_parseval(cfg, data, result, result_exp);
+        if (cfg.pass == 1) check_band(cfg, data, result, result_exp);
       end
       // Forward then inverse on the same lines
       if ($test$plusargs("identity")) begin
@@ -643,11 +723,12 @@ module rdg_fft_tb #(
       pass_cfg_t job_cfg;
       int        axial;
       axial = cfg.log2_n;
+      if ($test$plusargs("random_band")) random_band(cfg);
       for (int p = 1; p <= 4; p++) begin
         job_cfg = cfg;
         job_cfg.pass = p;
         job_cfg.log2_n = (p % 2 == 1) ? axial : 7;
-        job_cfg.lines = (p == 1) ? 64 : ((p == 3) ? 128 : (1 << axial));
+        job_cfg.lines = (p % 2 == 1) ? 128 : ((p == 2) ? cfg.band_bins : (1 << axial));
         job_cfg.inverse = (p >= 3);
         job_cfg.schedule = 10'h3fe ^ (10'(1) << $urandom_range(9));
         job_cfg.align_exp = $urandom_range(20) - 10;
@@ -670,11 +751,13 @@ module rdg_fft_tb #(
         random_cfg.schedule = 10'($urandom);
         random_cfg.align_exp = $urandom_range(40) - 20;
         random_cfg.out_exp = $urandom_range(40) - 20;
+        random_band(random_cfg);
         data_mode = data_mode_e'($urandom_range(3));
         make_lines(random_cfg, data);
         run_pass(random_cfg, data);
         if ((random_cfg.pass != 4) && (last_sats == 0)) begin
-          check_parseval(random_cfg, data, pass_result, pass_result_exp);
+          if (full_band(random_cfg)) check_parseval(random_cfg, data, pass_result, pass_result_exp);
+          if (random_cfg.pass == 1) check_band(random_cfg, data, pass_result, pass_result_exp);
         end
       end
     end

@@ -27,11 +27,7 @@ module rdg_fft_bfly
     sum_t re;
   } csum_t;
 
-  cplx18_t                   delay_rdata;
-  cplx18_t                   delay_hold_r;
   cplx18_t                   delayed_r;
-  cplx18_t                   delay_wdata;
-  logic                      read_pending_r;
   sum_t                      swap_re;
   sum_t                      swap_im;
   logic                      negate_re;
@@ -84,42 +80,89 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Delay line
   // ---------------------------------------------------------------------------
-  // A word takes DELAY steps from the butterfly back to it: one in the lower
-  // output register, DELAY - 3 in the RAM, which reads the old word of the
-  // address it writes, one in the RAM output with its hold register, and one
-  // in delayed_r. Addresses wrap after DELAY - 3 words, so the top words of the
-  // RAM are never used. The hold register keeps the read word across a stall,
-  // and delayed_r keeps the slow macro output away from the adders.
-  rdg_ram_2p #(
-      .WIDTH(2 * DATA_W),
-      .DEPTH(DEPTH)
-  ) u_delay (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_step),
-      .i_wr_addr(i_addr),
-      .i_wdata  (delay_wdata),
-      .i_rd_en  (i_step),
-      .i_rd_addr(i_addr),
-      .o_rdata  (delay_rdata)
-  );
+  if (delay_paired(DELAY)) begin : g_paired
+    // A word takes DELAY steps from the butterfly back to it: one in the lower
+    // output register, one in write_r, DELAY - 4 in the RAM, one on the RAM
+    // output and one in delayed_r. The RAM is one-port with two words per
+    // row. Even steps (address bit 0 clear) read a row, odd steps write the
+    // row of the two words that entered before. The RAM output keeps the row
+    // until the next read, two steps later, so both words are taken from it.
+    typedef logic [2*2*DATA_W-1:0] row_t;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      read_pending_r <= 1'b0;
-    end else begin
-      read_pending_r <= i_step;
+    cplx18_t write_r;
+    cplx18_t pair_r;
+    row_t    row_rdata;
+    logic    odd_step;
+
+    assign odd_step = i_addr[0];
+
+    always_ff @(posedge i_clk) begin
+      if (i_step) begin
+        write_r <= lower_out;
+        pair_r  <= write_r;
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (read_pending_r) begin
-      delay_hold_r <= delay_rdata;
+    rdg_ram_1p #(
+        .WIDTH(2 * 2 * DATA_W),
+        .DEPTH(DEPTH / 2)
+    ) u_delay (
+        .i_clk  (i_clk),
+        .i_en   (i_step),
+        .i_we   (odd_step),
+        .i_addr (i_addr[ADDR_W-1:1]),
+        .i_wdata({write_r, pair_r}),
+        .o_rdata(row_rdata)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (i_step) begin
+        delayed_r <= odd_step ? row_rdata[0+:2*DATA_W] : row_rdata[2*DATA_W+:2*DATA_W];
+      end
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (i_step) begin
-      delayed_r <= read_pending_r ? delay_rdata : delay_hold_r;
+  end else begin : g_direct
+    // A word takes DELAY steps from the butterfly back to it: one in the lower
+    // output register, DELAY - 3 in the RAM, which reads the old word of the
+    // address it writes, one in the RAM output with its hold register, and
+    // one in delayed_r. Addresses wrap after DELAY - 3 words, so the top
+    // words of the RAM are never used. The hold register keeps the read word
+    // across a stall.
+    cplx18_t delay_rdata;
+    cplx18_t delay_hold_r;
+    logic    read_pending_r;
+
+    rdg_ram_2p #(
+        .WIDTH(2 * DATA_W),
+        .DEPTH(DEPTH)
+    ) u_delay (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_step),
+        .i_wr_addr(i_addr),
+        .i_wdata  (lower_out),
+        .i_rd_en  (i_step),
+        .i_rd_addr(i_addr),
+        .o_rdata  (delay_rdata)
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        read_pending_r <= 1'b0;
+      end else begin
+        read_pending_r <= i_step;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (read_pending_r) begin
+        delay_hold_r <= delay_rdata;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_step) begin
+        delayed_r <= read_pending_r ? delay_rdata : delay_hold_r;
+      end
     end
   end
 
@@ -212,8 +255,6 @@ module rdg_fft_bfly
   assign {sat_flags[2], lower_out.re} = round_saturate(lower_r.re, shift_r);
   assign {sat_flags[3], lower_out.im} = round_saturate(lower_r.im, shift_r);
 
-  assign delay_wdata = lower_out;
-
   always_ff @(posedge i_clk) begin
     if (i_step) begin
       data_r <= upper_out;
@@ -242,8 +283,10 @@ module rdg_fft_bfly
   end
 
   a_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < DELAY - 3))
-  else $error("%m: delay address %0d past %0d", i_addr, DELAY - 4);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < delay_words(
+      DELAY
+  )))
+  else $error("%m: delay address %0d past %0d", i_addr, delay_words(DELAY) - 1);
 
   a_ctrl_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !$isunknown(i_ctrl))

@@ -341,7 +341,7 @@ module rdg_fft_ctrl
       if (!i_rst_n) begin
         stage_addr_r[t] <= '0;
       end else if (step) begin
-        if (stage_addr_r[t] == ADDR_W'(DELAY - 4)) begin
+        if (stage_addr_r[t] == ADDR_W'(delay_words(DELAY) - 1)) begin
           stage_addr_r[t] <= '0;
         end else begin
           stage_addr_r[t] <= stage_addr_r[t] + 1;

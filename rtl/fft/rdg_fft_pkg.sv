@@ -70,6 +70,17 @@ package rdg_fft_pkg;
     return interleave << (max_log2 - 1 - t);
   endfunction
 
+  // A delay line that maps to SRAM macros pairs its words in a one-port RAM
+  // of twice the width, with one more register ahead of the RAM, so it holds
+  // an even number of words
+  function automatic bit delay_paired(int delay);
+    return delay * 2 * DATA_W > rdg_common_pkg::FLOP_MAX_BITS;
+  endfunction
+
+  function automatic int delay_words(int delay);
+    return delay_paired(delay) ? delay - 4 : delay - 3;
+  endfunction
+
   // A twiddle multiplier follows stage t when r = max_log2 - t is odd and >= 3
   function automatic bit has_twiddle(int max_log2, int t);
     int r;

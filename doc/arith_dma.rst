@@ -10,19 +10,20 @@ of the engine. It has two independent sides. The read side (``rdg_dma_rd``)
 walks the tiles of its source matrix, issues two 16-beat read bursts per tile,
 puts the returning beats in order in a reorder buffer (``rdg_dma_rob``) and
 passes each tile through a double-buffered corner turn (``rdg_corner_turn``)
-that delivers the element stream, with zeros after the matrix extent. The
-write side (``rdg_dma_wr``) takes the element stream of the pass, collects
-16 lines by 16 positions in a second corner turn and writes each of these
+that delivers the element stream, with zeros after the matrix extent. A second
+corner turn takes the odd tile of each pair when the pass reads paired tiles.
+The write side (``rdg_dma_wr``) takes the element stream of the pass, collects
+16 lines by 16 positions in a third corner turn and writes each of these
 tiles as two 16-beat bursts.
 
 .. code-block:: text
 
-   AR <-- walk --> tag queues      corner turn          stream out
-   R  ------------> reorder buffer ---> (rows in, lanes out) ---> + zeros
+   AR <-- walk --> tag queues      corner turn 0 (even)  stream out
+   R  ------------> reorder buffer ---> corner turn 1 (odd) ---> + zeros
                     8 x 16 beats
 
    stream in ---> corner turn (lanes in, rows out) ---> W
-                  tile counter ---> AW              B ---> done
+                  strip walk ---> AW                  B ---> done
 
 The matrices use the tile format of the interface datasheet (section 7.1).
 Element ``(r, q)`` of tile ``(R, Q)`` of a matrix with ``C`` columns is at
@@ -43,33 +44,64 @@ A start pulse is taken only while the side is idle.
 
 The read side derives the walk from its configuration as the following table
 lists. ``i_rd_by_col`` selects whether a line is a row or a column of the
-matrix.
+matrix. ``M`` is the number of matrix lines and ``E`` the extent of a line.
 
 =================== ==================== ======================
 Quantity            Lines are rows       Lines are columns
 =================== ==================== ======================
-Lines               ``i_rd_rows``        ``i_rd_cols``
-Extent of a line    ``i_rd_cols``        ``i_rd_rows``
-Strip ``s``         rows 16s to 16s+15   columns 16s to 16s+15
-Tile ``t`` of strip tile ``(s, t)``      tile ``(t, s)``
+Matrix lines ``M``  ``i_rd_rows``        ``i_rd_cols``
+Extent ``E``        ``i_rd_cols``        ``i_rd_rows``
+Matrix strip ``m``  rows 16m to 16m+15   columns 16m to 16m+15
+Tile ``t`` of strip tile ``(m, t)``      tile ``(t, m)``
 Tile step           1 KiB                ``64 i_rd_cols`` bytes
 Strip step          ``64 i_rd_cols``     1 KiB
 =================== ==================== ======================
 
-A pass has ``S = lines / 16`` strips. Each strip has ``T = extent / 16`` real
-tiles and ``P = i_rd_line_len / 16`` tiles in all. Tiles ``T`` to ``P - 1``
-are padding. They are never read and deliver zeros.
+A pass has ``S = i_rd_lines / 16`` strips, and ``i_rd_lines`` is ``M`` or
+``2 M``. Strip ``s`` of the pass reads matrix strip ``m = s mod (M / 16)``,
+so a pass of ``2 M`` lines reads the matrix twice (pass 1 reads the record
+once per half-grid). Each strip has ``T = E / 16`` real tiles and
+``P = i_rd_line_len / 16`` tiles in all. Tiles ``T`` to ``P - 1`` are
+padding. They are never read and deliver zeros.
 
-2.2 Bursts
+2.2 Paired tiles
+----------------
+
+With ``i_rd_pair`` set (lines are columns, ``i_rd_by_col`` 1), every
+position of a line carries two elements, one from each half of the matrix.
+Position ``p`` of line ``q`` carries element 0 ``(p, q)`` and element 1
+``(i_rd_rows / 2 + p, q)``. The extent of a line is then ``E = i_rd_rows / 2``
+positions, which must be a multiple of 16. Each strip has ``T = E / 16``
+pairs of tiles, read in the order tile ``(0, m)``, tile ``(T, m)``, tile
+``(1, m)``, tile ``(T + 1, m)`` and so on. The odd tile of a pair is at the
+even tile's address plus ``i_rd_pair_ofs``, which must be
+``(i_rd_rows / 2) * i_rd_cols * 4`` bytes. Pass 3 reads M2 this way, so that
+element 0 holds the even bin and element 1 the odd bin of the 2N grid at the
+same position.
+
+2.3 Bursts
 ----------
 
 Bursts are issued strip by strip in increasing order, and within a strip tile
-by tile in increasing position, burst 0 before burst 1. Burst ``k`` of the
-pass (counted from 0) is at the tile address plus ``512 b`` for burst ``b`` of
-its tile, has ``len`` 15, and uses ID ``RD_ID_DMA_BASE + (k mod 6)``. Addresses
-are computed by adding the steps, with no multiplier. Because the base is
-1 KiB aligned, no burst crosses a 4 KiB boundary. A pass issues exactly
-``S T 2`` read bursts.
+by tile in the order of sections 2.1 and 2.2, burst 0 before burst 1. The
+bursts of tile ``t`` of pass strip ``s`` are at the following addresses, with
+``m = s mod (M / 16)``, and ``b`` the burst of the tile.
+
+=================== =======================================================
+Walk                Address of burst ``b``
+=================== =======================================================
+Rows                ``base + 64 C m + 1024 t + 512 b``
+Columns             ``base + 1024 m + 64 C t + 512 b``
+Columns, paired     ``base + 1024 m + 64 C (t div 2) + (t mod 2) i_rd_pair_ofs
+                    + 512 b``
+=================== =======================================================
+
+Here ``C`` is ``i_rd_cols``. Every burst has ``len`` 15, and burst ``k`` of
+the pass (counted from 0) uses ID ``RD_ID_DMA_BASE + (k mod 6)``. Addresses
+are computed by adding the steps, and the paired offset by one adder before the
+AR register, with no multiplier. Because the base is 1 KiB aligned, no burst
+crosses a 4 KiB boundary. A pass issues exactly ``2 S T`` read bursts, or
+``4 S T`` when paired.
 
 A burst is loaded into the AR register only when a slot of the reorder buffer
 is free, and the slot is reserved in that cycle. The first AR is presented two
@@ -98,7 +130,12 @@ any order.
 The drain reads a beat one cycle before it is written into the corner turn.
 It does not read behind the last beat of a tile, because the other corner-turn
 buffer may still be owned by the reader. The drain therefore moves 32 beats
-in 33 cycles, which is faster than the stream consumes a tile.
+in 33 cycles, which is faster than the stream consumes a tile. With paired
+tiles the drain alternates between the two corner turns tile by tile, the
+even tile to corner turn 0 and the odd tile to corner turn 1, and the stream
+consumes a pair in 16 I cycles, so the drain keeps up to 31 of every 33
+cycles. The reorder buffer drains in issue order, so the even tile is always
+drained before its pair.
 
 4. Corner turns
 ===============
@@ -146,31 +183,57 @@ The read side delivers ``S P 16 I`` beats per pass. Strip ``s`` comes before
 strip ``s + 1``. Within a strip, beat ``k`` carries position ``k div I`` and
 slot ``k mod I``. The stream fields are the following.
 
-============ ===========================================================
-Field        Value
-============ ===========================================================
-``o_strip``  ``s``
-``o_line``   ``j NUM_LANES`` for slot ``j``
-``o_pos``    position along the line, ``0`` to ``i_rd_line_len - 1``
-``o_last``   1 on the beat of position ``i_rd_line_len - 1``, slot ``I - 1``
-``o_data``   lane ``l``: element of line ``16 s + j NUM_LANES + l``
-============ ===========================================================
+============== ===========================================================
+Field          Value
+============== ===========================================================
+``o_strip``    ``s``
+``o_line``     ``j NUM_LANES`` for slot ``j``
+``o_pos``      position along the line, ``0`` to ``i_rd_line_len - 1``
+``o_last``     1 on the beat of position ``i_rd_line_len - 1``, slot ``I - 1``
+``o_data``     lane ``l``, element 0: element of line ``16 s + j NUM_LANES + l``
+               at position ``o_pos``; element 1: its paired element, or 0
+               when the pass is not paired
+============== ===========================================================
 
-Positions at or beyond the extent carry zero in every lane. ``o_rd_done``
-pulses one cycle after the last beat of the pass is accepted. The stream
-moves one beat per cycle while the memory keeps up.
+Positions at or beyond the extent carry zero in every lane and element.
+``o_rd_done`` pulses one cycle after the last beat of the pass is accepted.
+The stream moves one beat per cycle while the memory keeps up. A paired beat
+carries ``2 NUM_LANES`` elements, which is one memory beat of data per cycle.
 
 6. Write side
 =============
 
-The write side expects the stream order of section 5 for a matrix of
-``i_wr_rows`` lines of ``i_wr_cols`` positions, and line ``L`` position ``p``
-becomes element ``(L, p)`` of the output matrix at ``i_wr_base``. Assertions
-check ``i_strip``, ``i_line``, ``i_pos`` and ``i_last`` against that order.
-Strip ``s`` fills output tiles ``(s, 0)`` to ``(s, i_wr_cols / 16 - 1)``, so
-the tiles of a pass are written in address order. Burst ``k`` of the pass is
-at ``i_wr_base + 512 k``, and the pass writes exactly
-``i_wr_rows i_wr_cols / 128`` bursts.
+The write side expects the stream order of section 5 for a pass of
+``i_wr_rows`` lines of ``i_wr_cols`` positions. Assertions check ``i_strip``,
+``i_line``, ``i_pos`` and ``i_last`` against that order. Where line ``L``
+position ``p`` goes is chosen by ``i_wr_split`` as the following table lists.
+
+============= ============================ ===========================================
+``i_wr_split`` Output matrix               Element of line ``L``, position ``p``
+============= ============================ ===========================================
+0             ``i_wr_rows x i_wr_cols``    ``(L, p)``
+1             ``(i_wr_rows / 2) x          ``(L mod H, (L div H) i_wr_cols + p)`` with
+              (2 i_wr_cols)``              ``H = i_wr_rows / 2``
+============= ============================ ===========================================
+
+Pass 1 writes M1 with the split set, so that half-grid ``h`` of channel ``x``
+fills columns ``h B / 2`` to ``h B / 2 + B / 2 - 1`` of row ``x``. ``H`` must
+be a multiple of 16. Strip ``s`` of the pass fills the ``i_wr_cols / 16``
+tiles of output row strip ``s mod (H / 16)`` from tile column
+``(s div (H / 16)) i_wr_cols / 16``, in increasing order. Tile ``t`` of pass
+strip ``s`` is therefore written by the two bursts at the following address,
+with ``b`` the burst of the tile and ``C`` the output matrix columns.
+
+============== ================================================================
+Split          Address of burst ``b``
+============== ================================================================
+0              ``i_wr_base + 64 C s + 1024 t + 512 b``
+1              ``i_wr_base + 64 C (s mod (H / 16)) + 64 i_wr_cols (s div (H / 16))
+               + 1024 t + 512 b``
+============== ================================================================
+
+Without the split the tiles of a pass are written in address order. The pass
+writes exactly ``i_wr_rows i_wr_cols / 128`` bursts.
 
 Both AWs of a tile are loaded only once the whole tile is in the corner turn,
 so write data is never awaited by the AXI manager. W beats of a burst move
@@ -217,10 +280,13 @@ Port              Dir   Width        Meaning
 ``i_clk``         in    1            clock
 ``i_rst_n``       in    1            synchronous reset, active low
 ``i_rd_base``     in    40           matrix base, 1 KiB aligned
-``i_rd_rows``     in    11           matrix rows, multiple of 16
-``i_rd_cols``     in    11           matrix columns, multiple of 16
+``i_rd_rows``     in    12           matrix rows, multiple of 16
+``i_rd_cols``     in    12           matrix columns, multiple of 16
 ``i_rd_by_col``   in    1            lines are columns
-``i_rd_line_len`` in    11           padded line length, at least the extent
+``i_rd_lines``    in    12           lines of the pass, ``M`` or ``2 M``
+``i_rd_line_len`` in    12           padded line length, at least the extent
+``i_rd_pair``     in    1            paired tiles (section 2.2)
+``i_rd_pair_ofs`` in    40           byte offset of the odd tile of a pair
 ``i_rd_start``    in    1            start pulse
 ``o_rd_done``     out   1            last beat delivered (pulse)
 ``i_flush``       in    1            abandon the pass
@@ -235,8 +301,8 @@ Port              Dir   Width        Meaning
 ``i_r``           in    axi_r_t      ID, data, response, last
 ``o_valid``       out   1            element beat valid
 ``i_ready``       in    1            element beat accepted
-``o_data``        out   NUM_LANES    one ``cplx16_t`` per lane
-``o_strip``       out   6            strip number
+``o_data``        out   NUM_LANES x 2 two ``cplx16_t`` per lane
+``o_strip``       out   7            strip number
 ``o_line``        out   4            line of lane 0 within the strip
 ``o_pos``         out   10           position along the line
 ``o_last``        out   1            last beat of the strip
@@ -248,8 +314,9 @@ The write side has the ports in the following table.
 Port              Dir   Width        Meaning
 ================= ===== ============ ===========================================
 ``i_wr_base``     in    40           output base, 1 KiB aligned
-``i_wr_rows``     in    11           lines of the pass (output rows)
-``i_wr_cols``     in    11           line length (output columns)
+``i_wr_rows``     in    12           lines of the pass
+``i_wr_cols``     in    12           positions of a line
+``i_wr_split``    in    1            two half-matrices side by side (section 6)
 ``i_wr_start``    in    1            start pulse
 ``o_wr_done``     out   1            every B response received (pulse)
 ``i_flush``       in    1            abandon the pass
@@ -257,7 +324,8 @@ Port              Dir   Width        Meaning
 ``o_idle``        out   1            idle, nothing outstanding
 ``o_err``         out   1            error response (pulse)
 ``o_err_resp``    out   2            response of the error
-``i_valid`` ...   in    ...          element stream as on the read side
+``i_valid`` ...   in    ...          element stream as on the read side, element 0
+                                       of each lane only
 ``o_ready``       out   1            element beat accepted
 ``o_aw_valid``    out   1            write request, ID ``WR_ID_DMA``
 ``o_aw``          out   axi_ax_t     ID, address, length

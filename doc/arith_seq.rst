@@ -48,14 +48,26 @@ starts in the cycle after the last beat of its fetch.
 
 The checks are those of the interface datasheet (Descriptor checks) in the
 order given there. They take five cycles after the fetch and use the ring
-registers of that time. Buffers and rings are compared as half-open byte
-ranges, ``[address, address + size)`` with the declared size, and two ranges
-overlap when each starts below the end of the other. The descriptor ring is
+registers of that time. ``ARRAY_PITCH`` and ``ADC_RATE`` are sampled in the
+cycle in which the fetch completes, and the job's constants use the values
+that were checked. The geometry rule compares the 32-bit product
+``ARRAY_PITCH * ADC_RATE`` with ``SOUND_SPEED`` shifted left by 14 and by 18,
+so no quotient is formed. The product spans two register stages.
+
+The band rule takes ``N`` from the record length and requires
+``-N <= BAND_LO``, ``BAND_HI <= N - 1``, ``BAND_LO <= BAND_HI``, bits 4:0 of
+``BAND_LO`` equal to 0 and bits 4:0 of ``BAND_HI`` equal to 1. The width
+``B = BAND_HI - BAND_LO + 1`` is then a multiple of 32 from 32 to ``2 N``.
+
+Buffers and rings are compared as half-open byte ranges,
+``[address, address + size)`` with the declared size, and two ranges overlap
+when each starts below the end of the other. The descriptor ring is
 ``DESC_COUNT`` entries of 128 bytes and the raw-record ring is
 ``RING_SLOTS * RING_STRIDE`` bytes from ``RING_BASE``. The rule is applied to
 an empty raw-record ring as well, so a buffer that contains ``RING_BASE``
 fails ERR_OVERLAP even when ``RING_SLOTS`` is 0. Only the buffers that the
-job uses are checked.
+job uses are checked. SCRATCH_B needs ``512 B`` bytes and the other buffers
+the sizes of the interface datasheet.
 
 2.3 Pairing
 -----------
@@ -104,28 +116,34 @@ per-job constants start.
 
 The per-job constants take at most 320 cycles. The four passes then run one
 after the other. The following table lists the engine configuration of each
-pass for a record of ``L`` samples, the axial size ``N`` and the record base
-``R = RING_BASE + slot * RING_STRIDE + 1024``. Addresses A and B are
-SCRATCH_A and SCRATCH_B.
+pass for a record of ``L`` samples, the axial size ``N``, the band width
+``B`` and the record base ``R = RING_BASE + slot * RING_STRIDE + 1024``.
+Addresses A and B are SCRATCH_A and SCRATCH_B. The read and write columns are
+the ports of the tiled DMA (its document, sections 2 and 6). Pass 3 reads
+paired tiles with the pair offset ``256 B`` bytes (half of M2).
 
-==== ========= ===== ======= ===== ============ ====== ====== ====== ======= ====== ======
-Pass FFT size  Inv.  Lines   Read  Read rows    Cols   By col Line   Write   W rows W cols
-==== ========= ===== ======= ===== ============ ====== ====== ====== ======= ====== ======
-1    N         0     64      R     64           L      0      N      A       64     N
-2    128       0     N       A     64           N      1      128    B       N      128
-3    N         1     128     B     N            128    1      N      A       128    N
-4    128       1     N       A     128          N      1      128    none
-==== ========= ===== ======= ===== ============ ====== ====== ====== ======= ====== ======
+==== ===== ===== ===== ===== ===== ===== ====== ===== ===== ===== ===== ===== ===== =====
+Pass FFT   Inv.  Lines Read  Rows  Cols  By col Lines Line  Pair  Write Lines Cols  Split
+==== ===== ===== ===== ===== ===== ===== ====== ===== ===== ===== ===== ===== ===== =====
+1    N     0     128   R     64    L     0      128   N     0     A     128   B/2   1
+2    128   0     B     A     64    B     1      B     128   0     B     B     128   0
+3    N     1     128   B     B     128   1      128   B/2   1     A     128   N     0
+4    128   1     N     A     128   N     1      N     128   0     none
+==== ===== ===== ===== ===== ===== ===== ====== ===== ===== ===== ===== ===== ===== =====
 
-The schedule of pass P is ``FFT_SCHED_Pn`` as read when the pass is set up.
-``OUT_EXP`` comes from the frame shadow. The configuration is loaded one
-cycle before the start pulse and held until the pass has ended.
+Every pass also carries the per-job values ``BAND_LO``, ``B``, ``log2 N``,
+``L``, ``TIME_OFFSET`` and ``SINC``. ``SINC`` is the descriptor bit and is
+forced to 0 in a build without ``SINC_EN``. The schedule of pass P is
+``FFT_SCHED_Pn`` as read when the pass is set up. ``OUT_EXP`` comes from the
+frame shadow. The configuration is loaded one cycle before the start pulse
+and held until the pass has ended.
 
 A pass ends when the engine reports that every unit of the pass has
 finished, and in pass 4 also when the compounder reports ``o_done``. For
 passes 1 to 3 this includes every write response of the tiled DMA, which is
 the barrier before the next pass reads. The next pass is set up two cycles
-after the end pulse and started one cycle later.
+after the end pulse and started one cycle later. Pass 1 reads the record
+twice, so the slot is released after the second reading (section 2.3).
 
 2.6 Status write
 ----------------
@@ -236,17 +254,23 @@ response. Its bound is therefore counted from the later of the two events.
 
 The following table lists the path of the element stream in each pass. The
 aligner and the channel mask are in every path, and the mask changes data
-only in pass 2, where it zeroes every element at a position ``p < 64`` whose
-``CH_MASK`` bit is 0. The sign stage negates only in pass 3.
+only in pass 2. The steering unit rotates the lane inputs in passes 1, 2 and
+4, and the Stolt interpolator takes the place of the steering unit in pass 3.
+The sign stage negates only in pass 3.
 
 ==== ==============================================================================
 Pass Path
 ==== ==============================================================================
-1    DMA read, aligner, mask, FFT, steering, sign, DMA write
-2    DMA read, aligner, mask, FFT, sign, DMA write
-3    DMA read, aligner, mask, Stolt, FFT, sign, DMA write
+1    DMA read, aligner, mask, steering, FFT, sign, DMA write (split)
+2    DMA read, aligner, mask, steering, FFT, sign, DMA write
+3    DMA read (paired), aligner, mask, Stolt, FFT, sign, DMA write
 4    DMA read, aligner, mask, steering, FFT, pass-4 rows to the compounder
 ==== ==============================================================================
+
+In pass 3 each beat carries two elements per lane, element 0 from the even
+half of M2 and element 1 from the odd half at the same position. Both are
+aligned and passed to the Stolt interpolator together. The other passes
+carry element 0 only.
 
 Each connection between two units is a multiplexer on registered outputs. The
 pass is decoded into four registers from the configuration, so every valid
@@ -260,13 +284,13 @@ entry, so its ``o_ready`` is a register output.
 The aligner takes the start pulse of the pass. Every other unit takes it one
 cycle later, because the FFT output buffer samples the common exponent that
 the aligner sets at its own start. The DMA write side is not started in pass
-4, the steering unit only in passes 1 and 4 and the Stolt interpolator only
+4, the steering unit only in passes 1, 2 and 4 and the Stolt interpolator only
 in pass 3.
 
 The engine reports the end of a pass one cycle after the last of these
 events: the DMA read side's done, the FFT engine's done, the DMA write side's
-done (passes 1 to 3), the steering unit's done (passes 1 and 4) and the Stolt
-interpolator's done (pass 3).
+done (passes 1 to 3), the steering unit's done (passes 1, 2 and 4) and the
+Stolt interpolator's done (pass 3).
 
 4.3 Errors and idle
 -------------------
@@ -282,9 +306,11 @@ and the pass-4 alignment are registered once and sent to the register file.
 ======================
 
 The sequencer drives the windows of the AXI manager as the following table
-lists. A window is ``[base, base + size)`` with the declared size of the
-buffer. The guard type holds a 40-bit limit, so the limit of a buffer that
-ends exactly at 2^40 is 2^40 - 1 and its last beat fails the guard.
+lists. A window is ``[base, limit)`` with ``limit = base + size`` of the
+declared buffer, held in 41 bits, so a buffer that ends exactly at 2^40 is
+written up to its last byte. The buffer ends are those that the checks formed
+(two register stages each, low half with its carry first) and are taken with
+the job, so no adder lies between the descriptor and a window register.
 
 ============ ====== ================================ ===============================
 Client       Window Range                            Enabled

@@ -138,11 +138,11 @@ package rdg_pkg;
   localparam int NUM_WCLIENTS = 4;
   localparam int NUM_RCLIENTS = 3;
 
-  // Write-guard window, [base, limit) in bytes
+  // Write-guard window, [base, limit) in bytes; the limit reaches 2^40
   typedef struct packed {
     logic                  en;
     logic [AXI_ADDR_W-1:0] base;
-    logic [AXI_ADDR_W-1:0] limit;
+    logic [AXI_ADDR_W:0]   limit;
   } guard_win_t;
 
   // ---------------------------------------------------------------------------

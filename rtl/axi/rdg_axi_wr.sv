@@ -161,7 +161,7 @@ module rdg_axi_wr
     guard_pass = 1'b0;
     for (int g = 0; g < GUARD_WINS; g++) begin
       if (req_guard_r[g].en && (req_addr_r >= req_guard_r[g].base) &&
-          (req_last_addr < req_guard_r[g].limit)) begin
+          ({1'b0, req_last_addr} < req_guard_r[g].limit)) begin
         guard_pass = 1'b1;
       end
     end

@@ -273,8 +273,17 @@ module tb_axi_mgr;
     return AXI_RESP_OKAY;
   endfunction
 
+  // With top_window, window 1 of the DMA client ends exactly at 2^40
+  int top_window;
+
   function automatic longint win_base(input int c, input int g);
+    if (top_window != 0 && c == WCLIENT_DMA && g == 1) return (64'(1) << 40) - 64'h8_0000;
     return longint'(c + 1) * 64'h1000_0000 + longint'(g) * 64'h10_0000;
+  endfunction
+
+  function automatic longint win_limit(input int c, input int g);
+    if (top_window != 0 && c == WCLIENT_DMA && g == 1) return 64'(1) << 40;
+    return win_base(c, g) + WIN_SPAN;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -328,6 +337,7 @@ module tb_axi_mgr;
     end else begin
       g = $urandom_range(1);
       bt.addr = win_base(c, g) + longint'(next_ofs[c][g]) * 512;
+      if (bt.addr + 512 == win_limit(c, g)) bt.len = 15;
       next_ofs[c][g] = (next_ofs[c][g] + 1) % 1024;
       bt.in_window = 1'b1;
       bt.resp = mem_resp(bt.addr);
@@ -772,6 +782,7 @@ module tb_axi_mgr;
     if (!$value$plusargs("EXPECT_FULL=%d", expect_full)) expect_full = 0;
     if (!$value$plusargs("ACQ_PERIOD=%d", acq_period)) acq_period = 0;
     if (!$value$plusargs("FULL_LOAD=%d", full_load)) full_load = 0;
+    if (!$value$plusargs("TOP_WINDOW=%d", top_window)) top_window = 0;
     acq_credit = 0;
     acq_beats  = 0;
     acq_worst  = 0;
@@ -780,8 +791,8 @@ module tb_axi_mgr;
       for (int g = 0; g < GUARD_WINS; g++) begin
         guard[c][g].en    = (g != 2);
         guard[c][g].base  = AXI_ADDR_W'(win_base(c, g));
-        guard[c][g].limit = AXI_ADDR_W'(win_base(c, g) + WIN_SPAN);
-        next_ofs[c][g]    = 0;
+        guard[c][g].limit = (AXI_ADDR_W + 1)'(win_limit(c, g));
+        next_ofs[c][g]    = (top_window != 0 && c == WCLIENT_DMA && g == 1) ? 1008 : 0;
       end
       wseq[c] = 0;
       wdone[c] = 0;

@@ -132,10 +132,11 @@ It does not read behind the last beat of a tile, because the other corner-turn
 buffer may still be owned by the reader. The drain therefore moves 32 beats
 in 33 cycles, which is faster than the stream consumes a tile. With paired
 tiles the drain alternates between the two corner turns tile by tile, the
-even tile to corner turn 0 and the odd tile to corner turn 1, and the stream
-consumes a pair in 16 I cycles, so the drain keeps up to 31 of every 33
-cycles. The reorder buffer drains in issue order, so the even tile is always
-drained before its pair.
+even tile to corner turn 0 and the odd tile to corner turn 1. The next tile
+then never goes to the corner turn that the last beat is entering, so the
+drain moves one beat per cycle without the gap, which is the rate at which
+the paired stream consumes data. The reorder buffer drains in issue order,
+so the even tile is always drained before its pair.
 
 4. Corner turns
 ===============

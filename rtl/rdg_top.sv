@@ -503,6 +503,7 @@ module rdg_top
   // ===========================================================================
   rdg_seq #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .SINC_EN     (SINC_EN),
       .COMPOUND_EN (COMPOUND_EN)
   ) u_seq (
       .i_clk          (i_clk),

@@ -26,8 +26,12 @@ package rdg_dma_pkg;
   // ---------------------------------------------------------------------------
   // Walks
   // ---------------------------------------------------------------------------
-  localparam int STRIP_W = 6;
+  // Matrix sizes and pass lines reach 2 N_max (pass 2 and M2 rows)
+  localparam int DIM_W = GRID_W + 1;
+  localparam int STRIP_W = DIM_W - TILE_W - 1;
   localparam int TILE_CNT_W = POS_W - TILE_W;
+  localparam int ISS_TILE_W = DIM_W - TILE_W - 1;
+  localparam int PAIR = 2;
 
   // ---------------------------------------------------------------------------
   // Read reorder buffer

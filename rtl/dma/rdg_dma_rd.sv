@@ -13,10 +13,13 @@ module rdg_dma_rd
 
     // Pass control
     input  logic [AXI_ADDR_W-1:0] i_rd_base,
-    input  logic [     LEN_W-1:0] i_rd_rows,
-    input  logic [     LEN_W-1:0] i_rd_cols,
+    input  logic [     DIM_W-1:0] i_rd_rows,
+    input  logic [     DIM_W-1:0] i_rd_cols,
     input  logic                  i_rd_by_col,
-    input  logic [     LEN_W-1:0] i_rd_line_len,
+    input  logic [     DIM_W-1:0] i_rd_lines,
+    input  logic [     DIM_W-1:0] i_rd_line_len,
+    input  logic                  i_rd_pair,
+    input  logic [AXI_ADDR_W-1:0] i_rd_pair_ofs,
     input  logic                  i_rd_start,
     output logic                  o_rd_done,
     input  logic                  i_flush,
@@ -33,13 +36,13 @@ module rdg_dma_rd
     input  axi_r_t  i_r,
 
     // Element stream
-    output logic                    o_valid,
-    input  logic                    i_ready,
-    output cplx16_t [NUM_LANES-1:0] o_data,
-    output logic    [  STRIP_W-1:0] o_strip,
-    output logic    [   LINE_W-1:0] o_line,
-    output logic    [    POS_W-1:0] o_pos,
-    output logic                    o_last
+    output logic                              o_valid,
+    input  logic                              i_ready,
+    output cplx16_t [NUM_LANES-1:0][PAIR-1:0] o_data,
+    output logic    [  STRIP_W-1:0]           o_strip,
+    output logic    [   LINE_W-1:0]           o_line,
+    output logic    [    POS_W-1:0]           o_pos,
+    output logic                              o_last
 );
 
   localparam int SLOTS = TILE_DIM / NUM_LANES;
@@ -47,6 +50,7 @@ module rdg_dma_rd
   localparam int LINE_SLOT_W = $clog2(SLOTS);
 
   typedef logic [TILE_CNT_W-1:0] tile_t;
+  typedef logic [ISS_TILE_W-1:0] iss_tile_t;
   typedef logic [STRIP_W-1:0] strip_t;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
 
@@ -56,23 +60,28 @@ module rdg_dma_rd
   dma_state_e             state_r;
   dma_state_e             state_nxt;
   logic                   by_col_r;
+  logic                   pair_r;
   strip_t                 strips_m1_r;
+  strip_t                 mat_strips_m1_r;
+  iss_tile_t              iss_tiles_m1_r;
   tile_t                  ext_tiles_m1_r;
   tile_t                  len_tiles_m1_r;
   addr_t                  step_line_r;
   addr_t                  step_strip_r;
+  addr_t                  pair_ofs_r;
+  addr_t                  pair_back_r;
   logic                   err_r;
   logic                   start;
   logic                   out_end;
   logic                   rob_empty;
   logic                   ar_valid_r;
 
-  logic       [LEN_W-1:0] lines;
-  logic       [LEN_W-1:0] extent;
+  logic       [DIM_W-1:0] mat_lines;
+  logic       [DIM_W-1:0] extent;
   addr_t                  row_bytes;
 
   assign start     = i_rd_start && (state_r == DMA_IDLE) && !i_flush;
-  assign lines     = i_rd_by_col ? i_rd_cols : i_rd_rows;
+  assign mat_lines = i_rd_by_col ? i_rd_cols : i_rd_rows;
   assign extent    = i_rd_by_col ? i_rd_rows : i_rd_cols;
   assign row_bytes = addr_t'(i_rd_cols) << (TILE_W + 2);
 
@@ -112,21 +121,34 @@ module rdg_dma_rd
     end
   end
 
+  // A paired line covers half of the rows, one tile of each half per pair.
+  // The walk steps from an even tile to its odd tile and back to the next
+  // even tile, so both steps are formed once here.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      by_col_r       <= 1'b0;
-      strips_m1_r    <= '0;
-      ext_tiles_m1_r <= '0;
-      len_tiles_m1_r <= '0;
-      step_line_r    <= '0;
-      step_strip_r   <= '0;
+      by_col_r        <= 1'b0;
+      pair_r          <= 1'b0;
+      strips_m1_r     <= '0;
+      mat_strips_m1_r <= '0;
+      iss_tiles_m1_r  <= '0;
+      ext_tiles_m1_r  <= '0;
+      len_tiles_m1_r  <= '0;
+      step_line_r     <= '0;
+      step_strip_r    <= '0;
+      pair_ofs_r      <= '0;
+      pair_back_r     <= '0;
     end else if (start) begin
-      by_col_r       <= i_rd_by_col;
-      strips_m1_r    <= strip_t'((lines >> TILE_W) - 1'b1);
-      ext_tiles_m1_r <= tile_t'((extent >> TILE_W) - 1'b1);
-      len_tiles_m1_r <= tile_t'((i_rd_line_len >> TILE_W) - 1'b1);
-      step_line_r    <= i_rd_by_col ? row_bytes : addr_t'(TILE_BYTES);
-      step_strip_r   <= i_rd_by_col ? addr_t'(TILE_BYTES) : row_bytes;
+      by_col_r        <= i_rd_by_col;
+      pair_r          <= i_rd_pair;
+      strips_m1_r     <= strip_t'((i_rd_lines >> TILE_W) - 1'b1);
+      mat_strips_m1_r <= strip_t'((mat_lines >> TILE_W) - 1'b1);
+      iss_tiles_m1_r  <= iss_tile_t'((extent >> TILE_W) - 1'b1);
+      ext_tiles_m1_r  <= tile_t'((extent >> (TILE_W + int'(i_rd_pair))) - 1'b1);
+      len_tiles_m1_r  <= tile_t'((i_rd_line_len >> TILE_W) - 1'b1);
+      step_line_r     <= i_rd_by_col ? row_bytes : addr_t'(TILE_BYTES);
+      step_strip_r    <= i_rd_by_col ? addr_t'(TILE_BYTES) : row_bytes;
+      pair_ofs_r      <= i_rd_pair_ofs;
+      pair_back_r     <= row_bytes - i_rd_pair_ofs;
     end
   end
 
@@ -136,23 +158,37 @@ module rdg_dma_rd
   // Burst issue walk
   // ---------------------------------------------------------------------------
   strip_t                iss_strip_r;
-  tile_t                 iss_tile_r;
+  strip_t                iss_mat_strip_r;
+  iss_tile_t             iss_tile_r;
   logic                  iss_burst_r;
   logic                  iss_done_r;
   addr_t                 iss_strip_addr_r;
   addr_t                 iss_tile_addr_r;
+  addr_t                 iss_tile_step;
   logic   [RD_IDX_W-1:0] iss_id_r;
   logic                  rob_alloc_ready;
   logic                  rob_err;
   logic                  iss_load;
   logic                  iss_tile_end;
   logic                  iss_strip_end;
+  logic                  iss_mat_end;
 
   assign iss_load = (state_r == DMA_RUN) && !i_flush && !iss_done_r && !err_r && !rob_err &&
                     !i_stop &&
                     rob_alloc_ready && (!ar_valid_r || i_ar_ready);
   assign iss_tile_end = iss_burst_r;
-  assign iss_strip_end = iss_tile_end && (iss_tile_r == ext_tiles_m1_r);
+  assign iss_strip_end = iss_tile_end && (iss_tile_r == iss_tiles_m1_r);
+  assign iss_mat_end = (iss_mat_strip_r == mat_strips_m1_r);
+
+  always_comb begin
+    if (!pair_r) begin
+      iss_tile_step = step_line_r;
+    end else if (iss_tile_r[0]) begin
+      iss_tile_step = pair_back_r;
+    end else begin
+      iss_tile_step = pair_ofs_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,15 +211,18 @@ module rdg_dma_rd
     end
   end
 
+  // A pass with twice the matrix lines starts over at the base
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       iss_strip_r      <= '0;
+      iss_mat_strip_r  <= '0;
       iss_tile_r       <= '0;
       iss_burst_r      <= 1'b0;
       iss_strip_addr_r <= '0;
       iss_tile_addr_r  <= '0;
     end else if (start) begin
       iss_strip_r      <= '0;
+      iss_mat_strip_r  <= '0;
       iss_tile_r       <= '0;
       iss_burst_r      <= 1'b0;
       iss_strip_addr_r <= i_rd_base;
@@ -191,13 +230,20 @@ module rdg_dma_rd
     end else if (iss_load) begin
       iss_burst_r <= !iss_burst_r;
       if (iss_strip_end) begin
-        iss_strip_r      <= iss_strip_r + 1'b1;
-        iss_tile_r       <= '0;
-        iss_strip_addr_r <= iss_strip_addr_r + step_strip_r;
-        iss_tile_addr_r  <= iss_strip_addr_r + step_strip_r;
+        iss_strip_r <= iss_strip_r + 1'b1;
+        iss_tile_r  <= '0;
+        if (iss_mat_end) begin
+          iss_mat_strip_r  <= '0;
+          iss_strip_addr_r <= i_rd_base;
+          iss_tile_addr_r  <= i_rd_base;
+        end else begin
+          iss_mat_strip_r  <= iss_mat_strip_r + 1'b1;
+          iss_strip_addr_r <= iss_strip_addr_r + step_strip_r;
+          iss_tile_addr_r  <= iss_strip_addr_r + step_strip_r;
+        end
       end else if (iss_tile_end) begin
         iss_tile_r      <= iss_tile_r + 1'b1;
-        iss_tile_addr_r <= iss_tile_addr_r + step_line_r;
+        iss_tile_addr_r <= iss_tile_addr_r + iss_tile_step;
       end
     end
   end
@@ -251,54 +297,67 @@ module rdg_dma_rd
   end
 
   // ---------------------------------------------------------------------------
-  // Drain into the corner turn
+  // Drain into the corner turns
   // ---------------------------------------------------------------------------
   logic [TILE_BEAT_W-1:0] drain_count_r;
   logic                   drain_tile_end_r;
-  logic                   ct_in_ready;
-  logic                   ct_in_valid;
+  logic                   drain_odd_r;
+  logic                   beat_odd_r;
+  logic [     PAIR-1:0] ct_in_ready;
+  logic [     PAIR-1:0] ct_in_valid;
 
   // A beat is read from the reorder buffer one cycle ahead of its write into
-  // the corner turn. No read is issued behind a tile's last beat, because the
-  // next buffer may still be owned by the reader.
-  assign rob_drain = (state_r == DMA_RUN) && !i_flush && rob_avail && ct_in_ready &&
-                     !(rob_beat_valid && drain_tile_end_r);
-  assign ct_in_valid = rob_beat_valid && (state_r == DMA_RUN);
+  // a corner turn. No read is issued behind a tile's last beat into the same
+  // corner turn, because its next buffer may still be owned by the reader.
+  // Paired tiles alternate between the two corner turns, even tile first, so
+  // they drain without that gap.
+  assign rob_drain = (state_r == DMA_RUN) && !i_flush && rob_avail && ct_in_ready[drain_odd_r] &&
+                     !(rob_beat_valid && drain_tile_end_r && !pair_r);
+  assign ct_in_valid[0] = rob_beat_valid && (state_r == DMA_RUN) && !beat_odd_r;
+  assign ct_in_valid[1] = rob_beat_valid && (state_r == DMA_RUN) && beat_odd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || start) begin
       drain_count_r    <= '0;
       drain_tile_end_r <= 1'b0;
+      drain_odd_r      <= 1'b0;
+      beat_odd_r       <= 1'b0;
     end else if (rob_drain) begin
       drain_count_r    <= drain_count_r + 1'b1;
       drain_tile_end_r <= (drain_count_r == TILE_BEAT_W'(TILE_BEATS - 1));
+      beat_odd_r       <= drain_odd_r;
+      if (drain_count_r == TILE_BEAT_W'(TILE_BEATS - 1)) begin
+        drain_odd_r <= pair_r && !drain_odd_r;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Corner turn
+  // Corner turns, the second one for the odd tile of a pair
   // ---------------------------------------------------------------------------
-  logic                    ct_out_valid;
-  logic                    ct_out_ready;
-  cplx16_t [NUM_LANES-1:0] ct_out_data;
-  logic                    ct_empty;
+  logic    [     PAIR-1:0]                ct_out_valid;
+  logic    [     PAIR-1:0]                ct_out_ready;
+  cplx16_t [     PAIR-1:0][NUM_LANES-1:0] ct_out_data;
+  logic    [     PAIR-1:0]                ct_empty;
 
-  rdg_corner_turn #(
-      .NUM_LANES(NUM_LANES),
-      .LANES_IN (1'b0)
-  ) u_turn (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush || start),
-      .i_transpose(by_col_r),
-      .i_in_valid (ct_in_valid),
-      .o_in_ready (ct_in_ready),
-      .i_in_data  (beat_elems_t'(rob_beat_data)),
-      .o_out_valid(ct_out_valid),
-      .i_out_ready(ct_out_ready),
-      .o_out_data (ct_out_data),
-      .o_empty    (ct_empty)
-  );
+  for (genvar k = 0; k < PAIR; k++) begin : g_turn
+    rdg_corner_turn #(
+        .NUM_LANES(NUM_LANES),
+        .LANES_IN (1'b0)
+    ) u_turn (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_flush    (i_flush || start),
+        .i_transpose(by_col_r),
+        .i_in_valid (ct_in_valid[k]),
+        .o_in_ready (ct_in_ready[k]),
+        .i_in_data  (beat_elems_t'(rob_beat_data)),
+        .o_out_valid(ct_out_valid[k]),
+        .i_out_ready(ct_out_ready[k]),
+        .o_out_data (ct_out_data[k]),
+        .o_empty    (ct_empty[k])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Element stream with padding
@@ -308,14 +367,19 @@ module rdg_dma_rd
   logic   [     TILE_W-1:0] out_pos_r;
   logic   [LINE_SLOT_W-1:0] out_slot_r;
   logic                     pad;
+  logic                     out_take;
   logic                     out_fire;
   logic                     beat_end;
   logic                     line_end;
 
+  // Both tiles of a pair leave together
   assign pad = (out_tile_r > ext_tiles_m1_r);
-  assign o_valid = i_rst_n && (state_r == DMA_RUN) && (pad || ct_out_valid);
+  assign o_valid = i_rst_n && (state_r == DMA_RUN) &&
+                   (pad || (ct_out_valid[0] && (ct_out_valid[1] || !pair_r)));
   assign out_fire = o_valid && i_ready;
-  assign ct_out_ready = (state_r == DMA_RUN) && i_ready && !pad;
+  assign out_take = out_fire && !pad;
+  assign ct_out_ready[0] = out_take;
+  assign ct_out_ready[1] = out_take && pair_r;
   assign beat_end = (out_slot_r == LINE_SLOT_W'(SLOTS - 1));
   assign line_end = beat_end && (out_pos_r == TILE_W'(TILE_DIM - 1)) &&
                     (out_tile_r == len_tiles_m1_r);
@@ -341,7 +405,13 @@ module rdg_dma_rd
     end
   end
 
-  assign o_data  = pad ? '0 : ct_out_data;
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      o_data[l][0] = pad ? '0 : ct_out_data[0][l];
+      o_data[l][1] = (pad || !pair_r) ? '0 : ct_out_data[1][l];
+    end
+  end
+
   assign o_strip = out_strip_r;
   assign o_line  = LINE_W'({out_slot_r, {LANE_W{1'b0}}});
   assign o_pos   = {out_tile_r, out_pos_r};
@@ -362,8 +432,16 @@ module rdg_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start |-> (i_rd_rows[TILE_W-1:0] == '0) && (i_rd_cols[TILE_W-1:0] == '0) &&
                 (i_rd_rows != '0) && (i_rd_cols != '0) &&
-                (i_rd_line_len >= extent) && (i_rd_line_len <= LEN_W'(1 << POS_W)) &&
-                (lines <= LEN_W'(1 << (STRIP_W + TILE_W))));
+                ((i_rd_lines == mat_lines) || (i_rd_lines == (mat_lines << 1))) &&
+                (i_rd_line_len >= (extent >> i_rd_pair)) &&
+                (i_rd_line_len <= DIM_W'(1 << POS_W)) &&
+                (i_rd_lines <= DIM_W'(1 << (STRIP_W + TILE_W))));
+
+  // Paired tiles: columns only, two whole-tile halves, offset to the odd half
+  a_pair_cfg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (start && i_rd_pair) |-> i_rd_by_col && (i_rd_rows[TILE_W:0] == '0) &&
+                               (i_rd_pair_ofs == ((addr_t'(i_rd_rows) >> 1) * addr_t'(i_rd_cols) << 2)));
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -388,14 +466,17 @@ module rdg_dma_rd
   )));
 
   a_ct_accepts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ct_in_valid |-> ct_in_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (ct_in_valid & ~ct_in_ready) == '0);
+
+  a_pair_lockstep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pair_r |-> !ct_out_valid[1]);
 
   a_end_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_end |-> rob_empty && iss_done_r && !ar_valid_r);
 
   a_done_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_done |-> ct_empty);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_done |-> (ct_empty == '1));
 
   a_flush_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,8 +13,9 @@ module rdg_dma_wr
 
     // Pass control
     input  logic [AXI_ADDR_W-1:0] i_wr_base,
-    input  logic [     LEN_W-1:0] i_wr_rows,
-    input  logic [     LEN_W-1:0] i_wr_cols,
+    input  logic [     DIM_W-1:0] i_wr_rows,
+    input  logic [     DIM_W-1:0] i_wr_cols,
+    input  logic                  i_wr_split,
     input  logic                  i_wr_start,
     output logic                  o_wr_done,
     input  logic                  i_flush,
@@ -59,6 +60,7 @@ module rdg_dma_wr
   dma_state_e               state_r;
   dma_state_e               state_nxt;
   strip_t                   strips_m1_r;
+  strip_t                   half_strips_m1_r;
   tile_t                    tiles_m1_r;
   logic                     err_r;
   logic                     b_err;
@@ -105,14 +107,16 @@ module rdg_dma_wr
     if (!i_rst_n) begin
       state_r     <= DMA_IDLE;
       o_wr_done   <= 1'b0;
-      strips_m1_r <= '0;
-      tiles_m1_r  <= '0;
+      strips_m1_r      <= '0;
+      half_strips_m1_r <= '0;
+      tiles_m1_r       <= '0;
     end else begin
       state_r   <= state_nxt;
       o_wr_done <= pass_end;
       if (start) begin
-        strips_m1_r <= strip_t'((i_wr_rows >> TILE_W) - 1'b1);
-        tiles_m1_r  <= tile_t'((i_wr_cols >> TILE_W) - 1'b1);
+        strips_m1_r      <= strip_t'((i_wr_rows >> TILE_W) - 1'b1);
+        half_strips_m1_r <= strip_t'((i_wr_rows >> (TILE_W + int'(i_wr_split))) - 1'b1);
+        tiles_m1_r       <= tile_t'((i_wr_cols >> TILE_W) - 1'b1);
       end
     end
   end
@@ -194,24 +198,29 @@ module rdg_dma_wr
   );
 
   // ---------------------------------------------------------------------------
-  // Burst addresses
+  // Burst walk
   // ---------------------------------------------------------------------------
   logic   [1:0] tiles_ready_r;
   logic         aw_burst_r;
-  addr_t        aw_addr_r;
   strip_t       aw_strip_r;
+  strip_t       aw_half_strip_r;
   tile_t        aw_tile_r;
+  logic         aw_free;
   logic         aw_load;
   logic         aw_fire;
   logic         aw_tile_end;
+  logic         aw_strip_end;
 
-  // Tiles are row-major in the output matrix, so the tiles of a pass are
-  // written to consecutive addresses.
-  assign aw_load = (state_r == DMA_RUN) && !i_flush && !err_r && !b_err && !i_stop && !aw_all_r &&
-                   (tiles_ready_r != '0) && (b_out_r != OUTST_W'(MAX_OUTSTANDING)) &&
-                   (!aw_valid_r || i_aw_ready);
+  // The address registers advance on aw_free, which leaves out the flush,
+  // stop and response error terms of aw_load. Each of those ends the pass's
+  // bursts for good, so one extra advance is never seen, and the wide
+  // address registers stay off the flush path.
+  assign aw_free = (state_r == DMA_RUN) && !err_r && !aw_all_r && (tiles_ready_r != '0) &&
+                   (b_out_r != OUTST_W'(MAX_OUTSTANDING)) && (!aw_valid_r || i_aw_ready);
+  assign aw_load = aw_free && !i_flush && !b_err && !i_stop;
   assign aw_fire = aw_valid_r && i_aw_ready;
   assign aw_tile_end = aw_load && aw_burst_r;
+  assign aw_strip_end = aw_burst_r && (aw_tile_r == tiles_m1_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,18 +256,49 @@ module rdg_dma_wr
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Burst addresses
+  // ---------------------------------------------------------------------------
+  // With the split, the second half of the lines starts again at the top of
+  // the matrix, one line length to the right.
+  addr_t aw_addr_r;
+  addr_t aw_strip_addr_r;
+  addr_t strip_step_r;
+  addr_t half_base_r;
+  addr_t line_bytes;
+
+  assign line_bytes = addr_t'(i_wr_cols) << (TILE_W + 2);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_addr_r <= '0;
+      aw_addr_r       <= '0;
+      aw_strip_addr_r <= '0;
+      aw_half_strip_r <= '0;
+      strip_step_r    <= '0;
+      half_base_r     <= '0;
     end else if (start) begin
-      aw_addr_r <= i_wr_base;
-    end else if (aw_load) begin
-      aw_addr_r <= aw_addr_r + addr_t'(BURST_BYTES);
+      aw_addr_r       <= i_wr_base;
+      aw_strip_addr_r <= i_wr_base;
+      aw_half_strip_r <= '0;
+      strip_step_r    <= i_wr_split ? (line_bytes << 1) : line_bytes;
+      half_base_r     <= i_wr_base + line_bytes;
+    end else if (aw_free) begin
+      if (!aw_strip_end) begin
+        aw_addr_r <= aw_addr_r + addr_t'(BURST_BYTES);
+      end else if (aw_half_strip_r == half_strips_m1_r) begin
+        aw_addr_r       <= half_base_r;
+        aw_strip_addr_r <= half_base_r;
+        aw_half_strip_r <= '0;
+      end else begin
+        aw_addr_r       <= aw_strip_addr_r + strip_step_r;
+        aw_strip_addr_r <= aw_strip_addr_r + strip_step_r;
+        aw_half_strip_r <= aw_half_strip_r + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_load) begin
+    if (aw_free) begin
       o_aw.id   <= WR_ID_DMA;
       o_aw.addr <= aw_addr_r;
       o_aw.len  <= AXI_LEN_W'(BURST_BEATS - 1);
@@ -336,8 +376,9 @@ module rdg_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start |-> (i_wr_rows[TILE_W-1:0] == '0) && (i_wr_cols[TILE_W-1:0] == '0) &&
                 (i_wr_rows != '0) && (i_wr_cols != '0) &&
-                (i_wr_cols <= LEN_W'(1 << POS_W)) &&
-                (i_wr_rows <= LEN_W'(1 << (STRIP_W + TILE_W))));
+                (i_wr_cols <= DIM_W'(1 << POS_W)) &&
+                (i_wr_rows <= DIM_W'(1 << (STRIP_W + TILE_W))) &&
+                (!i_wr_split || (i_wr_rows[TILE_W:0] == '0)));
 
   // Incoming beats follow the position-major, slot-minor strip order
   a_stream_order :

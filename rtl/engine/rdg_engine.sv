@@ -72,6 +72,10 @@ module rdg_engine
   localparam int SAT_INC_W = rdg_reg_pkg::SAT_INC_W;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
+  typedef cplx16_t [NUM_LANES-1:0][rdg_dma_pkg::PAIR-1:0] pair_lanes_t;
+
+  // The tiled DMA counts up to 128 strips, the stream fields hold 64
+  localparam int DMA_STRIP_W = rdg_dma_pkg::STRIP_W;
 
   // ===========================================================================
   // Pass selection and starts
@@ -103,10 +107,10 @@ module rdg_engine
   // ===========================================================================
   // Stream signals
   // ===========================================================================
-  // Read side
+  // Read side, two elements per lane in pass 3
   logic            rd_valid;
   logic            rd_ready;
-  lanes_t          rd_data;
+  pair_lanes_t     rd_data;
   beat_tag_t       rd_tag;
   // Aligner out
   logic            al_valid;
@@ -154,6 +158,9 @@ module rdg_engine
   // ===========================================================================
   // Tiled DMA
   // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DMA_STRIP_W-1:0] rd_strip;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            rd_done;
   logic            rd_idle;
   logic            rd_err;
@@ -162,6 +169,8 @@ module rdg_engine
   logic            wr_idle;
   logic            wr_err;
   logic      [1:0] wr_err_resp;
+
+  assign rd_tag.strip = STRIP_W'(rd_strip);
 
   // An error on either side stops both; each side latches its stop
   rdg_dma_rd #(
@@ -173,7 +182,10 @@ module rdg_engine
       .i_rd_rows    (i_cfg.rd_rows),
       .i_rd_cols    (i_cfg.rd_cols),
       .i_rd_by_col  (i_cfg.rd_by_col),
+      .i_rd_lines   (i_cfg.rd_lines),
       .i_rd_line_len(i_cfg.rd_line_len),
+      .i_rd_pair    (i_cfg.rd_pair),
+      .i_rd_pair_ofs(i_cfg.rd_pair_ofs),
       .i_rd_start   (start_late_r),
       .o_rd_done    (rd_done),
       .i_flush      (i_flush),
@@ -189,7 +201,7 @@ module rdg_engine
       .o_valid      (rd_valid),
       .i_ready      (rd_ready),
       .o_data       (rd_data),
-      .o_strip      (rd_tag.strip),
+      .o_strip      (rd_strip),
       .o_line       (rd_tag.line),
       .o_pos        (rd_tag.pos),
       .o_last       (rd_tag.last)
@@ -203,6 +215,7 @@ module rdg_engine
       .i_wr_base (i_cfg.wr_base),
       .i_wr_rows (i_cfg.wr_rows),
       .i_wr_cols (i_cfg.wr_cols),
+      .i_wr_split(i_cfg.wr_split),
       .i_wr_start(start_late_r && !is_p4_r),
       .o_wr_done (wr_done),
       .i_flush   (i_flush),
@@ -213,7 +226,7 @@ module rdg_engine
       .i_valid   (sg_valid),
       .o_ready   (sg_ready),
       .i_data    (sg_data),
-      .i_strip   (sg_tag.strip),
+      .i_strip   (DMA_STRIP_W'(sg_tag.strip)),
       .i_line    (sg_tag.line),
       .i_pos     (sg_tag.pos),
       .i_last    (sg_tag.last),
@@ -243,9 +256,11 @@ module rdg_engine
   logic [rdg_fft_pkg::ALIGN_SAT_W-1:0] fft_align_sat;
   logic [rdg_fft_pkg::SAT_COUNT_W-1:0] fft_sat;
 
+  // Element 1 of a paired pass-3 beat needs the two-word aligner and Stolt
+  // load, so only element 0 is carried on from here
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      al_in_lanes[l] = rd_data[l];
+      al_in_lanes[l] = rd_data[l][0];
       al_data[l]     = al_out_lanes[l];
     end
   end
@@ -339,21 +354,21 @@ module rdg_engine
   );
 
   // ===========================================================================
-  // Steering unit (after the FFT in pass 1, before it in pass 4)
+  // Steering unit (lane inputs of passes 1, 2 and 4)
   // ===========================================================================
   logic                  steer_done;
   logic [UNIT_SAT_W-1:0] steer_sat;
 
-  assign sr_in_valid = is_p1_r ? ff_valid : (mk_valid && is_p4_r);
-  assign sr_in_data  = is_p1_r ? ff_data : mk_data;
-  assign sr_in_tag   = is_p1_r ? ff_tag : mk_tag;
+  assign sr_in_valid  = mk_valid && !is_p3_r;
+  assign sr_in_data   = mk_data;
+  assign sr_in_tag    = mk_tag;
 
   rdg_steer #(
       .NUM_LANES(NUM_LANES)
   ) u_steer (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_start      (start_late_r && (is_p1_r || is_p4_r)),
+      .i_start      (start_late_r && !is_p3_r),
       .i_pass       (i_cfg.pass),
       .i_const      (i_const),
       .i_flush      (i_flush),
@@ -392,14 +407,10 @@ module rdg_engine
       ff_in_valid = st_valid;
       ff_in_data  = st_data;
       ff_in_tag   = st_tag;
-    end else if (is_p4_r) begin
+    end else begin
       ff_in_valid = sr_valid;
       ff_in_data  = sr_data;
       ff_in_tag   = sr_tag;
-    end else begin
-      ff_in_valid = mk_valid;
-      ff_in_data  = mk_data;
-      ff_in_tag   = mk_tag;
     end
     for (int l = 0; l < NUM_LANES; l++) begin
       ff_in_lanes[l] = ff_in_data[l];
@@ -421,7 +432,7 @@ module rdg_engine
       .i_sched          (i_cfg.sched),
       .i_out_exp        (i_out_exp),
       .i_align_exp      (align_exp),
-      .i_lines          (i_cfg.lines),
+      .i_lines          (LEN_W'(i_cfg.lines)),
       .o_done           (fft_done),
       .i_valid          (ff_in_valid),
       .o_ready          (ff_in_ready),
@@ -449,9 +460,9 @@ module rdg_engine
   // ===========================================================================
   logic [UNIT_SAT_W-1:0] sign_sat;
 
-  assign sg_in_valid = is_p1_r ? sr_valid : (ff_valid && (is_p2_r || is_p3_r));
-  assign sg_in_data  = is_p1_r ? sr_data : ff_data;
-  assign sg_in_tag   = is_p1_r ? sr_tag : ff_tag;
+  assign sg_in_valid  = ff_valid && !is_p4_r;
+  assign sg_in_data   = ff_data;
+  assign sg_in_tag    = ff_tag;
 
   rdg_stolt_sign #(
       .NUM_LANES(NUM_LANES)
@@ -487,26 +498,10 @@ module rdg_engine
   // ===========================================================================
   // Backpressure
   // ===========================================================================
-  always_comb begin
-    if (is_p3_r) begin
-      mk_ready = stolt_in_ready;
-    end else if (is_p4_r) begin
-      mk_ready = sr_in_ready;
-    end else begin
-      mk_ready = ff_in_ready;
-    end
-
-    if (is_p1_r) begin
-      ff_ready = sr_in_ready;
-    end else if (is_p4_r) begin
-      ff_ready = i_row_ready;
-    end else begin
-      ff_ready = sg_in_ready;
-    end
-
-    sr_ready = (is_p1_r && sg_in_ready) || (is_p4_r && ff_in_ready);
-    st_ready = is_p3_r && ff_in_ready;
-  end
+  assign mk_ready = is_p3_r ? stolt_in_ready : sr_in_ready;
+  assign ff_ready = is_p4_r ? i_row_ready : sg_in_ready;
+  assign sr_ready = !is_p3_r && ff_in_ready;
+  assign st_ready = is_p3_r && ff_in_ready;
 
   // ===========================================================================
   // Pass completion
@@ -525,7 +520,7 @@ module rdg_engine
   logic all_seen;
 
   assign need_wr = !is_p4_r;
-  assign need_steer = is_p1_r || is_p4_r;
+  assign need_steer = !is_p3_r;
   assign need_stolt = is_p3_r;
   assign all_seen   = rd_seen_r && (wr_seen_r || !need_wr) && fft_seen_r &&
                       (steer_seen_r || !need_steer) && (stolt_seen_r || !need_stolt);

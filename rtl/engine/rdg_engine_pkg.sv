@@ -9,6 +9,10 @@ package rdg_engine_pkg;
   // ---------------------------------------------------------------------------
   // Stream fields
   // ---------------------------------------------------------------------------
+  // Sizes reach 2 N_max (pass 2 lines, M1 columns, M2 rows). The strip
+  // field is shared with every unit of the stream and holds 64 strips, so
+  // pass 2 is limited to B of 1,024 until it widens.
+  localparam int DIM_W = GRID_W + 1;
   localparam int STRIP_W = 6;
   localparam int LOG2_N_W = 4;
   localparam int FFT_SCHED_W = 10;
@@ -24,20 +28,30 @@ package rdg_engine_pkg;
   // Per-pass configuration, stable from the start pulse to the pass end
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    pass_e                  pass;
-    logic [LOG2_N_W-1:0]    log2_n;
-    logic                   inverse;
-    logic [FFT_SCHED_W-1:0] sched;
-    logic [LEN_W-1:0]       lines;
-    logic [AXI_ADDR_W-1:0]  rd_base;
-    logic [LEN_W-1:0]       rd_rows;
-    logic [LEN_W-1:0]       rd_cols;
-    logic                   rd_by_col;
-    logic [LEN_W-1:0]       rd_line_len;
-    logic [AXI_ADDR_W-1:0]  wr_base;
-    logic [LEN_W-1:0]       wr_rows;
-    logic [LEN_W-1:0]       wr_cols;
-    logic [NUM_CH-1:0]      ch_mask;
+    pass_e                   pass;
+    logic [LOG2_N_W-1:0]     log2_n;
+    logic                    inverse;
+    logic [FFT_SCHED_W-1:0]  sched;
+    logic [DIM_W-1:0]        lines;
+    logic [AXI_ADDR_W-1:0]   rd_base;
+    logic [DIM_W-1:0]        rd_rows;
+    logic [DIM_W-1:0]        rd_cols;
+    logic                    rd_by_col;
+    logic [DIM_W-1:0]        rd_lines;
+    logic [DIM_W-1:0]        rd_line_len;
+    logic                    rd_pair;
+    logic [AXI_ADDR_W-1:0]   rd_pair_ofs;
+    logic [AXI_ADDR_W-1:0]   wr_base;
+    logic [DIM_W-1:0]        wr_rows;
+    logic [DIM_W-1:0]        wr_cols;
+    logic                    wr_split;
+    logic [NUM_CH-1:0]       ch_mask;
+    // Per-job values of every pass
+    logic signed [LEN_W-1:0] band_lo;
+    logic [DIM_W-1:0]        band;
+    logic [LEN_W-1:0]        rec_len;
+    logic                    sinc;
+    logic signed [15:0]      time_offset;
   } engine_cfg_t;
 
 endpackage

@@ -5,6 +5,7 @@
 module rdg_desc_check
   import rdg_pkg::*;
   import rdg_reg_pkg::DESC_IDX_W;
+  import rdg_reg_pkg::geom_cfg_t;
   import rdg_seq_pkg::*;
 #(
     parameter int FFT_MAX_LOG2 = 10,
@@ -16,6 +17,7 @@ module rdg_desc_check
     input  logic                    i_valid,
     input  desc_t                   i_desc,
     input  logic   [  NUM_BUFS-1:0] i_addr_high,
+    input  geom_cfg_t               i_geom,
     // Rings
     input  logic   [AXI_ADDR_W-1:0] i_desc_base,
     input  logic   [DESC_IDX_W-1:0] i_desc_count,
@@ -24,7 +26,9 @@ module rdg_desc_check
     // Result, stable until the next i_valid
     output logic                    o_busy,
     output logic                    o_valid,
-    output check_t                  o_result
+    output check_t                  o_result,
+    output geom_cfg_t               o_geom,
+    output logic   [     END_W-1:0] o_buf_end  [NUM_BUFS]
 );
 
   localparam int STAGES = 5;
@@ -33,6 +37,12 @@ module rdg_desc_check
   localparam int LOG2_W = 4;
   localparam int LOW_W = END_W / 2;
   localparam int HIGH_W = END_W - LOW_W;
+  localparam int PROD_W = $bits(i_geom.pitch) + $bits(i_geom.adc_rate);
+  localparam int SPEED_SHIFT_LO = 14;
+  localparam int SPEED_SHIFT_HI = 18;
+  localparam int LIMIT_W = 16 + SPEED_SHIFT_HI;
+  localparam int BAND_ALIGN_W = 5;
+  localparam int BAND_W = LEN_W + 1;
 
   typedef logic [END_W-1:0] end_t;
   typedef logic [LOG2_W-1:0] log2_t;
@@ -93,6 +103,8 @@ module rdg_desc_check
   logic  [    SIZE_W-1:0] buf_size_r  [NUM_BUFS];
   logic  [  NUM_BUFS-1:0] used_r;
   logic  [  NUM_BUFS-1:0] addr_high_r;
+  logic  [    PROD_W-1:0] geom_prod_r;
+  logic  [    PROD_W-1:0] geom_prod_q_r;
 
   always_comb begin
     log2_n = log2_t'(FFT_MAX_LOG2);
@@ -120,6 +132,17 @@ module rdg_desc_check
       buf_size_r <= buf_size;
       used_r <= used;
       addr_high_r <= i_addr_high;
+      o_geom <= i_geom;
+    end
+  end
+
+  // Geometry product, retimed over the two registers that follow it
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      geom_prod_r <= PROD_W'(o_geom.pitch) * PROD_W'(o_geom.adc_rate);
+    end
+    if (stage_r[1]) begin
+      geom_prod_q_r <= geom_prod_r;
     end
   end
 
@@ -130,7 +153,10 @@ module rdg_desc_check
   // because a 41-bit carry chain does not fit one cycle here.
   logic                       bad_band_r;
   logic                       bad_align_r;
-  logic signed [   LEN_W-1:0] half_n;
+  logic        [  BAND_W-1:0] band_width_r;
+  logic signed [  BAND_W-1:0] axial_n;
+  logic signed [  BAND_W-1:0] band_lo;
+  logic signed [  BAND_W-1:0] band_hi;
   logic        [NUM_BUFS-1:0] misaligned;
   end_t                       buf_base    [NUM_BUFS];
   end_t                       buf_span    [NUM_BUFS];
@@ -140,7 +166,9 @@ module rdg_desc_check
   low_sum_t                   buf_low_r   [NUM_BUFS];
   low_sum_t                   desc_low_r;
 
-  assign half_n    = LEN_W'(1) << (log2_n_r - log2_t'(1));
+  assign axial_n   = BAND_W'(1) << log2_n_r;
+  assign band_lo   = BAND_W'(i_desc.band_lo);
+  assign band_hi   = BAND_W'(i_desc.band_hi);
   assign desc_start = end_t'(i_desc_base);
   assign desc_span  = end_t'(i_desc_count) << DESC_SHIFT;
 
@@ -154,8 +182,10 @@ module rdg_desc_check
 
   always_ff @(posedge i_clk) begin
     if (stage_r[0]) begin
-      bad_band_r <= (i_desc.band_lo < -half_n) || (i_desc.band_hi >= half_n) ||
-                    (i_desc.band_lo > i_desc.band_hi);
+      bad_band_r <= (band_lo < -axial_n) || (band_hi >= axial_n) || (band_lo > band_hi) ||
+                    (i_desc.band_lo[BAND_ALIGN_W-1:0] != '0) ||
+                    (i_desc.band_hi[BAND_ALIGN_W-1:0] != '1);
+      band_width_r <= BAND_W'(band_hi - band_lo + BAND_W'(1));
       bad_align_r <= (misaligned != '0);
       for (int b = 0; b < NUM_BUFS; b++) begin
         buf_low_r[b] <= low_sum_t'(buf_base[b][LOW_W-1:0]) + low_sum_t'(buf_span[b][LOW_W-1:0]);
@@ -187,6 +217,9 @@ module rdg_desc_check
   // Stage 4: sizes and overlaps
   // ---------------------------------------------------------------------------
   logic                 bad_small_r;
+  logic                 bad_geom_r;
+  logic [  LIMIT_W-1:0] speed_lo;
+  logic [  LIMIT_W-1:0] speed_hi;
   logic [NUM_PAIRS-1:0] pair_hit_r;
   logic [ NUM_BUFS-1:0] ring_hit_r  [NUM_RINGS];
   logic [     SIZE_W:0] need        [ NUM_BUFS];
@@ -194,7 +227,7 @@ module rdg_desc_check
 
   always_comb begin
     need[BUF_SCRATCH_A] = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_SCRATCH);
-    need[BUF_SCRATCH_B] = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_SCRATCH);
+    need[BUF_SCRATCH_B] = (SIZE_W + 1)'(band_width_r) << NEED_SHIFT_SCRATCH;
     need[BUF_ACCUM]     = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_ACCUM);
     need[BUF_BMODE]     = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_BMODE);
     need[BUF_CPLX]      = (SIZE_W + 1)'(1) << (int'(log2_n_r) + NEED_SHIFT_CPLX);
@@ -209,8 +242,12 @@ module rdg_desc_check
     return (base_a < end_b) && (base_b < end_a);
   endfunction
 
+  assign speed_lo = LIMIT_W'(i_desc.sound_speed) << SPEED_SHIFT_LO;
+  assign speed_hi = LIMIT_W'(i_desc.sound_speed) << SPEED_SHIFT_HI;
+
   always_ff @(posedge i_clk) begin
     if (stage_r[2]) begin
+      bad_geom_r  <= (LIMIT_W'(geom_prod_q_r) < speed_lo) || (LIMIT_W'(geom_prod_q_r) >= speed_hi);
       bad_small_r <= (too_small != '0);
       for (int b = 0; b < NUM_BUFS; b++) begin
         ring_hit_r[0][b] <= used_r[b] && overlap(
@@ -252,6 +289,8 @@ module rdg_desc_check
       code = ST_ERR_ANGLE;
     end else if (bad_speed_r) begin
       code = ST_ERR_SPEED;
+    end else if (bad_geom_r) begin
+      code = ST_ERR_GEOMETRY;
     end else if (bad_demod_r) begin
       code = ST_ERR_DEMOD;
     end else if (bad_band_r) begin
@@ -271,11 +310,13 @@ module rdg_desc_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_result <= '{code: ST_DONE, log2_n: log2_t'(LOG2_N_MIN), used: '0};
+      o_result <= '{code: ST_DONE, log2_n: log2_t'(LOG2_N_MIN), band: '0, used: '0};
     end else if (stage_r[STAGES-2]) begin
-      o_result <= '{code: code, log2_n: log2_n_r, used: used_r};
+      o_result <= '{code: code, log2_n: log2_n_r, band: band_width_r, used: used_r};
     end
   end
+
+  assign o_buf_end = buf_end_r;
 
   assign o_valid = stage_r[STAGES-1];
   assign o_busy  = (stage_r != '0);

@@ -9,6 +9,7 @@ module rdg_seq
   import rdg_engine_pkg::*;
 #(
     parameter  int FFT_MAX_LOG2 = 10,
+    parameter  bit SINC_EN      = 1'b1,
     parameter  bit COMPOUND_EN  = 1'b1,
     localparam int GUARD_WINS   = rdg_axi_pkg::GUARD_WINS
 ) (
@@ -123,12 +124,6 @@ module rdg_seq
   typedef logic [END_W-1:0] end_t;
   typedef logic [PASS_NUM_W-1:0] pass_num_t;
 
-  // A window limit is 40 bits, so a buffer that ends exactly at 2^40 loses its
-  // last byte; the checks reject every end beyond 2^40.
-  function automatic addr_t window_limit(input end_t buf_end);
-    return buf_end[AXI_ADDR_W] ? '1 : buf_end[AXI_ADDR_W-1:0];
-  endfunction
-
   job_state_e state_r;
   job_state_e state_nxt;
 
@@ -182,6 +177,8 @@ module rdg_seq
   logic                    check_busy;
   logic                    check_valid;
   check_t                  check_result;
+  geom_cfg_t               check_geom;
+  end_t                    check_buf_end  [NUM_BUFS];
 
   rdg_desc_fetch u_fetch (
       .i_clk       (i_clk),
@@ -216,13 +213,16 @@ module rdg_seq
       .i_valid     (fetch_valid),
       .i_desc      (fetch_desc),
       .i_addr_high (fetch_addr_high),
+      .i_geom      (i_geom_cfg),
       .i_desc_base (i_desc_cfg.base),
       .i_desc_count(i_desc_cfg.count),
       .i_ring_base (i_ring_cfg.base),
       .i_ring_end  (ring_end_r),
       .o_busy      (check_busy),
       .o_valid     (check_valid),
-      .o_result    (check_result)
+      .o_result    (check_result),
+      .o_geom      (check_geom),
+      .o_buf_end   (check_buf_end)
   );
 
   // ---------------------------------------------------------------------------
@@ -263,12 +263,17 @@ module rdg_seq
   // ===========================================================================
   // Running job
   // ===========================================================================
+  // The size fields reach the guard windows as the checked buffer ends
+  /* verilator lint_off UNUSEDSIGNAL */
   desc_t                         job_desc_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   check_t                        job_check_r;
   logic         [DESC_IDX_W-1:0] job_index_r;
   addr_t                         job_entry_r;
   logic         [   STAMP_W-1:0] job_stamp_r;
   geom_cfg_t                     job_geom_r;
+  end_t                          job_buf_end_r [NUM_BUFS];
+  end_t                          job_entry_end_r;
   pass_num_t                     pass_r;
   status_code_e                  code_r;
   logic                          slot_held_r;
@@ -285,7 +290,7 @@ module rdg_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_desc_r  <= '0;
-      job_check_r <= '{code: ST_DONE, log2_n: 4'(LOG2_N_MIN), used: '0};
+      job_check_r <= '{code: ST_DONE, log2_n: 4'(LOG2_N_MIN), band: '0, used: '0};
       job_index_r <= '0;
       job_entry_r <= '0;
       job_stamp_r <= '0;
@@ -296,7 +301,20 @@ module rdg_seq
       job_index_r <= fetch_index;
       job_entry_r <= fetch_entry;
       job_stamp_r <= now_r;
-      job_geom_r  <= i_geom_cfg;
+      job_geom_r  <= check_geom;
+    end
+  end
+
+  // Buffer ends come from the checks, whose adders are split over two
+  // stages, so no adder lies between the descriptor and a guard window. The
+  // entry end is an increment of the 128-byte entry number.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_buf_end_r   <= '{default: '0};
+      job_entry_end_r <= '0;
+    end else if (take) begin
+      job_buf_end_r   <= check_buf_end;
+      job_entry_end_r <= (end_t'(fetch_entry[AXI_ADDR_W-1:DESC_SHIFT]) + end_t'(1)) << DESC_SHIFT;
     end
   end
 
@@ -674,61 +692,83 @@ module rdg_seq
   // ===========================================================================
   // Pass configuration
   // ===========================================================================
+  // Half of M2 is B / 2 rows of 128 elements, 256 B bytes
+  localparam int PAIR_OFS_SHIFT = LOG2_LAT + 1;
+
   engine_cfg_t             eng_cfg_r;
   logic                    eng_start_r;
   logic                    comp_start_r;
   logic                    flush_r;
-  logic        [LEN_W-1:0] axial_n;
+  logic        [DIM_W-1:0] axial_n;
+  logic        [DIM_W-1:0] band;
 
-  assign axial_n = LEN_W'(1) << job_check_r.log2_n;
+  assign axial_n = DIM_W'(1) << job_check_r.log2_n;
+
+  assign band = DIM_W'(job_check_r.band);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eng_cfg_r <= '0;
     end else if (state_r == JOB_SETUP) begin
-      eng_cfg_r.ch_mask <= job_desc_r.ch_mask;
-      eng_cfg_r.sched   <= i_fft_sched[2'(pass_r-pass_num_t'(1))];
+      eng_cfg_r.ch_mask     <= job_desc_r.ch_mask;
+      eng_cfg_r.sched       <= i_fft_sched[2'(pass_r-pass_num_t'(1))];
+      eng_cfg_r.band_lo     <= job_desc_r.band_lo;
+      eng_cfg_r.band        <= band;
+      eng_cfg_r.rec_len     <= job_desc_r.rec_len;
+      eng_cfg_r.sinc        <= SINC_EN && job_desc_r.sinc_sel;
+      eng_cfg_r.time_offset <= job_desc_r.time_offset;
+      eng_cfg_r.rd_pair     <= 1'b0;
+      eng_cfg_r.rd_pair_ofs <= '0;
+      eng_cfg_r.wr_split    <= 1'b0;
       unique case (pass_r)
+        // Each channel twice, once per half-grid, into the two halves of M1
         pass_num_t'(1): begin
           eng_cfg_r.pass        <= PASS_AXIAL;
           eng_cfg_r.log2_n      <= job_check_r.log2_n;
           eng_cfg_r.inverse     <= 1'b0;
-          eng_cfg_r.lines       <= LEN_W'(NUM_CH);
+          eng_cfg_r.lines       <= DIM_W'(2 * NUM_CH);
           eng_cfg_r.rd_base     <= record_base_r;
-          eng_cfg_r.rd_rows     <= LEN_W'(NUM_CH);
-          eng_cfg_r.rd_cols     <= job_desc_r.rec_len;
+          eng_cfg_r.rd_rows     <= DIM_W'(NUM_CH);
+          eng_cfg_r.rd_cols     <= DIM_W'(job_desc_r.rec_len);
           eng_cfg_r.rd_by_col   <= 1'b0;
+          eng_cfg_r.rd_lines    <= DIM_W'(2 * NUM_CH);
           eng_cfg_r.rd_line_len <= axial_n;
           eng_cfg_r.wr_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.wr_rows     <= LEN_W'(NUM_CH);
-          eng_cfg_r.wr_cols     <= axial_n;
+          eng_cfg_r.wr_rows     <= DIM_W'(2 * NUM_CH);
+          eng_cfg_r.wr_cols     <= band >> 1;
+          eng_cfg_r.wr_split    <= 1'b1;
         end
         pass_num_t'(2): begin
           eng_cfg_r.pass        <= PASS_LATERAL;
           eng_cfg_r.log2_n      <= LOG2_N_W'(LOG2_LAT);
           eng_cfg_r.inverse     <= 1'b0;
-          eng_cfg_r.lines       <= axial_n;
+          eng_cfg_r.lines       <= band;
           eng_cfg_r.rd_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.rd_rows     <= LEN_W'(NUM_CH);
-          eng_cfg_r.rd_cols     <= axial_n;
+          eng_cfg_r.rd_rows     <= DIM_W'(NUM_CH);
+          eng_cfg_r.rd_cols     <= band;
           eng_cfg_r.rd_by_col   <= 1'b1;
-          eng_cfg_r.rd_line_len <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_lines    <= band;
+          eng_cfg_r.rd_line_len <= DIM_W'(LAT_SIZE);
           eng_cfg_r.wr_base     <= job_desc_r.scratch_b;
-          eng_cfg_r.wr_rows     <= axial_n;
-          eng_cfg_r.wr_cols     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.wr_rows     <= band;
+          eng_cfg_r.wr_cols     <= DIM_W'(LAT_SIZE);
         end
+        // Columns of M2 as pairs of tiles, the odd half-grid half of M2 away
         pass_num_t'(3): begin
           eng_cfg_r.pass        <= PASS_STOLT;
           eng_cfg_r.log2_n      <= job_check_r.log2_n;
           eng_cfg_r.inverse     <= 1'b1;
-          eng_cfg_r.lines       <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.lines       <= DIM_W'(LAT_SIZE);
           eng_cfg_r.rd_base     <= job_desc_r.scratch_b;
-          eng_cfg_r.rd_rows     <= axial_n;
-          eng_cfg_r.rd_cols     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_rows     <= band;
+          eng_cfg_r.rd_cols     <= DIM_W'(LAT_SIZE);
           eng_cfg_r.rd_by_col   <= 1'b1;
-          eng_cfg_r.rd_line_len <= axial_n;
+          eng_cfg_r.rd_lines    <= DIM_W'(LAT_SIZE);
+          eng_cfg_r.rd_line_len <= band >> 1;
+          eng_cfg_r.rd_pair     <= 1'b1;
+          eng_cfg_r.rd_pair_ofs <= addr_t'(band) << PAIR_OFS_SHIFT;
           eng_cfg_r.wr_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.wr_rows     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.wr_rows     <= DIM_W'(LAT_SIZE);
           eng_cfg_r.wr_cols     <= axial_n;
         end
         default: begin
@@ -737,10 +777,11 @@ module rdg_seq
           eng_cfg_r.inverse     <= 1'b1;
           eng_cfg_r.lines       <= axial_n;
           eng_cfg_r.rd_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.rd_rows     <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_rows     <= DIM_W'(LAT_SIZE);
           eng_cfg_r.rd_cols     <= axial_n;
           eng_cfg_r.rd_by_col   <= 1'b1;
-          eng_cfg_r.rd_line_len <= LEN_W'(LAT_SIZE);
+          eng_cfg_r.rd_lines    <= axial_n;
+          eng_cfg_r.rd_line_len <= DIM_W'(LAT_SIZE);
           eng_cfg_r.wr_base     <= '0;
           eng_cfg_r.wr_rows     <= '0;
           eng_cfg_r.wr_cols     <= '0;
@@ -779,7 +820,7 @@ module rdg_seq
     o_comp_cfg.accum       = job_desc_r.accum;
     o_comp_cfg.bmode       = job_desc_r.bmode;
     o_comp_cfg.cplx        = job_desc_r.cplx;
-    o_comp_cfg.rows        = axial_n;
+    o_comp_cfg.rows        = LEN_W'(axial_n);
     o_comp_cfg.log2_n      = job_check_r.log2_n;
   end
 
@@ -791,15 +832,6 @@ module rdg_seq
   // ===========================================================================
   logic traffic;
   logic status_win;
-  end_t buf_end[NUM_BUFS];
-
-  always_comb begin
-    buf_end[BUF_SCRATCH_A] = end_t'(job_desc_r.scratch_a) + end_t'(job_desc_r.scratch_a_size);
-    buf_end[BUF_SCRATCH_B] = end_t'(job_desc_r.scratch_b) + end_t'(job_desc_r.scratch_b_size);
-    buf_end[BUF_ACCUM]     = end_t'(job_desc_r.accum) + end_t'(job_desc_r.accum_size);
-    buf_end[BUF_BMODE]     = end_t'(job_desc_r.bmode) + end_t'(job_desc_r.bmode_size);
-    buf_end[BUF_CPLX]      = end_t'(job_desc_r.cplx) + end_t'(job_desc_r.cplx_size);
-  end
 
   // Windows open with the state that uses them
   assign traffic = (state_nxt == JOB_CONST) || (state_nxt == JOB_SETUP) ||
@@ -816,39 +848,39 @@ module rdg_seq
         o_guard_dma[w]    <= '0;
       end
     end else begin
-      o_guard_acq[0] <= '{en: 1'b1, base: i_ring_cfg.base, limit: window_limit(ring_end_r)};
+      o_guard_acq[0] <= '{en: 1'b1, base: i_ring_cfg.base, limit: ring_end_r};
 
       o_guard_status[0] <= '{
           en: status_win,
           base: job_entry_r + addr_t'(STATUS_BEAT_OFS),
-          limit: window_limit(end_t'(job_entry_r) + end_t'(DESC_BYTES))
+          limit: job_entry_end_r
       };
 
       o_guard_dma[0] <= '{
           en: traffic,
           base: job_desc_r.scratch_a,
-          limit: window_limit(buf_end[BUF_SCRATCH_A])
+          limit: job_buf_end_r[BUF_SCRATCH_A]
       };
       o_guard_dma[1] <= '{
           en: traffic,
           base: job_desc_r.scratch_b,
-          limit: window_limit(buf_end[BUF_SCRATCH_B])
+          limit: job_buf_end_r[BUF_SCRATCH_B]
       };
 
       o_guard_comp[0] <= '{
           en: traffic && job_check_r.used[BUF_ACCUM],
           base: job_desc_r.accum,
-          limit: window_limit(buf_end[BUF_ACCUM])
+          limit: job_buf_end_r[BUF_ACCUM]
       };
       o_guard_comp[1] <= '{
           en: traffic && job_check_r.used[BUF_BMODE],
           base: job_desc_r.bmode,
-          limit: window_limit(buf_end[BUF_BMODE])
+          limit: job_buf_end_r[BUF_BMODE]
       };
       o_guard_comp[2] <= '{
           en: traffic && job_check_r.used[BUF_CPLX],
           base: job_desc_r.cplx,
-          limit: window_limit(buf_end[BUF_CPLX])
+          limit: job_buf_end_r[BUF_CPLX]
       };
     end
   end

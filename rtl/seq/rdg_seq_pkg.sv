@@ -62,6 +62,7 @@ package rdg_seq_pkg;
   typedef struct packed {
     status_code_e        code;
     logic [3:0]          log2_n;
+    logic [LEN_W:0]      band;
     logic [NUM_BUFS-1:0] used;
   } check_t;
 

@@ -6,6 +6,9 @@
 
 module tb_dma
   import rdg_pkg::*;
+  import rdg_dma_pkg::DIM_W;
+  import rdg_dma_pkg::STRIP_W;
+  import rdg_dma_pkg::PAIR;
 #(
     parameter int NUM_LANES = 4
 );
@@ -30,6 +33,9 @@ module tb_dma
   int     rows;
   int     cols;
   int     by_col;
+  int     repeat_lines;
+  int     pair;
+  int     split;
   int     line_len;
   int     passes;
   int     stall_pct;
@@ -38,6 +44,7 @@ module tb_dma
   int     err_rd;
   int     err_wr;
   int     perf;
+  int     perf_limit;
   int     max_cycles;
 
   initial begin
@@ -60,11 +67,14 @@ module tb_dma
   logic                    wr_idle;
   logic                    wr_err;
   logic    [          1:0] wr_err_resp;
-  logic    [    LEN_W-1:0] cfg_rows;
-  logic    [    LEN_W-1:0] cfg_cols;
+  logic    [    DIM_W-1:0] cfg_rows;
+  logic    [    DIM_W-1:0] cfg_cols;
   logic                    cfg_by_col;
-  logic    [    LEN_W-1:0] cfg_line_len;
-  logic    [    LEN_W-1:0] cfg_lines;
+  logic    [    DIM_W-1:0] cfg_line_len;
+  logic    [    DIM_W-1:0] cfg_lines;
+  logic                    cfg_pair;
+  logic                    cfg_split;
+  logic [AXI_ADDR_W-1:0]   cfg_pair_ofs;
 
   logic                    ar_valid;
   axi_ax_t                 ar;
@@ -80,10 +90,11 @@ module tb_dma
   logic                    b_valid;
   axi_b_t                  b;
 
-  logic                    s_valid;
-  logic                    s_ready;
-  cplx16_t [NUM_LANES-1:0] s_data;
-  logic    [          5:0] s_strip;
+  logic                              s_valid;
+  logic                              s_ready;
+  cplx16_t [NUM_LANES-1:0][PAIR-1:0] s_data;
+  cplx16_t [NUM_LANES-1:0]           s_data_even;
+  logic    [    STRIP_W-1:0]         s_strip;
   logic    [   LINE_W-1:0] s_line;
   logic    [    POS_W-1:0] s_pos;
   logic                    s_last;
@@ -99,7 +110,10 @@ module tb_dma
       .i_rd_rows    (cfg_rows),
       .i_rd_cols    (cfg_cols),
       .i_rd_by_col  (cfg_by_col),
+      .i_rd_lines   (cfg_lines),
       .i_rd_line_len(cfg_line_len),
+      .i_rd_pair    (cfg_pair),
+      .i_rd_pair_ofs(cfg_pair_ofs),
       .i_rd_start   (rd_start),
       .o_rd_done    (rd_done),
       .i_flush      (rd_flush),
@@ -121,8 +135,14 @@ module tb_dma
       .o_last       (s_last)
   );
 
-  // Random stalls between the two sides
+  // Random stalls between the two sides, which pass element 0 of each lane
   assign s_ready = wr_in_ready && gate;
+
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      s_data_even[l] = s_data[l][0];
+    end
+  end
 
   rdg_dma_wr #(
       .NUM_LANES(NUM_LANES)
@@ -132,6 +152,7 @@ module tb_dma
       .i_wr_base (WR_BASE),
       .i_wr_rows (cfg_lines),
       .i_wr_cols (cfg_line_len),
+      .i_wr_split(cfg_split),
       .i_wr_start(wr_start),
       .o_wr_done (wr_done),
       .i_flush   (wr_flush),
@@ -141,7 +162,7 @@ module tb_dma
       .o_err_resp(wr_err_resp),
       .i_valid   (s_valid && gate),
       .o_ready   (wr_in_ready),
-      .i_data    (s_data),
+      .i_data    (s_data_even),
       .i_strip   (s_strip),
       .i_line    (s_line),
       .i_pos     (s_pos),
@@ -189,17 +210,41 @@ module tb_dma
     return {salt, row[9:0], col[9:0]};
   endfunction
 
-  function automatic logic [31:0] line_value(input int line, input int pos);
+  // Lines of the pass wrap over the matrix lines; a paired line takes its
+  // second element from the lower half of the rows
+  function automatic logic [31:0] line_value(input int line, input int pos, input int elem = 0);
     int extent;
+    int mat_line;
     extent = by_col ? rows : cols;
-    if (pos >= extent) begin
+    mat_line = line % (by_col ? cols : rows);
+    if (pair) begin
+      if (pos >= rows / 2) begin
+        return '0;
+      end
+      return src_value(elem * rows / 2 + pos, mat_line);
+    end
+    if (elem != 0 || pos >= extent) begin
       return '0;
     end
-    return by_col ? src_value(pos, line) : src_value(line, pos);
+    return by_col ? src_value(pos, mat_line) : src_value(mat_line, pos);
   endfunction
 
   function automatic int num_lines();
-    return by_col ? cols : rows;
+    return (by_col ? cols : rows) * repeat_lines;
+  endfunction
+
+  // Output element of line and position, with the split into two halves
+  function automatic longint out_addr(input int line, input int pos);
+    int half;
+    half = num_lines() / 2;
+    if (split) begin
+      return elem_addr(WR_BASE, 2 * line_len, line % half, (line / half) * line_len + pos);
+    end
+    return elem_addr(WR_BASE, line_len, line, pos);
+  endfunction
+
+  function automatic int read_bursts();
+    return num_lines() * (by_col ? rows : cols) / 128;
   endfunction
 
   task automatic fail(input string msg);
@@ -256,17 +301,20 @@ module tb_dma
              ));
       end
       for (int l = 0; l < NUM_LANES; l++) begin
-        logic [31:0] expect_value;
-        expect_value = line_value(exp_strip * 16 + exp_slot * NUM_LANES + l, exp_pos);
-        if (s_data[l] !== expect_value) begin
-          fail($sformatf(
-               "strip %0d line %0d pos %0d: got %h expected %h",
-               exp_strip,
-               exp_slot * NUM_LANES + l,
-               exp_pos,
-               s_data[l],
-               expect_value
-               ));
+        for (int e = 0; e < PAIR; e++) begin
+          logic [31:0] expect_value;
+          expect_value = line_value(exp_strip * 16 + exp_slot * NUM_LANES + l, exp_pos, e);
+          if (s_data[l][e] !== expect_value) begin
+            fail($sformatf(
+                 "strip %0d line %0d pos %0d element %0d: got %h expected %h",
+                 exp_strip,
+                 exp_slot * NUM_LANES + l,
+                 exp_pos,
+                 e,
+                 s_data[l][e],
+                 expect_value
+                 ));
+          end
         end
       end
       beats_seen++;
@@ -349,11 +397,14 @@ module tb_dma
     u_mem.rd_hi         = longint'(RD_BASE) + longint'(rows * cols * 4);
     u_mem.wr_lo         = longint'(WR_BASE);
     u_mem.wr_hi         = longint'(WR_BASE) + longint'(num_lines() * line_len * 4);
-    cfg_rows            = LEN_W'(rows);
-    cfg_cols            = LEN_W'(cols);
+    cfg_rows            = DIM_W'(rows);
+    cfg_cols            = DIM_W'(cols);
     cfg_by_col          = by_col[0];
-    cfg_line_len        = LEN_W'(line_len);
-    cfg_lines           = LEN_W'(num_lines());
+    cfg_line_len        = DIM_W'(line_len);
+    cfg_lines           = DIM_W'(num_lines());
+    cfg_pair            = pair[0];
+    cfg_split           = split[0];
+    cfg_pair_ofs        = AXI_ADDR_W'(rows / 2 * cols * 4);
     exp_strip           = 0;
     exp_pos             = 0;
     exp_slot            = 0;
@@ -408,14 +459,17 @@ module tb_dma
     end
     $display("read pass: %0d beats in %0d cycles, write pass done after %0d cycles", total_beats,
              rd_cycles, wr_done_cycle - start_cycle);
-    if (perf && rd_cycles > total_beats + PERF_ALLOWANCE) begin
+    if (perf_limit == 0) begin
+      perf_limit = total_beats;
+    end
+    if (perf && rd_cycles > perf_limit + PERF_ALLOWANCE) begin
       fail($sformatf("read pass took %0d cycles for %0d beats", rd_cycles, total_beats));
     end
     bad = 0;
     for (int line = 0; line < num_lines(); line++) begin
       for (int pos = 0; pos < line_len; pos++) begin
         logic [31:0] got;
-        got = u_mem.peek(elem_addr(WR_BASE, line_len, line, pos));
+        got = u_mem.peek(out_addr(line, pos));
         if (got !== line_value(line, pos)) begin
           bad++;
           if (bad <= 5) begin
@@ -443,7 +497,10 @@ module tb_dma
     if (!$value$plusargs("rows=%d", rows)) rows = 64;
     if (!$value$plusargs("cols=%d", cols)) cols = 64;
     if (!$value$plusargs("by_col=%d", by_col)) by_col = 0;
-    if (!$value$plusargs("line_len=%d", line_len)) line_len = by_col ? rows : cols;
+    if (!$value$plusargs("repeat=%d", repeat_lines)) repeat_lines = 1;
+    if (!$value$plusargs("pair=%d", pair)) pair = 0;
+    if (!$value$plusargs("split=%d", split)) split = 0;
+    if (!$value$plusargs("line_len=%d", line_len)) line_len = by_col ? rows / (pair + 1) : cols;
     if (!$value$plusargs("passes=%d", passes)) passes = 2;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = -1;
@@ -451,6 +508,7 @@ module tb_dma
     if (!$value$plusargs("err_rd=%d", err_rd)) err_rd = -1;
     if (!$value$plusargs("err_wr=%d", err_wr)) err_wr = -1;
     if (!$value$plusargs("perf=%d", perf)) perf = 0;
+    if (!$value$plusargs("perf_limit=%d", perf_limit)) perf_limit = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("ready=%d", u_mem.ready_pct)) u_mem.ready_pct = 80;
     if (!$value$plusargs("lat_min=%d", u_mem.lat_min)) u_mem.lat_min = 1;
@@ -458,8 +516,9 @@ module tb_dma
     if (!$value$plusargs("interleave=%d", u_mem.interleave)) u_mem.interleave = 1'b0;
     if (!$value$plusargs("err_resp=%d", u_mem.err_resp)) u_mem.err_resp = AXI_RESP_SLVERR;
 
-    $display("tb_dma: %0d lanes, %0d x %0d by %s, lines of %0d, %0d passes", NUM_LANES, rows, cols,
-             by_col ? "columns" : "rows", line_len, passes);
+    $display("tb_dma: %0d lanes, %0d x %0d by %s, %0d lines of %0d, pair %0d, split %0d, %0d passes",
+             NUM_LANES, rows, cols, by_col ? "columns" : "rows", num_lines(), line_len, pair, split,
+             passes);
 
     cycle    = 0;
     errors   = 0;
@@ -520,9 +579,9 @@ module tb_dma
         $display("reset after %0d cycles, restarted at once", reset_at);
       end else begin
         wait_done(start_cycle);
-        if (u_mem.rd_bursts - rd_before != rows * cols / 128) begin
+        if (u_mem.rd_bursts - rd_before != read_bursts()) begin
           fail($sformatf(
-               "%0d read bursts, expected %0d", u_mem.rd_bursts - rd_before, rows * cols / 128));
+               "%0d read bursts, expected %0d", u_mem.rd_bursts - rd_before, read_bursts()));
         end
         if (u_mem.wr_bursts - wr_before != num_lines() * line_len / 128) begin
           fail($sformatf(

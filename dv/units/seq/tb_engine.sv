@@ -204,37 +204,44 @@ module tb_engine #(
   // ===========================================================================
   // Passes
   // ===========================================================================
+  // Band window of B = N bins of the 2N grid, centred on baseband
   function automatic engine_cfg_t pass_cfg(input int pass, input logic [63:0] mask);
     engine_cfg_t c = '0;
     c.ch_mask = mask;
     c.sched   = 10'h3FE;
+    c.band_lo = -11'(N / 2);
+    c.band    = 12'(N);
+    c.rec_len = 11'(LEN);
     case (pass)
       1: begin
         c.pass = PASS_AXIAL;
         c.log2_n = 4'($clog2(N));
         c.inverse = 0;
-        c.lines = 64;
+        c.lines = 128;
         c.rd_base = 40'(RECORD);
         c.rd_rows = 64;
-        c.rd_cols = 11'(LEN);
+        c.rd_cols = 12'(LEN);
         c.rd_by_col = 0;
-        c.rd_line_len = 11'(N);
+        c.rd_lines = 128;
+        c.rd_line_len = 12'(N);
         c.wr_base = 40'(SCRATCH_A);
-        c.wr_rows = 64;
-        c.wr_cols = 11'(N);
+        c.wr_rows = 128;
+        c.wr_cols = 12'(N / 2);
+        c.wr_split = 1;
       end
       2: begin
         c.pass = PASS_LATERAL;
         c.log2_n = 7;
         c.inverse = 0;
-        c.lines = 11'(N);
+        c.lines = 12'(N);
         c.rd_base = 40'(SCRATCH_A);
         c.rd_rows = 64;
-        c.rd_cols = 11'(N);
+        c.rd_cols = 12'(N);
         c.rd_by_col = 1;
+        c.rd_lines = 12'(N);
         c.rd_line_len = 128;
         c.wr_base = 40'(SCRATCH_B);
-        c.wr_rows = 11'(N);
+        c.wr_rows = 12'(N);
         c.wr_cols = 128;
       end
       3: begin
@@ -243,23 +250,27 @@ module tb_engine #(
         c.inverse = 1;
         c.lines = 128;
         c.rd_base = 40'(SCRATCH_B);
-        c.rd_rows = 11'(N);
+        c.rd_rows = 12'(N);
         c.rd_cols = 128;
         c.rd_by_col = 1;
-        c.rd_line_len = 11'(N);
+        c.rd_lines = 128;
+        c.rd_line_len = 12'(N / 2);
+        c.rd_pair = 1;
+        c.rd_pair_ofs = 40'(N * 256);
         c.wr_base = 40'(SCRATCH_A);
         c.wr_rows = 128;
-        c.wr_cols = 11'(N);
+        c.wr_cols = 12'(N);
       end
       default: begin
         c.pass = PASS_INV_LAT;
         c.log2_n = 7;
         c.inverse = 1;
-        c.lines = 11'(N);
+        c.lines = 12'(N);
         c.rd_base = 40'(SCRATCH_A);
         c.rd_rows = 128;
-        c.rd_cols = 11'(N);
+        c.rd_cols = 12'(N);
         c.rd_by_col = 1;
+        c.rd_lines = 12'(N);
         c.rd_line_len = 128;
       end
     endcase

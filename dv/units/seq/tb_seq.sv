@@ -231,9 +231,12 @@ module tb_seq;
     logic [15:0]        demod;
     logic signed [10:0] band_lo;
     logic signed [10:0] band_hi;
+    logic               sinc;
+    logic signed [15:0] time_offset;
     logic [63:0]        ch_mask;
     logic [63:0]        addr[NUM_BUFS];
     logic [31:0]        size[NUM_BUFS];
+    geom_cfg_t          geom;
   } tb_desc_t;
 
   logic     [255:0] mem      [logic        [34:0]];
@@ -268,14 +271,26 @@ module tb_seq;
     d.speed    = 16'd1540;
     d.rec_len  = 11'(len);
     d.demod    = 16'd8192;
-    d.band_lo  = -11'(n / 4);
-    d.band_hi  = 11'(n / 4);
+    d.band_lo  = -11'(n / 2);
+    d.band_hi  = 11'(n / 2 - 1);
+    d.sinc     = 1'b1;
+    d.time_offset = -16'sd248;
     d.ch_mask  = '1;
+    d.geom     = '{pitch: 16'd5033, adc_rate: 16'd19531};
     for (int k = 0; k < NUM_BUFS; k++) begin
       d.addr[k] = 64'(BUF_BASE) + 64'(k) * 64'h100_0000;
       d.size[k] = 32'(n) << need_shift(k);
     end
     return d;
+  endfunction
+
+  function automatic int band_width(input tb_desc_t d);
+    return int'(d.band_hi) - int'(d.band_lo) + 1;
+  endfunction
+
+  function automatic longint buf_need(input tb_desc_t d, input int k);
+    if (k == BUF_SCRATCH_B) return longint'(band_width(d)) << 9;
+    return longint'(axial(int'(d.rec_len))) << need_shift(k);
   endfunction
 
   function automatic bit buf_used(input tb_desc_t d, input int k);
@@ -303,8 +318,12 @@ module tb_seq;
     n = axial(len);
     if (d.angle > 5461 || d.angle < -5461) return ST_ERR_ANGLE;
     if (d.speed < 1000 || d.speed > 2000) return ST_ERR_SPEED;
+    if (longint'(d.geom.pitch) * longint'(d.geom.adc_rate) < (longint'(d.speed) << 14) ||
+        longint'(d.geom.pitch) * longint'(d.geom.adc_rate) >= (longint'(d.speed) << 18))
+      return ST_ERR_GEOMETRY;
     if (d.demod == 0 || d.demod >= 32768) return ST_ERR_DEMOD;
-    if (int'(d.band_lo) < -n / 2 || int'(d.band_hi) > n / 2 - 1 || d.band_lo > d.band_hi)
+    if (int'(d.band_lo) < -n || int'(d.band_hi) > n - 1 || d.band_lo > d.band_hi ||
+        (int'(d.band_lo) % 32) != 0 || ((int'(d.band_hi) + 1) % 32) != 0)
       return ST_ERR_BAND;
     for (int c = 0; c < 64; c++) bits += int'(d.ch_mask[c]);
     if (bits < 2) return ST_ERR_MASK;
@@ -313,9 +332,9 @@ module tb_seq;
     for (int k = 0; k < NUM_BUFS; k++)
     if (buf_used(
             d, k
-        ) && ((longint'(d.size[k]) < (longint'(n) << need_shift(
-            k
-        ))) || (longint'(d.addr[k]) + longint'(d.size[k]) > top)))
+        ) && ((longint'(d.size[k]) < buf_need(
+            d, k
+        )) || (longint'(d.addr[k]) + longint'(d.size[k]) > top)))
       return ST_ERR_SMALL;
     for (int k = 0; k < NUM_BUFS; k++) begin
       if (!buf_used(d, k)) continue;
@@ -357,6 +376,7 @@ module tb_seq;
     raw[17]      = d.last;
     raw[18]      = d.bmode_en;
     raw[19]      = d.cplx_en;
+    raw[20]      = d.sinc;
     raw[47:32]   = d.angle;
     raw[63:48]   = d.speed;
     raw[74:64]   = d.rec_len;
@@ -364,6 +384,7 @@ module tb_seq;
     raw[106:96]  = d.band_lo;
     raw[122:112] = d.band_hi;
     raw[191:128] = d.ch_mask;
+    raw[207:192] = d.time_offset;
     for (int k = 0; k < NUM_BUFS; k++) begin
       raw[(32+16*k)*8+:64]   = d.addr[k];
       raw[(32+16*k+8)*8+:32] = d.size[k];
@@ -379,7 +400,9 @@ module tb_seq;
     return mem[beat_of(entry)+35'(3)][128+:64];
   endfunction
 
+  // The geometry registers are those of the descriptor's own fetch
   task automatic push_desc(input tb_desc_t d);
+    geom_cfg = d.geom;
     store_desc(tail, d);
     tail = (tail + 1) % DESC_COUNT;
     @(negedge clk);
@@ -540,7 +563,9 @@ module tb_seq;
   bit    draining = 0;
   int    pass_seen = 0;
   int    flushes = 0;
+  typedef guard_win_t wins_t[GUARD_WINS];
   engine_cfg_t cfg_log[$];
+  wins_t       win_log[$];
 
   task automatic pulse_fault();
     case (inject_kind)
@@ -584,6 +609,7 @@ module tb_seq;
     end else begin
       if (eng_start) begin
         cfg_log.push_back(eng_cfg);
+        win_log.push_back(guard_dma);
         eng_running <= 1'b1;
         eng_idle    <= 1'b0;
         eng_left    <= pass_min + int'($urandom % (pass_max - pass_min + 1));
@@ -783,32 +809,50 @@ module tb_seq;
       fail($sformatf("%0d passes configured, expected 4", cfg_log.size()));
       return;
     end
-    while (cfg_log.size() > 4) void'(cfg_log.pop_front());
+    while (cfg_log.size() > 4) begin
+      void'(cfg_log.pop_front());
+      void'(win_log.pop_front());
+    end
+    for (int p = 0; p < 4; p++) begin
+      c = cfg_log[p];
+      if (c.band_lo != d.band_lo || int'(c.band) != band_width(d) || c.rec_len != d.rec_len ||
+          c.sinc != d.sinc || c.time_offset != d.time_offset || c.ch_mask != d.ch_mask ||
+          c.sched != fft_sched[p])
+        fail($sformatf("pass %0d per-job values %p", p + 1, c));
+      for (int w = 0; w < 2; w++) begin
+        if (!win_log[p][w].en || win_log[p][w].base != d.addr[w][39:0] ||
+            win_log[p][w].limit != 41'(d.addr[w]) + 41'(d.size[w]))
+          fail($sformatf("pass %0d DMA window %0d %p", p + 1, w, win_log[p][w]));
+      end
+    end
     c = cfg_log[0];
-    if (c.pass != PASS_AXIAL || c.rd_base != record_base(
-            slot
-        ) || c.rd_rows != 64 || c.rd_cols != d.rec_len || c.rd_by_col || c.rd_line_len != 11'(n) ||
-            c.wr_base != d.addr[BUF_SCRATCH_A][39:0] || c.wr_rows != 64 || c.wr_cols != 11'(n) ||
-            c.inverse || c.lines != 64 || c.sched != fft_sched[0])
+    if (c.pass != PASS_AXIAL || c.rd_base != record_base(slot) || c.rd_rows != 64 ||
+        c.rd_cols != 12'(d.rec_len) || c.rd_by_col || c.rd_lines != 128 ||
+        c.rd_line_len != 12'(n) || c.rd_pair || c.wr_base != d.addr[BUF_SCRATCH_A][39:0] ||
+        c.wr_rows != 128 || int'(c.wr_cols) != band_width(d) / 2 || !c.wr_split || c.inverse ||
+        c.lines != 128 || (1 << c.log2_n) != n)
       fail($sformatf("pass 1 configuration %p", c));
     c = cfg_log[1];
     if (c.pass != PASS_LATERAL || c.rd_base != d.addr[BUF_SCRATCH_A][39:0] || c.rd_rows != 64 ||
-        c.rd_cols != 11'(n) || !c.rd_by_col || c.rd_line_len != 128 ||
-        c.wr_base != d.addr[BUF_SCRATCH_B][39:0] || c.wr_rows != 11'(n) || c.wr_cols != 128 ||
-        c.log2_n != 7 || c.inverse || c.lines != 11'(n) || c.ch_mask != d.ch_mask ||
-        c.sched != fft_sched[1])
+        int'(c.rd_cols) != band_width(d) || !c.rd_by_col || c.rd_lines != c.rd_cols ||
+        c.rd_line_len != 128 || c.rd_pair || c.wr_base != d.addr[BUF_SCRATCH_B][39:0] ||
+        int'(c.wr_rows) != band_width(d) || c.wr_cols != 128 || c.wr_split || c.log2_n != 7 ||
+        c.inverse || int'(c.lines) != band_width(d))
       fail($sformatf("pass 2 configuration %p", c));
     c = cfg_log[2];
     if (c.pass != PASS_STOLT || c.rd_base != d.addr[BUF_SCRATCH_B][39:0] ||
-        c.rd_rows != 11'(n) || c.rd_cols != 128 || !c.rd_by_col || c.rd_line_len != 11'(n) ||
-        c.wr_base != d.addr[BUF_SCRATCH_A][39:0] || c.wr_rows != 128 || c.wr_cols != 11'(n) ||
-        !c.inverse || c.lines != 128 || (1 << c.log2_n) != n || c.sched != fft_sched[2])
+        int'(c.rd_rows) != band_width(d) || c.rd_cols != 128 || !c.rd_by_col ||
+        c.rd_lines != 128 || int'(c.rd_line_len) != band_width(d) / 2 || !c.rd_pair ||
+        c.rd_pair_ofs != 40'(band_width(d) / 2 * 512) || c.wr_base != d.addr[BUF_SCRATCH_A][39:0] ||
+        c.wr_rows != 128 || c.wr_cols != 12'(n) || c.wr_split || !c.inverse || c.lines != 128 ||
+        (1 << c.log2_n) != n)
       fail($sformatf("pass 3 configuration %p", c));
     c = cfg_log[3];
     if (c.pass != PASS_INV_LAT || c.rd_base != d.addr[BUF_SCRATCH_A][39:0] || c.rd_rows != 128 ||
-        c.rd_cols != 11'(n) || !c.rd_by_col || c.rd_line_len != 128 || c.log2_n != 7 ||
-        !c.inverse || c.lines != 11'(n) || c.sched != fft_sched[3])
+        c.rd_cols != 12'(n) || !c.rd_by_col || c.rd_lines != 12'(n) || c.rd_line_len != 128 ||
+        c.rd_pair || c.log2_n != 7 || !c.inverse || c.lines != 12'(n))
       fail($sformatf("pass 4 configuration %p", c));
+    win_log.delete();
     cfg_log.delete();
   endtask
 
@@ -849,6 +893,10 @@ module tb_seq;
     int count = 6;
     for (int j = 0; j < count; j++) begin
       tb_desc_t d = make_desc(0, 64 + 64 * (j % 4) + ((j == 5) ? 16 : 0), j == 0, j == count - 1);
+      // The last job's SCRATCH_B ends exactly at 2^40, the top of its window
+      if (j == count - 1) begin
+        d.addr[BUF_SCRATCH_B] = (64'(1) << 40) - 64'(d.size[BUF_SCRATCH_B]);
+      end
       acq_fill(int'(d.rec_len), slot, number);
       d.acq_num = 16'(number);
       push_desc(d);
@@ -899,10 +947,46 @@ module tb_seq;
     d.demod = 16'd32768;
     list.push_back(d);
     d = make_desc(0, 128, 1, 1);
-    d.band_lo = -11'sd65;
+    d.speed = 16'd1540;
+    d.geom  = '{pitch: 16'd1539, adc_rate: 16'd16384};
     list.push_back(d);
     d = make_desc(0, 128, 1, 1);
-    d.band_hi = 11'sd64;
+    d.speed = 16'd1540;
+    d.geom  = '{pitch: 16'd1540, adc_rate: 16'd16384};
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.speed = 16'd1540;
+    d.geom  = '{pitch: 16'd24640, adc_rate: 16'd16384};
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.speed = 16'd1540;
+    d.geom  = '{pitch: 16'd24639, adc_rate: 16'd16384};
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = -11'sd160;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_hi = 11'sd159;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = -11'sd48;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_hi = 11'sd62;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = 11'sd32;
+    d.band_hi = 11'sd31;
+    list.push_back(d);
+    // The widest window of N = 128 needs SCRATCH_B of 512 B = 128 KiB
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = -11'sd128;
+    d.band_hi = 11'sd127;
+    list.push_back(d);
+    d = make_desc(0, 128, 1, 1);
+    d.band_lo = -11'sd128;
+    d.band_hi = 11'sd127;
+    d.size[BUF_SCRATCH_B] = 32'h2_0000;
     list.push_back(d);
     d = make_desc(0, 128, 1, 1);
     d.band_lo = 11'sd10;
@@ -987,14 +1071,20 @@ module tb_seq;
     for (int k = 0; k < count; k++) begin
       tb_desc_t d = make_desc(number, 64 * (1 + int'($urandom % 16)), 1, 1);
       status_code_e want;
-      case ($urandom % 12)
+      case ($urandom % 13)
         0: d.rec_len = 11'($urandom);
         1: d.angle = 16'(5400 + int'($urandom % 120)) * (($urandom % 2) ? -1 : 1);
         2: d.speed = 16'(980 + int'($urandom % 40)) + (($urandom % 2) ? 16'd1000 : 16'd0);
         3: d.demod = ($urandom % 2) ? 16'($urandom) : '0;
         4: begin
-          d.band_lo = 11'($signed(11'($urandom)) >>> ($urandom % 4));
-          d.band_hi = 11'($signed(11'($urandom)) >>> ($urandom % 4));
+          if ($urandom % 2) begin
+            d.band_lo = 11'($signed(11'($urandom)) >>> ($urandom % 4));
+            d.band_hi = 11'($signed(11'($urandom)) >>> ($urandom % 4));
+          end else begin
+            d.band_lo = 11'(32 * (int'($urandom % 80) - 40));
+            d.band_hi = 11'(32 * (int'($urandom % 80) - 40) - 1);
+          end
+          if ($urandom % 2) d.size[BUF_SCRATCH_B] = 32'h10_0000;
         end
         5: d.ch_mask = 64'(1) << ($urandom % 64) | (($urandom % 2) ? 64'(1) << ($urandom % 64) : 0);
         6:
@@ -1003,6 +1093,10 @@ module tb_seq;
         8: d.addr[$urandom%NUM_BUFS] = d.addr[$urandom%NUM_BUFS] + 64'(($urandom % 64) * 4096);
         9: d.addr[$urandom%NUM_BUFS] = 64'(RING_BASE) + 64'(($urandom % 2048) * 4096) - 64'h80_0000;
         10: d.addr[$urandom%NUM_BUFS] = 64'(DESC_BASE) - 64'(($urandom % 2) * 4096);
+        11: begin
+          d.geom.pitch    = 16'($urandom);
+          d.geom.adc_rate = 16'($urandom);
+        end
         default: begin
           d.first = 1'($urandom);
           d.last = 1'($urandom);

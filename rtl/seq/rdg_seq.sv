@@ -141,132 +141,60 @@ module rdg_seq
   end
 
   // ===========================================================================
-  // Raw-record ring extent
+  // Descriptor fetch, checks and the descriptor waiting for its job
   // ===========================================================================
-  // Both products use operands that are stable for many cycles, and each one is
-  // retimed over the two registers that follow it.
-  logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_r;
-  logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_q_r;
-  end_t                             ring_end_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_bytes_r   <= '0;
-      ring_bytes_q_r <= '0;
-      ring_end_r     <= '0;
-    end else begin
-      ring_bytes_r   <= i_ring_cfg.stride * i_ring_cfg.slots;
-      ring_bytes_q_r <= ring_bytes_r;
-      ring_end_r     <= end_t'(i_ring_cfg.base) + end_t'(ring_bytes_q_r);
-    end
-  end
-
-  // ===========================================================================
-  // Descriptor fetch and checks
-  // ===========================================================================
-  logic                    fetch_allow;
-  logic                    fetch_busy;
-  logic                    fetch_valid;
-  logic                    fetch_fatal;
-  logic                    ring_empty;
+  logic                    take;
+  logic                    stop_fatal_fetch;
+  logic                    prefetch_window;
+  logic                    queue_busy;
+  logic                    queue_idle;
   desc_t                   fetch_desc;
-  logic   [  NUM_BUFS-1:0] fetch_addr_high;
-  logic   [DESC_IDX_W-1:0] fetch_index;
-  logic   [DESC_IDX_W-1:0] desc_head;
-  addr_t                   fetch_entry;
-  logic                    check_busy;
-  logic                    check_valid;
   check_t                  check_result;
   geom_cfg_t               check_geom;
-  end_t                    check_buf_end  [NUM_BUFS];
+  end_t                    check_buf_end     [NUM_BUFS];
+  logic   [DESC_IDX_W-1:0] fetch_index;
+  addr_t                   fetch_entry;
+  logic   [DESC_IDX_W-1:0] fatal_pend_index;
+  logic   [DESC_IDX_W-1:0] desc_head;
+  end_t                    ring_end;
 
-  rdg_desc_fetch u_fetch (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_seq_en    (i_desc_cfg.seq_en),
-      .i_desc_base (i_desc_cfg.base),
-      .i_desc_count(i_desc_cfg.count),
-      .i_desc_tail (i_desc_cfg.tail),
-      .o_head      (desc_head),
-      .o_empty     (ring_empty),
-      .i_allow     (fetch_allow),
-      .o_busy      (fetch_busy),
-      .o_valid     (fetch_valid),
-      .o_fatal     (fetch_fatal),
-      .o_desc      (fetch_desc),
-      .o_addr_high (fetch_addr_high),
-      .o_index     (fetch_index),
-      .o_entry     (fetch_entry),
-      .o_ar_valid  (o_ar_valid),
-      .o_ar        (o_ar),
-      .i_ar_ready  (i_ar_ready),
-      .i_r_valid   (i_r_valid),
-      .i_r         (i_r)
-  );
-
-  rdg_desc_check #(
+  rdg_seq_queue #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
       .COMPOUND_EN (COMPOUND_EN)
-  ) u_check (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_valid     (fetch_valid),
-      .i_desc      (fetch_desc),
-      .i_addr_high (fetch_addr_high),
-      .i_geom      (i_geom_cfg),
-      .i_desc_base (i_desc_cfg.base),
-      .i_desc_count(i_desc_cfg.count),
-      .i_ring_base (i_ring_cfg.base),
-      .i_ring_end  (ring_end_r),
-      .o_busy      (check_busy),
-      .o_valid     (check_valid),
-      .o_result    (check_result),
-      .o_geom      (check_geom),
-      .o_buf_end   (check_buf_end)
+  ) u_queue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_desc_cfg        (i_desc_cfg),
+      .i_ring_base       (i_ring_cfg.base),
+      .i_ring_stride     (i_ring_cfg.stride),
+      .i_ring_slots      (i_ring_cfg.slots),
+      .i_geom_cfg        (i_geom_cfg),
+      .i_idle            (state_r == JOB_IDLE),
+      .i_prefetch_window (prefetch_window),
+      .o_take            (take),
+      .o_stop_fatal_fetch(stop_fatal_fetch),
+      .o_fatal_index     (fatal_pend_index),
+      .o_desc            (fetch_desc),
+      .o_check           (check_result),
+      .o_geom            (check_geom),
+      .o_buf_end         (check_buf_end),
+      .o_index           (fetch_index),
+      .o_entry           (fetch_entry),
+      .o_head            (desc_head),
+      .o_busy            (queue_busy),
+      .o_idle            (queue_idle),
+      .o_ring_end        (ring_end),
+      .o_ar_valid        (o_ar_valid),
+      .o_ar              (o_ar),
+      .i_ar_ready        (i_ar_ready),
+      .i_r_valid         (i_r_valid),
+      .i_r               (i_r)
   );
-
-  // ---------------------------------------------------------------------------
-  // Fetched descriptor waiting for the job before it to end
-  // ---------------------------------------------------------------------------
-  // The fetch and check units hold the descriptor and its result until the
-  // next fetch, which is not allowed while one is waiting.
-  logic                  take;
-  logic                  pend_valid_r;
-  logic                  fatal_pend_r;
-  logic [DESC_IDX_W-1:0] fatal_pend_index_r;
-  logic                  stop_fatal_fetch;
-  logic                  prefetch_window;
-
-  assign take             = (state_r == JOB_IDLE) && !fatal_pend_r && pend_valid_r;
-  assign stop_fatal_fetch = (state_r == JOB_IDLE) && fatal_pend_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r       <= 1'b0;
-      fatal_pend_r       <= 1'b0;
-      fatal_pend_index_r <= '0;
-    end else begin
-      if (check_valid) begin
-        pend_valid_r <= 1'b1;
-      end else if (take) begin
-        pend_valid_r <= 1'b0;
-      end
-      if (fetch_fatal) begin
-        fatal_pend_r       <= 1'b1;
-        fatal_pend_index_r <= fetch_index;
-      end else if (stop_fatal_fetch) begin
-        fatal_pend_r <= 1'b0;
-      end
-    end
-  end
 
   // ===========================================================================
   // Running job
   // ===========================================================================
-  // The size fields reach the guard windows as the checked buffer ends
-  /* verilator lint_off UNUSEDSIGNAL */
   desc_t                         job_desc_r;
-  /* verilator lint_on UNUSEDSIGNAL */
   check_t                        job_check_r;
   logic         [DESC_IDX_W-1:0] job_index_r;
   addr_t                         job_entry_r;
@@ -284,8 +212,8 @@ module rdg_seq
   logic         [  SETTLE_W-1:0] settle_r;
   logic                          eng_done_seen_r;
   logic                          comp_done_seen_r;
-  logic                          frame_open_r;
-  logic                          frame_failed_r;
+  logic                          frame_open;
+  logic                          frame_failed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -390,19 +318,6 @@ module rdg_seq
   );
 
   // ---------------------------------------------------------------------------
-  // Record base of the taken slot
-  // ---------------------------------------------------------------------------
-  logic  [STRIDE_W+SLOT_W-1:0] slot_ofs_r;
-  logic  [STRIDE_W+SLOT_W-1:0] slot_ofs_q_r;
-  addr_t                       record_base_r;
-
-  always_ff @(posedge i_clk) begin
-    slot_ofs_r    <= i_ring_cfg.stride * slot_r;
-    slot_ofs_q_r  <= slot_ofs_r;
-    record_base_r <= i_ring_cfg.base + addr_t'(slot_ofs_q_r) + addr_t'(SLOT_HDR_BYTES);
-  end
-
-  // ---------------------------------------------------------------------------
   // Errors of the job's traffic
   // ---------------------------------------------------------------------------
   logic         guard_hit;
@@ -430,7 +345,7 @@ module rdg_seq
   // ---------------------------------------------------------------------------
   logic frame_reject;
 
-  assign frame_reject = !job_desc_r.first_angle && (!frame_open_r || frame_failed_r);
+  assign frame_reject = !job_desc_r.first_angle && (!frame_open || frame_failed);
 
   // ===========================================================================
   // Job state machine
@@ -635,160 +550,88 @@ module rdg_seq
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Frame state
-  // ---------------------------------------------------------------------------
-  logic job_failed;
-
-  assign job_failed = (code_r != ST_DONE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      frame_open_r   <= 1'b0;
-      frame_failed_r <= 1'b0;
-    end else if (fatal_status || stop_fatal_fetch) begin
-      frame_open_r   <= 1'b0;
-      frame_failed_r <= 1'b0;
-    end else if (status_b) begin
-      if (job_desc_r.last_angle) begin
-        frame_open_r   <= 1'b0;
-        frame_failed_r <= 1'b0;
-      end else if (job_desc_r.first_angle) begin
-        frame_open_r   <= 1'b1;
-        frame_failed_r <= job_failed;
-      end else begin
-        frame_failed_r <= frame_failed_r || job_failed;
-      end
-    end
-  end
+  // ===========================================================================
+  // Status write, registers, events and frame state
+  // ===========================================================================
+  rdg_seq_status u_status (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_now              (now_r),
+      .i_job_stamp        (job_stamp_r),
+      .i_acq_num          (job_desc_r.acq_num),
+      .i_first_angle      (job_desc_r.first_angle),
+      .i_last_angle       (job_desc_r.last_angle),
+      .i_entry_num        (job_entry_r[AXI_ADDR_W-1:DESC_SHIFT]),
+      .i_index            (job_index_r),
+      .i_code             (code_r),
+      .i_pass             (pass_r),
+      .i_sat              (job_sat_r),
+      .i_form             (state_r == JOB_END),
+      .i_aw_phase         (state_r == JOB_STATUS_AW),
+      .i_w_phase          (state_r == JOB_STATUS_W),
+      .i_status_b         (status_b),
+      .i_fatal_status     (fatal_status),
+      .i_stop_fatal_fetch (stop_fatal_fetch),
+      .i_fatal_fetch_index(fatal_pend_index),
+      .i_stale            (pair_stale),
+      .i_queue_idle       (queue_idle),
+      .i_running          ((state_r != JOB_IDLE) && (state_r != JOB_STOPPED)),
+      .i_stopped          (state_r == JOB_STOPPED),
+      .i_queue_busy       (queue_busy),
+      .i_desc_head        (desc_head),
+      .o_aw_valid         (o_aw_valid),
+      .o_aw               (o_aw),
+      .o_w_valid          (o_w_valid),
+      .o_w                (o_w),
+      .o_events           (o_events),
+      .o_status           (o_status),
+      .o_frame_open       (frame_open),
+      .o_frame_failed     (frame_failed)
+  );
 
   // ===========================================================================
-  // Status write
+  // Pass configuration and write guard windows
   // ===========================================================================
-  status_t status_word_r;
+  logic             eng_start_r;
+  logic             comp_start_r;
+  logic             flush_r;
+  logic             traffic;
+  logic             status_win;
+  logic [LEN_W-1:0] axial_n;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      status_word_r <= '0;
-    end else if (state_r == JOB_END) begin
-      status_word_r <= '{
-          cycles: now_r - job_stamp_r,
-          acq_num: job_desc_r.acq_num,
-          reserved: '0,
-          saturated: job_sat_r,
-          pass: pass_r,
-          code: code_r
-      };
-    end
-  end
+  assign axial_n = LEN_W'(1) << job_check_r.log2_n;
 
-  assign o_aw_valid = i_rst_n && (state_r == JOB_STATUS_AW);
-  assign o_aw       = '{id: WR_ID_STATUS, addr: job_entry_r + addr_t'(STATUS_BEAT_OFS), len: '0};
-  assign o_w_valid  = i_rst_n && (state_r == JOB_STATUS_W);
-  assign o_w.data   = AXI_DATA_W'(status_word_r) << (STATUS_BYTE * 8);
-  assign o_w.strb   = STATUS_STRB;
-  assign o_w.last   = 1'b1;
+  // Windows open with the state that uses them
+  assign traffic = (state_nxt == JOB_CONST) || (state_nxt == JOB_SETUP) ||
+                   (state_nxt == JOB_PASS) || (state_nxt == JOB_DRAIN) || (state_nxt == JOB_CLEAR);
+  assign status_win = (state_nxt == JOB_STATUS_AW) || (state_nxt == JOB_STATUS_W) ||
+                      (state_nxt == JOB_STATUS_B);
 
-  // ===========================================================================
-  // Pass configuration
-  // ===========================================================================
-  // Half of M2 is B / 2 rows of 128 elements, 256 B bytes
-  localparam int PAIR_OFS_SHIFT = LOG2_LAT + 1;
-
-  engine_cfg_t             eng_cfg_r;
-  logic                    eng_start_r;
-  logic                    comp_start_r;
-  logic                    flush_r;
-  logic        [DIM_W-1:0] axial_n;
-  logic        [DIM_W-1:0] band;
-
-  assign axial_n = DIM_W'(1) << job_check_r.log2_n;
-
-  assign band = DIM_W'(job_check_r.band);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      eng_cfg_r <= '0;
-    end else if (state_r == JOB_SETUP) begin
-      eng_cfg_r.ch_mask     <= job_desc_r.ch_mask;
-      eng_cfg_r.sched       <= i_fft_sched[2'(pass_r-pass_num_t'(1))];
-      eng_cfg_r.band_lo     <= job_desc_r.band_lo;
-      eng_cfg_r.band        <= band;
-      eng_cfg_r.rec_len     <= job_desc_r.rec_len;
-      eng_cfg_r.sinc        <= SINC_EN && job_desc_r.sinc_sel;
-      eng_cfg_r.time_offset <= job_desc_r.time_offset;
-      eng_cfg_r.rd_pair     <= 1'b0;
-      eng_cfg_r.rd_pair_ofs <= '0;
-      eng_cfg_r.wr_split    <= 1'b0;
-      unique case (pass_r)
-        // Each channel twice, once per half-grid, into the two halves of M1
-        pass_num_t'(1): begin
-          eng_cfg_r.pass        <= PASS_AXIAL;
-          eng_cfg_r.log2_n      <= job_check_r.log2_n;
-          eng_cfg_r.inverse     <= 1'b0;
-          eng_cfg_r.lines       <= DIM_W'(2 * NUM_CH);
-          eng_cfg_r.rd_base     <= record_base_r;
-          eng_cfg_r.rd_rows     <= DIM_W'(NUM_CH);
-          eng_cfg_r.rd_cols     <= DIM_W'(job_desc_r.rec_len);
-          eng_cfg_r.rd_by_col   <= 1'b0;
-          eng_cfg_r.rd_lines    <= DIM_W'(2 * NUM_CH);
-          eng_cfg_r.rd_line_len <= axial_n;
-          eng_cfg_r.wr_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.wr_rows     <= DIM_W'(2 * NUM_CH);
-          eng_cfg_r.wr_cols     <= band >> 1;
-          eng_cfg_r.wr_split    <= 1'b1;
-        end
-        pass_num_t'(2): begin
-          eng_cfg_r.pass        <= PASS_LATERAL;
-          eng_cfg_r.log2_n      <= LOG2_N_W'(LOG2_LAT);
-          eng_cfg_r.inverse     <= 1'b0;
-          eng_cfg_r.lines       <= band;
-          eng_cfg_r.rd_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.rd_rows     <= DIM_W'(NUM_CH);
-          eng_cfg_r.rd_cols     <= band;
-          eng_cfg_r.rd_by_col   <= 1'b1;
-          eng_cfg_r.rd_lines    <= band;
-          eng_cfg_r.rd_line_len <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.wr_base     <= job_desc_r.scratch_b;
-          eng_cfg_r.wr_rows     <= band;
-          eng_cfg_r.wr_cols     <= DIM_W'(LAT_SIZE);
-        end
-        // Columns of M2 as pairs of tiles, the odd half-grid half of M2 away
-        pass_num_t'(3): begin
-          eng_cfg_r.pass        <= PASS_STOLT;
-          eng_cfg_r.log2_n      <= job_check_r.log2_n;
-          eng_cfg_r.inverse     <= 1'b1;
-          eng_cfg_r.lines       <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.rd_base     <= job_desc_r.scratch_b;
-          eng_cfg_r.rd_rows     <= band;
-          eng_cfg_r.rd_cols     <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.rd_by_col   <= 1'b1;
-          eng_cfg_r.rd_lines    <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.rd_line_len <= band >> 1;
-          eng_cfg_r.rd_pair     <= 1'b1;
-          eng_cfg_r.rd_pair_ofs <= addr_t'(band) << PAIR_OFS_SHIFT;
-          eng_cfg_r.wr_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.wr_rows     <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.wr_cols     <= axial_n;
-        end
-        default: begin
-          eng_cfg_r.pass        <= PASS_INV_LAT;
-          eng_cfg_r.log2_n      <= LOG2_N_W'(LOG2_LAT);
-          eng_cfg_r.inverse     <= 1'b1;
-          eng_cfg_r.lines       <= axial_n;
-          eng_cfg_r.rd_base     <= job_desc_r.scratch_a;
-          eng_cfg_r.rd_rows     <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.rd_cols     <= axial_n;
-          eng_cfg_r.rd_by_col   <= 1'b1;
-          eng_cfg_r.rd_lines    <= axial_n;
-          eng_cfg_r.rd_line_len <= DIM_W'(LAT_SIZE);
-          eng_cfg_r.wr_base     <= '0;
-          eng_cfg_r.wr_rows     <= '0;
-          eng_cfg_r.wr_cols     <= '0;
-        end
-      endcase
-    end
-  end
+  rdg_seq_pass #(
+      .SINC_EN(SINC_EN)
+  ) u_pass (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_desc        (job_desc_r),
+      .i_check       (job_check_r),
+      .i_buf_end     (job_buf_end_r),
+      .i_entry       (job_entry_r),
+      .i_entry_end   (job_entry_end_r),
+      .i_slot        (slot_r),
+      .i_fft_sched   (i_fft_sched),
+      .i_ring_base   (i_ring_cfg.base),
+      .i_ring_stride (i_ring_cfg.stride),
+      .i_ring_end    (ring_end),
+      .i_setup       (state_r == JOB_SETUP),
+      .i_pass        (pass_r),
+      .i_traffic     (traffic),
+      .i_status_win  (status_win),
+      .o_eng_cfg     (o_eng_cfg),
+      .o_guard_acq   (o_guard_acq),
+      .o_guard_status(o_guard_status),
+      .o_guard_comp  (o_guard_comp),
+      .o_guard_dma   (o_guard_dma)
+  );
 
   // Starts follow the configuration by one cycle, flushes enter containment
   always_ff @(posedge i_clk) begin
@@ -807,7 +650,6 @@ module rdg_seq
   assign o_eng_start  = eng_start_r;
   assign o_eng_flush  = flush_r;
   assign o_eng_stop   = stop_r;
-  assign o_eng_cfg    = eng_cfg_r;
   assign o_comp_start = comp_start_r;
   assign o_comp_flush = flush_r;
   assign o_comp_stop  = stop_r;
@@ -820,145 +662,16 @@ module rdg_seq
     o_comp_cfg.accum       = job_desc_r.accum;
     o_comp_cfg.bmode       = job_desc_r.bmode;
     o_comp_cfg.cplx        = job_desc_r.cplx;
-    o_comp_cfg.rows        = LEN_W'(axial_n);
+    o_comp_cfg.rows        = axial_n;
     o_comp_cfg.log2_n      = job_check_r.log2_n;
   end
 
   assign o_slot_release = i_rst_n && (pair_release || own_release_r);
   assign o_frame_start  = const_start_r && job_desc_r.first_angle;
 
-  // ===========================================================================
-  // Write guard windows
-  // ===========================================================================
-  logic traffic;
-  logic status_win;
-
-  // Windows open with the state that uses them
-  assign traffic = (state_nxt == JOB_CONST) || (state_nxt == JOB_SETUP) ||
-                   (state_nxt == JOB_PASS) || (state_nxt == JOB_DRAIN) || (state_nxt == JOB_CLEAR);
-  assign status_win = (state_nxt == JOB_STATUS_AW) || (state_nxt == JOB_STATUS_W) ||
-                      (state_nxt == JOB_STATUS_B);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int w = 0; w < GUARD_WINS; w++) begin
-        o_guard_acq[w]    <= '0;
-        o_guard_status[w] <= '0;
-        o_guard_comp[w]   <= '0;
-        o_guard_dma[w]    <= '0;
-      end
-    end else begin
-      o_guard_acq[0] <= '{en: 1'b1, base: i_ring_cfg.base, limit: ring_end_r};
-
-      o_guard_status[0] <= '{
-          en: status_win,
-          base: job_entry_r + addr_t'(STATUS_BEAT_OFS),
-          limit: job_entry_end_r
-      };
-
-      o_guard_dma[0] <= '{
-          en: traffic,
-          base: job_desc_r.scratch_a,
-          limit: job_buf_end_r[BUF_SCRATCH_A]
-      };
-      o_guard_dma[1] <= '{
-          en: traffic,
-          base: job_desc_r.scratch_b,
-          limit: job_buf_end_r[BUF_SCRATCH_B]
-      };
-
-      o_guard_comp[0] <= '{
-          en: traffic && job_check_r.used[BUF_ACCUM],
-          base: job_desc_r.accum,
-          limit: job_buf_end_r[BUF_ACCUM]
-      };
-      o_guard_comp[1] <= '{
-          en: traffic && job_check_r.used[BUF_BMODE],
-          base: job_desc_r.bmode,
-          limit: job_buf_end_r[BUF_BMODE]
-      };
-      o_guard_comp[2] <= '{
-          en: traffic && job_check_r.used[BUF_CPLX],
-          base: job_desc_r.cplx,
-          limit: job_buf_end_r[BUF_CPLX]
-      };
-    end
-  end
-
-  // ===========================================================================
-  // Registers, counters and interrupts
-  // ===========================================================================
-  status_t                    last_status_r;
-  logic    [            31:0] job_cycles_r;
-  logic    [FATAL_CODE_W-1:0] fatal_code_r;
-  logic    [  DESC_IDX_W-1:0] fatal_index_r;
-  logic                       evt_done_r;
-  logic                       evt_err_r;
-  logic                       evt_stale_r;
-  logic                       evt_stop_r;
-  logic                       evt_empty_r;
-  logic                       queue_idle;
-
-  assign queue_idle = !pend_valid_r && !fetch_busy && !check_busy && ring_empty;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_status_r <= '0;
-      job_cycles_r  <= '0;
-      fatal_code_r  <= '0;
-      fatal_index_r <= '0;
-      evt_done_r    <= 1'b0;
-      evt_err_r     <= 1'b0;
-      evt_stale_r   <= 1'b0;
-      evt_stop_r    <= 1'b0;
-      evt_empty_r   <= 1'b0;
-    end else begin
-      evt_done_r  <= status_b && !job_failed;
-      evt_err_r   <= status_b && job_failed;
-      evt_stale_r <= pair_stale;
-      evt_stop_r  <= fatal_status || stop_fatal_fetch;
-      evt_empty_r <= status_b && queue_idle;
-
-      if (status_b) begin
-        last_status_r <= status_word_r;
-        job_cycles_r  <= now_r - job_stamp_r;
-      end
-
-      if (fatal_status) begin
-        fatal_code_r  <= FATAL_CODE_W'(ST_FATAL_STATUS);
-        fatal_index_r <= job_index_r;
-      end else if (stop_fatal_fetch) begin
-        fatal_code_r  <= FATAL_CODE_W'(ST_FATAL_FETCH);
-        fatal_index_r <= fatal_pend_index_r;
-      end
-    end
-  end
-
-  always_comb begin
-    o_events = '0;
-    o_events.job_done = evt_done_r;
-    o_events.job_err = evt_err_r;
-    o_events.slot_stale = evt_stale_r;
-    o_events.seq_stop = evt_stop_r;
-    o_events.desc_empty = evt_empty_r;
-
-    o_status = '0;
-    o_status.seq_busy    = ((state_r != JOB_IDLE) && (state_r != JOB_STOPPED)) || pend_valid_r ||
-                           fetch_busy || check_busy;
-    o_status.seq_stopped = (state_r == JOB_STOPPED);
-    o_status.pass = ((state_r != JOB_IDLE) && (state_r != JOB_STOPPED)) ? pass_r : '0;
-    o_status.job_acq_num = job_desc_r.acq_num;
-    o_status.desc_head = desc_head;
-    o_status.job_cycles = job_cycles_r;
-    o_status.last_status = last_status_r;
-    o_status.fatal_code = fatal_code_r;
-    o_status.fatal_index = fatal_index_r;
-  end
-
   // The next descriptor is fetched between jobs and while pass 4 runs
   assign prefetch_window = (state_r == JOB_IDLE) ||
                            ((pass_r == pass_num_t'(PASS_LAST)) && (state_r != JOB_STOPPED));
-  assign fetch_allow = prefetch_window && !fetch_busy && !pend_valid_r && !check_busy && !fatal_pend_r;
 
   // ===========================================================================
   // Assertions
@@ -1020,9 +733,5 @@ module rdg_seq
   a_pair_idle_at_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !pair_busy && !slot_held_r)
   else $error("%m: job taken while the previous one still pairs or holds a slot");
-
-  a_fetch_pending_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid |-> !pend_valid_r)
-  else $error("%m: second descriptor checked while one waits");
 
 endmodule

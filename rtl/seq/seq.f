@@ -8,4 +8,7 @@ rtl/seq/rdg_job_const.sv
 rtl/seq/rdg_desc_fetch.sv
 rtl/seq/rdg_desc_check.sv
 rtl/seq/rdg_pairing.sv
+rtl/seq/rdg_seq_queue.sv
+rtl/seq/rdg_seq_pass.sv
+rtl/seq/rdg_seq_status.sv
 rtl/seq/rdg_seq.sv

@@ -144,9 +144,13 @@ so the even tile is always drained before its pair.
 4.1 Banks
 ---------
 
-Each corner turn has two tile buffers in 16 banks. A bank is an
-``rdg_ram_2p`` of 32 words of 32 bits, and word ``16 u + r`` of bank
-``(r + q) mod 16`` holds element ``(r, q)`` of the tile in buffer ``u``. The
+Each corner turn has two tile buffers in 16 banks. A bank is one 64 x 32
+two-port SRAM macro (``rdg_ram_2p_macro``), of which words 0 to 31 are used,
+and word ``16 u + r`` of bank ``(r + q) mod 16`` holds element ``(r, q)`` of
+the tile in buffer ``u``. The macro is smaller than the 1 kbit of a bank in
+flip-flops. It is used without the write holding of the RAM wrapper, because
+the writer and the reader never own the same buffer, so no word is read and
+written in one cycle. The
 eight elements of a beat, and ``NUM_LANES`` elements along a row or a column,
 then always lie in distinct banks, so one port per bank serves either side in
 one cycle.
@@ -359,17 +363,37 @@ recovers.
 The throughput tests use a fixed 32-cycle read latency and 80% ready on
 every channel. They require the read pass to take at most one cycle per
 stream beat plus 256 cycles of start-up, which covers a first tile that waits
-behind eight bursts returned out of order. The figures below were measured by
-the ``dma_perf_*`` tests under ``make test``.
+behind eight bursts returned out of order. A paired beat needs a whole memory
+beat, so at 80% ready the paired pass is bound by memory. Its limit is the
+pass-3 budget of the architecture plan instead, 2,048 cycles per strip at
+N = 512 (16,384 cycles for eight strips) plus the start-up. The new walks
+are checked by the tests of the following table besides the error and
+two-lane tests that use them.
 
-====================== ===== ============ ============================
-Test                   Lanes Stream beats Read cycles (two passes)
-====================== ===== ============ ============================
-dma_perf_row_64x512    4     8,192        8,330 and 8,412
-dma_perf_col_64x128    4     4,096        4,263 and 4,255
-dma_perf_col_512x128   4     16,384       16,539 (one pass)
-dma_l2_perf_col_128x64 2     4,096        4,191 and 4,194
-====================== ===== ============ ============================
+======================== ========================================================
+Test                     Walk
+======================== ========================================================
+dma_row_repeat_split     64 x 112 record read twice into lines of 128, split write
+dma_col_pair_192x128     paired tiles of a 192-row matrix, interleaved returns
+dma_col_pair_pad         paired tiles with padding, 50% ready
+dma_err_pair_flush       read error in a paired pass, flush, clean pass
+dma_l2_col_pair          paired tiles in the two-lane build
+dma_l2_row_repeat_split  double read and split write in the two-lane build
+======================== ========================================================
+
+The figures below were measured by the ``dma_perf_*`` tests under
+``make test``.
+
+======================== ===== ============ ============================
+Test                     Lanes Stream beats Read cycles (two passes)
+======================== ===== ============ ============================
+dma_perf_row_64x512      4     8,192        8,330 and 8,412
+dma_perf_col_64x128      4     4,096        4,263 and 4,255
+dma_perf_col_512x128     4     16,384       16,539 (one pass)
+dma_perf_repeat_64x512   4     16,384       16,565 (one pass, read twice)
+dma_perf_pair_768x128    4     12,288       16,089 (one pass, paired)
+dma_l2_perf_col_128x64   2     4,096        4,191 and 4,194
+======================== ===== ============ ============================
 
 9.2 Oracle properties
 ---------------------
@@ -389,8 +413,9 @@ cycles with a new oracle each, on both corner turns in the four-lane and
 two-lane builds and on the reorder buffer. Every run must deliver the oracle
 exactly once in each harness.
 
-The proofs (``cd formal && sby -f NAME.sby``) are bounded model checks with
-the engine ``abc bmc3``. They replace the RAM wrapper by a model that stores
+The proofs (``make formal``) are bounded model checks with
+the engine ``abc bmc3``. They replace the RAM wrapper and the macro wrapper of
+the corner-turn banks by a model that stores
 only the word holding a fixed marker and returns its complement for every
 other read, which is sound because the units never look at data. To keep the
 depth in reach, the corner-turn input never stalls and the reorder buffer is
@@ -432,11 +457,11 @@ write      4      80,988    17,580     0      missed by 1.51 ns
 
 The known weaknesses of the unit and its checks are the following.
 
-* The write side misses the clock by 1.51 ns when synthesized alone. The
-  worst path runs from the ``i_flush`` port, which is given 40% of the period
-  as input delay, through the AW load decision into the 40-bit address
-  register. Inside the block ``i_flush`` and ``i_stop`` come from registers,
-  but the path has not been shortened or timed at the top level yet.
+* The write side missed the clock by 1.51 ns when synthesized alone, on a
+  path from the ``i_flush`` port through the AW load decision into the
+  40-bit address register. The address registers now advance without the
+  flush, stop and error terms, which end the pass's bursts for good, so the
+  path is gone. The side has not been synthesized again since.
 
 * The proofs are bounded and shallow. Their run time grows about 1.5 times
   per step beyond these depths. Neither corner turn reaches its second buffer

@@ -36,6 +36,8 @@ module rdg_corner_turn
   localparam int IN_CNT_W = $clog2(IN_BEATS);
   localparam int OUT_CNT_W = $clog2(OUT_BEATS);
   localparam int SKID_DEPTH = 2;
+  localparam int BANK_MACRO_DEPTH = 64;
+  localparam int BANK_MACRO_AW = $clog2(BANK_MACRO_DEPTH);
 
   typedef logic [TILE_W-1:0] idx_t;
 
@@ -173,16 +175,20 @@ module rdg_corner_turn
     assign bank_wr_addr[b] = {wr_buf_r, in_row};
     assign bank_rd_addr[b] = {rd_buf_r, out_row};
 
-    rdg_ram_2p #(
-        .WIDTH(ELEM_W),
-        .DEPTH(BANK_DEPTH)
+    // A bank is one 64 x 32 macro, which is smaller than its 1 kbit in
+    // flip-flops; the upper half of the macro is not used. The macro is
+    // placed without the wrapper's write holding, because a bank never
+    // reads and writes one word in the same cycle (a_no_write_read_clash).
+    rdg_ram_2p_macro #(
+        .MACRO_WIDTH(ELEM_W),
+        .MACRO_DEPTH(BANK_MACRO_DEPTH)
     ) u_bank (
         .i_clk    (i_clk),
         .i_wr_en  (bank_wr_en[b]),
-        .i_wr_addr(bank_wr_addr[b]),
+        .i_wr_addr(BANK_MACRO_AW'(bank_wr_addr[b])),
         .i_wdata  (bank_wdata[b]),
         .i_rd_en  (bank_rd_en[b]),
-        .i_rd_addr(bank_rd_addr[b]),
+        .i_rd_addr(BANK_MACRO_AW'(bank_rd_addr[b])),
         .o_rdata  (bank_rdata[b])
     );
   end

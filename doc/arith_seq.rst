@@ -345,7 +345,7 @@ Port                 Dir   Type or width               Meaning
 i_clk, i_rst_n       in    1                           clock, synchronous reset, active low
 i_desc_cfg           in    desc_cfg_t                  descriptor ring registers, SEQ_EN
 i_ring_cfg           in    ring_cfg_t                  raw-record ring registers
-i_geom_cfg           in    geom_cfg_t                  ARRAY_PITCH, ADC_RATE
+i_geom_cfg           in    geom_cfg_t                  ARRAY_PITCH, ADC_RATE for the checks and constants
 i_fft_sched          in    fft_sched_t                 FFT_SCHED_P1 to P4
 i_abort              in    1                           CTRL.ABORT pulse
 i_seq_restart        in    1                           CTRL.SEQ_RESTART pulse
@@ -440,12 +440,17 @@ table lists the tests, which ``make test`` runs.
 ====================== ==========================================================
 Test                   Content
 ====================== ==========================================================
-seq_clean_jobs         six jobs of 64 to 256 samples in one frame, passes, events
+seq_clean_jobs         six jobs of 64 to 256 samples in one frame, passes with
+                       their per-job values and DMA windows, events; the last
+                       job's SCRATCH_B ends exactly at 2^40
 seq_clean_slow_bus     the same at 30% ready
 seq_random_init        the same from a random start state
-seq_desc_checks        every check alone, limits on both sides, unused buffers,
-                       two faults at once
-seq_desc_random        120 random descriptors against the check rules
+seq_desc_checks        every check alone, limits on both sides (the geometry
+                       product at both bounds, the band window at -N and N - 1,
+                       off the 32-bin grid, SCRATCH_B of 512 B bytes), unused
+                       buffers, two faults at once
+seq_desc_random        120 random descriptors against the check rules, with
+                       random geometry registers and band windows
 seq_pairing            stale slot, damaged, length mismatch, filling, not yet
                        started, dropped on a full ring, older than every slot
 seq_frames             two-slot ring, a dropped acquisition, a rejected
@@ -479,7 +484,12 @@ reports idle in the cycle of its last response.
 
 The engine tests (``tb_engine``) run the real units of the engine with the
 tiled DMA's memory model, derive the constants with ``rdg_job_const`` on the
-engine's shared units and drive the four pass configurations of section 2.5.
+engine's shared units and drive the four pass configurations of section 2.5
+with a band window of ``B = N``. They fail at present and are listed as known
+issues, because the FFT output buffer still delivers ``N`` positions per
+pass-1 line instead of the ``B / 2`` of the band window, and the aligner and
+the Stolt interpolator take one element per lane, so element 1 of a paired
+pass-3 beat is not carried past the tiled DMA.
 They check that every pass ends, that every burst lies in the matrix of its
 pass, that the engine is idle after each pass, the number of pass-4 row beats,
 and that the outputs are not all zero (or all zero when every channel is

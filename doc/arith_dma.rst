@@ -439,18 +439,21 @@ The reorder proof reports its failure but gives no trace.
 -------------
 
 Each side was synthesized alone by ``make synth`` with ``SYNTH_TOP`` set to
-the side and a file list of ``rtl/dma/dma.f``, ``rtl/common/common.f`` and
-``rtl/macros/macros.f``, under the block's constraints (60% of the period
-left at every port). The results are in the following table. The corner-turn
-banks are below the macro threshold of the RAM wrapper, so most of the
-registers are their 16 kbit per corner turn.
+the side and a file list of ``rtl/common/common.f``, ``rtl/macros/macros.f``
+and ``rtl/dma/dma.f``, under the block's constraints (60% of the period left
+at every port). The results are in the following table. The read side has
+two corner turns and the reorder buffer (32 and 8 macros), the write side one
+corner turn (16 macros). The latest path of the write side runs from the
+``i_wr_cols`` port into the base of the second half, and of the read side
+from the paired flag into the tile address, both of them from registers
+inside the block.
 
-========== ====== ========= ========== ====== ==================================
-Side       Lanes  Cells     Registers  Macros Clock at 12.5 ns
-========== ====== ========= ========== ====== ==================================
-read       4      85,011    18,289     8      met, 0.35 ns to spare
-write      4      80,988    17,580     0      missed by 1.51 ns
-========== ====== ========= ========== ====== ==================================
+========== ====== ========= ========== ====== ========== ======================
+Side       Lanes  Cells     Registers  Macros Area (mm2) Clock at 12.5 ns
+========== ====== ========= ========== ====== ========== ======================
+read       4      15,874    1,794      40     2.67       met, 0.07 ns to spare
+write      4      7,209     779        16     0.94       met, 0.006 ns to spare
+========== ====== ========= ========== ====== ========== ======================
 
 9.4 Known weaknesses
 --------------------
@@ -461,7 +464,7 @@ The known weaknesses of the unit and its checks are the following.
   path from the ``i_flush`` port through the AW load decision into the
   40-bit address register. The address registers now advance without the
   flush, stop and error terms, which end the pass's bursts for good, so the
-  path is gone. The side has not been synthesized again since.
+  path is gone (section 9.3).
 
 * The proofs are bounded and shallow. Their run time grows about 1.5 times
   per step beyond these depths. Neither corner turn reaches its second buffer

@@ -6,18 +6,19 @@ Steering, Stolt and per-job constants
 =========
 
 Three units turn the transforms of the FFT engine into a steered f-k
-migration. The steering unit ``rdg_steer`` rotates every element by a phase
-from one NCO. In pass 1 it sits after the FFT output buffer and applies the
-per-channel delay of the steered transmission and the band window. In pass 4
-it sits in front of the FFT lanes and applies the depth-dependent lateral
-correction. The Stolt interpolator ``rdg_stolt`` sits between the input
-aligner and the FFT lanes in pass 3. It maps every output bin of a kx column
-to its source frequency, interpolates the column linearly, weights the result
-by the obliquity factor and removes the centring phase (section 2.4). The sign
+migration. The steering unit ``rdg_steer`` sits in front of the FFT lanes in
+passes 1, 2 and 4 and rotates every element by a phase from one NCO. In pass
+1 it turns the odd half-grid of the source spectrum by half a bin. In pass 2
+it applies the per-channel delay of the steered transmission, the centring of
+the time origin and the time offset. In pass 4 it applies the depth-dependent
+lateral correction. The Stolt interpolator ``rdg_stolt`` sits between the
+input aligner and the FFT lanes in pass 3. It maps every output bin of a kx
+column to its source frequency, interpolates the column, weights the result by
+the obliquity factor and removes the centring phase (section 2.4). The sign
 stage ``rdg_stolt_sign`` follows the FFT output buffer in pass 3. The per-job
 constant datapath ``rdg_job_const`` derives every constant of these units at
-job start. It borrows the sine and cosine generator of steering lane 0 and the
-reciprocal of Stolt lane 0, which are idle at that time.
+job start. It has its own sine and cosine generator and borrows the reciprocal
+of Stolt lane 0, which is idle at that time.
 
 Every value in this document is a two's complement or unsigned integer. A
 value ``v`` with ``f`` fractional bits stands for ``v / 2^f``. Two operators
@@ -37,29 +38,45 @@ The array has 64 elements at ``x_e = e * p`` (``e = 0..63``). A plane wave is
 transmitted at angle ``theta`` (positive towards increasing ``e``). Time zero
 is the moment at which the wave front passes the first element to fire, the
 reference element ``e_ref = 0`` for ``theta >= 0`` and ``e_ref = 63`` for
-``theta < 0``, at ``x_ref = e_ref * p``. A scatterer at ``(x_s, z)`` returns its echo to element ``e`` at
+``theta < 0``, at ``x_ref = e_ref * p``. A scatterer at ``(x_s, z)`` returns
+its echo to element ``e`` at
 
 ``t_e = (z cos(theta) + (x_s - x_ref) sin(theta) + sqrt((x_e - x_s)^2 + z^2)) / c``.
 
 The DDC mixes by ``fs/4`` and decimates by four, so the record is complex
 baseband at ``fb = fs/4``. Every FFT is forward ``e^(-j 2 pi k n / N)`` and
-inverse ``e^(+j 2 pi k n / N)``. Pass 1 writes its lines in increasing
-frequency, so row ``k`` of M1 and M2 (``k = 0..N-1``) is baseband bin ``k -
-N/2``. In units of the bin spacing ``fb/N`` its absolute frequency is
+inverse ``e^(+j 2 pi k n / N)``.
 
-``F(k) = F_base + k`` with ``F_base = N * DEMOD / 16384 - N/2``.
+The source spectrum is sampled on a grid of ``2N`` bins of spacing
+``fb / (2N)``. Bin ``j`` of this grid (``j = -N..N-1``) is the baseband
+frequency ``j fb / (2N)``, and its absolute frequency in units of the grid
+spacing is
+
+``F2(j) = N * DEMOD / 8192 + j``.
+
+Line ``c`` of pass 2 (``c = 0..B-1``) carries bin ``j(c) = BAND_LO + 2 c``
+for ``c < B/2`` and ``j(c) = BAND_LO + 2 (c - B/2) + 1`` otherwise. The output
+bins of pass 3 lie on the grid of ``N`` bins of spacing ``fb / N``. Output
+position ``k`` (``k = 0..N-1``) is baseband bin ``k - N/2`` of that grid, and
+its absolute frequency in units of ``fb / N`` is
+
+``F(k) = F_base + k`` with ``F_base = N * DEMOD / 16384 - N/2``,
+
+so that ``F2(2 k - N) = 2 F(k)``.
 
 The lateral transform has 128 points over the 64 elements and 64 zeros. Line
 ``q`` of pass 3 (position ``q`` of pass 4) is the kx index in FFT order,
 ``m = q`` for ``q < 64`` and ``m = q - 128`` otherwise, with ``kx = m / (128
-p)``. A delay of ``tau`` seconds multiplies bin ``F`` by
-``e^(-j 2 pi F tau fb / N)``, so every rotation in this document is a
-multiplication by ``e^(+j 2 pi phi)`` with ``phi`` in turns.
+p)``. An advance of ``d`` output samples multiplies the spectrum at 2N-grid
+bin ``j`` by ``e^(+j 2 pi F2(j) d / (2N))``, because the record is
+demodulated. Every rotation in this document is a multiplication by
+``e^(+j 2 pi phi)`` with ``phi`` in turns.
+
 
 2.2 Steered exploding-reflector model
 -------------------------------------
 
-Pass 1 advances channel ``e`` by ``(x_e - x_ref) sin(theta) / c``. The echo
+Pass 2 advances channel ``e`` by ``(x_e - x_ref) sin(theta) / c``. The echo
 time then depends only on ``u = x_e - x_s``:
 
 ``t'(u) = (z cos(theta) - u sin(theta) + sqrt(u^2 + z^2)) / c``.
@@ -122,14 +139,22 @@ the lateral transform this is the rotation
 
 ``phi4(n, m) = m n S`` turns with ``S = sin(theta) / (256 rho (2 - cos(theta)))``.
 
-2.4 Centred time origin
------------------------
+2.4 Time origin
+---------------
 
-Pass 1 also advances every channel by ``L/2`` samples, half the record, and
+Pass 2 advances every echo by ``L/2`` output samples, half the record, and
 the Stolt interpolator multiplies each output by ``e^(-j 2 pi F_src L / (2N))``
-at the fractional source frequency, which removes that advance exactly. The
-interpolation then works on a spectrum whose phase turns by at most
-``180 L / N`` degrees per bin rather than ``360 L / N`` (section 11).
+at the fractional source frequency, which removes that advance exactly. With
+the time origin at the record centre and the source spectrum on the 2N grid,
+no echo of the record turns the spectrum by more than a quarter turn per
+source bin (section 11).
+
+Pass 2 also advances every echo by ``TIME_OFFSET * 2^-6`` output samples,
+which is not removed. The offset compensates the group delay of the DDC
+filter and any transmit delay, so a scatterer is imaged at its true depth.
+The 32-tap FIR delays every echo by 3.875 output samples, which
+``TIME_OFFSET = 248`` removes.
+
 
 3. Registers
 ============
@@ -162,26 +187,47 @@ Phases are unsigned 32-bit fractions of a turn. Every phase sum is taken
 ``mod 2^32``. Over the longest line (1,024 positions) the truncation of an
 increment to 32 bits moves a phase by less than ``2^-22`` turn.
 
+
 4.2 Sine and cosine
 -------------------
 
 ``rdg_sincos`` returns ``(C, S)``, approximately ``2^18 (cos, sin)`` of a
-32-bit phase ``P``, as 20-bit signed values. The quarter-wave table holds
-``T[i] = round(2^18 sin(2 pi i / 4096))`` for ``i = 0..1024`` (so
-``T[1024] = 2^18``). It is generated by ``scripts/gen_sincos_rom.py`` into
-``rtl/steer/rdg_sincos_rom.sv``. The arithmetic is as follows.
+32-bit phase ``P``, as 20-bit signed values. It reads a table of 256 entries
+that samples the first quadrant at the midpoints of its segments,
 
-1. ``u = (P >> 8) + 2048 mod 2^24``, index ``i = u >> 12`` (12 bits),
-   residual ``r = (u mod 4096) - 2048`` (signed, units of 2^-24 turn).
-2. Quadrant ``h = i >> 10`` and ``j = i mod 1024``. The coarse pair
-   ``(C0, S0)`` is ``(T[1024-j], T[j])`` for ``h = 0``, ``(-T[j], T[1024-j])``
-   for ``h = 1``, ``(-T[1024-j], -T[j])`` for ``h = 2`` and
-   ``(T[j], -T[1024-j])`` for ``h = 3``.
-3. The residual angle is ``e = rnd(r * 25736, 12)``, in units of 2^-24 rad
-   (``25736 = round(2 pi 2^12)``).
-4. ``S = S0 + rnd(e * C0, 24)`` and ``C = C0 - rnd(e * S0, 24)``.
+``T[i] = round(2^20 sin(2 pi (i + 1/2) / 1024))`` for ``i = 0..255``,
 
-The error of ``(C, S)`` against ``2^18 (cos, sin)`` is below 1.2 LSB.
+as unsigned 20-bit values (``T[0] = 3217``, ``T[255] = 1048571``). The cosine
+of midpoint ``i`` is ``T[255 - i]``. The table is generated by
+``scripts/gen_sincos_rom.py`` into ``rtl/steer/rdg_sincos_rom.sv``. The result
+is the second-order expansion about the midpoint of the segment.
+
+1. Quadrant ``h = P[31:30]``, segment ``i = P[29:22]``, residual
+   ``r = P[21:6] - 2^15`` (signed, in units of 2^-26 turn from the midpoint)
+   and ``rh = r >> 6``.
+2. The midpoint pair ``(C0, S0)``, with 20 fractional bits, is
+   ``(T[255-i], T[i])`` for ``h = 0``, ``(-T[i], T[255-i])`` for ``h = 1``,
+   ``(-T[255-i], -T[i])`` for ``h = 2`` and ``(T[i], -T[255-i])`` for
+   ``h = 3``.
+3. The residual angle is ``e = rnd(r * 25736, 14)`` in units of 2^-24 rad
+   (``25736 = round(2 pi 2^12)``, ``|e| <= 51472``), and half its square is
+   ``q = rnd(rh^2 * 316, 20)`` in units of 2^-24 (``316 = round(32 pi^2)``,
+   ``0 <= q <= 79``).
+4. ``S = rnd(S0 2^24 + e C0 - q S0, 26)`` and
+   ``C = rnd(C0 2^24 - e S0 - q C0, 26)``.
+
+Over all 2^26 values of ``P[31:6]`` the largest error of ``C`` or ``S``
+against ``2^18 (cos, sin)(2 pi P[31:6] / 2^26)`` is 0.6342 LSB, and the largest
+error within each of the 256 segments lies between 0.519 and 0.635 LSB.
+The dropped bits ``P[5:0]`` add at most 0.025 LSB, so the error against
+``2^18 (cos, sin)(2 pi P / 2^32)`` is below 0.66 LSB for every ``P``. Phase 0
+gives ``(2^18, 0)`` exactly. ``python3 scripts/gen_sincos_rom.py --check``
+computes these figures.
+
+The generator is a pipeline of seven register stages, all enabled by
+``i_en``. The result of a phase is at ``o_cos`` and ``o_sin`` after the
+seventh enabled clock edge, counting the edge that samples the phase.
+
 
 5. Rotator
 ==========
@@ -194,6 +240,7 @@ The error of ``(C, S)`` against ``2^18 (cos, sin)`` is below 1.2 LSB.
 
 Each component changed by ``sat16`` counts one saturation event.
 
+
 6. Steering unit
 ================
 
@@ -202,30 +249,58 @@ Each component changed by ``sat16`` counts one saturation event.
 
 The NCO keeps one phase accumulator and one increment for each of the 16
 lines in flight and delivers one phase per lane per element. For global line
-``l = 16 strip + line`` (channel ``x`` in pass 1, depth row ``n`` in pass 4)
-and position ``q``, the phase is
+``l = 16 strip + line`` and position ``q`` the phase is
 
-``phi(l, q) = start(l) + q inc(l) - J(q) 128 inc(l) mod 2^32``,
+``phi(l, q) = start(l) + q inc(l) - J(q) 128 inc(l) mod 2^32``.
 
-``start(l) = P1_START0 + l P1_START_STEP`` and
-``inc(l) = P1_INC0 + l P1_INC_STEP`` in pass 1, with ``J(q) = 0``, and
-``start(l) = 0`` and ``inc(l) = l P4_SLOPE`` in pass 4, with ``J(q) = 1`` for
-``q >= 64`` and 0 otherwise. The jump ``-128 inc(l)`` turns the ramp over
-``q`` into the ramp over the signed kx index ``m``. The NCO computes these
-phases incrementally, which is exact because all terms are integers
-``mod 2^32``.
+The ramps of the three passes are listed in the following table, with the
+constants of section 8. ``H(l)`` is 1 for the lines of the odd half-grid and
+0 otherwise. ``J(q)`` is 1 for ``q >= 64`` in pass 4 and 0 otherwise, which
+turns the ramp over ``q`` into the ramp over the signed kx index ``m``.
+
+==== ====================================================== ================================================ ===
+Pass ``start(l)``                                           ``inc(l)``                                       h
+==== ====================================================== ================================================ ===
+1    0                                                      ``P1_INC``                                       1
+2    ``P2_START0 + l P2_START_STEP + H(l) P2_START_JUMP``   ``P2_INC0 + l P2_INC_STEP + H(l) P2_INC_JUMP``   0
+4    0                                                      ``l P4_SLOPE``                                   1
+==== ====================================================== ================================================ ===
+
+The NCO computes these phases incrementally, which is exact because all terms
+are integers ``mod 2^32``. The column h is the rotator shift of section 5.
 
 6.2 Pass 1
 ----------
 
-Element ``(x, k)`` of the output buffer is rotated by ``phi(x, k)`` with
-``h = 0``. Its phase equals ``F(k) (d_x + L/2) / N`` turns with ``d_x = (x -
-x_ref) rho sin(theta)`` (sections 2.2 and 2.4). The element is replaced by 0
-when ``k < ROW_LO`` or ``k > ROW_HI``, where ``ROW_LO = BAND_LO + N/2`` and
-``ROW_HI = BAND_HI + N/2``. A replaced element counts no saturation. The FFT
-output buffer fills pass-1 lines to 15 bits, so the rotation cannot saturate.
+Line ``l`` is channel ``l mod 64`` of half-grid ``l div 64``, and position
+``n`` is record sample ``n``. Lines of half-grid 0 (strips 0 to 3) are
+rotated by ``(C, S) = (2^18, 0)``, so ``y = rnd(x, 1)`` per component. Lines
+of half-grid 1 (strips 4 to 7, ``H(l) = 1``) are rotated by
+``sincos(n P1_INC)``, so ``y`` is ``x e^(-j pi n / N) / 2``. Both use
+``h = 1`` and neither can saturate.
 
-6.3 Pass 4
+Every pass-1 line is therefore scaled by 1/2. The exponent bookkeeping must
+add 1 to the exponent of every pass-1 line (pass 1 starts from exponent 1
+instead of 0), so that the exponents of M1 keep the scale of the record.
+
+6.3 Pass 2
+----------
+
+Line ``c`` (``l`` of section 6.1) holds 2N-grid bin ``j(c)`` and position
+``x`` is channel ``x`` for ``x < 64``. Element ``(c, x)`` is rotated by
+``sincos(phi(c, x))`` with ``h = 0``, and ``H(c) = 1`` for ``c >= B/2``, which
+are the strips from ``P2_HALF_STRIPS`` on. For ``x < 64`` the phase equals
+
+``F2(j(c)) (L/2 + TIME_OFFSET / 64 + (x - e_ref) rho sin(theta)) / (2N)`` turns,
+
+the advance of channel ``x`` by its steering delay (section 2.2), by the
+centring and by the time offset (section 2.4), at the absolute frequency of
+bin ``j(c)``. Positions 64 to 127 are aperture padding. They are rotated like
+the others and stay zero. Pass-1 lines leave the FFT output buffer filled to
+15 bits and the input alignment and channel repair do not enlarge them, so
+the rotation cannot saturate. No exponent changes.
+
+6.4 Pass 4
 ----------
 
 Element ``(n, q)`` is rotated by ``phi(n, q)`` with ``h = 1``. The halving
@@ -234,7 +309,7 @@ lines leave the output buffer filled to 16 bits. It scales every image by
 1/2, which the exponent bookkeeping does not see and the reference model must
 apply.
 
-6.4 Ports
+6.5 Ports
 ---------
 
 ``rdg_steer`` has the ports in the following table. The element stream
@@ -246,7 +321,7 @@ Port                Dir     Width          Meaning
 =================== ======= ============== =================================================
 i_clk, i_rst_n      in      1              Clock, synchronous active-low reset
 i_start             in      1              Pass start pulse
-i_pass              in      pass_e         PASS_AXIAL or PASS_INV_LAT
+i_pass              in      pass_e         PASS_AXIAL, PASS_LATERAL or PASS_INV_LAT
 i_const             in      job_const_t    Per-job constants (section 8)
 i_flush             in      1              Clears all control state in one cycle
 o_done              out     1              One-cycle pulse when the last element has left
@@ -256,18 +331,15 @@ i_strip, i_line     in      6, 4           Strip and lane-0 line of the beat
 i_pos, i_last       in      10, 1          Position and last beat of the strip
 o_valid, i_ready    out, in 1              Output handshake, same fields as the input
 o_sat_inc           out     4              Saturations of the beat taken one cycle earlier
-i_share_valid       in      1              Shared sine and cosine request (idle only)
-i_share_phase       in      32             Phase of the request
-o_share_valid       out     1              Result valid, a fixed latency later
-o_share_cos, _sin   out     20, 20         ``(C, S)`` of section 4.2
 =================== ======= ============== =================================================
 
 The unit computes 1 element per lane per cycle. An element accepted at the
 input is offered at the output 15 cycles later when nothing stalls. The NCO
 sets up its lane bases in the eight cycles after ``i_start``, so the first
-input beat is accepted in the ninth cycle. A shared
-request returns its result 8 cycles later. A shared request made while
-a pass is running is ignored, and an assertion flags it.
+input beat is accepted in the ninth cycle. The pass ends after strip 7 in
+pass 1, strip ``2 P2_HALF_STRIPS - 1`` in pass 2 and strip ``N/16 - 1`` in
+pass 4.
+
 
 7. Stolt interpolator
 =====================
@@ -398,65 +470,77 @@ the fields in the following table.
 ================ ====== ======== ===============================================
 Field            Bits   Frac     Value
 ================ ====== ======== ===============================================
-p1_start0        32     32       ``g D0 mod 1`` turns
-p1_start_step    32     32       ``g d mod 1``
-p1_inc0          32     32       ``D0 / N mod 1``
-p1_inc_step      32     32       ``d / N mod 1``
+p1_inc           32     32       ``-1 / (2N) mod 1`` turns
+p2_start0        32     32       ``g2 D0 mod 1``
+p2_start_step    32     32       ``D0 / N mod 1``
+p2_start_jump    32     32       ``(1 - B) D0 / (2N) mod 1``
+p2_inc0          32     32       ``g2 d mod 1``
+p2_inc_step      32     32       ``d / N mod 1``
+p2_inc_jump      32     32       ``(1 - B) d / (2N) mod 1``
+p2_half_strips   7      0        ``B / 32``
 p4_slope         32     32       ``S mod 1``
 a                26     24       ``a``
-b_factor         34     24       ``B``
+b_factor         34     24       ``B`` of section 2.3
 f_base           22     8        ``F_base`` (signed)
-row_lo, row_hi   11     0        band window rows (signed)
+row_lo, row_hi   11     0        ``BAND_LO + N/2``, ``BAND_HI + N/2`` (signed)
 rstep            12     11       ``L / (2N)``
 log2_n           4      0        ``n``, ``N = 2^n``
 ================ ====== ======== ===============================================
 
-Here ``d = rho sin(theta)``, ``D0 = L/2 - x_ref d / p`` (the advance of
-element 0 in samples, ``x_ref / p`` being 0 or 63) and ``g = DEMOD / 16384 -
-1/2 = F_base / N``.
+Here ``d = rho sin(theta)`` is the steering delay between adjacent elements in
+output samples, ``D0 = L/2 + TIME_OFFSET / 64 - e_ref d`` is the advance of
+element 0 (``e_ref`` being 0 or 63), ``g2 = F2(BAND_LO) / (2N) = DEMOD / 16384
++ BAND_LO / (2N)`` and ``B = BAND_HI - BAND_LO + 1`` is the width of the band
+window. With these values the pass-2 ramp of section 6.1 is exactly the phase
+of section 6.3, to the truncation of each constant to 32 bits.
 
 8.2 Steps
 ---------
 
-The datapath has one signed 48 x 28-bit multiplier, an adder, the shared
-sine and cosine (section 4.2) and the shared reciprocal (section 7.2). The
-helper ``rcp(x)`` normalizes an unsigned ``x > 0`` with leading one at bit
+The datapath has one signed 48 x 28-bit multiplier, an adder, its own sine
+and cosine generator (section 4.2) and the shared reciprocal (section 7.2).
+The helper ``rcp(x)`` normalizes an unsigned ``x > 0`` with leading one at bit
 ``e``: ``M = x << (24 - e)`` for ``e <= 24`` and ``M = x >> (e - 24)``
-otherwise, and returns ``Y = floor(2^49 / M)`` and ``e``, so that ``1/x``
-is about ``Y 2^-(25+e)``. The steps run in the order of the following table,
+otherwise, and returns ``Y = floor(2^49 / M)`` and ``e``, so that ``1/x`` is
+about ``Y 2^-(25+e)``. The steps run in the order of the following table,
 one at a time. ``N = 2^n`` with ``n = max(6, ceil(log2(L)))``.
 
-==== ==================================================== =========================
-Step Operation                                            Meaning
-==== ==================================================== =========================
-1    ``(CS, SN) = sincos(ANGLE << 16)``                   cos, sin, 18 frac bits
-2    ``PR = ARRAY_PITCH * ADC_RATE``                      unsigned, 32 bits
-3    ``(YC, eC) = rcp(SOUND_SPEED)``                      ``1/c``
-4    ``RHO = (PR * YC) >> (9 + eC)``                      ``rho``, 32 frac bits
-5    ``D = (RHO * SN) >> 16``                             ``d``, 34 frac bits
-6    ``D0 = L 2^33 - XREF * D``                           ``D0``, 34 frac bits
-7    ``GD = 2 DEMOD - 16384``                             ``g``, 15 frac bits
-8    ``p1_inc_step = D >> (n + 2) mod 2^32``
-9    ``p1_inc0 = D0 >> (n + 2) mod 2^32``
-10   ``p1_start_step = (GD * D) >> 17 mod 2^32``
-11   ``p1_start0 = (GD * D0) >> 17 mod 2^32``
-12   ``U = 2^18 + CS + ((SN * SN) >> 18)``                ``1 + cos + sin^2``
-13   ``(YU, eU) = rcp(U)``
-14   ``V = 2^18 + CS``, ``(YV, eV) = rcp(V)``             ``1 + cos``
-15   ``G = 2^19 - CS``, ``(YG, eG) = rcp(G)``             ``2 - cos``
-16   ``(YR, eR) = rcp(RHO)``                              ``1 / rho``
-17   ``T1 = (YV * YV) >> 24``
-18   ``a = (G * T1) >> (2 eV - 18)``
-19   ``T2 = (YR * YR) >> 25``
-20   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 42)``
-21   ``T3 = (YR * YG) >> 25``
-22   ``p4_slope = (SN * T3) >> (eR + eG - 31) mod 2^32``
-23   ``f_base = (GD << n) >> 7``                          exact
-24   ``row_lo = BAND_LO + 2^(n-1)``,
+==== ======================================================== =========================
+Step Operation                                                Meaning
+==== ======================================================== =========================
+1    ``(CS, SN) = sincos(ANGLE << 16)``                       cos, sin, 18 frac bits
+2    ``PR = ARRAY_PITCH * ADC_RATE``                          unsigned, 32 bits
+3    ``(YC, eC) = rcp(SOUND_SPEED)``                          ``1/c``
+4    ``RHO = (PR * YC) >> (9 + eC)``                          ``rho``, 32 frac bits
+5    ``D = (RHO * SN) >> 16``                                 ``d``, 34 frac bits
+6    ``D0 = L 2^33 + TIME_OFFSET 2^28 - XREF * D``            ``D0``, 34 frac bits
+7    ``p2_inc0 = (FB * D) >> (n + 16) mod 2^32``
+8    ``p2_start0 = (FB * D0) >> (n + 16) mod 2^32``
+9    ``p2_inc_jump = (BM * D) >> (n + 3) mod 2^32``
+10   ``p2_start_jump = (BM * D0) >> (n + 3) mod 2^32``
+11   ``U = 2^18 + CS + ((SN * SN) >> 18)``                    ``1 + cos + sin^2``
+12   ``(YU, eU) = rcp(U)``
+13   ``V = 2^18 + CS``, ``(YV, eV) = rcp(V)``                 ``1 + cos``
+14   ``G = 2^19 - CS``, ``(YG, eG) = rcp(G)``                 ``2 - cos``
+15   ``(YR, eR) = rcp(RHO)``                                  ``1 / rho``
+16   ``T1 = (YV * YV) >> 24``
+17   ``a = (G * T1) >> (2 eV - 18)``
+18   ``T2 = (YR * YR) >> 25``
+19   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 42)``
+20   ``T3 = (YR * YG) >> 25``
+21   ``p4_slope = (SN * T3) >> (eR + eG - 31) mod 2^32``
+22   ``p2_inc_step = D >> (n + 2) mod 2^32``,                 exact
+     ``p2_start_step = D0 >> (n + 2) mod 2^32``
+23   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
+     ``p2_half_strips = (BAND_HI - BAND_LO + 1) >> 5``
+24   ``f_base = (GD << n) >> 7`` with ``GD = 2 DEMOD - 16384`` exact
+25   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
      ``row_hi = BAND_HI + 2^(n-1)``
-25   ``rstep = L << (10 - n)``                            exact
-==== ==================================================== =========================
+26   ``rstep = L << (10 - n)``                                exact
+==== ======================================================== =========================
 
+``FB = (DEMOD << n) + (BAND_LO << 13)`` is ``2^13 F2(BAND_LO)`` and
+``BM = BAND_LO - BAND_HI`` is ``1 - B``, both exact and within 28 bits.
 ``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
 of section 1. A ``mod 2^32`` takes the low 32 bits of the two's complement
 result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
@@ -473,29 +557,26 @@ result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
 Port                Dir     Width          Meaning
 =================== ======= ============== =================================================
 i_clk, i_rst_n      in      1              Clock, synchronous active-low reset
-i_start             in      1              Start pulse, steering and Stolt must be idle
+i_start             in      1              Start pulse, the Stolt unit must be idle
 i_flush             in      1              Abandons the computation
 i_angle             in      16             Descriptor ANGLE (signed)
 i_sound_speed       in      16             Descriptor SOUND_SPEED
 i_rec_len           in      11             Descriptor REC_LEN
 i_demod             in      16             Descriptor DEMOD
 i_band_lo, _hi      in      11, 11         Descriptor BAND_LO, BAND_HI (signed)
+i_time_offset       in      16             Descriptor TIME_OFFSET (signed)
 i_pitch, i_rate     in      16, 16         ARRAY_PITCH, ADC_RATE
 o_busy              out     1              High from ``i_start`` to ``o_done``
 o_done              out     1              One-cycle pulse, ``o_const`` valid from then on
 o_const             out     job_const_t    Results (section 8.1)
-o_sin_valid         out     1              Request to the steering unit's shared port
-o_sin_phase         out     32
-i_sin_valid         in      1
-i_sin_cos, _sin     in      20, 20
 o_rcp_valid         out     1              Request to the Stolt unit's shared port
 o_rcp_mant          out     25
 i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes at most 320 cycles (``job_const_random`` in the Stolt
-unit tests measures 313).
+The computation takes at most 360 cycles (``steer_job_const_random`` in the
+steering unit tests measures the largest count over its jobs).
 
 9. Implementation
 =================
@@ -503,10 +584,11 @@ unit tests measures 313).
 Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
 forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
-one further stage per chunk of about 20 bits. The square root and the
-reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
-two halves, which the line queue and the free-running set-up registers allow.
-None of this changes the arithmetic of sections 4 to 8.
+one further stage per chunk of about 20 bits. The sine and cosine generator
+uses one such multiply-add with two products for each output. The square
+root and the reciprocal resolve one digit per stage. The NCO splits its
+32-bit sums into two halves, which the line queue and the free-running set-up
+registers allow. None of this changes the arithmetic of sections 4 to 8.
 
 10. Saturation
 ==============
@@ -519,53 +601,29 @@ CNT_STOLT_SAT. No other step of these units can overflow.
 ===========================================
 
 An echo at sample ``n0`` of the record turns the phase of its spectrum by
-``360 n0 / N`` degrees per bin. Linear interpolation between two bins follows
-a turn of up to about 90 degrees with a loss of a few dB, and it fails near 180
-degrees, where two bins of opposite phase cancel. With ``L = N = 512`` an
-echo at sample 384 turns by 270 degrees per bin, which the interpolation
-takes as -90 degrees with the wrong sense, so the echo is both attenuated and
-misplaced.
+``360 n0 / N`` degrees per bin of the N grid. Linear interpolation between two
+bins follows a turn of up to about 90 degrees with a loss of a few dB, and it
+fails near 180 degrees, where two bins of opposite phase cancel. With ``L = N
+= 512`` an echo at sample 384 turns by 270 degrees per bin, which the
+interpolation takes as -90 degrees with the wrong sense, so the echo is both
+attenuated and misplaced.
 
-The design centres the time origin (section 2.4). The pass-1 advance of
-``L/2`` is free in the NCO ramp, and its removal costs one sine and cosine
-and one rotation per lane in the Stolt interpolator. The turn per bin then
-lies within ``+-180 L / N`` degrees, so with ``L = N`` the echo at 384 turns
-by 90 degrees and the worst case moves to the ends of the record, which are
-usually blanked or outside the region of interest. The following table was
-measured by ``python3 dv/py/stolt_float.py --centring`` for a point target in
-a 512-sample record, against the same migration of the record zero-padded to
-8N. Error is the image error energy relative to the reference peak.
-
-========= ====== ================= ================= ================= =================
-Angle     Echo   Plain peak        Plain error       Centred peak      Centred error
-========= ====== ================= ================= ================= =================
-0         128    -1.8 dB           -10.0 dB          -1.7 dB           -10.8 dB
-0         256    -6.9 dB           +2.1 dB           0.0 dB            -71.4 dB
-0         384    -12.5 dB          +7.2 dB           -1.6 dB           -7.2 dB
-0         480    -11.0 dB          +8.8 dB           -4.6 dB           +1.7 dB
-20        16     +0.1 dB           -24.9 dB          -6.9 dB           +9.7 dB
-20        384    -14.8 dB          +9.3 dB           -1.4 dB           -7.0 dB
-========= ====== ================= ================= ================= =================
-
-The full fix is a source spectrum of ``2N`` bins, which halves every turn per
-bin. It needs two N-point FFTs per channel in pass 1, the second on the record
-rotated by half a bin (``e^(-j pi n / N)``), twice the M1 and M2 storage, a
-pass 2 over ``2N`` rows and a column buffer of ``2 I N_max`` words per lane.
-At 64 x 512 this adds about 8,000 cycles to pass 1, 17,000 to pass 2 and
-8,192 read beats to pass 3, which takes one angle beyond the 90,000-cycle
-target. A record with ``L <= N/2`` keeps every turn below 90 degrees with the
-centred origin and is the recommended setting when accuracy matters more than
-depth.
+The design samples the source spectrum on the 2N grid and centres the time
+origin (section 2.4). The source spectrum then turns by at most ``90 L / N``
+degrees per source bin, a quarter turn for a record that fills its transform.
+The centring advance is free in the pass-2 ramp, and its removal costs one
+sine and cosine and one rotation per lane in the Stolt interpolator.
 
 12. Limitations
 ===============
 
-* The steering advance of pass 1 is circular. The first ``63 rho
-  |sin(theta)|`` samples of the farthest channel (about 31 at 30 degrees for a
-  0.3 mm pitch at 5 MHz baseband) reappear at the end of its line, where they
-  overlay the deepest echoes when ``L = N``. Blanking these samples, or a
-  record with ``L <= N - 32``, avoids it. The centring advance wraps nothing,
-  because the Stolt rotation removes it in the spectrum.
+* The steering advance is circular over the ``N`` samples of an image
+  column. The first ``63 rho |sin(theta)| + TIME_OFFSET / 64`` samples of the
+  farthest channel (about 35 at 30 degrees for a 0.3 mm pitch at 5 MHz
+  baseband with the FIR delay removed) reappear at the bottom of the image,
+  where they overlay the deepest echoes when ``L = N``. Blanking these
+  samples, or a record with ``L <= N - 40``, avoids it. The centring advance
+  wraps nothing, because the Stolt rotation removes it in the spectrum.
 * The lateral shift of pass 4 is circular over 128 columns. At 30 degrees and
   a depth of 80 mm it exceeds the 64 columns of padding, and deep content
   wraps onto the far side of the image.
@@ -575,12 +633,3 @@ depth.
   error of ``sin(theta)`` and of the steering ramp, and the per-job constant
   test compares the steering terms against the float values as absolute
   errors of the sine for that reason.
-* The timing margin of ``rdg_stolt`` is small. Synthesis at the slow
-  corner meets the 12.5 ns clock with almost no slack (``make synth`` with
-  ``SYNTH_TOP=rdg_stolt`` and a file list of the common, macro and Stolt
-  lists), and the closest paths are the partial products of the obliquity
-  multiply-add. The per-job constant datapath meets it with more margin. The
-  steering unit alone meets it with an estimated 0.98 ns of slack, on the
-  NCO lane increments (``make synth`` with ``SYNTH_TOP=rdg_steer``, empty
-  ``SYNTH_PARAMS`` and a file list of the common, macro and steering lists).
-  No routed layout of these units has been made.

@@ -1,5 +1,5 @@
 // =============================================================================
-// rdg_sincos.sv : table sine and cosine with slope correction
+// rdg_sincos.sv : midpoint table sine and cosine, second order
 // =============================================================================
 
 module rdg_sincos
@@ -7,7 +7,7 @@ module rdg_sincos
 (
     input  logic   i_clk,
     input  logic   i_en,
-    // The table and slope correction use the top 24 bits only
+    // The table and correction use P[31:6] only
     /* verilator lint_off UNUSEDSIGNAL */
     input  phase_t i_phase,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -15,142 +15,179 @@ module rdg_sincos
     output trig_t  o_sin
 );
 
-  localparam int INDEX_W = 12;
-  localparam int RESID_W = 13;
-  localparam int ANGLE_W = 16;
-  localparam int SUM_W = TRIG_W + 25;
-  localparam logic [23:0] ROUND_HALF = 24'h80_0000;
-  localparam logic [23:0] ROUND_BELOW_HALF = 24'h7F_FFFF;
+  localparam int INDEX_W = 8;
+  localparam int TABLE_W = 20;
+  localparam int MID_W = TABLE_W + 1;
+  localparam int RESID_W = 16;
+  localparam int COARSE_W = RESID_W - 6;
+  localparam int ANGLE_W = 17;
+  localparam int ANGLE_PROD_W = RESID_W + 15;
+  localparam int SQUARE_W = 2 * COARSE_W;
+  localparam int HALF_SQ_W = 7;
+  localparam int SUM_W = 46;
+  localparam int BASE_SHIFT = 24;
+  localparam int OUT_SHIFT = 26;
   localparam int TWO_PI_Q12 = 25736;
-  localparam logic [INDEX_W-1:0] HALF_STEP = 12'd2048;
+  localparam int PI_SQ_Q5 = 316;
 
   // ---------------------------------------------------------------------------
-  // Index, residual and table
+  // Segment, residual and table
   // ---------------------------------------------------------------------------
-  logic        [       23:0] phase_top;
-  logic        [       23:0] rounded;
-  logic        [INDEX_W-1:0] index;
-  logic        [        9:0] offset;
-  logic        [       10:0] addr_up;
-  logic        [       10:0] addr_down;
-  logic        [       18:0] value_up;
-  logic        [       18:0] value_down;
-  logic signed [RESID_W-1:0] residual;
-  logic        [INDEX_W-1:0] index_r;
-  logic signed [RESID_W-1:0] residual_r;
-  logic        [       18:0] value_up_r;
-  logic        [       18:0] value_down_r;
-  logic        [        1:0] quadrant_r;
-  trig_t                     cos_coarse;
-  trig_t                     sin_coarse;
+  logic        [  INDEX_W-1:0] index;
+  logic        [  TABLE_W-1:0] value_up;
+  logic        [  TABLE_W-1:0] value_down;
+  logic        [          1:0] quadrant_r;
+  logic        [  TABLE_W-1:0] up_r;
+  logic        [  TABLE_W-1:0] down_r;
+  logic signed [  RESID_W-1:0] resid_r;
 
-  assign phase_top = i_phase[PHASE_W-1-:24];
-  assign rounded   = phase_top + {12'd0, HALF_STEP};
-  assign index     = rounded[23:12];
-  assign residual  = $signed({1'b0, rounded[11:0]}) - $signed({1'b0, HALF_STEP});
-  assign offset    = index_r[9:0];
-  assign addr_up   = {1'b0, offset};
-  assign addr_down = 11'd1024 - {1'b0, offset};
+  assign index = i_phase[29:22];
 
   rdg_sincos_rom u_rom_up (
-      .i_index(addr_up),
+      .i_index(index),
       .o_value(value_up)
   );
 
   rdg_sincos_rom u_rom_down (
-      .i_index(addr_down),
+      .i_index(~index),
       .o_value(value_down)
   );
 
-  always_comb begin
-    unique case (quadrant_r)
-      2'd0: begin
-        cos_coarse = trig_t'(value_down_r);
-        sin_coarse = trig_t'(value_up_r);
-      end
-      2'd1: begin
-        cos_coarse = -trig_t'(value_up_r);
-        sin_coarse = trig_t'(value_down_r);
-      end
-      2'd2: begin
-        cos_coarse = -trig_t'(value_down_r);
-        sin_coarse = -trig_t'(value_up_r);
-      end
-      default: begin
-        cos_coarse = trig_t'(value_up_r);
-        sin_coarse = -trig_t'(value_down_r);
-      end
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // Pipeline
-  // ---------------------------------------------------------------------------
-  trig_t                      cos_r;
-  trig_t                      sin_r;
-  logic signed [RESID_W+15:0] angle_prod_r;
-  logic signed [ ANGLE_W-1:0] angle_r;
-  logic signed [ ANGLE_W-1:0] neg_angle_r;
-  logic signed [ ANGLE_W-1:0] angle;
-  logic signed [   SUM_W-1:0] sin_sum;
-  logic signed [   SUM_W-1:0] cos_sum;
-
-  assign angle = ANGLE_W'((angle_prod_r + (RESID_W + 16)'(2048)) >>> 12);
-
+  // The residual from the midpoint is P[21:6] - 2^15, its top bit inverted
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      index_r      <= index;
-      residual_r   <= residual;
-
-      angle_prod_r <= residual_r * $signed((RESID_W + 16)'(TWO_PI_Q12));
-      value_up_r   <= value_up;
-      value_down_r <= value_down;
-      quadrant_r   <= index_r[11:10];
-
-      angle_r      <= angle;
-      neg_angle_r  <= -angle;
-      cos_r        <= cos_coarse;
-      sin_r        <= sin_coarse;
+      quadrant_r <= i_phase[31:30];
+      up_r       <= value_up;
+      down_r     <= value_down;
+      resid_r    <= $signed({~i_phase[21], i_phase[20:6]});
     end
   end
 
-  // Slope correction with its rounding constant as the addend. The cosine
-  // subtracts, so it adds the negated angle and rounds with 2^23 - 1.
+  // ---------------------------------------------------------------------------
+  // Midpoint pair, residual angle and half square
+  // ---------------------------------------------------------------------------
+  logic signed [       MID_W-1:0] up;
+  logic signed [       MID_W-1:0] down;
+  logic signed [      COARSE_W:0] coarse;
+  logic signed [       MID_W-1:0] cos0_r;
+  logic signed [       MID_W-1:0] sin0_r;
+  logic signed [       MID_W-1:0] neg_cos0_r;
+  logic signed [       MID_W-1:0] neg_sin0_r;
+  logic signed [ANGLE_PROD_W-1:0] angle_prod_r;
+  logic signed [      SQUARE_W:0] square_hi_r;
+  logic signed [      SQUARE_W:0] square_lo_r;
+
+  assign up     = $signed({1'b0, up_r});
+  assign down   = $signed({1'b0, down_r});
+  assign coarse = (COARSE_W + 1)'(resid_r >>> 6);
+
+  // The square of the coarse residual is split at bit 5 over two stages
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      unique case (quadrant_r)
+        2'd0: begin
+          cos0_r     <= down;
+          sin0_r     <= up;
+          neg_cos0_r <= -down;
+          neg_sin0_r <= -up;
+        end
+        2'd1: begin
+          cos0_r     <= -up;
+          sin0_r     <= down;
+          neg_cos0_r <= up;
+          neg_sin0_r <= -down;
+        end
+        2'd2: begin
+          cos0_r     <= -down;
+          sin0_r     <= -up;
+          neg_cos0_r <= down;
+          neg_sin0_r <= up;
+        end
+        default: begin
+          cos0_r     <= up;
+          sin0_r     <= -down;
+          neg_cos0_r <= -up;
+          neg_sin0_r <= down;
+        end
+      endcase
+      angle_prod_r <= resid_r * $signed(ANGLE_PROD_W'(TWO_PI_Q12));
+      square_hi_r  <= coarse * $signed(coarse[COARSE_W:5]);
+      square_lo_r  <= coarse * $signed({1'b0, coarse[4:0]});
+    end
+  end
+
+  logic signed [ANGLE_W-1:0] angle_r;
+  logic        [ SQUARE_W:0] square;
+  logic        [HALF_SQ_W-1:0] half_sq_r;
+  logic signed [  MID_W-1:0] cos0_d_r;
+  logic signed [  MID_W-1:0] sin0_d_r;
+  logic signed [  MID_W-1:0] neg_cos0_d_r;
+  logic signed [  MID_W-1:0] neg_sin0_d_r;
+  logic        [   SQUARE_W+9:0] half_sq_full;
+
+  assign square       = (SQUARE_W + 1)'((square_hi_r <<< 5) + square_lo_r);
+  assign half_sq_full = (SQUARE_W + 10)'(square) * (SQUARE_W + 10)'(PI_SQ_Q5) +
+                        (SQUARE_W + 10)'(1 << 19);
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      angle_r      <= ANGLE_W'((angle_prod_r + ANGLE_PROD_W'(1 << 13)) >>> 14);
+      half_sq_r    <= HALF_SQ_W'(half_sq_full >> 20);
+      cos0_d_r     <= cos0_r;
+      sin0_d_r     <= sin0_r;
+      neg_cos0_d_r <= neg_cos0_r;
+      neg_sin0_d_r <= neg_sin0_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Correction
+  // ---------------------------------------------------------------------------
+  // Each output is its midpoint value plus two products and the rounding
+  // constant, all in one multiply-add.
+  logic signed [  SUM_W-1:0] sin_sum;
+  logic signed [  SUM_W-1:0] cos_sum;
+  logic signed [ANGLE_W-1:0] half_sq;
+
+  assign half_sq = $signed({{(ANGLE_W - HALF_SQ_W) {1'b0}}, half_sq_r});
+
   rdg_mac #(
-      .A_W  (ANGLE_W),
-      .B_W  (TRIG_W),
-      .OUT_W(SUM_W),
-      .SLICE(10),
-      .CHUNK(23)
+      .A_W     (ANGLE_W),
+      .B_W     (MID_W),
+      .OUT_W   (SUM_W),
+      .SLICE   (11),
+      .CHUNK   (23),
+      .PRODUCTS(2)
   ) u_sin_corr (
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (angle_r),
-      .i_b  (cos_r),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (SUM_W'($signed({sin_r, ROUND_HALF}))),
+      .i_b  (cos0_d_r),
+      .i_a1 (half_sq),
+      .i_b1 (neg_sin0_d_r),
+      .i_c  ((SUM_W'(sin0_d_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
       .o_sum(sin_sum)
   );
 
   rdg_mac #(
-      .A_W  (ANGLE_W),
-      .B_W  (TRIG_W),
-      .OUT_W(SUM_W),
-      .SLICE(10),
-      .CHUNK(23)
+      .A_W     (ANGLE_W),
+      .B_W     (MID_W),
+      .OUT_W   (SUM_W),
+      .SLICE   (11),
+      .CHUNK   (23),
+      .PRODUCTS(2)
   ) u_cos_corr (
       .i_clk(i_clk),
       .i_en (i_en),
-      .i_a  (neg_angle_r),
-      .i_b  (sin_r),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (SUM_W'($signed({cos_r, ROUND_BELOW_HALF}))),
+      .i_a  (angle_r),
+      .i_b  (neg_sin0_d_r),
+      .i_a1 (half_sq),
+      .i_b1 (neg_cos0_d_r),
+      .i_c  ((SUM_W'(cos0_d_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
       .o_sum(cos_sum)
   );
 
-  assign o_sin = trig_t'(sin_sum >>> 24);
-  assign o_cos = trig_t'(cos_sum >>> 24);
+  assign o_sin = trig_t'(sin_sum >>> OUT_SHIFT);
+  assign o_cos = trig_t'(cos_sum >>> OUT_SHIFT);
 
 endmodule

@@ -64,47 +64,51 @@ package rdg_stolt_model_pkg;
   // Sine and cosine
   // ---------------------------------------------------------------------------
   function automatic int table_value(input int index);
-    return int'($floor(262144.0 * $sin(2.0 * 3.14159265358979323846 * index / 4096.0) + 0.5));
+    return int'($floor(1048576.0 * $sin(2.0 * 3.14159265358979323846 * (index + 0.5) / 1024.0) + 0.5));
   endfunction
 
   function automatic void sincos(input longint unsigned phase, output int cos_out,
                                  output int sin_out);
-    longint unsigned top;
-    longint unsigned rounded;
-    int index;
-    int residual;
     int quadrant;
-    int offset;
-    int cos0;
-    int sin0;
+    int index;
+    int resid;
+    int coarse;
+    longint up;
+    longint down;
+    longint cos0;
+    longint sin0;
     longint angle;
-    top      = (phase >> 8) & 64'hFF_FFFF;
-    rounded  = (top + 2048) & 64'hFF_FFFF;
-    index    = int'(rounded >> 12);
-    residual = int'(rounded & 4095) - 2048;
-    quadrant = index >> 10;
-    offset   = index & 1023;
+    longint half_sq;
+    quadrant = int'((phase >> 30) & 3);
+    index    = int'((phase >> 22) & 255);
+    resid    = int'((phase >> 6) & 16'hFFFF) - 32768;
+    coarse   = resid >>> 6;
+    up       = table_value(index);
+    down     = table_value(255 - index);
     case (quadrant)
       0: begin
-        cos0 = table_value(1024 - offset);
-        sin0 = table_value(offset);
+        cos0 = down;
+        sin0 = up;
       end
       1: begin
-        cos0 = -table_value(offset);
-        sin0 = table_value(1024 - offset);
+        cos0 = -up;
+        sin0 = down;
       end
       2: begin
-        cos0 = -table_value(1024 - offset);
-        sin0 = -table_value(offset);
+        cos0 = -down;
+        sin0 = -up;
       end
       default: begin
-        cos0 = table_value(offset);
-        sin0 = -table_value(1024 - offset);
+        cos0 = up;
+        sin0 = -down;
       end
     endcase
-    angle   = rnd(wide_t'(residual) * 25736, 12);
-    sin_out = sin0 + int'(rnd(wide_t'(angle) * cos0, 24));
-    cos_out = cos0 - int'(rnd(wide_t'(angle) * sin0, 24));
+    angle   = rnd(wide_t'(resid) * 25736, 14);
+    half_sq = rnd(wide_t'(coarse) * coarse * 316, 20);
+    sin_out = int'(rnd((wide_t'(sin0) <<< 24) + wide_t'(angle) * cos0 - wide_t'(half_sq) * sin0,
+                       26));
+    cos_out = int'(rnd((wide_t'(cos0) <<< 24) - wide_t'(angle) * sin0 - wide_t'(half_sq) * cos0,
+                       26));
   endfunction
 
   function automatic cplx_t rotate(input cplx_t x, input int cos_in, input int sin_in,

@@ -133,11 +133,6 @@ module rdg_top
   logic [LINE_W-1:0] row_line;
   logic [POS_W-1:0] row_pos;
   logic row_last;
-  logic const_sin_req;
-  rdg_stolt_pkg::phase_t const_sin_phase;
-  logic const_sin_valid;
-  rdg_stolt_pkg::trig_t const_sin_cos;
-  rdg_stolt_pkg::trig_t const_sin_sin;
   logic const_rcp_req;
   logic [rdg_stolt_pkg::MANT_W-1:0] const_rcp_mant;
   logic const_rcp_valid;
@@ -559,11 +554,6 @@ module rdg_top
       .i_comp_idle    (comp_idle),
       .i_comp_err     (comp_err),
       .i_comp_err_resp(comp_err_resp),
-      .o_sin_valid    (const_sin_req),
-      .o_sin_phase    (const_sin_phase),
-      .i_sin_valid    (const_sin_valid),
-      .i_sin_cos      (const_sin_cos),
-      .i_sin_sin      (const_sin_sin),
       .o_rcp_valid    (const_rcp_req),
       .o_rcp_mant     (const_rcp_mant),
       .i_rcp_valid    (const_rcp_valid),
@@ -611,11 +601,6 @@ module rdg_top
       .o_row_line (row_line),
       .o_row_pos  (row_pos),
       .o_row_last (row_last),
-      .i_sin_valid(const_sin_req),
-      .i_sin_phase(const_sin_phase),
-      .o_sin_valid(const_sin_valid),
-      .o_sin_cos  (const_sin_cos),
-      .o_sin_sin  (const_sin_sin),
       .i_rcp_valid(const_rcp_req),
       .i_rcp_mant (const_rcp_mant),
       .o_rcp_valid(const_rcp_valid),

@@ -54,13 +54,6 @@ module rdg_engine
     output logic    [    POS_W-1:0] o_row_pos,
     output logic                    o_row_last,
 
-    // Shared sine and cosine of the steering unit
-    input  logic                  i_sin_valid,
-    input  rdg_stolt_pkg::phase_t i_sin_phase,
-    output logic                  o_sin_valid,
-    output rdg_stolt_pkg::trig_t  o_sin_cos,
-    output rdg_stolt_pkg::trig_t  o_sin_sin,
-
     // Shared reciprocal of the Stolt interpolator
     input  logic               i_rcp_valid,
     input  logic [ MANT_W-1:0] i_rcp_mant,
@@ -372,12 +365,7 @@ module rdg_engine
       .o_line       (sr_tag.line),
       .o_pos        (sr_tag.pos),
       .o_last       (sr_tag.last),
-      .o_sat_inc    (steer_sat),
-      .i_share_valid(i_sin_valid),
-      .i_share_phase(i_sin_phase),
-      .o_share_valid(o_sin_valid),
-      .o_share_cos  (o_sin_cos),
-      .o_share_sin  (o_sin_sin)
+      .o_sat_inc    (steer_sat)
   );
 
   // ===========================================================================

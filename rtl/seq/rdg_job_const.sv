@@ -17,18 +17,13 @@ module rdg_job_const
     input  logic        [       15:0] i_demod,
     input  logic signed [  LEN_W-1:0] i_band_lo,
     input  logic signed [  LEN_W-1:0] i_band_hi,
+    input  logic signed [       15:0] i_time_offset,
     input  logic        [       15:0] i_pitch,
     input  logic        [       15:0] i_rate,
     // Result
     output logic                      o_busy,
     output logic                      o_done,
     output job_const_t                o_const,
-    // Steering unit sine and cosine
-    output logic                      o_sin_valid,
-    output phase_t                    o_sin_phase,
-    input  logic                      i_sin_valid,
-    input  trig_t                     i_sin_cos,
-    input  trig_t                     i_sin_sin,
     // Stolt unit reciprocal
     output logic                      o_rcp_valid,
     output logic        [ MANT_W-1:0] o_rcp_mant,
@@ -49,6 +44,7 @@ module rdg_job_const
   localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(10);
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
+  localparam logic [CNT_W-1:0] SINCOS_WAIT = CNT_W'(8);
 
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -70,8 +66,10 @@ module rdg_job_const
     STEP_RHO,
     STEP_D,
     STEP_D0,
-    STEP_START_STEP,
+    STEP_INC0,
     STEP_START0,
+    STEP_INC_JUMP,
+    STEP_START_JUMP,
     STEP_U,
     STEP_RCP_U,
     STEP_RCP_V,
@@ -126,11 +124,20 @@ module rdg_job_const
   msb_t                      eg_r;
   msb_t                      er_r;
   logic signed [       16:0] gd;
+  logic signed [MUL_B_W-1:0] fb;
+  logic signed [MUL_B_W-1:0] bm;
+  // The band width is a multiple of 32, so its low bits are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    LEN_W:0] band_width;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [MUL_B_W-1:0] xref;
   wide_t                     v_term;
   wide_t                     g_term;
 
   assign gd     = $signed({i_demod, 1'b0}) - 17'sd16384;
+  assign fb     = (MUL_B_W'($signed({1'b0, i_demod})) <<< log2_n) + (MUL_B_W'(i_band_lo) <<< 13);
+  assign bm     = MUL_B_W'(i_band_lo) - MUL_B_W'(i_band_hi);
+  assign band_width = (LEN_W + 1)'(i_band_hi) - (LEN_W + 1)'(i_band_lo) + (LEN_W + 1)'(1);
   assign xref   = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
   assign v_term = (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r);
   assign g_term = (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
@@ -173,15 +180,25 @@ module rdg_job_const
         mul_a = d_r;
         mul_b = xref;
       end
-      STEP_START_STEP: begin
+      STEP_INC0: begin
         mul_a = d_r;
-        mul_b = MUL_B_W'(gd);
-        shift = 7'(49 - PHASE_W);
+        mul_b = fb;
+        shift = 7'(log2_n) + 7'(48 - PHASE_W);
       end
       STEP_START0: begin
         mul_a = d0_r;
-        mul_b = MUL_B_W'(gd);
-        shift = 7'(49 - PHASE_W);
+        mul_b = fb;
+        shift = 7'(log2_n) + 7'(48 - PHASE_W);
+      end
+      STEP_INC_JUMP: begin
+        mul_a = d_r;
+        mul_b = bm;
+        shift = 7'(log2_n) + 7'(35 - PHASE_W);
+      end
+      STEP_START_JUMP: begin
+        mul_a = d0_r;
+        mul_b = bm;
+        shift = 7'(log2_n) + 7'(35 - PHASE_W);
       end
       STEP_U: begin
         mul_a = wide_t'(sn_r);
@@ -368,10 +385,8 @@ module rdg_job_const
       state_r     <= ST_IDLE;
       step_r      <= STEP_PR;
       mul_cnt_r   <= '0;
-      o_sin_valid <= 1'b0;
       o_done      <= 1'b0;
     end else begin
-      o_sin_valid <= 1'b0;
       o_done      <= 1'b0;
       unique case (state_r)
         ST_IDLE: begin
@@ -381,12 +396,14 @@ module rdg_job_const
           end
         end
         ST_SINCOS: begin
-          o_sin_valid <= 1'b1;
-          state_r     <= ST_SINCOS_WAIT;
+          mul_cnt_r <= '0;
+          state_r   <= ST_SINCOS_WAIT;
         end
         ST_SINCOS_WAIT: begin
-          if (i_sin_valid) begin
+          if (mul_cnt_r == SINCOS_WAIT) begin
             state_r <= ST_ISSUE;
+          end else begin
+            mul_cnt_r <= mul_cnt_r + CNT_W'(1);
           end
         end
         ST_ISSUE: begin
@@ -415,8 +432,23 @@ module rdg_job_const
     end
   end
 
-  assign o_busy      = (state_r != ST_IDLE);
-  assign o_sin_phase = PHASE_W'({i_angle, (PHASE_W - 16)'(0)});
+  assign o_busy = (state_r != ST_IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Sine and cosine of the angle
+  // ---------------------------------------------------------------------------
+  // The angle is static for the job, so the free-running generator holds its
+  // result once its latency has passed.
+  trig_t  angle_cos;
+  trig_t  angle_sin;
+
+  rdg_sincos u_sincos (
+      .i_clk  (i_clk),
+      .i_en   (1'b1),
+      .i_phase(PHASE_W'({i_angle, (PHASE_W - 16)'(0)})),
+      .o_cos  (angle_cos),
+      .o_sin  (angle_sin)
+  );
 
   // ---------------------------------------------------------------------------
   // Results of the steps
@@ -430,12 +462,19 @@ module rdg_job_const
   // The difference is finished in the cycle after its step, which is early
   // enough because the first step that reads d0_r is two steps later.
   logic [  MUL_A_W-1:0] d0_minuend;
+  logic [  MUL_A_W-1:0] d0_base_r;
   logic [  MUL_A_W-1:0] d0_subtrahend;
   logic [   D0_LOW_W:0] d0_low_r;
   logic [D0_HIGH_W-1:0] d0_high_r;
   logic                 d0_pend_r;
 
-  assign d0_minuend    = MUL_A_W'(wide_t'(i_rec_len) <<< 33);
+  assign d0_minuend    = d0_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_SINCOS) begin
+      d0_base_r <= MUL_A_W'((wide_t'(i_rec_len) <<< 33) + (wide_t'(i_time_offset) <<< 28));
+    end
+  end
   assign d0_subtrahend = MUL_A_W'(wide_t'(result_r));
 
   always_ff @(posedge i_clk) begin
@@ -454,9 +493,9 @@ module rdg_job_const
   assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_SINCOS_WAIT) && i_sin_valid) begin
-      cs_r <= i_sin_cos;
-      sn_r <= i_sin_sin;
+    if ((state_r == ST_SINCOS_WAIT) && (mul_cnt_r == SINCOS_WAIT)) begin
+      cs_r <= angle_cos;
+      sn_r <= angle_sin;
     end
 
     if (mul_done) begin
@@ -469,8 +508,10 @@ module rdg_job_const
                        (D0_LOW_W + 1)'(d0_subtrahend[D0_LOW_W-1:0]);
           d0_high_r <= d0_minuend[MUL_A_W-1:D0_LOW_W] - d0_subtrahend[MUL_A_W-1:D0_LOW_W];
         end
-        STEP_START_STEP: o_const.p1_start_step <= PHASE_W'(result_r);
-        STEP_START0:     o_const.p1_start0 <= PHASE_W'(result_r);
+        STEP_INC0:       o_const.p2_inc0 <= PHASE_W'(result_r);
+        STEP_START0:     o_const.p2_start0 <= PHASE_W'(result_r);
+        STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(result_r);
+        STEP_START_JUMP: o_const.p2_start_jump <= PHASE_W'(result_r);
         STEP_U:          u_r <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r) + wide_t'(result_r);
         STEP_T1:         t1_r <= MUL_B_W'(result_r);
         STEP_A:          o_const.a <= A_W'(result_r);
@@ -507,8 +548,10 @@ module rdg_job_const
     end
 
     if (state_r == ST_FINISH) begin
-      o_const.p1_inc_step <= PHASE_W'(d_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
-      o_const.p1_inc0     <= PHASE_W'(d0_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
+      o_const.p2_inc_step    <= PHASE_W'(d_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
+      o_const.p2_start_step  <= PHASE_W'(d0_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
+      o_const.p1_inc         <= -(PHASE_W'(1) << (6'(PHASE_W - 1) - 6'(log2_n)));
+      o_const.p2_half_strips <= band_width[LEN_W:5];
       o_const.f_base      <= FBASE_W'((wide_t'(gd) <<< log2_n) >>> 7);
       o_const.row_lo      <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n - 1'b1));
       o_const.row_hi      <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n - 1'b1));
@@ -529,7 +572,7 @@ module rdg_job_const
       (state_r == ST_ISSUE && !step_is_rcp) |-> (shift < 7'd64));
 
   a_no_stray_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rcp_valid || i_sin_valid) |-> o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcp_valid |-> o_busy);
 `endif
 
 endmodule

@@ -16,8 +16,11 @@ module rdg_nco
     input  phase_t                 i_start_step,
     input  phase_t                 i_inc0,
     input  phase_t                 i_inc_step,
+    input  phase_t                 i_start_jump,
+    input  phase_t                 i_inc_jump,
     input  logic                   i_beat,
     input  logic                   i_first,
+    input  logic                   i_cross,
     input  logic                   i_before_jump,
     output phase_t [NUM_LANES-1:0] o_phase
 );
@@ -51,6 +54,12 @@ module rdg_nco
   split_t                        jump_sum_r   [NUM_LANES];
   split_t                        first_step_r;
   split_t                        jump_step_r;
+  phase_t                        start_jump_r;
+  phase_t                        inc_jump_r;
+  split_t                        jump_both_r;
+  split_t                        start_cross_r;
+  split_t                        inc_cross_r;
+  split_t                        first_cross_r;
   phase_t                        start_step_r;
   phase_t                        inc_step_r;
   phase_t                        lane_start_r [NUM_LANES];
@@ -94,6 +103,8 @@ module rdg_nco
       inc0_r       <= i_inc0;
       start_unit_r <= i_start_step;
       inc_unit_r   <= i_inc_step;
+      start_jump_r <= i_start_jump;
+      inc_jump_r   <= i_inc_jump;
     end
   end
 
@@ -119,6 +130,12 @@ module rdg_nco
     inc_step_r   <= inc_unit_r << LANE_W;
     first_step_r <= split_add(start_step_r, inc_step_r, first_step_r.low[HALF]);
     jump_step_r  <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
+    jump_both_r  <= split_add(start_jump_r, inc_jump_r, jump_both_r.low[HALF]);
+    start_cross_r <= split_add(start_step_r, start_jump_r, start_cross_r.low[HALF]);
+    inc_cross_r  <= split_add(inc_step_r, inc_jump_r, inc_cross_r.low[HALF]);
+    first_cross_r <= split_add(
+        joined(first_step_r), joined(jump_both_r), first_cross_r.low[HALF]
+    );
     for (int l = 0; l < NUM_LANES; l++) begin
       start_ofs_r[l] <= split_add(
           start_unit_r << 1, (l % 2 == 1) ? start_unit_r : '0, start_ofs_r[l].low[HALF]
@@ -144,6 +161,11 @@ module rdg_nco
         lane_inc_r[l]   <= joined(inc_sum_r[l]);
         lane_first_r[l] <= joined(first_sum_r[l]);
         lane_jump_r[l]  <= joined(jump_sum_r[l]);
+      end else if (step && i_first && i_cross) begin
+        lane_start_r[l] <= lane_start_r[l] + joined(start_cross_r);
+        lane_inc_r[l]   <= lane_inc_r[l] + joined(inc_cross_r);
+        lane_first_r[l] <= lane_first_r[l] + joined(first_cross_r);
+        lane_jump_r[l]  <= lane_jump_r[l] + joined(jump_step_r);
       end else if (step && i_first) begin
         lane_start_r[l] <= lane_start_r[l] + start_step_r;
         lane_inc_r[l]   <= lane_inc_r[l] + inc_step_r;

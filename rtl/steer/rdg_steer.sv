@@ -1,5 +1,5 @@
 // =============================================================================
-// rdg_steer.sv : steering ramp, band window and lateral correction
+// rdg_steer.sv : lane-input rotations of passes 1, 2 and 4
 // =============================================================================
 
 module rdg_steer
@@ -36,13 +36,7 @@ module rdg_steer
     output logic       [   LINE_W-1:0] o_line,
     output logic       [    POS_W-1:0] o_pos,
     output logic                       o_last,
-    output logic       [    SAT_W-1:0] o_sat_inc,
-    // Shared sine and cosine
-    input  logic                       i_share_valid,
-    input  phase_t                     i_share_phase,
-    output logic                       o_share_valid,
-    output trig_t                      o_share_cos,
-    output trig_t                      o_share_sin
+    output logic       [    SAT_W-1:0] o_sat_inc
 );
 
   localparam int SINCOS_LAT = 7;
@@ -54,16 +48,20 @@ module rdg_steer
   localparam int ELEM_W = NUM_LANES * 2 * SAMPLE_W;
   localparam int FIFO_W = ELEM_W + META_W + SAT_W;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int AXIAL_STRIPS = 2 * NUM_CH / LINES_IN_FLIGHT;
+  localparam int LAST_SLOT_LINE = LINES_IN_FLIGHT - NUM_LANES;
+  localparam trig_t UNIT_COS = trig_t'(1 << TRIG_FRAC);
 
   // ---------------------------------------------------------------------------
   // Pass state
   // ---------------------------------------------------------------------------
   logic                       active_r;
   logic    [SETUP_CYCLES-1:0] armed_r;
+  logic                       axial_r;
+  logic                       steer_r;
   logic                       lateral_r;
   logic    [     STRIP_W-1:0] strips_m1_r;
-  logic    [         POS_W:0] row_lo;
-  logic    [         POS_W:0] row_hi;
+  logic    [     STRIP_W-1:0] cross_strip;
   logic                       en;
   logic                       beat;
   logic    [     COUNT_W-1:0] fifo_count;
@@ -87,13 +85,19 @@ module rdg_steer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       active_r    <= 1'b0;
+      axial_r     <= 1'b0;
+      steer_r     <= 1'b0;
       lateral_r   <= 1'b0;
       strips_m1_r <= '0;
     end else if (i_start) begin
+      axial_r   <= (i_pass == PASS_AXIAL);
+      steer_r   <= (i_pass == PASS_LATERAL);
       lateral_r <= (i_pass == PASS_INV_LAT);
-      strips_m1_r <= (i_pass == PASS_INV_LAT)
-          ? STRIP_W'((1 << (i_const.log2_n - LOG2N_W'(4))) - 1)
-          : STRIP_W'(NUM_CH / LINES_IN_FLIGHT - 1);
+      unique case (i_pass)
+        PASS_INV_LAT: strips_m1_r <= STRIP_W'((1 << (i_const.log2_n - LOG2N_W'(4))) - 1);
+        PASS_LATERAL: strips_m1_r <= STRIP_W'({i_const.p2_half_strips, 1'b0} - 1'b1);
+        default:      strips_m1_r <= STRIP_W'(AXIAL_STRIPS - 1);
+      endcase
     end else if (armed_r[SETUP_CYCLES-1]) begin
       active_r <= 1'b1;
     end else if (pop_end) begin
@@ -129,6 +133,10 @@ module rdg_steer
   logic                    in_last_r;
   logic                    in_first_r;
   logic                    in_before_jump_r;
+  logic                    in_cross_r;
+  logic                    in_unit_r;
+
+  assign cross_strip = STRIP_W'(i_const.p2_half_strips - 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -147,21 +155,45 @@ module rdg_steer
       in_last_r <= i_last;
       in_first_r <= (i_pos == '0);
       in_before_jump_r <= lateral_r && (i_pos == POS_W'(LAT_SIZE / 2 - 1));
+      in_cross_r <= steer_r && (i_strip == cross_strip) && (i_line == LINE_W'(LAST_SLOT_LINE));
+      in_unit_r <= axial_r && (i_strip < STRIP_W'(AXIAL_STRIPS / 2));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // NCO and window
+  // NCO
   // ---------------------------------------------------------------------------
   phase_t  [NUM_LANES-1:0] nco_phase;
-  logic                    window_zero;
-  logic                    zero_r;
+  logic                    unit_r;
   cplx16_t [NUM_LANES-1:0] data_r;
   logic    [   META_W-1:0] meta_r;
+  phase_t                  nco_start0;
+  phase_t                  nco_start_step;
+  phase_t                  nco_start_jump;
+  phase_t                  nco_inc0;
+  phase_t                  nco_inc_step;
+  phase_t                  nco_inc_jump;
 
-  assign row_lo = (POS_W + 1)'(i_const.row_lo);
-  assign row_hi = (POS_W + 1)'(i_const.row_hi);
-  assign window_zero = !lateral_r && (({1'b0, in_pos_r} < row_lo) || ({1'b0, in_pos_r} > row_hi));
+  always_comb begin
+    nco_start0     = '0;
+    nco_start_step = '0;
+    nco_start_jump = '0;
+    nco_inc0       = '0;
+    nco_inc_step   = '0;
+    nco_inc_jump   = '0;
+    unique case (i_pass)
+      PASS_LATERAL: begin
+        nco_start0     = i_const.p2_start0;
+        nco_start_step = i_const.p2_start_step;
+        nco_start_jump = i_const.p2_start_jump;
+        nco_inc0       = i_const.p2_inc0;
+        nco_inc_step   = i_const.p2_inc_step;
+        nco_inc_jump   = i_const.p2_inc_jump;
+      end
+      PASS_INV_LAT: nco_inc_step = i_const.p4_slope;
+      default:      nco_inc0 = i_const.p1_inc;
+    endcase
+  end
 
   rdg_nco #(
       .NUM_LANES(NUM_LANES)
@@ -170,12 +202,15 @@ module rdg_steer
       .i_rst_n      (i_rst_n),
       .i_en         (en),
       .i_start      (i_start),
-      .i_start0     ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start0),
-      .i_start_step ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_start_step),
-      .i_inc0       ((i_pass == PASS_INV_LAT) ? '0 : i_const.p1_inc0),
-      .i_inc_step   ((i_pass == PASS_INV_LAT) ? i_const.p4_slope : i_const.p1_inc_step),
+      .i_start0     (nco_start0),
+      .i_start_step (nco_start_step),
+      .i_inc0       (nco_inc0),
+      .i_inc_step   (nco_inc_step),
+      .i_start_jump (nco_start_jump),
+      .i_inc_jump   (nco_inc_jump),
       .i_beat       (in_beat_r),
       .i_first      (in_first_r),
+      .i_cross      (in_cross_r),
       .i_before_jump(in_before_jump_r),
       .o_phase      (nco_phase)
   );
@@ -183,27 +218,9 @@ module rdg_steer
   always_ff @(posedge i_clk) begin
     if (en) begin
       data_r <= in_data_r;
-      zero_r <= window_zero;
+      unit_r <= in_unit_r;
       meta_r <= {in_strip_r, in_line_r, in_pos_r, in_last_r};
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Shared request register
-  // ---------------------------------------------------------------------------
-  logic   share_req_r;
-  phase_t share_phase_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      share_req_r <= 1'b0;
-    end else begin
-      share_req_r <= i_share_valid && !active_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    share_phase_r <= i_share_phase;
   end
 
   // ---------------------------------------------------------------------------
@@ -211,29 +228,40 @@ module rdg_steer
   // ---------------------------------------------------------------------------
   cplx16_t [NUM_LANES-1:0]      rot_in;
   cplx16_t [NUM_LANES-1:0]      rot_out;
+  trig_t   [NUM_LANES-1:0]      gen_cos;
+  trig_t   [NUM_LANES-1:0]      gen_sin;
   trig_t   [NUM_LANES-1:0]      lane_cos;
   trig_t   [NUM_LANES-1:0]      lane_sin;
   logic    [NUM_LANES-1:0][1:0] lane_sat;
   logic                         half;
+  logic                         unit_d;
 
-  assign half = lateral_r;
+  // Pass 2 keeps its elements at full scale, passes 1 and 4 halve them
+  assign half = !steer_r;
+
+  // Half-grid 0 of pass 1 is rotated by exactly (2^18, 0)
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(SINCOS_LAT)
+  ) u_unit_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en),
+      .i_data (unit_r),
+      .o_data (unit_d)
+  );
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    phase_t sincos_phase;
-
-    if (l == 0) begin : g_shared
-      assign sincos_phase = active_r ? nco_phase[l] : share_phase_r;
-    end else begin : g_own
-      assign sincos_phase = nco_phase[l];
-    end
-
     rdg_sincos u_sincos (
         .i_clk  (i_clk),
         .i_en   (en),
-        .i_phase(sincos_phase),
-        .o_cos  (lane_cos[l]),
-        .o_sin  (lane_sin[l])
+        .i_phase(nco_phase[l]),
+        .o_cos  (gen_cos[l]),
+        .o_sin  (gen_sin[l])
     );
+
+    assign lane_cos[l] = unit_d ? UNIT_COS : gen_cos[l];
+    assign lane_sin[l] = unit_d ? '0 : gen_sin[l];
 
     rdg_en_delay #(
         .WIDTH(2 * SAMPLE_W),
@@ -262,9 +290,7 @@ module rdg_steer
   // Control delay
   // ---------------------------------------------------------------------------
   logic              valid_out;
-  logic              zero_out;
   logic [META_W-1:0] meta_out;
-  logic              share_out;
 
   rdg_en_delay #(
       .WIDTH(1),
@@ -279,45 +305,25 @@ module rdg_steer
   );
 
   rdg_en_delay #(
-      .WIDTH(1 + META_W),
+      .WIDTH(META_W),
       .DEPTH(PIPE_LAT - 1)
   ) u_meta_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en),
-      .i_data ({zero_r, meta_r}),
-      .o_data ({zero_out, meta_out})
+      .i_data (meta_r),
+      .o_data (meta_out)
   );
-
-  rdg_en_delay #(
-      .WIDTH(1),
-      .DEPTH(SINCOS_LAT),
-      .RESET(1'b1)
-  ) u_share_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (en),
-      .i_data (share_req_r),
-      .o_data (share_out)
-  );
-
-  assign o_share_valid = share_out;
-  assign o_share_cos   = lane_cos[0];
-  assign o_share_sin   = lane_sin[0];
 
   // ---------------------------------------------------------------------------
   // Output FIFO
   // ---------------------------------------------------------------------------
-  cplx16_t [NUM_LANES-1:0] push_data;
-  logic    [    SAT_W-1:0] push_sat;
+  logic [SAT_W-1:0] push_sat;
 
   always_comb begin
     push_sat = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      push_data[l] = zero_out ? '0 : rot_out[l];
-      if (!zero_out) begin
-        push_sat = push_sat + SAT_W'(lane_sat[l]);
-      end
+      push_sat = push_sat + SAT_W'(lane_sat[l]);
     end
   end
 
@@ -328,7 +334,7 @@ module rdg_steer
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
       .i_push (en && valid_out),
-      .i_wdata({push_sat, push_data, meta_out}),
+      .i_wdata({push_sat, rot_out, meta_out}),
       .o_full (fifo_full),
       .i_pop  (pop),
       .o_rdata({out_sat, out_data, out_strip, out_line, out_pos, out_last}),
@@ -363,8 +369,12 @@ module rdg_steer
   a_beat_in_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> active_r);
 
-  a_share_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);
+  a_pass_steered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (i_pass != PASS_STOLT));
+
+  a_half_strips :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_start && (i_pass == PASS_LATERAL)) |-> (i_const.p2_half_strips != '0));
 
   a_sat_after_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_inc != '0) |-> $past(pop));

@@ -24,6 +24,7 @@ package rdg_stolt_pkg;
   localparam int MANT_W = 25;
   localparam int RECIP_W = 26;
   localparam int NCO_SETUP_CYCLES = 8;
+  localparam int HALF_STRIPS_W = 7;
 
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -32,10 +33,14 @@ package rdg_stolt_pkg;
   // Per-job constants
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    phase_t                    p1_start0;
-    phase_t                    p1_start_step;
-    phase_t                    p1_inc0;
-    phase_t                    p1_inc_step;
+    phase_t                    p1_inc;
+    phase_t                    p2_start0;
+    phase_t                    p2_start_step;
+    phase_t                    p2_start_jump;
+    phase_t                    p2_inc0;
+    phase_t                    p2_inc_step;
+    phase_t                    p2_inc_jump;
+    logic [HALF_STRIPS_W-1:0]  p2_half_strips;
     phase_t                    p4_slope;
     logic [A_W-1:0]            a;
     logic [B_W-1:0]            b_factor;

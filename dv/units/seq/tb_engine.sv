@@ -75,11 +75,6 @@ module tb_engine #(
   logic                      [                LINE_W-1:0] row_line;
   logic                      [                 POS_W-1:0] row_pos;
   logic                                                   row_last;
-  logic                                                   sin_req;
-  rdg_stolt_pkg::phase_t                                  sin_phase;
-  logic                                                   sin_valid;
-  rdg_stolt_pkg::trig_t                                   sin_cos;
-  rdg_stolt_pkg::trig_t                                   sin_sin;
   logic                                                   rcp_req;
   logic                      [ rdg_stolt_pkg::MANT_W-1:0] rcp_mant;
   logic                                                   rcp_valid;
@@ -126,11 +121,6 @@ module tb_engine #(
       .o_row_line (row_line),
       .o_row_pos  (row_pos),
       .o_row_last (row_last),
-      .i_sin_valid(sin_req),
-      .i_sin_phase(sin_phase),
-      .o_sin_valid(sin_valid),
-      .o_sin_cos  (sin_cos),
-      .o_sin_sin  (sin_sin),
       .i_rcp_valid(rcp_req),
       .i_rcp_mant (rcp_mant),
       .o_rcp_valid(rcp_valid),
@@ -171,11 +161,6 @@ module tb_engine #(
       .o_busy       (const_busy),
       .o_done       (const_done),
       .o_const      (job_const),
-      .o_sin_valid  (sin_req),
-      .o_sin_phase  (sin_phase),
-      .i_sin_valid  (sin_valid),
-      .i_sin_cos    (sin_cos),
-      .i_sin_sin    (sin_sin),
       .o_rcp_valid  (rcp_req),
       .o_rcp_mant   (rcp_mant),
       .i_rcp_valid  (rcp_valid),

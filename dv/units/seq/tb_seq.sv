@@ -101,11 +101,6 @@ module tb_seq;
   logic                                                   comp_idle;
   logic                                                   comp_err;
   logic                      [                       1:0] comp_err_resp;
-  logic                                                   sin_req;
-  rdg_stolt_pkg::phase_t                                  sin_phase;
-  logic                                                   sin_valid;
-  rdg_stolt_pkg::trig_t                                   sin_cos;
-  rdg_stolt_pkg::trig_t                                   sin_sin;
   logic                                                   rcp_req;
   logic                      [ rdg_stolt_pkg::MANT_W-1:0] rcp_mant;
   logic                                                   rcp_valid;
@@ -172,11 +167,6 @@ module tb_seq;
       .i_comp_idle    (comp_idle),
       .i_comp_err     (comp_err),
       .i_comp_err_resp(comp_err_resp),
-      .o_sin_valid    (sin_req),
-      .o_sin_phase    (sin_phase),
-      .i_sin_valid    (sin_valid),
-      .i_sin_cos      (sin_cos),
-      .i_sin_sin      (sin_sin),
       .o_rcp_valid    (rcp_req),
       .o_rcp_mant     (rcp_mant),
       .i_rcp_valid    (rcp_valid),
@@ -497,25 +487,19 @@ module tb_seq;
   end
 
   // ===========================================================================
-  // Shared sine, cosine and reciprocal models
+  // Shared reciprocal model
   // ===========================================================================
   // The constants are not checked here, so fixed plausible results are enough.
-  logic [5:0] sin_pipe;
   logic [8:0] rcp_pipe;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sin_pipe <= '0;
       rcp_pipe <= '0;
     end else begin
-      sin_pipe <= {sin_pipe[4:0], sin_req};
       rcp_pipe <= {rcp_pipe[7:0], rcp_req};
     end
   end
 
-  assign sin_valid = sin_pipe[5];
-  assign sin_cos   = 20'sd250000;
-  assign sin_sin   = 20'sd60000;
   assign rcp_valid = rcp_pipe[8];
   assign rcp_recip = 26'h1800000;
 

@@ -36,11 +36,6 @@ module tb_steer #(
   logic       [    POS_W-1:0] out_pos;
   logic                       out_last;
   logic       [    SAT_W-1:0] sat_inc;
-  logic                       share_valid;
-  phase_t                     share_phase;
-  logic                       share_out_valid;
-  trig_t                      share_cos;
-  trig_t                      share_sin;
 
   rdg_steer #(
       .NUM_LANES(NUM_LANES)
@@ -66,12 +61,7 @@ module tb_steer #(
       .o_line       (out_line),
       .o_pos        (out_pos),
       .o_last       (out_last),
-      .o_sat_inc    (sat_inc),
-      .i_share_valid(share_valid),
-      .i_share_phase(share_phase),
-      .o_share_valid(share_out_valid),
-      .o_share_cos  (share_cos),
-      .o_share_sin  (share_sin)
+      .o_sat_inc    (sat_inc)
   );
 
   initial clk = 1'b0;
@@ -87,7 +77,7 @@ module tb_steer #(
   int    out_stall;
   int    expected_sat;
   int    seen_sat;
-  int    zeroed;
+  int    half_strips;
   string test_case;
   cplx_t element[][];
 
@@ -107,13 +97,20 @@ module tb_steer #(
   // ---------------------------------------------------------------------------
   // Model
   // ---------------------------------------------------------------------------
+  // Phases are computed directly from the constants, not incrementally
   function automatic longint unsigned model_phase(input int line, input int pos);
     longint unsigned start_phase;
     longint unsigned inc;
     longint unsigned phase;
     if (pass == PASS_AXIAL) begin
-      start_phase = (longint'(jc.p1_start0) + longint'(line) * longint'(jc.p1_start_step));
-      inc = (longint'(jc.p1_inc0) + longint'(line) * longint'(jc.p1_inc_step));
+      phase = longint'(pos) * longint'(jc.p1_inc);
+    end else if (pass == PASS_LATERAL) begin
+      start_phase = longint'(jc.p2_start0) + longint'(line) * longint'(jc.p2_start_step);
+      inc = longint'(jc.p2_inc0) + longint'(line) * longint'(jc.p2_inc_step);
+      if (line >= 16 * half_strips) begin
+        start_phase += longint'(jc.p2_start_jump);
+        inc += longint'(jc.p2_inc_jump);
+      end
       phase = start_phase + longint'(pos) * inc;
     end else begin
       inc   = longint'(line) * longint'(jc.p4_slope);
@@ -126,14 +123,13 @@ module tb_steer #(
   function automatic cplx_t model_out(input int line, input int pos, inout int sat_count);
     int cos_v;
     int sin_v;
-    cplx_t zero;
-    zero = '{0, 0};
-    if (pass == PASS_AXIAL && (pos < $signed(jc.row_lo) || pos > $signed(jc.row_hi))) begin
-      zeroed++;
-      return zero;
+    if (pass == PASS_AXIAL && line < NUM_CH) begin
+      cos_v = 1 << 18;
+      sin_v = 0;
+    end else begin
+      sincos(model_phase(line, pos), cos_v, sin_v);
     end
-    sincos(model_phase(line, pos), cos_v, sin_v);
-    return rotate(element[line][pos], cos_v, sin_v, (pass == PASS_INV_LAT) ? 1 : 0, sat_count);
+    return rotate(element[line][pos], cos_v, sin_v, (pass == PASS_LATERAL) ? 0 : 1, sat_count);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -145,15 +141,15 @@ module tb_steer #(
       element[x] = new[positions];
       for (int k = 0; k < positions; k++) begin
         if (tone == 1) begin
-          // Full-scale corners of a 15-bit line (pass 1) or a 16-bit row (pass 4)
+          // Full-scale corners of a 15-bit line (pass 2) or 16-bit samples
           int top;
-          top = (pass == PASS_AXIAL) ? 16383 : 32767;
+          top = (pass == PASS_LATERAL) ? 16383 : 32767;
           element[x][k].re = ((x + k) % 2 == 0) ? top : -top - 1;
           element[x][k].im = ((x * 3 + k) % 4 < 2) ? top : -top - 1;
         end else begin
           element[x][k].re = $signed($urandom_range(65535)) - 32768;
           element[x][k].im = $signed($urandom_range(65535)) - 32768;
-          if (pass == PASS_AXIAL && tone == 0) begin
+          if (pass == PASS_LATERAL && tone == 0) begin
             element[x][k].re = element[x][k].re / 2;
             element[x][k].im = element[x][k].im / 2;
           end
@@ -232,12 +228,23 @@ module tb_steer #(
   task automatic run_pass(input pass_e which, input int tone);
     int done_seen;
     pass = which;
-    lines = (which == PASS_AXIAL) ? NUM_CH : n_points;
-    positions = (which == PASS_AXIAL) ? n_points : LAT_SIZE;
+    case (which)
+      PASS_AXIAL: begin
+        lines = 2 * NUM_CH;
+        positions = n_points;
+      end
+      PASS_LATERAL: begin
+        lines = 32 * half_strips;
+        positions = LAT_SIZE;
+      end
+      default: begin
+        lines = n_points;
+        positions = LAT_SIZE;
+      end
+    endcase
     fill(tone);
     expected_sat = 0;
     seen_sat = 0;
-    zeroed = 0;
     @(posedge clk);
     start <= 1'b1;
     @(posedge clk);
@@ -265,28 +272,8 @@ module tb_steer #(
       errors++;
       $error("full-scale tone saturated %0d components", seen_sat);
     end
-    $display("pass %s: %0d zeroed, %0d saturations, cycle %0d", which.name(), zeroed, seen_sat,
+    $display("pass %s: %0d lines, %0d saturations, cycle %0d", which.name(), lines, seen_sat,
              cycles);
-  endtask
-
-  task automatic check_share();
-    for (int i = 0; i < 32; i++) begin
-      longint unsigned phase;
-      int cos_v;
-      int sin_v;
-      phase = (i < 8) ? (longint'(i) << 29) : rand_phase();
-      share_valid <= 1'b1;
-      share_phase <= PHASE_W'(phase);
-      @(posedge clk);
-      share_valid <= 1'b0;
-      while (!share_out_valid) @(posedge clk);
-      sincos(phase, cos_v, sin_v);
-      if ($signed(share_cos) != cos_v || $signed(share_sin) != sin_v) begin
-        errors++;
-        $error("sincos of %0h: got %0d %0d, expected %0d %0d", phase, $signed(share_cos),
-               $signed(share_sin), cos_v, sin_v);
-      end
-    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -301,8 +288,6 @@ module tb_steer #(
     flush = 1'b0;
     in_valid = 1'b0;
     out_ready = 1'b0;
-    share_valid = 1'b0;
-    share_phase = '0;
     in_data = '0;
     in_strip = '0;
     in_line = '0;
@@ -314,15 +299,21 @@ module tb_steer #(
     if (!$value$plusargs("out_stall=%d", out_stall)) out_stall = 20;
     n_points = 1 << log2_n;
 
-    // Random phase constants exercise the full mod 2^40 arithmetic
+    // Random phase constants exercise the full mod 2^32 arithmetic. The band
+    // window takes a random number of strips of each half-grid.
+    if (!$value$plusargs("half_strips=%d", half_strips)) begin
+      half_strips = $urandom_range(n_points / 16, 1);
+    end
     jc = '0;
-    jc.p1_start0 = PHASE_W'(rand_phase());
-    jc.p1_start_step = PHASE_W'(rand_phase());
-    jc.p1_inc0 = PHASE_W'(rand_phase());
-    jc.p1_inc_step = PHASE_W'(rand_phase());
+    jc.p1_inc = -(PHASE_W'(1) << (31 - log2_n));
+    jc.p2_start0 = PHASE_W'(rand_phase());
+    jc.p2_start_step = PHASE_W'(rand_phase());
+    jc.p2_start_jump = PHASE_W'(rand_phase());
+    jc.p2_inc0 = PHASE_W'(rand_phase());
+    jc.p2_inc_step = PHASE_W'(rand_phase());
+    jc.p2_inc_jump = PHASE_W'(rand_phase());
+    jc.p2_half_strips = HALF_STRIPS_W'(half_strips);
     jc.p4_slope = PHASE_W'(rand_phase());
-    jc.row_lo = ROW_W'(n_points / 8);
-    jc.row_hi = ROW_W'(n_points - n_points / 4);
     jc.log2_n = LOG2N_W'(log2_n);
 
     repeat (4) @(posedge clk);
@@ -334,38 +325,36 @@ module tb_steer #(
       $error("input accepted before the pass started");
     end
     in_valid <= 1'b0;
-    check_share();
 
     case (test_case)
       "ramp": begin
         run_pass(PASS_AXIAL, 0);
+        run_pass(PASS_LATERAL, 0);
         run_pass(PASS_INV_LAT, 0);
       end
       "tone": begin
         // Steering phases of 20 degrees on a 0.3 mm, 20 MHz array
-        jc.p1_inc_step =
+        jc.p2_inc_step =
             PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * (2.0 ** 32) / n_points));
-        jc.p1_start_step =
-            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.5 * (2.0 ** 32)));
-        jc.p1_start0 = '0;
-        jc.p1_inc0 = PHASE_W'(longint'(0.5 * (2.0 ** 32)));
-        jc.row_lo = '0;
-        jc.row_hi = ROW_W'(n_points - 1);
+        jc.p2_start_step = PHASE_W'(longint'(0.5 * (2.0 ** 32)));
+        jc.p2_start0 = '0;
+        jc.p2_inc0 = PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.3 * (2.0 ** 32)));
         run_pass(PASS_AXIAL, 1);
+        run_pass(PASS_LATERAL, 1);
         run_pass(PASS_INV_LAT, 1);
       end
       "saturate": begin
-        // Lines filled to 16 bits in pass 1 must saturate and be counted
-        run_pass(PASS_AXIAL, 2);
+        // Pass-2 lines filled to 16 bits instead of 15 must saturate and be counted
+        run_pass(PASS_LATERAL, 2);
         if (expected_sat == 0) begin
           errors++;
           $error("no saturation was exercised");
         end
       end
       "flush": begin
-        pass = PASS_AXIAL;
-        lines = NUM_CH;
-        positions = n_points;
+        pass = PASS_LATERAL;
+        lines = 32 * half_strips;
+        positions = LAT_SIZE;
         fill(0);
         start <= 1'b1;
         @(posedge clk);

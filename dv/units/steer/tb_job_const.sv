@@ -25,13 +25,9 @@ module tb_job_const;
   logic [15:0] demod;
   logic signed [LEN_W-1:0] band_lo;
   logic signed [LEN_W-1:0] band_hi;
+  logic signed [15:0] time_offset;
   logic [15:0] pitch;
   logic [15:0] rate;
-  logic sin_req;
-  phase_t sin_phase;
-  logic sin_valid;
-  trig_t sin_cos;
-  trig_t sin_sin;
   logic rcp_req;
   logic [MANT_W-1:0] rcp_mant;
   logic rcp_valid;
@@ -48,55 +44,19 @@ module tb_job_const;
       .i_demod      (demod),
       .i_band_lo    (band_lo),
       .i_band_hi    (band_hi),
+      .i_time_offset(time_offset),
       .i_pitch      (pitch),
       .i_rate       (rate),
       .o_busy       (busy),
       .o_done       (done),
       .o_const      (result),
-      .o_sin_valid  (sin_req),
-      .o_sin_phase  (sin_phase),
-      .i_sin_valid  (sin_valid),
-      .i_sin_cos    (sin_cos),
-      .i_sin_sin    (sin_sin),
       .o_rcp_valid  (rcp_req),
       .o_rcp_mant   (rcp_mant),
       .i_rcp_valid  (rcp_valid),
       .i_rcp_recip  (rcp_recip)
   );
 
-  // Idle steering and Stolt units lend their generators
-  rdg_steer #(
-      .NUM_LANES(NUM_LANES)
-  ) u_steer (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_start      (1'b0),
-      .i_pass       (PASS_AXIAL),
-      .i_const      ('0),
-      .i_flush      (1'b0),
-      .o_done       (),
-      .i_valid      (1'b0),
-      .o_ready      (),
-      .i_data       ('0),
-      .i_strip      ('0),
-      .i_line       ('0),
-      .i_pos        ('0),
-      .i_last       (1'b0),
-      .o_valid      (),
-      .i_ready      (1'b1),
-      .o_data       (),
-      .o_strip      (),
-      .o_line       (),
-      .o_pos        (),
-      .o_last       (),
-      .o_sat_inc    (),
-      .i_share_valid(sin_req),
-      .i_share_phase(sin_phase),
-      .o_share_valid(sin_valid),
-      .o_share_cos  (sin_cos),
-      .o_share_sin  (sin_sin)
-  );
-
+  // The idle Stolt unit lends its reciprocal
   rdg_stolt #(
       .NUM_LANES(NUM_LANES)
   ) u_stolt (
@@ -156,25 +116,34 @@ module tb_job_const;
     return longint'(value >>> shift);
   endfunction
 
+  int model_sn;
+
   function automatic job_const_t model();
     job_const_t k;
     int cs, sn, n, ec, eu, ev, eg, er, xr;
-    longint pr, yc, rho, d, d0, gd, u, yu, v, yv, g, yg, yr, t1, t2, t3;
+    longint pr, yc, rho, d, d0, gd, fb, bm, u, yu, v, yv, g, yg, yr, t1, t2, t3;
     n = 6;
     while ((1 << n) < rec_len) n++;
     sincos(longint'(angle) << 16 & MASK32, cs, sn);
+    model_sn = sn;
     pr = longint'(pitch) * longint'(rate);
     rcp(longint'(speed), yc, ec);
     rho = shr(wide_t'(pr) * yc, 9 + ec);
     d = shr(wide_t'(rho) * sn, 16);
     xr = (angle < 0) ? 63 : 0;
-    d0 = (longint'(rec_len) <<< 33) - xr * d;
+    d0 = (longint'(rec_len) <<< 33) + (longint'(time_offset) <<< 28) - xr * d;
     gd = 2 * longint'(demod) - 16384;
+    fb = (longint'(demod) <<< n) + (longint'(band_lo) <<< 13);
+    bm = longint'(band_lo) - longint'(band_hi);
     k = '0;
-    k.p1_inc_step = PHASE_W'(d >>> (n + 2));
-    k.p1_inc0 = PHASE_W'(d0 >>> (n + 2));
-    k.p1_start_step = PHASE_W'(shr(wide_t'(gd) * d, 17));
-    k.p1_start0 = PHASE_W'(shr(wide_t'(gd) * d0, 17));
+    k.p1_inc = PHASE_W'((64'd1 << 32) - (64'd1 << (31 - n)));
+    k.p2_inc_step = PHASE_W'(d >>> (n + 2));
+    k.p2_start_step = PHASE_W'(d0 >>> (n + 2));
+    k.p2_inc0 = PHASE_W'(shr(wide_t'(fb) * d, n + 16));
+    k.p2_start0 = PHASE_W'(shr(wide_t'(fb) * d0, n + 16));
+    k.p2_inc_jump = PHASE_W'(shr(wide_t'(bm) * d, n + 3));
+    k.p2_start_jump = PHASE_W'(shr(wide_t'(bm) * d0, n + 3));
+    k.p2_half_strips = HALF_STRIPS_W'((band_hi - band_lo + 1) / 32);
     u = (1 << 18) + cs + shr(wide_t'(sn) * sn, 18);
     rcp(u, yu, eu);
     v = (1 << 18) + cs;
@@ -210,8 +179,30 @@ module tb_job_const;
     return ((got - want) < 0 ? (want - got) : (got - want)) / scale;
   endfunction
 
+  // Distance of two phases in turns, in [-1/2, 1/2)
+  function automatic real turn_diff(input real a, input real b);
+    real x;
+    x = a - b;
+    return x - $floor(x + 0.5);
+  endfunction
+
+  // Pass-2 phase of line c at channel x from the constants, as the NCO forms it
+  function automatic real ramp_phase(input job_const_t k, input int c, input int x);
+    longint unsigned start_phase;
+    longint unsigned inc;
+    start_phase = longint'(k.p2_start0) + longint'(c) * longint'(k.p2_start_step);
+    inc = longint'(k.p2_inc0) + longint'(c) * longint'(k.p2_inc_step);
+    if (c >= 16 * int'(k.p2_half_strips)) begin
+      start_phase += longint'(k.p2_start_jump);
+      inc += longint'(k.p2_inc_jump);
+    end
+    return real'((start_phase + longint'(x) * inc) & MASK32) / (2.0 ** 32);
+  endfunction
+
   task automatic check_float(input job_const_t k);
-    real theta, cs, sn, rho, n_pts, a_f, b_f, s_f, d_f, slope_got, step_got;
+    real theta, cs, sn, rho, n_pts, a_f, b_f, s_f, slope_got;
+    int b_bins;
+    int lines[4];
     n_pts = real'(1 << k.log2_n);
     theta = real'(angle) / 65536.0 * 2.0 * PI;
     cs = $cos(theta);
@@ -220,22 +211,48 @@ module tb_job_const;
     a_f = 4.0 * (2.0 - cs) / ((1.0 + cs) ** 2);
     b_f = ((n_pts / (128.0 * rho)) ** 2) / (1.0 + cs + sn * sn);
     s_f = sn / (256.0 * rho * (2.0 - cs));
-    d_f = rho * sn / n_pts;
     slope_got = real'($signed(k.p4_slope)) / (2.0 ** 32);
-    step_got = real'($signed(k.p1_inc_step)) / (2.0 ** 32);
     if (rel_err(
             real'(k.a) / (2.0 ** 24), a_f
         ) > 1e-5 || rel_err(
             real'(k.b_factor) / (2.0 ** 24), b_f
         ) > 1e-5 || abs_err(
             slope_got, s_f, 1.0 / (256.0 * rho * (2.0 - cs))
-        ) > 2e-5 || abs_err(
-            step_got, d_f, rho / n_pts
         ) > 2e-5) begin
       errors++;
-      $error("angle %0d: float check a %f/%f b %f/%f slope %g/%g step %g/%g", angle,
-             real'(k.a) / (2.0 ** 24), a_f, real'(k.b_factor) / (2.0 ** 24), b_f, slope_got, s_f,
-             step_got, d_f);
+      $error("angle %0d: float check a %f/%f b %f/%f slope %g/%g", angle, real'(k.a) / (2.0 ** 24),
+             a_f, real'(k.b_factor) / (2.0 ** 24), b_f, slope_got, s_f);
+    end
+
+    // The pass-2 ramp against the phase of the steering delay, the centring and
+    // the time offset at the absolute frequency of each line's bin. With the
+    // generator's own sine only the truncation of the constants remains, with
+    // the true sine the generator's error adds about 2e-3 turn at most.
+    b_bins = int'(band_hi) - int'(band_lo) + 1;
+    lines = '{0, b_bins / 2 - 1, b_bins / 2, b_bins - 1};
+    foreach (lines[i]) begin
+      int  c;
+      int  j;
+      real f2;
+      c  = lines[i];
+      j  = (c < b_bins / 2) ? int'(band_lo) + 2 * c : int'(band_lo) + 2 * (c - b_bins / 2) + 1;
+      f2 = n_pts * real'(demod) / 8192.0 + real'(j);
+      for (int x = 0; x < 64; x += 21) begin
+        real got, exact_sine, true_sine;
+        real xrel;
+        xrel = real'(x) - ((angle < 0) ? 63.0 : 0.0);
+        got = ramp_phase(k, c, x);
+        exact_sine = f2 * (real'(rec_len) / 2.0 + real'(time_offset) / 64.0 +
+                           xrel * rho * real'(model_sn) / (2.0 ** 18)) / (2.0 * n_pts);
+        true_sine = f2 * (real'(rec_len) / 2.0 + real'(time_offset) / 64.0 + xrel * rho * sn) /
+            (2.0 * n_pts);
+        if (abs_err(turn_diff(got, exact_sine), 0.0, 1.0) > 2e-4 ||
+            abs_err(turn_diff(got, true_sine), 0.0, 1.0) > 2e-3) begin
+          errors++;
+          $error("angle %0d line %0d channel %0d: ramp %f, float %f (true sine %f)", angle, c, x,
+                 got, exact_sine - $floor(exact_sine), true_sine - $floor(true_sine));
+        end
+      end
     end
   endtask
 
@@ -255,6 +272,9 @@ module tb_job_const;
     @(posedge clk);
     for (int job = 0; job < JOBS; job++) begin
       int  t0;
+      int  n_pts;
+      int  lo_k;
+      int  hi_k;
       real rho;
       case (job)
         0: begin
@@ -287,8 +307,19 @@ module tb_job_const;
       endcase
       rec_len = LEN_W'(16 * $urandom_range(64, 4));
       demod   = 16'($urandom_range(32767, 1));
-      band_lo = -LEN_W'($urandom_range(32));
-      band_hi = LEN_W'($urandom_range(31));
+      n_pts   = 64;
+      while (n_pts < rec_len) n_pts *= 2;
+      // Band window of the 2N grid in whole multiples of 32 bins
+      lo_k    = $urandom_range(2 * n_pts / 32 - 1);
+      hi_k    = $urandom_range(2 * n_pts / 32 - 1, lo_k);
+      band_lo = LEN_W'(32 * lo_k - n_pts);
+      band_hi = LEN_W'(32 * hi_k + 31 - n_pts);
+      case (job)
+        0: time_offset = 248;
+        1: time_offset = 16'sh7FFF;
+        2: time_offset = -16'sh8000;
+        default: time_offset = 16'($signed($urandom_range(4096)) - 2048);
+      endcase
       start <= 1'b1;
       @(posedge clk);
       start <= 1'b0;

@@ -1,8 +1,6 @@
 -f rtl/common/common.f
 -f rtl/macros/macros.f
 -f rtl/stolt/stolt.f
-rtl/steer/rdg_nco.sv
-rtl/steer/rdg_steer.sv
 rtl/seq/rdg_job_const.sv
 dv/units/stolt/rdg_stolt_model_pkg.sv
-dv/units/stolt/tb_job_const.sv
+dv/units/steer/tb_job_const.sv

@@ -20,7 +20,7 @@ module rdg_nco
     input  phase_t                 i_inc_jump,
     input  logic                   i_beat,
     input  logic                   i_first,
-    input  logic                   i_cross,
+    input  logic                   i_cross_next,
     input  logic                   i_before_jump,
     output phase_t [NUM_LANES-1:0] o_phase
 );
@@ -60,6 +60,9 @@ module rdg_nco
   split_t                        start_cross_r;
   split_t                        inc_cross_r;
   split_t                        first_cross_r;
+  phase_t                        start_add_r;
+  phase_t                        inc_add_r;
+  phase_t                        first_add_r;
   phase_t                        start_step_r;
   phase_t                        inc_step_r;
   phase_t                        lane_start_r [NUM_LANES];
@@ -154,6 +157,17 @@ module rdg_nco
     end
   end
 
+  // The step of the lane bases is chosen as the beat enters the input
+  // register, so the adders of the lane bases see a register. The beat that
+  // crosses into the second half-grid adds the jumps as well.
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      start_add_r <= i_cross_next ? joined(start_cross_r) : start_step_r;
+      inc_add_r   <= i_cross_next ? joined(inc_cross_r) : inc_step_r;
+      first_add_r <= i_cross_next ? joined(first_cross_r) : joined(first_step_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
       if (setup_r[NCO_SETUP_CYCLES-1]) begin
@@ -161,15 +175,10 @@ module rdg_nco
         lane_inc_r[l]   <= joined(inc_sum_r[l]);
         lane_first_r[l] <= joined(first_sum_r[l]);
         lane_jump_r[l]  <= joined(jump_sum_r[l]);
-      end else if (step && i_first && i_cross) begin
-        lane_start_r[l] <= lane_start_r[l] + joined(start_cross_r);
-        lane_inc_r[l]   <= lane_inc_r[l] + joined(inc_cross_r);
-        lane_first_r[l] <= lane_first_r[l] + joined(first_cross_r);
-        lane_jump_r[l]  <= lane_jump_r[l] + joined(jump_step_r);
       end else if (step && i_first) begin
-        lane_start_r[l] <= lane_start_r[l] + start_step_r;
-        lane_inc_r[l]   <= lane_inc_r[l] + inc_step_r;
-        lane_first_r[l] <= lane_first_r[l] + joined(first_step_r);
+        lane_start_r[l] <= lane_start_r[l] + start_add_r;
+        lane_inc_r[l]   <= lane_inc_r[l] + inc_add_r;
+        lane_first_r[l] <= lane_first_r[l] + first_add_r;
         lane_jump_r[l]  <= lane_jump_r[l] + joined(jump_step_r);
       end
     end

@@ -133,10 +133,11 @@ module rdg_steer
   logic                    in_last_r;
   logic                    in_first_r;
   logic                    in_before_jump_r;
-  logic                    in_cross_r;
   logic                    in_unit_r;
+  logic                    cross_next;
 
   assign cross_strip = STRIP_W'(i_const.p2_half_strips - 1'b1);
+  assign cross_next  = steer_r && (i_strip == cross_strip) && (i_line == LINE_W'(LAST_SLOT_LINE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -155,7 +156,6 @@ module rdg_steer
       in_last_r <= i_last;
       in_first_r <= (i_pos == '0);
       in_before_jump_r <= lateral_r && (i_pos == POS_W'(LAT_SIZE / 2 - 1));
-      in_cross_r <= steer_r && (i_strip == cross_strip) && (i_line == LINE_W'(LAST_SLOT_LINE));
       in_unit_r <= axial_r && (i_strip < STRIP_W'(AXIAL_STRIPS / 2));
     end
   end
@@ -210,7 +210,7 @@ module rdg_steer
       .i_inc_jump   (nco_inc_jump),
       .i_beat       (in_beat_r),
       .i_first      (in_first_r),
-      .i_cross      (in_cross_r),
+      .i_cross_next (cross_next),
       .i_before_jump(in_before_jump_r),
       .o_phase      (nco_phase)
   );

@@ -3,9 +3,10 @@
 # gen_sincos_rom.py : quarter-wave sine table generator
 # =============================================================================
 """Writes rtl/steer/rdg_sincos_rom.sv, the midpoint sine table of the sine and
-cosine generator: T[i] = round(2^20 sin(2 pi (i + 1/2) / 1024)) for
-i = 0..255, as unsigned 20-bit values. With --check it evaluates the
-generator's arithmetic over every value of P[31:6] and prints its error."""
+cosine generator: T[i] = round(2^20 K sin(2 pi (i + 1/2) / 1024)) for
+i = 0..255, as unsigned 20-bit values, with K = 1 - (pi / 1024)^2 / 4. With
+--check it evaluates the generator's arithmetic over every value of P[31:6]
+and prints its error."""
 
 import math
 import pathlib
@@ -15,10 +16,13 @@ ENTRIES = 256
 SCALE = 1 << 20
 WIDTH = 20
 INDEX_W = 8
+# Halves the largest error of the first-order expansion across a segment
+GAIN = 1 - (math.pi / 1024) ** 2 / 4
+BOUND = 1.27
 
 
 def table():
-    return [int(math.floor(SCALE * math.sin(2 * math.pi * (i + 0.5) / 1024) + 0.5))
+    return [int(math.floor(SCALE * GAIN * math.sin(2 * math.pi * (i + 0.5) / 1024) + 0.5))
             for i in range(ENTRIES)]
 
 
@@ -42,14 +46,12 @@ def check():
             top += quadrant << 24
             index = (top >> 16) & (ENTRIES - 1)
             resid = (top & 0xFFFF) - (1 << 15)
-            coarse = resid >> 6
             up = values[index]
             down = values[ENTRIES - 1 - index]
             cos0, sin0 = [(down, up), (-up, down), (-down, -up), (up, -down)][quadrant]
             angle = rnd(resid * 25736, 14)
-            half_sq = rnd(coarse * coarse * 316, 20)
-            sin_v = rnd(sin0 * (1 << 24) + angle * cos0 - half_sq * sin0, 26)
-            cos_v = rnd(cos0 * (1 << 24) - angle * sin0 - half_sq * cos0, 26)
+            sin_v = rnd(sin0 * (1 << 24) + angle * cos0, 26)
+            cos_v = rnd(cos0 * (1 << 24) - angle * sin0, 26)
             phase = 2 * np.pi * top / 2.0 ** 26
             error = np.maximum(np.abs(sin_v - 2.0 ** 18 * np.sin(phase)),
                                np.abs(cos_v - 2.0 ** 18 * np.cos(phase)))
@@ -62,7 +64,7 @@ def check():
     print(f"largest error per segment: {segment.min():.4f} to {segment.max():.4f} LSB")
     print(f"dropped bits P[5:0] add at most {dropped:.4f} LSB")
     print(f"bound for every phase: {worst + dropped:.4f} LSB")
-    return 0 if worst + dropped < 0.66 else 1
+    return 0 if worst + dropped < BOUND else 1
 
 
 def main():

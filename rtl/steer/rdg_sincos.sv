@@ -1,5 +1,5 @@
 // =============================================================================
-// rdg_sincos.sv : midpoint table sine and cosine, second order
+// rdg_sincos.sv : midpoint table sine and cosine with slope correction
 // =============================================================================
 
 module rdg_sincos
@@ -19,16 +19,12 @@ module rdg_sincos
   localparam int TABLE_W = 20;
   localparam int MID_W = TABLE_W + 1;
   localparam int RESID_W = 16;
-  localparam int COARSE_W = RESID_W - 6;
   localparam int ANGLE_W = 17;
   localparam int ANGLE_PROD_W = RESID_W + 15;
-  localparam int SQUARE_W = 2 * COARSE_W;
-  localparam int HALF_SQ_W = 7;
   localparam int SUM_W = 46;
   localparam int BASE_SHIFT = 24;
   localparam int OUT_SHIFT = 26;
   localparam int TWO_PI_Q12 = 25736;
-  localparam int PI_SQ_Q5 = 316;
 
   // ---------------------------------------------------------------------------
   // Segment, residual and table
@@ -64,78 +60,56 @@ module rdg_sincos
   end
 
   // ---------------------------------------------------------------------------
-  // Midpoint pair, residual angle and half square
+  // Midpoint pair and residual angle
   // ---------------------------------------------------------------------------
   logic signed [       MID_W-1:0] up;
   logic signed [       MID_W-1:0] down;
-  logic signed [      COARSE_W:0] coarse;
   logic signed [       MID_W-1:0] cos0_r;
   logic signed [       MID_W-1:0] sin0_r;
-  logic signed [       MID_W-1:0] neg_cos0_r;
   logic signed [       MID_W-1:0] neg_sin0_r;
   logic signed [ANGLE_PROD_W-1:0] angle_prod_r;
-  logic signed [      SQUARE_W:0] square_hi_r;
-  logic signed [      SQUARE_W:0] square_lo_r;
 
-  assign up     = $signed({1'b0, up_r});
-  assign down   = $signed({1'b0, down_r});
-  assign coarse = (COARSE_W + 1)'(resid_r >>> 6);
+  assign up   = $signed({1'b0, up_r});
+  assign down = $signed({1'b0, down_r});
 
-  // The square of the coarse residual is split at bit 5 over two stages
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       unique case (quadrant_r)
         2'd0: begin
           cos0_r     <= down;
           sin0_r     <= up;
-          neg_cos0_r <= -down;
           neg_sin0_r <= -up;
         end
         2'd1: begin
           cos0_r     <= -up;
           sin0_r     <= down;
-          neg_cos0_r <= up;
           neg_sin0_r <= -down;
         end
         2'd2: begin
           cos0_r     <= -down;
           sin0_r     <= -up;
-          neg_cos0_r <= down;
           neg_sin0_r <= up;
         end
         default: begin
           cos0_r     <= up;
           sin0_r     <= -down;
-          neg_cos0_r <= -up;
           neg_sin0_r <= down;
         end
       endcase
       angle_prod_r <= resid_r * $signed(ANGLE_PROD_W'(TWO_PI_Q12));
-      square_hi_r  <= coarse * $signed(coarse[COARSE_W:5]);
-      square_lo_r  <= coarse * $signed({1'b0, coarse[4:0]});
     end
   end
 
   logic signed [ANGLE_W-1:0] angle_r;
-  logic        [ SQUARE_W:0] square;
-  logic        [HALF_SQ_W-1:0] half_sq_r;
   logic signed [  MID_W-1:0] cos0_d_r;
   logic signed [  MID_W-1:0] sin0_d_r;
-  logic signed [  MID_W-1:0] neg_cos0_d_r;
   logic signed [  MID_W-1:0] neg_sin0_d_r;
-  logic        [   SQUARE_W+9:0] half_sq_full;
-
-  assign square       = (SQUARE_W + 1)'((square_hi_r <<< 5) + square_lo_r);
-  assign half_sq_full = (SQUARE_W + 10)'(square) * (SQUARE_W + 10)'(PI_SQ_Q5) +
-                        (SQUARE_W + 10)'(1 << 19);
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       angle_r      <= ANGLE_W'((angle_prod_r + ANGLE_PROD_W'(1 << 13)) >>> 14);
-      half_sq_r    <= HALF_SQ_W'(half_sq_full >> 20);
       cos0_d_r     <= cos0_r;
       sin0_d_r     <= sin0_r;
-      neg_cos0_d_r <= neg_cos0_r;
       neg_sin0_d_r <= neg_sin0_r;
     end
   end
@@ -143,13 +117,10 @@ module rdg_sincos
   // ---------------------------------------------------------------------------
   // Correction
   // ---------------------------------------------------------------------------
-  // Each output is its midpoint value plus two products and the rounding
-  // constant, all in one multiply-add.
-  logic signed [  SUM_W-1:0] sin_sum;
-  logic signed [  SUM_W-1:0] cos_sum;
-  logic signed [ANGLE_W-1:0] half_sq;
-
-  assign half_sq = $signed({{(ANGLE_W - HALF_SQ_W) {1'b0}}, half_sq_r});
+  // Each output is its midpoint value plus the slope product and the rounding
+  // constant in one multiply-add
+  logic signed [SUM_W-1:0] sin_sum;
+  logic signed [SUM_W-1:0] cos_sum;
 
   rdg_mac #(
       .A_W     (ANGLE_W),
@@ -157,14 +128,14 @@ module rdg_sincos
       .OUT_W   (SUM_W),
       .SLICE   (11),
       .CHUNK   (23),
-      .PRODUCTS(2)
+      .PRODUCTS(1)
   ) u_sin_corr (
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (angle_r),
       .i_b  (cos0_d_r),
-      .i_a1 (half_sq),
-      .i_b1 (neg_sin0_d_r),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ((SUM_W'(sin0_d_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
       .o_sum(sin_sum)
   );
@@ -175,14 +146,14 @@ module rdg_sincos
       .OUT_W   (SUM_W),
       .SLICE   (11),
       .CHUNK   (23),
-      .PRODUCTS(2)
+      .PRODUCTS(1)
   ) u_cos_corr (
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (angle_r),
       .i_b  (neg_sin0_d_r),
-      .i_a1 (half_sq),
-      .i_b1 (neg_cos0_d_r),
+      .i_a1 ('0),
+      .i_b1 ('0),
       .i_c  ((SUM_W'(cos0_d_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
       .o_sum(cos_sum)
   );

@@ -64,7 +64,10 @@ package rdg_stolt_model_pkg;
   // Sine and cosine
   // ---------------------------------------------------------------------------
   function automatic int table_value(input int index);
-    return int'($floor(1048576.0 * $sin(2.0 * 3.14159265358979323846 * (index + 0.5) / 1024.0) + 0.5));
+    real pi;
+    pi = 3.14159265358979323846;
+    return int'($floor(1048576.0 * (1.0 - (pi / 1024.0) ** 2 / 4.0) *
+                       $sin(2.0 * pi * (index + 0.5) / 1024.0) + 0.5));
   endfunction
 
   function automatic void sincos(input longint unsigned phase, output int cos_out,
@@ -72,17 +75,14 @@ package rdg_stolt_model_pkg;
     int quadrant;
     int index;
     int resid;
-    int coarse;
     longint up;
     longint down;
     longint cos0;
     longint sin0;
     longint angle;
-    longint half_sq;
     quadrant = int'((phase >> 30) & 3);
     index    = int'((phase >> 22) & 255);
     resid    = int'((phase >> 6) & 16'hFFFF) - 32768;
-    coarse   = resid >>> 6;
     up       = table_value(index);
     down     = table_value(255 - index);
     case (quadrant)
@@ -104,11 +104,8 @@ package rdg_stolt_model_pkg;
       end
     endcase
     angle   = rnd(wide_t'(resid) * 25736, 14);
-    half_sq = rnd(wide_t'(coarse) * coarse * 316, 20);
-    sin_out = int'(rnd((wide_t'(sin0) <<< 24) + wide_t'(angle) * cos0 - wide_t'(half_sq) * sin0,
-                       26));
-    cos_out = int'(rnd((wide_t'(cos0) <<< 24) - wide_t'(angle) * sin0 - wide_t'(half_sq) * cos0,
-                       26));
+    sin_out = int'(rnd((wide_t'(sin0) <<< 24) + wide_t'(angle) * cos0, 26));
+    cos_out = int'(rnd((wide_t'(cos0) <<< 24) - wide_t'(angle) * sin0, 26));
   endfunction
 
   function automatic cplx_t rotate(input cplx_t x, input int cos_in, input int sin_in,

@@ -134,11 +134,11 @@ module rdg_job_const
   wide_t                     v_term;
   wide_t                     g_term;
 
-  assign gd     = $signed({i_demod, 1'b0}) - 17'sd16384;
-  assign fb     = (MUL_B_W'($signed({1'b0, i_demod})) <<< log2_n) + (MUL_B_W'(i_band_lo) <<< 13);
-  assign bm     = MUL_B_W'(i_band_lo) - MUL_B_W'(i_band_hi);
+  assign gd = $signed({i_demod, 1'b0}) - 17'sd16384;
+  assign fb = (MUL_B_W'($signed({1'b0, i_demod})) <<< log2_n) + (MUL_B_W'(i_band_lo) <<< 13);
+  assign bm = MUL_B_W'(i_band_lo) - MUL_B_W'(i_band_hi);
   assign band_width = (LEN_W + 1)'(i_band_hi) - (LEN_W + 1)'(i_band_lo) + (LEN_W + 1)'(1);
-  assign xref   = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
+  assign xref = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
   assign v_term = (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r);
   assign g_term = (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
 
@@ -382,12 +382,12 @@ module rdg_job_const
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      state_r     <= ST_IDLE;
-      step_r      <= STEP_PR;
-      mul_cnt_r   <= '0;
-      o_done      <= 1'b0;
+      state_r   <= ST_IDLE;
+      step_r    <= STEP_PR;
+      mul_cnt_r <= '0;
+      o_done    <= 1'b0;
     end else begin
-      o_done      <= 1'b0;
+      o_done <= 1'b0;
       unique case (state_r)
         ST_IDLE: begin
           if (i_start) begin
@@ -439,8 +439,8 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // The angle is static for the job, so the free-running generator holds its
   // result once its latency has passed.
-  trig_t  angle_cos;
-  trig_t  angle_sin;
+  trig_t angle_cos;
+  trig_t angle_sin;
 
   rdg_sincos u_sincos (
       .i_clk  (i_clk),
@@ -468,7 +468,7 @@ module rdg_job_const
   logic [D0_HIGH_W-1:0] d0_high_r;
   logic                 d0_pend_r;
 
-  assign d0_minuend    = d0_base_r;
+  assign d0_minuend = d0_base_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SINCOS) begin
@@ -552,11 +552,11 @@ module rdg_job_const
       o_const.p2_start_step  <= PHASE_W'(d0_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
       o_const.p1_inc         <= -(PHASE_W'(1) << (6'(PHASE_W - 1) - 6'(log2_n)));
       o_const.p2_half_strips <= band_width[LEN_W:5];
-      o_const.f_base      <= FBASE_W'((wide_t'(gd) <<< log2_n) >>> 7);
-      o_const.row_lo      <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n - 1'b1));
-      o_const.row_hi      <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n - 1'b1));
-      o_const.rstep       <= RSTEP_W'(i_rec_len) << (LOG2N_W'(LOG2_N_MAX) - log2_n);
-      o_const.log2_n      <= log2_n;
+      o_const.f_base         <= FBASE_W'((wide_t'(gd) <<< log2_n) >>> 7);
+      o_const.row_lo         <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n - 1'b1));
+      o_const.row_hi         <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n - 1'b1));
+      o_const.rstep          <= RSTEP_W'(i_rec_len) << (LOG2N_W'(LOG2_N_MAX) - log2_n);
+      o_const.log2_n         <= log2_n;
     end
   end
 

@@ -88,10 +88,10 @@ module rdg_seq
     input  logic      [1:0] i_comp_err_resp,
 
     // Shared reciprocal for the per-job constants
-    output logic                                               o_rcp_valid,
-    output logic                  [ rdg_stolt_pkg::MANT_W-1:0] o_rcp_mant,
-    input  logic                                               i_rcp_valid,
-    input  logic                  [rdg_stolt_pkg::RECIP_W-1:0] i_rcp_recip
+    output logic                              o_rcp_valid,
+    output logic [ rdg_stolt_pkg::MANT_W-1:0] o_rcp_mant,
+    input  logic                              i_rcp_valid,
+    input  logic [rdg_stolt_pkg::RECIP_W-1:0] i_rcp_recip
 );
 
   localparam int DRAIN_SETTLE = 3;

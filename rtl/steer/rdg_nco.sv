@@ -46,12 +46,12 @@ module rdg_nco
   phase_t                        inc0_r;
   phase_t                        start_unit_r;
   phase_t                        inc_unit_r;
-  split_t                        start_ofs_r  [NUM_LANES];
-  split_t                        inc_ofs_r    [NUM_LANES];
-  split_t                        start_sum_r  [NUM_LANES];
-  split_t                        inc_sum_r    [NUM_LANES];
-  split_t                        first_sum_r  [NUM_LANES];
-  split_t                        jump_sum_r   [NUM_LANES];
+  split_t                        start_ofs_r   [NUM_LANES];
+  split_t                        inc_ofs_r     [NUM_LANES];
+  split_t                        start_sum_r   [NUM_LANES];
+  split_t                        inc_sum_r     [NUM_LANES];
+  split_t                        first_sum_r   [NUM_LANES];
+  split_t                        jump_sum_r    [NUM_LANES];
   split_t                        first_step_r;
   split_t                        jump_step_r;
   phase_t                        start_jump_r;
@@ -65,10 +65,10 @@ module rdg_nco
   phase_t                        first_add_r;
   phase_t                        start_step_r;
   phase_t                        inc_step_r;
-  phase_t                        lane_start_r [NUM_LANES];
-  phase_t                        lane_inc_r   [NUM_LANES];
-  phase_t                        lane_first_r [NUM_LANES];
-  phase_t                        lane_jump_r  [NUM_LANES];
+  phase_t                        lane_start_r  [NUM_LANES];
+  phase_t                        lane_inc_r    [NUM_LANES];
+  phase_t                        lane_first_r  [NUM_LANES];
+  phase_t                        lane_jump_r   [NUM_LANES];
   logic   [NCO_SETUP_CYCLES-1:0] setup_r;
   logic                          step;
 
@@ -130,15 +130,13 @@ module rdg_nco
 
   always_ff @(posedge i_clk) begin
     start_step_r <= start_unit_r << LANE_W;
-    inc_step_r   <= inc_unit_r << LANE_W;
+    inc_step_r <= inc_unit_r << LANE_W;
     first_step_r <= split_add(start_step_r, inc_step_r, first_step_r.low[HALF]);
-    jump_step_r  <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
-    jump_both_r  <= split_add(start_jump_r, inc_jump_r, jump_both_r.low[HALF]);
+    jump_step_r <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
+    jump_both_r <= split_add(start_jump_r, inc_jump_r, jump_both_r.low[HALF]);
     start_cross_r <= split_add(start_step_r, start_jump_r, start_cross_r.low[HALF]);
-    inc_cross_r  <= split_add(inc_step_r, inc_jump_r, inc_cross_r.low[HALF]);
-    first_cross_r <= split_add(
-        joined(first_step_r), joined(jump_both_r), first_cross_r.low[HALF]
-    );
+    inc_cross_r <= split_add(inc_step_r, inc_jump_r, inc_cross_r.low[HALF]);
+    first_cross_r <= split_add(joined(first_step_r), joined(jump_both_r), first_cross_r.low[HALF]);
     for (int l = 0; l < NUM_LANES; l++) begin
       start_ofs_r[l] <= split_add(
           start_unit_r << 1, (l % 2 == 1) ? start_unit_r : '0, start_ofs_r[l].low[HALF]

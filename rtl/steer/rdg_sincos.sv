@@ -29,13 +29,13 @@ module rdg_sincos
   // ---------------------------------------------------------------------------
   // Segment, residual and table
   // ---------------------------------------------------------------------------
-  logic        [  INDEX_W-1:0] index;
-  logic        [  TABLE_W-1:0] value_up;
-  logic        [  TABLE_W-1:0] value_down;
-  logic        [          1:0] quadrant_r;
-  logic        [  TABLE_W-1:0] up_r;
-  logic        [  TABLE_W-1:0] down_r;
-  logic signed [  RESID_W-1:0] resid_r;
+  logic        [INDEX_W-1:0] index;
+  logic        [TABLE_W-1:0] value_up;
+  logic        [TABLE_W-1:0] value_down;
+  logic        [        1:0] quadrant_r;
+  logic        [TABLE_W-1:0] up_r;
+  logic        [TABLE_W-1:0] down_r;
+  logic signed [RESID_W-1:0] resid_r;
 
   assign index = i_phase[29:22];
 

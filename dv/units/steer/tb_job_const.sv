@@ -202,7 +202,7 @@ module tb_job_const;
   task automatic check_float(input job_const_t k);
     real theta, cs, sn, rho, n_pts, a_f, b_f, s_f, slope_got;
     int b_bins;
-    int lines[4];
+    int lines  [4];
     n_pts = real'(1 << k.log2_n);
     theta = real'(angle) / 65536.0 * 2.0 * PI;
     cs = $cos(theta);
@@ -229,7 +229,7 @@ module tb_job_const;
     // generator's own sine only the truncation of the constants remains, with
     // the true sine the generator's error adds about 2e-3 turn at most.
     b_bins = int'(band_hi) - int'(band_lo) + 1;
-    lines = '{0, b_bins / 2 - 1, b_bins / 2, b_bins - 1};
+    lines  = '{0, b_bins / 2 - 1, b_bins / 2, b_bins - 1};
     foreach (lines[i]) begin
       int  c;
       int  j;
@@ -246,8 +246,11 @@ module tb_job_const;
                            xrel * rho * real'(model_sn) / (2.0 ** 18)) / (2.0 * n_pts);
         true_sine = f2 * (real'(rec_len) / 2.0 + real'(time_offset) / 64.0 + xrel * rho * sn) /
             (2.0 * n_pts);
-        if (abs_err(turn_diff(got, exact_sine), 0.0, 1.0) > 2e-4 ||
-            abs_err(turn_diff(got, true_sine), 0.0, 1.0) > 2e-3) begin
+        if (abs_err(
+                turn_diff(got, exact_sine), 0.0, 1.0
+            ) > 2e-4 || abs_err(
+                turn_diff(got, true_sine), 0.0, 1.0
+            ) > 2e-3) begin
           errors++;
           $error("angle %0d line %0d channel %0d: ramp %f, float %f (true sine %f)", angle, c, x,
                  got, exact_sine - $floor(exact_sine), true_sine - $floor(true_sine));

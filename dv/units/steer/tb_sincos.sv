@@ -29,8 +29,8 @@ module tb_sincos;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  int  errors;
-  int  checked;
+  int errors;
+  int checked;
   real worst;
   real segment_worst[SEGMENTS];
   longint unsigned sampled[$];
@@ -53,8 +53,8 @@ module tb_sincos;
     if ($signed(cos_out) != cos_v || $signed(sin_out) != sin_v) begin
       errors++;
       if (errors < 20) begin
-        $error("phase %08h: got %0d %0d, expected %0d %0d", p, $signed(cos_out),
-               $signed(sin_out), cos_v, sin_v);
+        $error("phase %08h: got %0d %0d, expected %0d %0d", p, $signed(cos_out), $signed(sin_out),
+               cos_v, sin_v);
       end
     end
     angle   = TWO_PI * real'(p) / (2.0 ** 32);

@@ -40,28 +40,28 @@ module tb_steer #(
   rdg_steer #(
       .NUM_LANES(NUM_LANES)
   ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_start      (start),
-      .i_pass       (pass),
-      .i_const      (jc),
-      .i_flush      (flush),
-      .o_done       (done),
-      .i_valid      (in_valid),
-      .o_ready      (in_ready),
-      .i_data       (in_data),
-      .i_strip      (in_strip),
-      .i_line       (in_line),
-      .i_pos        (in_pos),
-      .i_last       (in_last),
-      .o_valid      (out_valid),
-      .i_ready      (out_ready),
-      .o_data       (out_data),
-      .o_strip      (out_strip),
-      .o_line       (out_line),
-      .o_pos        (out_pos),
-      .o_last       (out_last),
-      .o_sat_inc    (sat_inc)
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_start  (start),
+      .i_pass   (pass),
+      .i_const  (jc),
+      .i_flush  (flush),
+      .o_done   (done),
+      .i_valid  (in_valid),
+      .o_ready  (in_ready),
+      .i_data   (in_data),
+      .i_strip  (in_strip),
+      .i_line   (in_line),
+      .i_pos    (in_pos),
+      .i_last   (in_last),
+      .o_valid  (out_valid),
+      .i_ready  (out_ready),
+      .o_data   (out_data),
+      .o_strip  (out_strip),
+      .o_line   (out_line),
+      .o_pos    (out_pos),
+      .o_last   (out_last),
+      .o_sat_inc(sat_inc)
   );
 
   initial clk = 1'b0;
@@ -338,7 +338,8 @@ module tb_steer #(
             PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * (2.0 ** 32) / n_points));
         jc.p2_start_step = PHASE_W'(longint'(0.5 * (2.0 ** 32)));
         jc.p2_start0 = '0;
-        jc.p2_inc0 = PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.3 * (2.0 ** 32)));
+        jc.p2_inc0 =
+            PHASE_W'(longint'(0.974 * $sin(20.0 * 3.14159265 / 180.0) * 0.3 * (2.0 ** 32)));
         run_pass(PASS_AXIAL, 1);
         run_pass(PASS_LATERAL, 1);
         run_pass(PASS_INV_LAT, 1);

@@ -66,8 +66,9 @@ package rdg_stolt_model_pkg;
   function automatic int table_value(input int index);
     real pi;
     pi = 3.14159265358979323846;
-    return int'($floor(1048576.0 * (1.0 - (pi / 1024.0) ** 2 / 4.0) *
-                       $sin(2.0 * pi * (index + 0.5) / 1024.0) + 0.5));
+    return int'($floor(
+        1048576.0 * (1.0 - (pi / 1024.0) ** 2 / 4.0) * $sin(2.0 * pi * (index + 0.5) / 1024.0) + 0.5
+    ));
   endfunction
 
   function automatic void sincos(input longint unsigned phase, output int cos_out,

@@ -54,13 +54,6 @@ module rdg_engine
     output logic    [    POS_W-1:0] o_row_pos,
     output logic                    o_row_last,
 
-    // Shared sine and cosine of the steering unit
-    input  logic                  i_sin_valid,
-    input  rdg_stolt_pkg::phase_t i_sin_phase,
-    output logic                  o_sin_valid,
-    output rdg_stolt_pkg::trig_t  o_sin_cos,
-    output rdg_stolt_pkg::trig_t  o_sin_sin,
-
     // Shared reciprocal of the Stolt interpolator
     input  logic               i_rcp_valid,
     input  logic [ MANT_W-1:0] i_rcp_mant,
@@ -372,33 +365,28 @@ module rdg_engine
   rdg_steer #(
       .NUM_LANES(NUM_LANES)
   ) u_steer (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (start_late_r && !is_p3_r),
-      .i_pass       (i_cfg.pass),
-      .i_const      (i_const),
-      .i_flush      (i_flush),
-      .o_done       (steer_done),
-      .i_valid      (sr_in_valid),
-      .o_ready      (sr_in_ready),
-      .i_data       (sr_in_data),
-      .i_strip      (sr_in_tag.strip),
-      .i_line       (sr_in_tag.line),
-      .i_pos        (sr_in_tag.pos),
-      .i_last       (sr_in_tag.last),
-      .o_valid      (sr_valid),
-      .i_ready      (sr_ready),
-      .o_data       (sr_data),
-      .o_strip      (sr_tag.strip),
-      .o_line       (sr_tag.line),
-      .o_pos        (sr_tag.pos),
-      .o_last       (sr_tag.last),
-      .o_sat_inc    (steer_sat),
-      .i_share_valid(i_sin_valid),
-      .i_share_phase(i_sin_phase),
-      .o_share_valid(o_sin_valid),
-      .o_share_cos  (o_sin_cos),
-      .o_share_sin  (o_sin_sin)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_start  (start_late_r && !is_p3_r),
+      .i_pass   (i_cfg.pass),
+      .i_const  (i_const),
+      .i_flush  (i_flush),
+      .o_done   (steer_done),
+      .i_valid  (sr_in_valid),
+      .o_ready  (sr_in_ready),
+      .i_data   (sr_in_data),
+      .i_strip  (sr_in_tag.strip),
+      .i_line   (sr_in_tag.line),
+      .i_pos    (sr_in_tag.pos),
+      .i_last   (sr_in_tag.last),
+      .o_valid  (sr_valid),
+      .i_ready  (sr_ready),
+      .o_data   (sr_data),
+      .o_strip  (sr_tag.strip),
+      .o_line   (sr_tag.line),
+      .o_pos    (sr_tag.pos),
+      .o_last   (sr_tag.last),
+      .o_sat_inc(steer_sat)
   );
 
   // ===========================================================================

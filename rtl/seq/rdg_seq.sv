@@ -88,16 +88,11 @@ module rdg_seq
     input  logic            i_comp_err,
     input  logic      [1:0] i_comp_err_resp,
 
-    // Shared sine, cosine and reciprocal for the per-job constants
-    output logic                                               o_sin_valid,
-    output rdg_stolt_pkg::phase_t                              o_sin_phase,
-    input  logic                                               i_sin_valid,
-    input  rdg_stolt_pkg::trig_t                               i_sin_cos,
-    input  rdg_stolt_pkg::trig_t                               i_sin_sin,
-    output logic                                               o_rcp_valid,
-    output logic                  [ rdg_stolt_pkg::MANT_W-1:0] o_rcp_mant,
-    input  logic                                               i_rcp_valid,
-    input  logic                  [rdg_stolt_pkg::RECIP_W-1:0] i_rcp_recip
+    // Shared reciprocal for the per-job constants
+    output logic                              o_rcp_valid,
+    output logic [ rdg_stolt_pkg::MANT_W-1:0] o_rcp_mant,
+    input  logic                              i_rcp_valid,
+    input  logic [rdg_stolt_pkg::RECIP_W-1:0] i_rcp_recip
 );
 
   localparam int DRAIN_SETTLE = 3;
@@ -301,16 +296,12 @@ module rdg_seq
       .i_demod      (job_desc_r.demod),
       .i_band_lo    (job_desc_r.band_lo),
       .i_band_hi    (job_desc_r.band_hi),
+      .i_time_offset(job_desc_r.time_offset),
       .i_pitch      (job_geom_r.pitch),
       .i_rate       (job_geom_r.adc_rate),
       .o_busy       (const_busy),
       .o_done       (const_done),
       .o_const      (o_const),
-      .o_sin_valid  (o_sin_valid),
-      .o_sin_phase  (o_sin_phase),
-      .i_sin_valid  (i_sin_valid),
-      .i_sin_cos    (i_sin_cos),
-      .i_sin_sin    (i_sin_sin),
       .o_rcp_valid  (o_rcp_valid),
       .o_rcp_mant   (o_rcp_mant),
       .i_rcp_valid  (i_rcp_valid),

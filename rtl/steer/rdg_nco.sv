@@ -16,8 +16,11 @@ module rdg_nco
     input  phase_t                 i_start_step,
     input  phase_t                 i_inc0,
     input  phase_t                 i_inc_step,
+    input  phase_t                 i_start_jump,
+    input  phase_t                 i_inc_jump,
     input  logic                   i_beat,
     input  logic                   i_first,
+    input  logic                   i_cross_next,
     input  logic                   i_before_jump,
     output phase_t [NUM_LANES-1:0] o_phase
 );
@@ -43,20 +46,29 @@ module rdg_nco
   phase_t                        inc0_r;
   phase_t                        start_unit_r;
   phase_t                        inc_unit_r;
-  split_t                        start_ofs_r  [NUM_LANES];
-  split_t                        inc_ofs_r    [NUM_LANES];
-  split_t                        start_sum_r  [NUM_LANES];
-  split_t                        inc_sum_r    [NUM_LANES];
-  split_t                        first_sum_r  [NUM_LANES];
-  split_t                        jump_sum_r   [NUM_LANES];
+  split_t                        start_ofs_r   [NUM_LANES];
+  split_t                        inc_ofs_r     [NUM_LANES];
+  split_t                        start_sum_r   [NUM_LANES];
+  split_t                        inc_sum_r     [NUM_LANES];
+  split_t                        first_sum_r   [NUM_LANES];
+  split_t                        jump_sum_r    [NUM_LANES];
   split_t                        first_step_r;
   split_t                        jump_step_r;
+  phase_t                        start_jump_r;
+  phase_t                        inc_jump_r;
+  split_t                        jump_both_r;
+  split_t                        start_cross_r;
+  split_t                        inc_cross_r;
+  split_t                        first_cross_r;
+  phase_t                        start_add_r;
+  phase_t                        inc_add_r;
+  phase_t                        first_add_r;
   phase_t                        start_step_r;
   phase_t                        inc_step_r;
-  phase_t                        lane_start_r [NUM_LANES];
-  phase_t                        lane_inc_r   [NUM_LANES];
-  phase_t                        lane_first_r [NUM_LANES];
-  phase_t                        lane_jump_r  [NUM_LANES];
+  phase_t                        lane_start_r  [NUM_LANES];
+  phase_t                        lane_inc_r    [NUM_LANES];
+  phase_t                        lane_first_r  [NUM_LANES];
+  phase_t                        lane_jump_r   [NUM_LANES];
   logic   [NCO_SETUP_CYCLES-1:0] setup_r;
   logic                          step;
 
@@ -94,6 +106,8 @@ module rdg_nco
       inc0_r       <= i_inc0;
       start_unit_r <= i_start_step;
       inc_unit_r   <= i_inc_step;
+      start_jump_r <= i_start_jump;
+      inc_jump_r   <= i_inc_jump;
     end
   end
 
@@ -116,9 +130,13 @@ module rdg_nco
 
   always_ff @(posedge i_clk) begin
     start_step_r <= start_unit_r << LANE_W;
-    inc_step_r   <= inc_unit_r << LANE_W;
+    inc_step_r <= inc_unit_r << LANE_W;
     first_step_r <= split_add(start_step_r, inc_step_r, first_step_r.low[HALF]);
-    jump_step_r  <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
+    jump_step_r <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
+    jump_both_r <= split_add(start_jump_r, inc_jump_r, jump_both_r.low[HALF]);
+    start_cross_r <= split_add(start_step_r, start_jump_r, start_cross_r.low[HALF]);
+    inc_cross_r <= split_add(inc_step_r, inc_jump_r, inc_cross_r.low[HALF]);
+    first_cross_r <= split_add(joined(first_step_r), joined(jump_both_r), first_cross_r.low[HALF]);
     for (int l = 0; l < NUM_LANES; l++) begin
       start_ofs_r[l] <= split_add(
           start_unit_r << 1, (l % 2 == 1) ? start_unit_r : '0, start_ofs_r[l].low[HALF]
@@ -137,6 +155,17 @@ module rdg_nco
     end
   end
 
+  // The step of the lane bases is chosen as the beat enters the input
+  // register, so the adders of the lane bases see a register. The beat that
+  // crosses into the second half-grid adds the jumps as well.
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      start_add_r <= i_cross_next ? joined(start_cross_r) : start_step_r;
+      inc_add_r   <= i_cross_next ? joined(inc_cross_r) : inc_step_r;
+      first_add_r <= i_cross_next ? joined(first_cross_r) : joined(first_step_r);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
       if (setup_r[NCO_SETUP_CYCLES-1]) begin
@@ -145,9 +174,9 @@ module rdg_nco
         lane_first_r[l] <= joined(first_sum_r[l]);
         lane_jump_r[l]  <= joined(jump_sum_r[l]);
       end else if (step && i_first) begin
-        lane_start_r[l] <= lane_start_r[l] + start_step_r;
-        lane_inc_r[l]   <= lane_inc_r[l] + inc_step_r;
-        lane_first_r[l] <= lane_first_r[l] + joined(first_step_r);
+        lane_start_r[l] <= lane_start_r[l] + start_add_r;
+        lane_inc_r[l]   <= lane_inc_r[l] + inc_add_r;
+        lane_first_r[l] <= lane_first_r[l] + first_add_r;
         lane_jump_r[l]  <= lane_jump_r[l] + joined(jump_step_r);
       end
     end

@@ -401,10 +401,13 @@ output has left and the last input beat has been written.
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
 load never overtakes a read. The unit computes one output per lane per cycle.
-An output position is offered at the output 95 cycles after it is issued when
+An output position is offered at the output 85 cycles after it is issued when
 nothing stalls. A shared reciprocal request returns its result 27 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
-so the strips overlap.
+so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
+grid (``B = 2048``) takes 33,388 cycles with linear interpolation and 33,740
+with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
+``stolt_sinc_full_size`` of ``make test``).
 
 7.6 Ports
 ---------

@@ -9,59 +9,61 @@ module rdg_stolt
     parameter  int NUM_LANES      = 4,
     parameter  int FFT_MAX_LOG2   = 10,
     parameter  int ITER_PER_STAGE = 1,
+    parameter  bit SINC_EN        = 1'b1,
     localparam int SAT_W          = $clog2(2 * NUM_LANES + 1)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // Pass control
-    input  logic                       i_start,
+    input  logic                            i_start,
     // The steering fields of the shared constants are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_const_t                 i_const,
+    input  job_const_t                      i_const,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       i_flush,
-    output logic                       o_done,
-    // Element stream in
-    input  logic                       i_valid,
-    output logic                       o_ready,
-    input  cplx16_t    [NUM_LANES-1:0] i_data,
-    input  logic       [  STRIP_W-1:0] i_strip,
-    input  logic       [   LINE_W-1:0] i_line,
-    input  logic       [    POS_W-1:0] i_pos,
-    input  logic                       i_last,
+    input  logic                            i_sinc,
+    input  logic                            i_flush,
+    output logic                            o_done,
+    // Element stream in, an even and an odd row per lane
+    input  logic                            i_valid,
+    output logic                            o_ready,
+    input  cplx16_t    [NUM_LANES-1:0][1:0] i_data,
+    input  logic       [     STRIP_W-1:0]   i_strip,
+    input  logic       [      LINE_W-1:0]   i_line,
+    input  logic       [       POS_W-1:0]   i_pos,
+    input  logic                            i_last,
     // Element stream out
-    output logic                       o_valid,
-    input  logic                       i_ready,
-    output cplx16_t    [NUM_LANES-1:0] o_data,
-    output logic       [  STRIP_W-1:0] o_strip,
-    output logic       [   LINE_W-1:0] o_line,
-    output logic       [    POS_W-1:0] o_pos,
-    output logic                       o_last,
-    output logic       [    SAT_W-1:0] o_sat_inc,
+    output logic                            o_valid,
+    input  logic                            i_ready,
+    output cplx16_t    [   NUM_LANES-1:0]   o_data,
+    output logic       [     STRIP_W-1:0]   o_strip,
+    output logic       [      LINE_W-1:0]   o_line,
+    output logic       [       POS_W-1:0]   o_pos,
+    output logic                            o_last,
+    output logic       [       SAT_W-1:0]   o_sat_inc,
     // Shared reciprocal
-    input  logic                       i_share_valid,
-    input  logic       [   MANT_W-1:0] i_share_mant,
-    output logic                       o_share_valid,
-    output logic       [  RECIP_W-1:0] o_share_recip
+    input  logic                            i_share_valid,
+    input  logic       [      MANT_W-1:0]   i_share_mant,
+    output logic                            o_share_valid,
+    output logic       [     RECIP_W-1:0]   o_share_recip
 );
 
   localparam int LINE_SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int LINE_SLOT_W = $clog2(LINE_SLOTS);
   localparam int STRIPS = LAT_SIZE / LINES_IN_FLIGHT;
   localparam int STRIP_CNT_W = $clog2(STRIPS + 1);
-  localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
-  localparam int ST_R = 15;
-  localparam int ST_RD = ST_R + SQRT_STAGES + 1;
-  localparam int ST_OUT = ST_RD + RECIP_STAGES + 15;
+  localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
+  localparam int ST_OUT = stolt_out_stage(ITER_PER_STAGE);
   localparam int Q_W = RADICAND_W - 1;
   localparam int SQ_W = 40;
   localparam int AQ_W = SQ_W + A_W;
+  localparam int BAND_W = FFT_MAX_LOG2 + 2;
   localparam int META_W = 3 + POS_W + LINE_SLOT_W + 2;
   localparam int FIFO_DEPTH = 4;
   localparam int COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int ELEM_W = NUM_LANES * 2 * SAMPLE_W;
   localparam int FIFO_W = ELEM_W + META_W + SAT_W;
+  localparam int FLOOR_MARGIN = 2;
   localparam logic [STRIP_CNT_W-1:0] END_STRIP = STRIP_CNT_W'(STRIPS);
 
   // ---------------------------------------------------------------------------
@@ -72,9 +74,16 @@ module rdg_stolt
   /* verilator lint_off UNUSEDSIGNAL */
   job_const_t               const_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                     sinc_r;
   logic       [  POS_W-1:0] last_pos;
-  logic                     en;
+  logic       [ BAND_W-2:0] band_start_r;
+  logic       [ BAND_W-2:0] band_last_r;
+  logic       [  POS_W-1:0] load_last_pos;
+  logic                     en_up;
+  logic                     en_down;
   logic                     wait_load;
+  logic                     reload_wait;
+  logic                     prefetch;
   logic       [COUNT_W-1:0] fifo_count;
   logic                     fifo_empty;
   logic                     fifo_full;
@@ -82,17 +91,28 @@ module rdg_stolt
   logic                     pop_end;
   logic                     out_pass_end;
 
-  assign last_pos = POS_W'((1 << const_r.log2_n) - 1);
-  assign en       = (fifo_count < COUNT_W'(FIFO_DEPTH - 1)) && !wait_load;
-  assign pop      = o_valid && i_ready;
-  assign pop_end  = pop && out_pass_end;
+  // The upstream stages hold for the column load and for the prefetch of a
+  // sinc reload, while the downstream stages drain with bubbles.
+  assign last_pos      = POS_W'((1 << const_r.log2_n) - 1);
+  assign load_last_pos = POS_W'(band_last_r >> 1);
+  assign en_down       = (fifo_count < COUNT_W'(FIFO_DEPTH - 1));
+  assign en_up         = en_down && !wait_load && !reload_wait;
+  assign prefetch      = en_down && !wait_load && reload_wait;
+  assign pop           = o_valid && i_ready;
+  assign pop_end       = pop && out_pass_end;
 
   // The constants are held for the pass, so that no arithmetic path starts at
-  // a port.
+  // a port. The band rows are taken modulo 2^11, where they are exact.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       const_r <= i_const;
+      sinc_r  <= i_sinc && SINC_EN;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    band_start_r <= (BAND_W - 1)'(const_r.row_lo) + (BAND_W - 1)'(1 << (const_r.log2_n - 1));
+    band_last_r  <= (BAND_W - 1)'(const_r.row_hi - const_r.row_lo);
   end
 
   // The pass ends when its last output beat has left and every input beat has
@@ -131,14 +151,16 @@ module rdg_stolt
   logic [LINE_SLOT_W-1:0] ld_slot_r;
   logic [STRIP_CNT_W-1:0] rd_strip_r;
   logic [      POS_W-1:0] rd_pos_r;
+  logic [        POS_W:0] ld_floor;
   logic                   load_free;
   logic                   beat;
 
-  // A strip whose reads have all been issued is free to load. The read side
-  // passes the load whenever a strip has no valid bin, so the load may trail it
-  // by several strips.
+  // A position of the next strip is free once every later read of the current
+  // strip lies above it. A strip whose reads have all been issued is free.
+  assign ld_floor = (POS_W + 1)'(ld_pos_r) + (POS_W + 1)'(band_start_r >> 1)
+      + (POS_W + 1)'(FLOOR_MARGIN);
   assign load_free = (ld_strip_r <= rd_strip_r)
-      || ((ld_strip_r == rd_strip_r + STRIP_CNT_W'(1)) && (ld_pos_r < rd_pos_r));
+      || ((ld_strip_r == rd_strip_r + STRIP_CNT_W'(1)) && (ld_floor < (POS_W + 1)'(rd_pos_r)));
   assign load_end = (ld_strip_r == END_STRIP);
   assign o_ready = active_r && !load_end && load_free;
   assign beat = i_valid && o_ready;
@@ -151,7 +173,7 @@ module rdg_stolt
     end else if (beat) begin
       ld_slot_r <= ld_slot_r + LINE_SLOT_W'(1);
       if (ld_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1)) begin
-        if (ld_pos_r == last_pos) begin
+        if (ld_pos_r == load_last_pos) begin
           ld_pos_r   <= '0;
           ld_strip_r <= ld_strip_r + STRIP_CNT_W'(1);
         end else begin
@@ -171,7 +193,7 @@ module rdg_stolt
   logic                   is_last_strip;
   logic                   is_last_pass;
 
-  assign issue = en && active_r && (is_strip_r != END_STRIP);
+  assign issue = en_up && active_r && (is_strip_r != END_STRIP);
   assign is_last_strip = (is_pos_r == last_pos) && (is_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1));
   assign is_last_pass = is_last_strip && (is_strip_r == STRIP_CNT_W'(STRIPS - 1));
 
@@ -203,7 +225,7 @@ module rdg_stolt
   logic        [ META_W-1:0] meta1_r;
 
   always_ff @(posedge i_clk) begin
-    if (en) begin
+    if (en_up) begin
       fo1_r   <= const_r.f_base + (FBASE_W'(is_pos_r) <<< 8);
       meta1_r <= {is_strip_r[2:0], is_pos_r, is_slot_r, is_last_strip, is_last_pass};
     end
@@ -218,7 +240,7 @@ module rdg_stolt
       .CHUNK(21)
   ) u_fo_sq (
       .i_clk(i_clk),
-      .i_en (en),
+      .i_en (en_up),
       .i_a  (fo1_r),
       .i_b  (fo1_r),
       .i_a1 ('0),
@@ -235,7 +257,7 @@ module rdg_stolt
       .CHUNK(22)
   ) u_a_fo_sq (
       .i_clk(i_clk),
-      .i_en (en),
+      .i_en (en_up),
       .i_a  (fo_sq),
       .i_b  ($signed({1'b0, const_r.a})),
       .i_a1 ('0),
@@ -250,52 +272,69 @@ module rdg_stolt
   // Control pipeline
   // ---------------------------------------------------------------------------
   logic              v1_r;
-  logic              v16;
-  logic [META_W-1:0] meta16;
+  logic              v_pre;
+  logic [META_W-1:0] meta_pre;
+  logic              v_rd_r;
+  logic [META_W-1:0] meta_rd_r;
   logic              v_out;
   logic [META_W-1:0] meta_out;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       v1_r <= 1'b0;
-    end else if (en) begin
+    end else if (en_up) begin
       v1_r <= issue;
     end
   end
 
   rdg_en_delay #(
       .WIDTH(1),
-      .DEPTH(ST_RD - 1),
+      .DEPTH(ST_RD - 2),
       .RESET(1'b1)
-  ) u_v16_delay (
+  ) u_v_pre_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_en   (en),
+      .i_en   (en_up),
       .i_data (v1_r),
-      .o_data (v16)
-  );
-
-  rdg_en_delay #(
-      .WIDTH(1),
-      .DEPTH(ST_OUT - ST_RD),
-      .RESET(1'b1)
-  ) u_vout_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n && !i_flush),
-      .i_en   (en),
-      .i_data (v16),
-      .o_data (v_out)
+      .o_data (v_pre)
   );
 
   rdg_en_delay #(
       .WIDTH(META_W),
-      .DEPTH(ST_RD - 1)
-  ) u_meta16_delay (
+      .DEPTH(ST_RD - 2)
+  ) u_meta_pre_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (en),
+      .i_en   (en_up),
       .i_data (meta1_r),
-      .o_data (meta16)
+      .o_data (meta_pre)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      v_rd_r <= 1'b0;
+    end else if (en_up) begin
+      v_rd_r <= v_pre;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (en_up) begin
+      meta_rd_r <= meta_pre;
+    end
+  end
+
+  // A read stage that holds sends bubbles down
+  rdg_en_delay #(
+      .WIDTH(1),
+      .DEPTH(ST_OUT - ST_RD),
+      .RESET(1'b1)
+  ) u_v_out_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n && !i_flush),
+      .i_en   (en_down),
+      .i_data (v_rd_r && en_up),
+      .o_data (v_out)
   );
 
   rdg_en_delay #(
@@ -304,40 +343,60 @@ module rdg_stolt
   ) u_meta_out_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (en),
-      .i_data (meta16),
+      .i_en   (en_down),
+      .i_data (meta_rd_r),
       .o_data (meta_out)
   );
 
   // ---------------------------------------------------------------------------
   // Read stage
   // ---------------------------------------------------------------------------
-  logic [            2:0] strip16;
-  logic [      POS_W-1:0] pos16;
-  logic [LINE_SLOT_W-1:0] slot16;
-  logic                   last_strip16;
-  // The pass end travels to the output FIFO and is not needed at the read stage
+  logic [      POS_W-1:0] pos_pre;
+  logic [LINE_SLOT_W-1:0] slot_pre;
+  logic [            2:0] strip_rd;
+  logic [      POS_W-1:0] pos_rd;
+  logic [LINE_SLOT_W-1:0] slot_rd;
+  logic                   last_strip_rd;
+  // The pass end travels to the output FIFO and is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   last_pass16;
+  logic [            2:0] strip_pre;
+  logic                   last_strip_pre;
+  logic                   last_pass_pre;
+  logic                   last_pass_rd;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [  NUM_LANES-1:0] lane_valid16;
-  logic [      POS_W-1:0] lane_need16  [NUM_LANES];
+  logic [  NUM_LANES-1:0] lane_valid_rd;
+  logic [  NUM_LANES-1:0] lane_reload_rd;
+  logic [      POS_W-1:0] lane_need_pos[NUM_LANES];
+  logic                   prefetch_done_r;
 
-  assign {strip16, pos16, slot16, last_strip16, last_pass16} = meta16;
+  assign {strip_pre, pos_pre, slot_pre, last_strip_pre, last_pass_pre} = meta_pre;
+  assign {strip_rd, pos_rd, slot_rd, last_strip_rd, last_pass_rd} = meta_rd_r;
 
   always_comb begin
     wait_load = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (v16 && lane_valid16[l]) begin
-        if (ld_strip_r == {1'b0, strip16}) begin
-          if ((ld_pos_r < lane_need16[l])
-              || ((ld_pos_r == lane_need16[l]) && (ld_slot_r <= slot16))) begin
+      if (v_rd_r && lane_valid_rd[l]) begin
+        if (ld_strip_r == {1'b0, strip_rd}) begin
+          if ((ld_pos_r < lane_need_pos[l])
+              || ((ld_pos_r == lane_need_pos[l]) && (ld_slot_r <= slot_rd))) begin
             wait_load = 1'b1;
           end
-        end else if (ld_strip_r < {1'b0, strip16}) begin
+        end else if (ld_strip_r < {1'b0, strip_rd}) begin
           wait_load = 1'b1;
         end
       end
+    end
+  end
+
+  assign reload_wait = v_rd_r && (|lane_reload_rd) && !prefetch_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      prefetch_done_r <= 1'b0;
+    end else if (en_up) begin
+      prefetch_done_r <= 1'b0;
+    end else if (prefetch) begin
+      prefetch_done_r <= 1'b1;
     end
   end
 
@@ -345,12 +404,12 @@ module rdg_stolt
     if (!i_rst_n || i_flush || i_start) begin
       rd_strip_r <= '0;
       rd_pos_r   <= '0;
-    end else if (en && v16) begin
-      if (last_strip16) begin
-        rd_strip_r <= {1'b0, strip16} + STRIP_CNT_W'(1);
+    end else if (en_up && v_rd_r) begin
+      if (last_strip_rd) begin
+        rd_strip_r <= {1'b0, strip_rd} + STRIP_CNT_W'(1);
         rd_pos_r   <= '0;
       end else begin
-        rd_pos_r <= pos16;
+        rd_pos_r <= pos_rd;
       end
     end
   end
@@ -388,34 +447,40 @@ module rdg_stolt
         .NUM_LANES     (NUM_LANES),
         .FFT_MAX_LOG2  (FFT_MAX_LOG2),
         .LANE          (l),
-        .ITER_PER_STAGE(ITER_PER_STAGE)
+        .ITER_PER_STAGE(ITER_PER_STAGE),
+        .SINC_EN       (SINC_EN)
     ) u_lane (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_en         (en),
-        .i_b_factor   (const_r.b_factor),
-        .i_f_base     (const_r.f_base),
-        .i_row_lo     (const_r.row_lo),
-        .i_row_hi     (const_r.row_hi),
-        .i_rstep      (const_r.rstep),
-        .i_strip1     (meta1_r[META_W-1-:3]),
-        .i_slot1      (meta1_r[2+:LINE_SLOT_W]),
-        .i_fo1        (fo1_r),
-        .i_q          (q_shared),
-        .i_v16        (v16),
-        .i_pos16      (pos16),
-        .i_slot16     (slot16),
-        .o_bin_valid16(lane_valid16[l]),
-        .o_need_row16 (lane_need16[l]),
-        .i_wr_en      (beat),
-        .i_wr_row     (ld_pos_r),
-        .i_wr_slot    (ld_slot_r),
-        .i_wr_data    (i_data[l]),
-        .i_share_sel  ((l == 0) && !active_r),
-        .i_share_mant (share_mant_r),
-        .o_recip      (lane_recip[l]),
-        .o_data       (lane_data[l]),
-        .o_sat_count  (lane_sat[l])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_en_up     (en_up),
+        .i_en_down   (en_down),
+        .i_b_factor  (const_r.b_factor),
+        .i_f_base    (const_r.f_base),
+        .i_rstep     (const_r.rstep),
+        .i_band_start(band_start_r),
+        .i_band_last (band_last_r),
+        .i_sinc      (sinc_r),
+        .i_strip1    (meta1_r[META_W-1-:3]),
+        .i_slot1     (meta1_r[2+:LINE_SLOT_W]),
+        .i_fo1       (fo1_r),
+        .i_q         (q_shared),
+        .i_slot_pre  (slot_pre),
+        .i_first_pre (pos_pre == '0),
+        .i_v_rd      (v_rd_r),
+        .i_pos_rd    (pos_rd),
+        .i_prefetch  (prefetch),
+        .o_valid_rd  (lane_valid_rd[l]),
+        .o_reload_rd (lane_reload_rd[l]),
+        .o_need_pos  (lane_need_pos[l]),
+        .i_wr_en     (beat),
+        .i_wr_pos    (ld_pos_r),
+        .i_wr_slot   (ld_slot_r),
+        .i_wr_data   (i_data[l]),
+        .i_share_sel ((l == 0) && !active_r),
+        .i_share_mant(share_mant_r),
+        .o_recip     (lane_recip[l]),
+        .o_data      (lane_data[l]),
+        .o_sat_count (lane_sat[l])
     );
   end
 
@@ -426,7 +491,7 @@ module rdg_stolt
   ) u_share_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (en),
+      .i_en   (en_down),
       .i_data (share_req_r),
       .o_data (o_share_valid)
   );
@@ -456,7 +521,7 @@ module rdg_stolt
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (en && v_out),
+      .i_push (en_down && v_out),
       .i_wdata({push_sat, lane_data, meta_out}),
       .o_full (fifo_full),
       .i_pop  (pop),
@@ -477,12 +542,12 @@ module rdg_stolt
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (en && v_out) |-> !fifo_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (en_down && v_out) |-> !fifo_full);
 
   a_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat |-> ((i_pos == ld_pos_r) && (i_line == LINE_W'(32'(ld_slot_r) * NUM_LANES))
-      && (i_strip == STRIP_W'(ld_strip_r)) && (i_last == ((ld_pos_r == last_pos)
+      && (i_strip == STRIP_W'(ld_strip_r)) && (i_last == ((ld_pos_r == load_last_pos)
       && (ld_slot_r == LINE_SLOT_W'(LINE_SLOTS - 1))))));
 
   a_load_behind_read :
@@ -494,6 +559,10 @@ module rdg_stolt
 
   a_share_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_share_valid |-> !active_r);
+
+  a_prefetch_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      prefetch |=> (prefetch_done_r || en_up || !v_rd_r));
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

@@ -1,5 +1,5 @@
 // =============================================================================
-// rdg_stolt_lane.sv : Stolt mapping, column buffer and interpolation of a lane
+// rdg_stolt_lane.sv : Stolt mapping, interpolation and centring of a lane
 // =============================================================================
 
 module rdg_stolt_lane
@@ -10,19 +10,23 @@ module rdg_stolt_lane
     parameter  int FFT_MAX_LOG2   = 10,
     parameter  int LANE           = 0,
     parameter  int ITER_PER_STAGE = 1,
+    parameter  bit SINC_EN        = 1'b1,
     localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),
-    localparam int Q_W            = RADICAND_W - 1
+    localparam int Q_W            = RADICAND_W - 1,
+    localparam int BAND_W          = FFT_MAX_LOG2 + 2
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    input  logic                          i_en,
+    input  logic                          i_en_up,
+    input  logic                          i_en_down,
     // Constants
     input  logic        [        B_W-1:0] i_b_factor,
     input  logic signed [    FBASE_W-1:0] i_f_base,
-    input  logic signed [      ROW_W-1:0] i_row_lo,
-    input  logic signed [      ROW_W-1:0] i_row_hi,
     input  logic        [    RSTEP_W-1:0] i_rstep,
+    input  logic        [      BAND_W-2:0] i_band_start,
+    input  logic        [      BAND_W-2:0] i_band_last,
+    input  logic                          i_sinc,
     // Issued position, stage 1
     input  logic        [            2:0] i_strip1,
     input  logic        [LINE_SLOT_W-1:0] i_slot1,
@@ -30,49 +34,64 @@ module rdg_stolt_lane
     // Shared term a Fo^2, stage 10
     input  logic        [        Q_W-1:0] i_q,
     // Read stage
-    input  logic                          i_v16,
-    input  logic        [      POS_W-1:0] i_pos16,
-    input  logic        [LINE_SLOT_W-1:0] i_slot16,
-    output logic                          o_bin_valid16,
-    output logic        [      POS_W-1:0] o_need_row16,
+    input  logic        [LINE_SLOT_W-1:0] i_slot_pre,
+    input  logic                          i_first_pre,
+    input  logic                          i_v_rd,
+    // Used by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [      POS_W-1:0] i_pos_rd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          i_prefetch,
+    output logic                          o_valid_rd,
+    output logic                          o_reload_rd,
+    output logic        [      POS_W-1:0] o_need_pos,
     // Column load
     input  logic                          i_wr_en,
-    input  logic        [      POS_W-1:0] i_wr_row,
+    input  logic        [      POS_W-1:0] i_wr_pos,
     input  logic        [LINE_SLOT_W-1:0] i_wr_slot,
-    input  cplx16_t                       i_wr_data,
+    input  cplx16_t     [            1:0] i_wr_data,
     // Shared reciprocal
     input  logic                          i_share_sel,
     input  logic        [     MANT_W-1:0] i_share_mant,
     output logic        [    RECIP_W-1:0] o_recip,
-    // Result, stage 35
+    // Result
     output cplx16_t                       o_data,
     output logic        [            1:0] o_sat_count
 );
 
-  localparam int SQRT_STAGES = (ROOT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
-  localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
+  // Latency of rdg_sincos from phase to sine and cosine
   localparam int SINCOS_LAT = 7;
+  localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
+  localparam int WIN = SINC_EN ? 6 : 2;
+  localparam int PAIRS = WIN / 2;
   localparam int ST_Q = 10;
-  localparam int ST_FS = ST_Q + 5 + SQRT_STAGES;
-  localparam int ST_RD = ST_FS + 1;
-  localparam int ST_T = ST_RD + 6;
+  localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
+  localparam int ST_FS = ST_RD - 2;
+  localparam int ST_TAP = ST_RD + 3;
+  localparam int TAP_LAT = 4;
+  localparam int ST_S = ST_TAP + TAP_LAT + 1;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
-  localparam int ST_W = ST_Y + 5;
-  localparam int ST_U = ST_W + 5;
-  localparam int ST_SC = ST_RD + 3 + SINCOS_LAT;
-  localparam int ST_OUT = ST_U + 5;
-  localparam int HALF_W = FFT_MAX_LOG2 - 1;
-  localparam int ADDR_W = LINE_SLOT_W + HALF_W;
-  localparam int BANK_DEPTH = LINE_SLOTS << HALF_W;
+  localparam int WPROD_LAT = 4;
+  localparam int ST_W = ST_Y + WPROD_LAT + 1;
+  localparam int U_LAT = 5;
+  localparam int ST_U = ST_W + U_LAT;
+  localparam int PPROD_LAT = 3;
+  localparam int ST_SC = ST_RD + PPROD_LAT + 1 + SINCOS_LAT;
+  localparam int ROT_LAT = 5;
+  localparam int ST_OUT = ST_U + ROT_LAT;
   localparam int FO_W = 20;
   localparam int MU_W = 12;
-  localparam int T_W = 30;
+  localparam int WEIGHT_W = 16;
+  localparam int PAIR_W = 32;
+  localparam int S_W = 32;
   localparam int WGT_W = 19;
-  localparam int UPROD_W = T_W + WGT_W;
+  localparam int UPROD_W = S_W + WGT_W + 1;
   localparam int WPROD_W = FO_W + RECIP_W + 2;
-  localparam int WPROD_LAT = 4;
   localparam int PPROD_W = PHASE_W - 9;
-  localparam int J_W = ROOT_W + 1;
+  localparam int J_W = ROOT_W + 3;
+  localparam int R0_W = J_W - MU_W;
+  localparam int SINC_INDEX_W = 6;
+  localparam logic [WEIGHT_W-1:0] UNIT_WEIGHT = WEIGHT_W'(1 << 14);
 
   // ---------------------------------------------------------------------------
   // Column term m^2 B
@@ -89,7 +108,7 @@ module rdg_stolt_lane
   assign kx_sq = 13'(kx1 * kx1);
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
+    if (i_en_up) begin
       kx_sq_r <= kx_sq;
     end
   end
@@ -100,7 +119,7 @@ module rdg_stolt_lane
   ) u_kx_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
+      .i_en   (i_en_up),
       .i_data (kx_sq_r),
       .o_data (kx_sq_q)
   );
@@ -113,7 +132,7 @@ module rdg_stolt_lane
       .CHUNK(17)
   ) u_radicand (
       .i_clk(i_clk),
-      .i_en (i_en),
+      .i_en (i_en_up),
       .i_a  ($signed({1'b0, kx_sq_q})),
       .i_b  ($signed({1'b0, i_b_factor})),
       .i_a1 ('0),
@@ -125,17 +144,17 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Source frequency
   // ---------------------------------------------------------------------------
-  logic [ROOT_W-1:0] fs15;
-  logic signed [FBASE_W-1:0] fo15;
+  logic [ROOT_W-1:0] fs_src;
+  logic signed [FBASE_W-1:0] fo_src;
 
   rdg_sqrt #(
       .IN_W          (RADICAND_W),
       .ITER_PER_STAGE(ITER_PER_STAGE)
   ) u_sqrt (
       .i_clk     (i_clk),
-      .i_en      (i_en),
+      .i_en      (i_en_up),
       .i_radicand(RADICAND_W'(radicand)),
-      .o_root    (fs15)
+      .o_root    (fs_src)
   );
 
   rdg_en_delay #(
@@ -144,227 +163,236 @@ module rdg_stolt_lane
   ) u_fo_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
+      .i_en   (i_en_up),
       .i_data (i_fo1),
-      .o_data (fo15)
+      .o_data (fo_src)
   );
 
   // ---------------------------------------------------------------------------
-  // Source row, validity and normalization
+  // Source position
   // ---------------------------------------------------------------------------
-  logic signed [J_W-1:0] js;
-  logic signed [J_W-13:0] j0;
-  logic [4:0] msb;
-  logic bin_valid;
-  logic has_next;
+  logic signed [      J_W-1:0] js;
+  logic        [          4:0] msb;
+  logic signed [      J_W-1:0] js_m1_r;
+  logic                        prop_m1_r;
+  logic        [          4:0] msb_m1_r;
+  logic        [   MANT_W-1:0] mant_m1_r;
+  logic        [   ROOT_W-1:0] fs_m1_r;
+  logic        [     FO_W-1:0] fo_m1_r;
 
-  assign js = $signed({1'b0, fs15}) - (J_W'(i_f_base) <<< 4);
-  assign j0 = js[J_W-1:12];
-  assign bin_valid = (fo15 > 0) && (j0 >= $signed(
-      (J_W - 12)'(i_row_lo)
-  )) && (j0 <= $signed(
-      (J_W - 12)'(i_row_hi)
-  ));
-  assign has_next = (j0 < $signed((J_W - 12)'(i_row_hi)));
+  assign js = $signed({2'b0, fs_src, 1'b0}) - (J_W'(i_f_base) <<< 5)
+      - J_W'({i_band_start, MU_W'(0)});
 
   always_comb begin
     msb = '0;
     for (int b = 0; b < ROOT_W; b++) begin
-      if (fs15[b]) begin
+      if (fs_src[b]) begin
         msb = 5'(b);
       end
     end
   end
 
-  logic [POS_W-1:0] j0_r;
-  logic [POS_W-1:0] need_row_r;
-  logic [MU_W-1:0] mu_r;
-  logic bin_valid_r;
-  logic has_next_r;
-  logic [4:0] msb_r;
-  logic [MANT_W-1:0] mant_r;
-  logic [ROOT_W-1:0] fs_r;
-  logic [FO_W-1:0] fo_r;
-
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      j0_r        <= POS_W'(j0);
-      need_row_r  <= has_next ? (POS_W'(j0) + POS_W'(1)) : POS_W'(j0);
-      mu_r        <= js[MU_W-1:0];
-      bin_valid_r <= bin_valid;
-      has_next_r  <= has_next;
-      msb_r       <= msb;
-      mant_r      <= MANT_W'(fs15) << (5'(MANT_W - 1) - msb);
-      fs_r        <= fs15;
-      fo_r        <= FO_W'(fo15);
+    if (i_en_up) begin
+      js_m1_r   <= js;
+      prop_m1_r <= (fo_src > 0);
+      msb_m1_r  <= msb;
+      mant_m1_r <= MANT_W'(fs_src) << (5'(MANT_W - 1) - msb);
+      fs_m1_r   <= fs_src;
+      fo_m1_r   <= FO_W'(fo_src);
     end
   end
 
-  assign o_bin_valid16 = bin_valid_r;
-  // The needed row is registered because it feeds the load wait of every lane,
-  // which enables the whole pipeline.
-  assign o_need_row16  = need_row_r;
+  logic signed [R0_W-1:0] r0_pre;
+  logic                   valid_pre;
+  logic        [BAND_W-1:0] top_pre;
 
-  // ---------------------------------------------------------------------------
-  // Column buffer, even and odd rows
-  // ---------------------------------------------------------------------------
-  logic                 rd_en;
-  logic    [ADDR_W-1:0] even_rd_addr;
-  logic    [ADDR_W-1:0] odd_rd_addr;
-  logic    [ADDR_W-1:0] wr_addr;
-  logic    [HALF_W-1:0] even_row;
-  cplx16_t              even_rdata;
-  cplx16_t              odd_rdata;
-  cplx16_t              even_hold_r;
-  cplx16_t              odd_hold_r;
-  logic                 rd_d1_r;
+  assign r0_pre    = R0_W'(js_m1_r >>> MU_W);
+  assign valid_pre = prop_m1_r && (r0_pre >= 0) && (r0_pre <= $signed(R0_W'(i_band_last)));
+  assign top_pre   = BAND_W'(r0_pre) + (i_sinc ? BAND_W'(3) : BAND_W'(1));
 
-  assign rd_en        = i_en && i_v16 && bin_valid_r;
-  assign even_row     = HALF_W'((j0_r + POS_W'(1)) >> 1);
-  assign even_rd_addr = {i_slot16, even_row};
-  assign odd_rd_addr  = {i_slot16, HALF_W'(j0_r >> 1)};
-  assign wr_addr      = {i_wr_slot, HALF_W'(i_wr_row >> 1)};
-
-  rdg_ram_2p #(
-      .WIDTH(2 * SAMPLE_W),
-      .DEPTH(BANK_DEPTH)
-  ) u_even_bank (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_wr_en && !i_wr_row[0]),
-      .i_wr_addr(wr_addr),
-      .i_wdata  (i_wr_data),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(even_rd_addr),
-      .o_rdata  (even_rdata)
-  );
-
-  rdg_ram_2p #(
-      .WIDTH(2 * SAMPLE_W),
-      .DEPTH(BANK_DEPTH)
-  ) u_odd_bank (
-      .i_clk    (i_clk),
-      .i_wr_en  (i_wr_en && i_wr_row[0]),
-      .i_wr_addr(wr_addr),
-      .i_wdata  (i_wr_data),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(odd_rd_addr),
-      .o_rdata  (odd_rdata)
-  );
-
-  // The RAM output is valid one cycle after the read only, so it is held
-  // for a stall that follows the read.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_d1_r <= 1'b0;
-    end else begin
-      rd_d1_r <= rd_en;
-    end
-  end
+  logic [  MU_W-1:0] mu_rd_r;
+  logic [MANT_W-1:0] mant_rd_r;
+  logic [       4:0] msb_rd_r;
+  logic [ROOT_W-1:0] fs_rd_r;
+  logic [  FO_W-1:0] fo_rd_r;
 
   always_ff @(posedge i_clk) begin
-    if (rd_d1_r) begin
-      even_hold_r <= even_rdata;
-      odd_hold_r  <= odd_rdata;
+    if (i_en_up) begin
+      mu_rd_r   <= js_m1_r[MU_W-1:0];
+      mant_rd_r <= mant_m1_r;
+      msb_rd_r  <= msb_m1_r;
+      fs_rd_r   <= fs_m1_r;
+      fo_rd_r   <= fo_m1_r;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Interpolation
+  // Column buffer and window
   // ---------------------------------------------------------------------------
-  logic                     odd17_r;
-  logic                     next17_r;
-  logic                     odd18_r;
-  logic                     next18_r;
-  logic        [  MU_W-1:0] mu17_r;
-  logic        [  MU_W-1:0] mu18_r;
-  logic        [  MU_W-1:0] mu19_r;
-  cplx16_t                  even_word_r;
-  cplx16_t                  odd_word_r;
-  cplx16_t                  x0_word;
-  cplx16_t                  x1_word;
-  cplx16_t                  x0_r;
-  logic signed [SAMPLE_W:0] diff_re_r;
-  logic signed [SAMPLE_W:0] diff_im_r;
-  logic signed [   T_W-1:0] t_re;
-  logic signed [   T_W-1:0] t_im;
+  cplx16_t [WIN-1:0] taps;
 
-  // The macro output arrives late in the cycle, so it is registered before
-  // any arithmetic.
-  assign x0_word = odd18_r ? odd_word_r : even_word_r;
-  assign x1_word = !next18_r ? '0 : (odd18_r ? even_word_r : odd_word_r);
+  rdg_stolt_window #(
+      .NUM_LANES   (NUM_LANES),
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .WIN         (WIN)
+  ) u_window (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en_up    (i_en_up),
+      .i_en_down  (i_en_down),
+      .i_sinc     (i_sinc),
+      .i_band_last(i_band_last),
+      .i_slot_pre (i_slot_pre),
+      .i_first_pre(i_first_pre),
+      .i_valid_pre(valid_pre),
+      .i_top_pre  (top_pre),
+      .i_v_rd     (i_v_rd),
+      .i_prefetch (i_prefetch),
+      .o_valid_rd (o_valid_rd),
+      .o_reload_rd(o_reload_rd),
+      .o_need_pos (o_need_pos),
+      .i_wr_en    (i_wr_en),
+      .i_wr_pos   (i_wr_pos),
+      .i_wr_slot  (i_wr_slot),
+      .i_wr_data  (i_wr_data),
+      .o_taps     (taps)
+  );
 
+  // ---------------------------------------------------------------------------
+  // Interpolation weights
+  // ---------------------------------------------------------------------------
+  logic [SINC_INDEX_W-1:0] sinc_index_r;
+  logic                    sinc_reverse_r;
+  logic                    sinc_reverse2_r;
+  logic [    WEIGHT_W-1:0] lin_low_r;
+  logic [    WEIGHT_W-1:0] lin_high_r;
+  logic [    WEIGHT_W-1:0] lin_low2_r;
+  logic [    WEIGHT_W-1:0] lin_high2_r;
+  logic [ 5:0][WEIGHT_W-1:0] sinc_row;
+  logic [ 5:0][WEIGHT_W-1:0] sinc_row_r;
+  logic [WIN-1:0][WEIGHT_W-1:0] weight_r;
+
+  // The upper half of the table is the lower half reversed
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      odd17_r     <= j0_r[0];
-      next17_r    <= has_next_r;
-      mu17_r      <= mu_r;
+    if (i_en_down) begin
+      sinc_index_r    <= mu_rd_r[MU_W-1] ? ~mu_rd_r[MU_W-2-:SINC_INDEX_W]
+                                         : mu_rd_r[MU_W-2-:SINC_INDEX_W];
+      sinc_reverse_r  <= mu_rd_r[MU_W-1];
+      lin_low_r       <= UNIT_WEIGHT - {2'b00, mu_rd_r, 2'b00};
+      lin_high_r      <= {2'b00, mu_rd_r, 2'b00};
 
-      even_word_r <= rd_d1_r ? even_rdata : even_hold_r;
-      odd_word_r  <= rd_d1_r ? odd_rdata : odd_hold_r;
-      odd18_r     <= odd17_r;
-      next18_r    <= next17_r;
-      mu18_r      <= mu17_r;
-
-      x0_r        <= x0_word;
-      diff_re_r   <= (SAMPLE_W + 1)'(x1_word.re) - (SAMPLE_W + 1)'(x0_word.re);
-      diff_im_r   <= (SAMPLE_W + 1)'(x1_word.im) - (SAMPLE_W + 1)'(x0_word.im);
-      mu19_r      <= mu18_r;
+      sinc_row_r      <= sinc_row;
+      sinc_reverse2_r <= sinc_reverse_r;
+      lin_low2_r      <= lin_low_r;
+      lin_high2_r     <= lin_high_r;
     end
   end
 
-  rdg_mac #(
-      .A_W  (SAMPLE_W + 1),
-      .B_W  (MU_W + 1),
-      .OUT_W(T_W),
-      .SLICE(9),
-      .CHUNK(T_W)
-  ) u_interp_re (
-      .i_clk(i_clk),
-      .i_en (i_en),
-      .i_a  (diff_re_r),
-      .i_b  ($signed({1'b0, mu19_r})),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (T_W'(x0_r.re) <<< MU_W),
-      .o_sum(t_re)
+  rdg_sinc_rom u_sinc_rom (
+      .i_index (sinc_index_r),
+      .o_weight(sinc_row)
   );
 
-  rdg_mac #(
-      .A_W  (SAMPLE_W + 1),
-      .B_W  (MU_W + 1),
-      .OUT_W(T_W),
-      .SLICE(9),
-      .CHUNK(T_W)
-  ) u_interp_im (
-      .i_clk(i_clk),
-      .i_en (i_en),
-      .i_a  (diff_im_r),
-      .i_b  ($signed({1'b0, mu19_r})),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (T_W'(x0_r.im) <<< MU_W),
-      .o_sum(t_im)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      for (int p = 0; p < WIN; p++) begin
+        if (SINC_EN && i_sinc) begin
+          weight_r[p] <= sinc_reverse2_r ? sinc_row_r[WIN-1-p] : sinc_row_r[p];
+        end else if (p == WIN - 2) begin
+          weight_r[p] <= lin_low2_r;
+        end else if (p == WIN - 1) begin
+          weight_r[p] <= lin_high2_r;
+        end else begin
+          weight_r[p] <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Weighted sum of the taps
+  // ---------------------------------------------------------------------------
+  logic signed [PAIR_W-1:0] pair_re[PAIRS];
+  logic signed [PAIR_W-1:0] pair_im[PAIRS];
+  logic signed [   S_W-1:0] s_re;
+  logic signed [   S_W-1:0] s_im;
+  logic signed [   S_W-1:0] s_re_r;
+  logic signed [   S_W-1:0] s_im_r;
+
+  for (genvar pp = 0; pp < PAIRS; pp++) begin : g_pair
+    rdg_mac #(
+        .A_W     (SAMPLE_W),
+        .B_W     (WEIGHT_W),
+        .OUT_W   (PAIR_W),
+        .SLICE   (8),
+        .CHUNK   (16),
+        .PRODUCTS(2)
+    ) u_pair_re (
+        .i_clk(i_clk),
+        .i_en (i_en_down),
+        .i_a  (taps[2*pp].re),
+        .i_b  ($signed(weight_r[2*pp])),
+        .i_a1 (taps[2*pp+1].re),
+        .i_b1 ($signed(weight_r[2*pp+1])),
+        .i_c  ('0),
+        .o_sum(pair_re[pp])
+    );
+
+    rdg_mac #(
+        .A_W     (SAMPLE_W),
+        .B_W     (WEIGHT_W),
+        .OUT_W   (PAIR_W),
+        .SLICE   (8),
+        .CHUNK   (16),
+        .PRODUCTS(2)
+    ) u_pair_im (
+        .i_clk(i_clk),
+        .i_en (i_en_down),
+        .i_a  (taps[2*pp].im),
+        .i_b  ($signed(weight_r[2*pp])),
+        .i_a1 (taps[2*pp+1].im),
+        .i_b1 ($signed(weight_r[2*pp+1])),
+        .i_c  ('0),
+        .o_sum(pair_im[pp])
+    );
+  end
+
+  always_comb begin
+    s_re = '0;
+    s_im = '0;
+    for (int pp = 0; pp < PAIRS; pp++) begin
+      s_re = s_re + pair_re[pp];
+      s_im = s_im + pair_im[pp];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      s_re_r <= s_re;
+      s_im_r <= s_im;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Obliquity weight
   // ---------------------------------------------------------------------------
-  logic [MANT_W-1:0] recip_mant;
-  logic [RECIP_W-1:0] recip;
-  logic [FO_W-1:0] fo_y;
-  logic [4:0] msb_y;
+  logic        [ MANT_W-1:0] recip_mant;
+  logic        [RECIP_W-1:0] recip;
+  logic        [   FO_W-1:0] fo_y;
+  logic        [        4:0] msb_y;
   logic signed [WPROD_W-1:0] wprod;
-  logic [4:0] msb_w;
-  logic [WGT_W-1:0] weight_r;
+  logic        [        4:0] msb_w;
+  logic        [  WGT_W-1:0] weight_w_r;
 
-  assign recip_mant = i_share_sel ? i_share_mant : mant_r;
+  assign recip_mant = i_share_sel ? i_share_mant : mant_rd_r;
 
   rdg_recip #(
       .MANT_W        (MANT_W),
       .ITER_PER_STAGE(ITER_PER_STAGE)
   ) u_recip (
       .i_clk  (i_clk),
-      .i_en   (i_en),
+      .i_en   (i_en_down),
       .i_mant (recip_mant),
       .o_recip(recip)
   );
@@ -377,8 +405,8 @@ module rdg_stolt_lane
   ) u_fo_y_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
-      .i_data ({fo_r, msb_r}),
+      .i_en   (i_en_down),
+      .i_data ({fo_rd_r, msb_rd_r}),
       .o_data ({fo_y, msb_y})
   );
 
@@ -390,7 +418,7 @@ module rdg_stolt_lane
       .CHUNK(24)
   ) u_wprod (
       .i_clk(i_clk),
-      .i_en (i_en),
+      .i_en (i_en_down),
       .i_a  ($signed({1'b0, fo_y})),
       .i_b  ($signed({1'b0, recip})),
       .i_a1 ('0),
@@ -405,88 +433,90 @@ module rdg_stolt_lane
   ) u_msb_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
+      .i_en   (i_en_down),
       .i_data (msb_y),
       .o_data (msb_w)
   );
 
   always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      weight_r <= WGT_W'(wprod >>> (msb_w + 5'd4));
+    if (i_en_down) begin
+      weight_w_r <= WGT_W'(wprod >>> (msb_w + 5'd4));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Weighted sample
   // ---------------------------------------------------------------------------
-  logic signed [T_W-1:0] t_re_w;
-  logic signed [T_W-1:0] t_im_w;
+  logic signed [    S_W-1:0] s_re_w;
+  logic signed [    S_W-1:0] s_im_w;
   logic signed [UPROD_W-1:0] uprod_re;
   logic signed [UPROD_W-1:0] uprod_im;
-  cplx16_t u_data;
+  cplx16_t                   u_data;
 
   rdg_en_delay #(
-      .WIDTH(2 * T_W),
-      .DEPTH(ST_W - ST_T)
-  ) u_t_delay (
+      .WIDTH(2 * S_W),
+      .DEPTH(ST_W - ST_S)
+  ) u_s_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
-      .i_data ({t_re, t_im}),
-      .o_data ({t_re_w, t_im_w})
+      .i_en   (i_en_down),
+      .i_data ({s_re_r, s_im_r}),
+      .o_data ({s_re_w, s_im_w})
   );
 
   // The rounding constant of the halved output enters as the addend
   rdg_mac #(
       .A_W  (WGT_W + 1),
-      .B_W  (T_W),
+      .B_W  (S_W),
       .OUT_W(UPROD_W),
       .SLICE(10),
-      .CHUNK(17)
+      .CHUNK(18)
   ) u_uprod_re (
       .i_clk(i_clk),
-      .i_en (i_en),
-      .i_a  ($signed({1'b0, weight_r})),
-      .i_b  (t_re_w),
+      .i_en (i_en_down),
+      .i_a  ($signed({1'b0, weight_w_r})),
+      .i_b  (s_re_w),
       .i_a1 ('0),
       .i_b1 ('0),
-      .i_c  (UPROD_W'(1) <<< 29),
+      .i_c  (UPROD_W'(1) <<< 31),
       .o_sum(uprod_re)
   );
 
   rdg_mac #(
       .A_W  (WGT_W + 1),
-      .B_W  (T_W),
+      .B_W  (S_W),
       .OUT_W(UPROD_W),
       .SLICE(10),
-      .CHUNK(17)
+      .CHUNK(18)
   ) u_uprod_im (
       .i_clk(i_clk),
-      .i_en (i_en),
-      .i_a  ($signed({1'b0, weight_r})),
-      .i_b  (t_im_w),
+      .i_en (i_en_down),
+      .i_a  ($signed({1'b0, weight_w_r})),
+      .i_b  (s_im_w),
       .i_a1 ('0),
       .i_b1 ('0),
-      .i_c  (UPROD_W'(1) <<< 29),
+      .i_c  (UPROD_W'(1) <<< 31),
       .o_sum(uprod_im)
   );
 
-  assign u_data.re = SAMPLE_W'(uprod_re >>> 30);
-  assign u_data.im = SAMPLE_W'(uprod_im >>> 30);
+  assign u_data.re = SAMPLE_W'(uprod_re >>> 32);
+  assign u_data.im = SAMPLE_W'(uprod_im >>> 32);
 
   // ---------------------------------------------------------------------------
   // Centring phase and rotation
   // ---------------------------------------------------------------------------
-  // Only the fraction of a turn is kept from the centring product
+  // Only the fraction of a turn is kept from the centring product. The phase
+  // is registered ahead of the sine table index, which would otherwise follow
+  // the negation in the same cycle.
   logic signed [PPROD_W-1:0] pprod;
-  phase_t restore_phase;
-  trig_t sc_cos;
-  trig_t sc_sin;
-  trig_t rot_cos;
-  trig_t rot_sin;
-  cplx16_t rot_data;
-  logic [1:0] rot_sat;
-  logic bin_valid_out;
+  phase_t                    restore_phase_r;
+  trig_t                     sc_cos;
+  trig_t                     sc_sin;
+  trig_t                     rot_cos;
+  trig_t                     rot_sin;
+  cplx16_t                   rot_data;
+  logic        [        1:0] rot_sat;
+  logic                      bin_valid_out;
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
@@ -496,21 +526,25 @@ module rdg_stolt_lane
       .CHUNK(PPROD_W)
   ) u_pprod (
       .i_clk(i_clk),
-      .i_en (i_en),
+      .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_r})),
+      .i_b  ($signed({1'b0, fs_rd_r})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),
       .o_sum(pprod)
   );
 
-  assign restore_phase = PHASE_W'(-(PHASE_W'(pprod) << (PHASE_W - 23)));
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      restore_phase_r <= PHASE_W'(-(PHASE_W'(pprod) << (PHASE_W - PPROD_W)));
+    end
+  end
 
   rdg_sincos u_sincos (
       .i_clk  (i_clk),
-      .i_en   (i_en),
-      .i_phase(restore_phase),
+      .i_en   (i_en_down),
+      .i_phase(restore_phase_r),
       .o_cos  (sc_cos),
       .o_sin  (sc_sin)
   );
@@ -521,14 +555,14 @@ module rdg_stolt_lane
   ) u_trig_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
+      .i_en   (i_en_down),
       .i_data ({sc_cos, sc_sin}),
       .o_data ({rot_cos, rot_sin})
   );
 
   rdg_rotator u_rotator (
       .i_clk      (i_clk),
-      .i_en       (i_en),
+      .i_en       (i_en_down),
       .i_data     (u_data),
       .i_cos      (rot_cos),
       .i_sin      (rot_sin),
@@ -546,8 +580,8 @@ module rdg_stolt_lane
   ) u_valid_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (i_en),
-      .i_data (bin_valid_r),
+      .i_en   (i_en_down),
+      .i_data (o_valid_rd),
       .o_data (bin_valid_out)
   );
 
@@ -558,35 +592,47 @@ module rdg_stolt_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [POS_W-1:0] last_j0_r[LINE_SLOTS];
-  logic [LINE_SLOTS-1:0] seen_r;
+  logic signed [R0_W-1:0] r0_rd_r;
+  logic                   prop_rd_r;
+  logic signed [R0_W-1:0] last_r0_r[LINE_SLOTS];
+  logic [LINE_SLOTS-1:0]  seen_r;
+  logic [LINE_SLOT_W-1:0] slot_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_up) begin
+      r0_rd_r   <= r0_pre;
+      prop_rd_r <= prop_m1_r;
+      slot_rd_r <= i_slot_pre;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_r <= '0;
-    end else if (i_en && i_v16) begin
-      if (i_pos16 == '0) begin
-        seen_r[i_slot16] <= bin_valid_r;
-      end else if (bin_valid_r) begin
-        seen_r[i_slot16] <= 1'b1;
+    end else if (i_en_up && i_v_rd) begin
+      if (i_pos_rd == '0) begin
+        seen_r[slot_rd_r] <= prop_rd_r;
+      end else if (prop_rd_r) begin
+        seen_r[slot_rd_r] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_en && i_v16 && bin_valid_r) begin
-      last_j0_r[i_slot16] <= j0_r;
+    if (i_en_up && i_v_rd && prop_rd_r) begin
+      last_r0_r[slot_rd_r] <= r0_rd_r;
     end
   end
 
-  a_source_not_below_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_en && i_v16 && bin_valid_r) |-> (j0_r >= i_pos16));
-
   a_source_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_en && i_v16 && bin_valid_r && (i_pos16 != '0) && seen_r[i_slot16])
-      |-> (j0_r >= last_j0_r[i_slot16]));
+      (i_en_up && i_v_rd && prop_rd_r && (i_pos_rd != '0) && seen_r[slot_rd_r])
+      |-> (r0_rd_r >= last_r0_r[slot_rd_r]));
+
+  a_source_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_en_up && i_v_rd && o_valid_rd)
+      |-> (int'(r0_rd_r) >= 2 * int'(i_pos_rd) - int'(i_band_start) - 1));
 `endif
 
 endmodule

@@ -25,6 +25,21 @@ package rdg_stolt_pkg;
   localparam int RECIP_W = 26;
   localparam int NCO_SETUP_CYCLES = 8;
 
+  // ---------------------------------------------------------------------------
+  // Stolt pipeline stages, counted from the issue of an output position
+  // ---------------------------------------------------------------------------
+  localparam int STOLT_RADICAND_STAGE = 15;
+  localparam int STOLT_WEIGHT_TAIL = 15;
+
+  function automatic int stolt_read_stage(input int iter_per_stage);
+    return STOLT_RADICAND_STAGE + (ROOT_W + iter_per_stage - 1) / iter_per_stage + 2;
+  endfunction
+
+  function automatic int stolt_out_stage(input int iter_per_stage);
+    return stolt_read_stage(iter_per_stage) + (RECIP_W + iter_per_stage - 1) / iter_per_stage
+        + STOLT_WEIGHT_TAIL;
+  endfunction
+
   typedef logic [PHASE_W-1:0] phase_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
 

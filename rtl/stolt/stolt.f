@@ -7,6 +7,8 @@ rtl/steer/rdg_sincos.sv
 rtl/steer/rdg_rotator.sv
 rtl/stolt/rdg_sqrt.sv
 rtl/stolt/rdg_recip.sv
+rtl/stolt/rdg_sinc_rom.sv
+rtl/stolt/rdg_stolt_window.sv
 rtl/stolt/rdg_stolt_lane.sv
 rtl/stolt/rdg_stolt.sv
 rtl/stolt/rdg_stolt_sign.sv

@@ -120,41 +120,108 @@ package rdg_stolt_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Six-tap windowed-sinc weights, from their definition
+  // ---------------------------------------------------------------------------
+  localparam int SINC_ROWS = 64;
+  localparam int SINC_TAPS = 6;
+
+  typedef int sinc_table_t[SINC_ROWS][SINC_TAPS];
+
+  function automatic real bessel_i0(input real x);
+    real total;
+    real term;
+    int k;
+    total = 1.0;
+    term = 1.0;
+    k = 1;
+    while (term > 1.0e-17 * total) begin
+      term = term * ((x / (2.0 * k)) ** 2);
+      total = total + term;
+      k++;
+    end
+    return total;
+  endfunction
+
+  function automatic real sinc_kernel(input real d);
+    real pi;
+    real sinc;
+    real arg;
+    pi = 3.14159265358979323846;
+    sinc = (d == 0.0) ? 1.0 : $sin(pi * d) / (pi * d);
+    arg = 1.0 - (d / 3.0) ** 2;
+    if (arg < 0.0) arg = 0.0;
+    return sinc * bessel_i0(5.0 * $sqrt(arg)) / bessel_i0(5.0);
+  endfunction
+
+  function automatic sinc_table_t sinc_table();
+    sinc_table_t rows;
+    for (int p = 0; p < SINC_ROWS; p++) begin
+      real h[SINC_TAPS];
+      real total;
+      int sum;
+      int big;
+      total = 0.0;
+      big = 0;
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        h[t] = sinc_kernel(t - 2 - (p + 0.5) / 128.0);
+        total = total + h[t];
+        if ($abs(h[t]) > $abs(h[big])) big = t;
+      end
+      sum = 0;
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        rows[p][t] = int'($floor(16384.0 * h[t] / total + 0.5));
+        sum += rows[p][t];
+      end
+      rows[p][big] += 16384 - sum;
+    end
+    return rows;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stolt output bin
   // ---------------------------------------------------------------------------
   typedef struct {
     longint a;
     longint b_factor;
     longint f_base;
-    int     row_lo;
-    int     row_hi;
+    int     band_start;
+    int     band_last;
     longint rstep;
+    bit     sinc;
   } stolt_const_t;
 
   typedef struct {
+    bit    prop;
     bit    valid;
-    int    j0;
+    int    r0;
+    int    mu;
+    longint w;
     cplx_t y;
+    cplx_t u;
   } stolt_bin_t;
 
-  function automatic stolt_bin_t stolt_bin(input stolt_const_t k, input int pos, input int kx,
-                                           input cplx_t column[], inout int sat_count);
+  function automatic cplx_t row_of(input cplx_t column[], input int r, input int band_last);
+    if (r < 0 || r > band_last) return '{0, 0};
+    return column[r];
+  endfunction
+
+  function automatic stolt_bin_t stolt_bin(input stolt_const_t k, input sinc_table_t rows,
+                                           input int pos, input int kx, input cplx_t column[],
+                                           inout int sat_count);
     stolt_bin_t result;
     longint fo;
     longint unsigned radicand;
     longint unsigned fs;
     longint js;
-    int j0;
     int mu;
-    cplx_t x0;
-    cplx_t x1;
-    longint t_re;
-    longint t_im;
+    int p7;
+    int weight[SINC_TAPS];
+    longint s_re;
+    longint s_im;
     int e;
     longint unsigned mant;
     longint unsigned y;
-    longint unsigned weight;
-    cplx_t u;
+    longint unsigned obliquity;
     longint unsigned phase;
     int cos_v;
     int sin_v;
@@ -164,29 +231,48 @@ package rdg_stolt_model_pkg;
     a_term       = (wide_t'(k.a) * (wide_t'(fo) * wide_t'(fo))) >>> 16;
     radicand     = longint'(a_term) + longint'(kx * kx) * k.b_factor;
     fs           = isqrt(radicand);
-    js           = longint'(fs) - 16 * k.f_base;
-    j0           = int'(js >>> 12);
+    js           = 2 * longint'(fs) - 32 * k.f_base - 4096 * longint'(k.band_start);
+    result.r0    = int'(js >>> 12);
     mu           = int'(js & 4095);
-    result.j0    = j0;
-    result.valid = (fo > 0) && (j0 >= k.row_lo) && (j0 <= k.row_hi);
+    result.mu    = mu;
+    result.w     = 0;
+    result.prop  = (fo > 0);
+    result.valid = result.prop && (result.r0 >= 0) && (result.r0 <= k.band_last);
     result.y     = '{0, 0};
+    result.u     = '{0, 0};
     if (!result.valid) return result;
 
-    x0     = column[j0];
-    x1     = (j0 + 1 <= k.row_hi) ? column[j0+1] : '{0, 0};
-    t_re   = 4096 * longint'(x0.re) + longint'(x1.re - x0.re) * mu;
-    t_im   = 4096 * longint'(x0.im) + longint'(x1.im - x0.im) * mu;
+    // Weights of rows r0 - 2 + t
+    for (int t = 0; t < SINC_TAPS; t++) weight[t] = 0;
+    if (k.sinc) begin
+      p7 = mu >> 5;
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        weight[t] = (p7 < 64) ? rows[p7][t] : rows[127-p7][5-t];
+      end
+    end else begin
+      weight[2] = 4 * (4096 - mu);
+      weight[3] = 4 * mu;
+    end
+    s_re = 0;
+    s_im = 0;
+    for (int t = 0; t < SINC_TAPS; t++) begin
+      cplx_t x;
+      x = row_of(column, result.r0 - 2 + t, k.band_last);
+      s_re += longint'(weight[t]) * x.re;
+      s_im += longint'(weight[t]) * x.im;
+    end
 
-    e      = msb_index(fs);
-    mant   = fs << (24 - e);
-    y      = recip(mant);
-    weight = (longint'(fo) * y) >> (4 + e);
-    u.re   = int'(rnd(wide_t'(t_re) * longint'(weight), 30));
-    u.im   = int'(rnd(wide_t'(t_im) * longint'(weight), 30));
+    e         = msb_index(fs);
+    mant      = fs << (24 - e);
+    y         = recip(mant);
+    obliquity = (longint'(fo) * y) >> (4 + e);
+    result.w  = longint'(obliquity);
+    result.u.re = int'(rnd(wide_t'(s_re) * longint'(obliquity), 32));
+    result.u.im = int'(rnd(wide_t'(s_im) * longint'(obliquity), 32));
 
     phase  = (-((fs * k.rstep) << 9)) & 64'hFFFF_FFFF;
     sincos(phase, cos_v, sin_v);
-    result.y = rotate(u, cos_v, sin_v, 0, sat_count);
+    result.y = rotate(result.u, cos_v, sin_v, 0, sat_count);
     return result;
   endfunction
 

@@ -4,7 +4,8 @@
 
 module tb_stolt #(
     parameter int NUM_LANES    = 4,
-    parameter int FFT_MAX_LOG2 = 10
+    parameter int FFT_MAX_LOG2 = 10,
+    parameter bit SINC_EN      = 1'b1
 );
   import rdg_pkg::*;
   import rdg_stolt_pkg::*;
@@ -23,7 +24,8 @@ module tb_stolt #(
   job_const_t                 jc;
   logic                       in_valid;
   logic                       in_ready;
-  cplx16_t    [NUM_LANES-1:0] in_data;
+  logic                       sinc;
+  cplx16_t    [NUM_LANES-1:0][1:0] in_data;
   logic       [  STRIP_W-1:0] in_strip;
   logic       [   LINE_W-1:0] in_line;
   logic       [    POS_W-1:0] in_pos;
@@ -43,12 +45,14 @@ module tb_stolt #(
 
   rdg_stolt #(
       .NUM_LANES   (NUM_LANES),
-      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .SINC_EN     (SINC_EN)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_start      (start),
       .i_const      (jc),
+      .i_sinc       (sinc),
       .i_flush      (flush),
       .o_done       (done),
       .i_valid      (in_valid),
@@ -78,20 +82,26 @@ module tb_stolt #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  int    cycles;
-  int    errors;
-  int    log2_n;
-  int    n_points;
-  int    in_stall;
-  int    out_stall;
-  string test_case;
+  int          cycles;
+  int          errors;
+  int          log2_n;
+  int          n_points;
+  int          band_rows;
+  int          in_stall;
+  int          out_stall;
+  string       test_case;
   stolt_const_t model_const;
-  cplx_t column[LAT_SIZE][];
-  int    expected_sat;
-  int    seen_sat;
-  int    valid_bins;
-  int    evanescent_columns;
-  int    max_refill;
+  sinc_table_t sinc_rows;
+  cplx_t       column[LAT_SIZE][];
+  int          expected_sat;
+  int          seen_sat;
+  int          valid_bins;
+  int          pushed_off;
+  int          evanescent_columns;
+  int          max_refill;
+  int          refills[4];
+  real         err_energy;
+  real         ref_energy;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -121,21 +131,37 @@ module tb_stolt #(
     jc.row_hi = ROW_W'(band_hi + n_points / 2);
     jc.rstep = RSTEP_W'(rec_len << (10 - log2_n));
     jc.log2_n = LOG2N_W'(log2_n);
+    band_rows = band_hi - band_lo + 1;
     model_const.a = longint'(jc.a);
     model_const.b_factor = longint'(jc.b_factor);
     model_const.f_base = longint'($signed(jc.f_base));
-    model_const.row_lo = int'($signed(jc.row_lo));
-    model_const.row_hi = int'($signed(jc.row_hi));
+    model_const.band_start = n_points + band_lo;
+    model_const.band_last = band_rows - 1;
     model_const.rstep = longint'(jc.rstep);
-    $display("case %s: a %0d b %0d f_base %0d rows %0d..%0d rstep %0d", test_case, jc.a,
-             jc.b_factor, $signed(jc.f_base), model_const.row_lo, model_const.row_hi, jc.rstep);
+    $display("case %s: a %0d b %0d f_base %0d band %0d..%0d rstep %0d", test_case, jc.a,
+             jc.b_factor, $signed(jc.f_base), band_lo, band_hi, jc.rstep);
   endtask
 
-  task automatic fill_columns(input int full_scale);
+  function automatic void set_sinc(input bit value);
+    sinc = value;
+    model_const.sinc = value && SINC_EN;
+  endfunction
+
+  real column_freq[LAT_SIZE];
+  real column_phase[LAT_SIZE];
+
+  task automatic fill_columns(input string kind);
     for (int q = 0; q < LAT_SIZE; q++) begin
-      column[q] = new[n_points];
-      for (int r = 0; r < n_points; r++) begin
-        if (full_scale != 0 && ($urandom_range(3) == 0)) begin
+      column[q] = new[band_rows];
+      column_freq[q] = (($urandom_range(4000) / 1000.0) - 2.0) / 10.0;
+      column_phase[q] = $urandom_range(1000) / 1000.0;
+      for (int r = 0; r < band_rows; r++) begin
+        if (kind == "smooth") begin
+          real angle;
+          angle = 2.0 * PI * (column_freq[q] * r + column_phase[q]);
+          column[q][r].re = int'($floor(20000.0 * $cos(angle) + 0.5));
+          column[q][r].im = int'($floor(20000.0 * $sin(angle) + 0.5));
+        end else if (kind == "full" && ($urandom_range(3) == 0)) begin
           column[q][r].re = $urandom_range(1) ? 32767 : -32768;
           column[q][r].im = $urandom_range(1) ? 32767 : -32768;
         end else begin
@@ -151,7 +177,7 @@ module tb_stolt #(
   // ---------------------------------------------------------------------------
   task automatic drive_pass();
     for (int g = 0; g < LAT_SIZE / LINES_IN_FLIGHT; g++) begin
-      for (int r = 0; r < n_points; r++) begin
+      for (int i = 0; i < band_rows / 2; i++) begin
         for (int s = 0; s < SLOTS; s++) begin
           while ($urandom_range(
               99
@@ -162,11 +188,13 @@ module tb_stolt #(
           in_valid <= 1'b1;
           in_strip <= STRIP_W'(g);
           in_line  <= LINE_W'(s * NUM_LANES);
-          in_pos   <= POS_W'(r);
-          in_last  <= (r == n_points - 1) && (s == SLOTS - 1);
+          in_pos   <= POS_W'(i);
+          in_last  <= (i == band_rows / 2 - 1) && (s == SLOTS - 1);
           for (int l = 0; l < NUM_LANES; l++) begin
-            in_data[l].re <= SAMPLE_W'(column[g*16+s*NUM_LANES+l][r].re);
-            in_data[l].im <= SAMPLE_W'(column[g*16+s*NUM_LANES+l][r].im);
+            for (int h = 0; h < 2; h++) begin
+              in_data[l][h].re <= SAMPLE_W'(column[g*16+s*NUM_LANES+l][2*i+h].re);
+              in_data[l][h].im <= SAMPLE_W'(column[g*16+s*NUM_LANES+l][2*i+h].im);
+            end
           end
           @(posedge clk);
           while (!in_ready) @(posedge clk);
@@ -180,7 +208,7 @@ module tb_stolt #(
   // Monitor
   // ---------------------------------------------------------------------------
   int beats_seen;
-  int last_j0[LAT_SIZE];
+  int last_r0[LAT_SIZE];
 
   task automatic check_pass();
     int total;
@@ -209,16 +237,36 @@ module tb_stolt #(
           stolt_bin_t bin;
           q   = g * 16 + s * NUM_LANES + l;
           kx  = (q < 64) ? q : q - 128;
-          bin = stolt_bin(model_const, k, kx, column[q], expected_sat);
+          bin = stolt_bin(model_const, sinc_rows, k, kx, column[q], expected_sat);
+          if (k == 0) last_r0[q] = -1000000;
+          if (bin.prop && last_r0[q] > -1000000 && bin.r0 < last_r0[q]) begin
+            errors++;
+            $error("line %0d pos %0d: source row %0d below %0d", q, k, bin.r0, last_r0[q]);
+          end
           if (bin.valid) begin
             valid_bins++;
-            if (k > 0 && last_j0[q] >= 0 && bin.j0 - last_j0[q] > max_refill) begin
-              max_refill = bin.j0 - last_j0[q];
+            if (last_r0[q] >= 0 && bin.r0 - last_r0[q] < 4) begin
+              refills[bin.r0-last_r0[q]]++;
+              if (bin.r0 - last_r0[q] > max_refill) max_refill = bin.r0 - last_r0[q];
             end
-            last_j0[q] = bin.j0;
-          end else if (k == 0) begin
-            last_j0[q] = -1;
+            // Rows near the band edges are interpolated against zeros, so they
+            // are left out of the error measure
+            if (test_case == "smooth" && bin.r0 >= 2 && bin.r0 + 3 <= model_const.band_last) begin
+              real pos_real;
+              real angle;
+              real re_ideal;
+              real im_ideal;
+              pos_real = bin.r0 + (bin.mu / 4096.0);
+              angle = 2.0 * PI * (column_freq[q] * pos_real + column_phase[q]);
+              re_ideal = 20000.0 * $cos(angle) * bin.w / 262144.0;
+              im_ideal = 20000.0 * $sin(angle) * bin.w / 262144.0;
+              err_energy += (bin.u.re - re_ideal) ** 2 + (bin.u.im - im_ideal) ** 2;
+              ref_energy += re_ideal ** 2 + im_ideal ** 2;
+            end
+          end else if (bin.prop && bin.r0 > model_const.band_last) begin
+            pushed_off++;
           end
+          if (bin.prop) last_r0[q] = bin.r0;
           if ($signed(out_data[l].re) != bin.y.re || $signed(out_data[l].im) != bin.y.im) begin
             errors++;
             if (errors < 20) begin
@@ -267,7 +315,7 @@ module tb_stolt #(
       drive_pass();
       check_pass();
     join
-    $display("pass of %0d input beats took %0d cycles", LAT_SIZE * n_points / NUM_LANES,
+    $display("pass of %0d output beats took %0d cycles", LAT_SIZE * n_points / NUM_LANES,
              cycles - pass_start);
     done_seen = 0;
     repeat (4) begin
@@ -288,13 +336,18 @@ module tb_stolt #(
   // Main
   // ---------------------------------------------------------------------------
   initial begin
+    real sinc_error_db;
+    real linear_error_db;
     cycles = 0;
     errors = 0;
     valid_bins = 0;
+    pushed_off = 0;
     max_refill = 0;
+    refills = '{default: 0};
     rst_n = 1'b0;
     start = 1'b0;
     flush = 1'b0;
+    sinc = 1'b0;
     in_valid = 1'b0;
     out_ready = 1'b0;
     share_valid = 1'b0;
@@ -305,6 +358,7 @@ module tb_stolt #(
     in_line = '0;
     in_pos = '0;
     in_last = 1'b0;
+    sinc_rows = sinc_table();
     if (!$value$plusargs("case=%s", test_case)) test_case = "unit";
     if (!$value$plusargs("log2_n=%d", log2_n)) log2_n = 6;
     if (!$value$plusargs("in_stall=%d", in_stall)) in_stall = 20;
@@ -316,16 +370,20 @@ module tb_stolt #(
     @(posedge clk);
     check_share();
 
+    // Bands on the 2N grid, multiples of 32 bins
     case (test_case)
-      "unit": set_case(0.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points);
-      "steer": set_case(20.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points / 2);
-      "steep": set_case(30.0, 0.974, 16384, -n_points / 4, n_points / 4, n_points);
-      "evanescent": set_case(30.0, 0.25, 16384, -n_points / 2, n_points / 4, n_points);
-      "lowdemod": set_case(10.0, 0.974, 4096, -n_points / 2, n_points / 2 - 1, n_points);
-      "dead": set_case(0.0, 0.974, 4096, -n_points / 2, -n_points / 2 + 12, n_points);
+      "unit": set_case(0.0, 0.974, 16384, -n_points, n_points - 1, n_points);
+      "steer": set_case(20.0, 0.974, 16384, -n_points, n_points - 1, n_points / 2);
+      "refill": set_case(30.0, 0.974, 16384, -n_points, n_points - 1, n_points);
+      "steep": set_case(30.0, 0.974, 16384, -n_points / 2, n_points / 2 - 1, n_points);
+      "evanescent": set_case(30.0, 0.25, 16384, -n_points, n_points / 2 - 1, n_points);
+      "lowdemod": set_case(10.0, 0.974, 4096, -n_points, n_points - 1, n_points);
+      "dead": set_case(0.0, 0.974, 4096, -n_points, -n_points + 31, n_points);
+      "smooth": set_case(10.0, 0.974, 16384, -n_points, n_points - 1, n_points);
       default: $fatal(1, "unknown case %s", test_case);
     endcase
-    fill_columns(test_case == "steer");
+    set_sinc($test$plusargs("sinc"));
+    fill_columns(test_case == "smooth" ? "smooth" : (test_case == "steer" ? "full" : "random"));
 
     // Offer a beat in the first cycle after reset: it must not be taken
     in_valid <= 1'b1;
@@ -336,7 +394,25 @@ module tb_stolt #(
     end
     in_valid <= 1'b0;
 
+    err_energy = 0.0;
+    ref_energy = 1.0e-30;
     run_pass();
+
+    // The same columns with the other interpolation
+    if (test_case == "smooth") begin
+      sinc_error_db = 10.0 * $log10(err_energy / ref_energy + 1.0e-30);
+      set_sinc(1'b0);
+      err_energy = 0.0;
+      ref_energy = 1.0e-30;
+      run_pass();
+      linear_error_db = 10.0 * $log10(err_energy / ref_energy + 1.0e-30);
+      $display("interpolation error against the exact column: sinc %0.1f dB, linear %0.1f dB",
+               sinc_error_db, linear_error_db);
+      if (SINC_EN && (sinc_error_db > linear_error_db - 15.0 || sinc_error_db > -40.0)) begin
+        errors++;
+        $error("the sinc is not at least 15 dB better than linear and below -40 dB");
+      end
+    end
 
     // Reset in the middle of a pass, then a full pass
     if ($test$plusargs("reset_mid")) begin
@@ -388,18 +464,28 @@ module tb_stolt #(
       while (k < n_points) begin
         stolt_bin_t bin;
         int dummy;
-        bin = stolt_bin(model_const, k, (q < 64) ? q : q - 128, column[q], dummy);
+        bin = stolt_bin(model_const, sinc_rows, k, (q < 64) ? q : q - 128, column[q], dummy);
         if (bin.valid) break;
         k++;
       end
       if (k == n_points) evanescent_columns++;
     end
 
-    $display("cycles %0d, valid bins %0d, largest source step %0d, all-invalid columns %0d",
-             cycles, valid_bins, max_refill, evanescent_columns);
-    if (test_case == "steep" && max_refill < 2) begin
+    $display("cycles %0d, valid bins %0d, pushed off %0d, all-invalid columns %0d", cycles,
+             valid_bins, pushed_off, evanescent_columns);
+    $display("source steps between valid bins: 0: %0d, 1: %0d, 2: %0d, 3: %0d", refills[0],
+             refills[1], refills[2], refills[3]);
+    if ((test_case == "steer" || test_case == "refill") && refills[2] == 0) begin
       errors++;
-      $error("no output needed a refill of two samples");
+      $error("no output needed a refill of two rows");
+    end
+    if (test_case == "refill" && refills[3] == 0) begin
+      errors++;
+      $error("no output needed a refill of three rows");
+    end
+    if (test_case == "steep" && pushed_off == 0) begin
+      errors++;
+      $error("no source bin was pushed off the band window");
     end
     if (test_case == "evanescent" && evanescent_columns == 0) begin
       errors++;

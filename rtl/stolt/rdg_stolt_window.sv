@@ -1,0 +1,316 @@
+// =============================================================================
+// rdg_stolt_window.sv : Stolt column buffer and sliding source window
+// =============================================================================
+
+module rdg_stolt_window
+  import rdg_pkg::*;
+#(
+    parameter  int NUM_LANES    = 4,
+    parameter  int FFT_MAX_LOG2 = 10,
+    parameter  int WIN          = 6,
+    localparam int LINE_SLOTS   = LINES_IN_FLIGHT / NUM_LANES,
+    localparam int LINE_SLOT_W  = $clog2(LINE_SLOTS),
+    localparam int BAND_W        = FFT_MAX_LOG2 + 2
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_en_up,
+    input  logic                             i_en_down,
+    input  logic                             i_sinc,
+    input  logic          [       BAND_W-2:0] i_band_last,
+    // Entry to the read stage
+    input  logic          [ LINE_SLOT_W-1:0] i_slot_pre,
+    input  logic                             i_first_pre,
+    input  logic                             i_valid_pre,
+    input  logic          [       BAND_W-1:0] i_top_pre,
+    // Read stage
+    input  logic                             i_v_rd,
+    input  logic                             i_prefetch,
+    output logic                             o_valid_rd,
+    output logic                             o_reload_rd,
+    output logic          [       POS_W-1:0] o_need_pos,
+    // Column load
+    input  logic                             i_wr_en,
+    input  logic          [       POS_W-1:0] i_wr_pos,
+    input  logic          [ LINE_SLOT_W-1:0] i_wr_slot,
+    input  cplx16_t       [             1:0] i_wr_data,
+    // Taps, three stages after the read stage
+    output cplx16_t       [         WIN-1:0] o_taps
+);
+
+  localparam int QUARTERS = 4;
+  localparam int HALF_W = FFT_MAX_LOG2 - 1;
+  localparam int ADDR_W = LINE_SLOT_W + HALF_W;
+  localparam int QUARTER_DEPTH = LINE_SLOTS << HALF_W;
+  localparam int SROW_W = BAND_W + 1;
+  localparam int TOP_POS = WIN - 1;
+  localparam int PREFETCH_TOP = 1;
+  localparam int PREFETCH_ROWS = 2;
+  localparam int SINC_RELOAD_ROWS = 4;
+  localparam int LINEAR_ROWS = 2;
+  localparam int SINC_RELOAD_STEP = 5;
+
+  // ---------------------------------------------------------------------------
+  // Slot state and read stage entry
+  // ---------------------------------------------------------------------------
+  logic [     BAND_W-1:0] end_r      [LINE_SLOTS];
+  logic [LINE_SLOTS-1:0] fresh_r;
+  logic                  first_pre;
+  logic [     BAND_W-1:0] step_pre;
+  logic                  reload_pre;
+  logic [           2:0] count_pre;
+  logic [     BAND_W-1:0] need_row_pre;
+
+  assign first_pre  = i_first_pre || fresh_r[i_slot_pre];
+  assign step_pre   = i_top_pre - end_r[i_slot_pre];
+  assign reload_pre = first_pre
+      || (step_pre >= (i_sinc ? BAND_W'(SINC_RELOAD_STEP) : BAND_W'(LINEAR_ROWS)));
+
+  always_comb begin
+    if (!reload_pre) begin
+      count_pre = 3'(step_pre);
+    end else if (i_sinc) begin
+      count_pre = 3'(SINC_RELOAD_ROWS);
+    end else begin
+      count_pre = 3'(LINEAR_ROWS);
+    end
+  end
+
+  assign need_row_pre = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
+
+  logic [LINE_SLOT_W-1:0] slot_rd_r;
+  logic                   valid_rd_r;
+  logic                   first_rd_r;
+  logic                   reload_rd_r;
+  logic [            2:0] count_rd_r;
+  logic [      BAND_W-1:0] top_rd_r;
+  logic [      POS_W-1:0] need_pos_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_rd_r <= 1'b0;
+    end else if (i_en_up) begin
+      valid_rd_r <= i_valid_pre;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_up) begin
+      slot_rd_r     <= i_slot_pre;
+      first_rd_r    <= first_pre;
+      reload_rd_r   <= reload_pre;
+      count_rd_r    <= count_pre;
+      top_rd_r      <= i_top_pre;
+      need_pos_rd_r <= POS_W'(need_row_pre >> 1);
+    end
+  end
+
+  assign o_valid_rd  = valid_rd_r;
+  assign o_reload_rd = valid_rd_r && reload_rd_r && i_sinc;
+  assign o_need_pos  = need_pos_rd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '1;
+    end else if (i_en_up && i_v_rd) begin
+      fresh_r[slot_rd_r] <= first_rd_r && !valid_rd_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_up && i_v_rd && valid_rd_r) begin
+      end_r[slot_rd_r] <= top_rd_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads
+  // ---------------------------------------------------------------------------
+  // A normal read fetches the rows that the window lacks, the highest ones.
+  // The prefetch of a sinc reload fetches the two lowest rows a cycle ahead.
+  logic                          read_normal;
+  logic                          read_prefetch;
+  logic signed [     SROW_W-1:0] read_top;
+  logic        [            2:0] read_count;
+  logic        [   QUARTERS-1:0] rd_en;
+  logic        [     ADDR_W-1:0] rd_addr       [QUARTERS];
+  cplx16_t     [   QUARTERS-1:0] rdata;
+
+  assign read_normal   = i_en_up && i_v_rd && valid_rd_r;
+  assign read_prefetch = i_prefetch && o_reload_rd;
+  assign read_top      = read_prefetch ? ($signed({1'b0, top_rd_r}) - SROW_W'(SINC_RELOAD_ROWS))
+                                       : $signed({1'b0, top_rd_r});
+  assign read_count    = read_prefetch ? 3'(PREFETCH_ROWS) : count_rd_r;
+
+  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
+    logic        [         1:0] below;
+    logic signed [  SROW_W-1:0] row;
+    logic                       in_band;
+
+    assign below   = 2'(read_top) - 2'(q);
+    assign row     = read_top - SROW_W'(below);
+    assign in_band = (row >= 0) && (row <= $signed({2'b0, i_band_last}));
+    assign rd_en[q] = (read_normal || read_prefetch) && (3'(below) < read_count) && in_band;
+    assign rd_addr[q] = {slot_rd_r, HALF_W'(row >>> 2)};
+
+    rdg_ram_2p #(
+        .WIDTH(2 * SAMPLE_W),
+        .DEPTH(QUARTER_DEPTH)
+    ) u_bank (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_wr_en && (i_wr_pos[0] == 1'(q / 2))),
+        .i_wr_addr({i_wr_slot, HALF_W'(i_wr_pos >> 1)}),
+        .i_wdata  (i_wr_data[q%2]),
+        .i_rd_en  (rd_en[q]),
+        .i_rd_addr(rd_addr[q]),
+        .o_rdata  (rdata[q])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window write plan
+  // ---------------------------------------------------------------------------
+  // Each token writes the positions from its top position down by its row
+  // count and shifts the rest of the window down by its step.
+  logic                       tok1_v_r;
+  logic                       tok1_real_r;
+  logic                       tok1_prefetch_r;
+  logic    [LINE_SLOT_W-1:0]  tok1_slot_r;
+  logic signed [SROW_W-1:0]   tok1_top_r;
+  logic    [            2:0]  tok1_count_r;
+  logic    [            2:0]  tok1_shift_r;
+  logic                       rd_d1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tok1_v_r    <= 1'b0;
+      tok1_real_r <= 1'b0;
+      rd_d1_r     <= 1'b0;
+    end else begin
+      rd_d1_r <= |rd_en;
+      if (i_en_down) begin
+        tok1_v_r    <= read_normal || read_prefetch;
+        tok1_real_r <= read_normal;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      tok1_prefetch_r <= read_prefetch;
+      tok1_slot_r     <= slot_rd_r;
+      tok1_top_r      <= read_top;
+      tok1_count_r    <= read_count;
+      tok1_shift_r    <= (read_prefetch || reload_rd_r) ? 3'd0 : count_rd_r;
+    end
+  end
+
+  logic signed [SROW_W-1:0] base_row;
+  logic        [   WIN-1:0] in_band_pos;
+  logic        [   WIN-1:0] write_pos;
+
+  assign base_row = tok1_top_r - (tok1_prefetch_r ? SROW_W'(PREFETCH_TOP) : SROW_W'(TOP_POS));
+
+  always_comb begin
+    for (int p = 0; p < WIN; p++) begin
+      logic signed [SROW_W-1:0] row;
+      int top_pos;
+      top_pos = tok1_prefetch_r ? PREFETCH_TOP : TOP_POS;
+      row = base_row + SROW_W'(p);
+      in_band_pos[p] = (row >= 0) && (row <= $signed({2'b0, i_band_last}));
+      write_pos[p] = (p <= top_pos) && (p + int'(tok1_count_r) > top_pos);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  // The macro output is valid in the cycle after the read only, so it is held
+  // for a stall of the downstream stages.
+  cplx16_t [   QUARTERS-1:0] hold_r;
+  cplx16_t [   QUARTERS-1:0] word_r;
+  logic                      tok2_v_r;
+  logic                      tok2_real_r;
+  logic    [LINE_SLOT_W-1:0] tok2_slot_r;
+  logic    [            1:0] tok2_base_r;
+  logic    [            2:0] tok2_shift_r;
+  logic    [        WIN-1:0] tok2_in_band_r;
+  logic    [        WIN-1:0] tok2_write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rd_d1_r) begin
+      hold_r <= rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tok2_v_r    <= 1'b0;
+      tok2_real_r <= 1'b0;
+    end else if (i_en_down) begin
+      tok2_v_r    <= tok1_v_r;
+      tok2_real_r <= tok1_real_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      word_r         <= rd_d1_r ? rdata : hold_r;
+      tok2_slot_r    <= tok1_slot_r;
+      tok2_base_r    <= 2'(base_row);
+      tok2_shift_r   <= tok1_shift_r;
+      tok2_in_band_r <= in_band_pos;
+      tok2_write_r   <= write_pos;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window update and taps
+  // ---------------------------------------------------------------------------
+  cplx16_t [WIN-1:0] window_r[LINE_SLOTS];
+  cplx16_t [WIN-1:0] window_nxt;
+  cplx16_t [WIN-1:0] taps_r;
+
+  always_comb begin
+    for (int p = 0; p < WIN; p++) begin
+      if (tok2_write_r[p]) begin
+        window_nxt[p] = tok2_in_band_r[p] ? word_r[2'(tok2_base_r+2'(p))] : '0;
+      end else if (p + int'(tok2_shift_r) < WIN) begin
+        window_nxt[p] = window_r[tok2_slot_r][p+int'(tok2_shift_r)];
+      end else begin
+        window_nxt[p] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_down && tok2_v_r) begin
+      window_r[tok2_slot_r] <= window_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en_down && tok2_real_r) begin
+      taps_r <= window_nxt;
+    end
+  end
+
+  assign o_taps = taps_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_window_advances :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read_normal && !reload_rd_r) |-> (count_rd_r <= 3'(SINC_RELOAD_ROWS)));
+
+  a_prefetch_sinc_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_prefetch |-> i_sinc);
+
+  a_no_read_in_stall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (|rd_en) |-> i_en_down);
+`endif
+
+endmodule

@@ -303,9 +303,15 @@ module rdg_engine
   // ===========================================================================
   // Stolt interpolator (pass 3)
   // ===========================================================================
-  logic                  stolt_done;
-  logic                  stolt_in_ready;
-  logic [UNIT_SAT_W-1:0] stolt_sat;
+  logic                                stolt_done;
+  logic                                stolt_in_ready;
+  logic          [UNIT_SAT_W-1:0]      stolt_sat;
+  cplx16_t       [ NUM_LANES-1:0][1:0] stolt_in_data;
+
+  // Even source rows only until the pass-3 stream carries the odd rows
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_stolt_in
+    assign stolt_in_data[l] = {cplx16_t'('0), mk_data[l]};
+  end
 
   rdg_stolt #(
       .NUM_LANES   (NUM_LANES),
@@ -315,11 +321,12 @@ module rdg_engine
       .i_rst_n      (i_rst_n),
       .i_start      (start_late_r && is_p3_r),
       .i_const      (i_const),
+      .i_sinc       (1'b0),
       .i_flush      (i_flush),
       .o_done       (stolt_done),
       .i_valid      (mk_valid && is_p3_r),
       .o_ready      (stolt_in_ready),
-      .i_data       (mk_data),
+      .i_data       (stolt_in_data),
       .i_strip      (mk_tag.strip),
       .i_line       (mk_tag.line),
       .i_pos        (mk_tag.pos),

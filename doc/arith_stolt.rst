@@ -375,10 +375,11 @@ slot-minor, positions ``0`` to ``B/2 - 1``.
 Every slot keeps a window of the rows around its current source position in
 registers, six rows for the sinc and two for linear interpolation. A valid bin
 reads only the rows that its window lacks, at most three when ``r0`` advanced
-by up to three rows, from the quarter banks. The first valid bin of a column,
-and a bin whose ``r0`` advanced by more than four rows, reload the window.
-With the sinc a reload reads six rows over two cycles and holds the mapping
-pipeline for one cycle. Invalid bins read nothing.
+by up to three rows, from the quarter banks. With the sinc, the first valid
+bin of a column and a bin whose ``r0`` advanced by five rows or more reload
+the window. A reload reads the six rows over two cycles and holds the mapping
+stages for one cycle, while the later stages go on. Invalid bins read
+nothing.
 
 Two rules keep one buffer enough.
 
@@ -416,13 +417,13 @@ with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
 ``SINC_EN`` and the ports in the following table, with the element stream
 and per-pass control of the engine.
 
-=================== ======= ================== ==============================================
+=================== ======= ================== =========================================================
 Port                Dir     Width              Meaning
-=================== ======= ================== ==============================================
+=================== ======= ================== =========================================================
 i_clk, i_rst_n      in      1                  Clock, synchronous active-low reset
 i_start             in      1                  Pass start pulse
 i_const             in      job_const_t        Per-job constants (section 8)
-i_sinc              in      1                  SINC of the job, ignored where SINC_EN is 0
+i_sinc              in      1                  SINC of the job, taken at ``i_start``, ignored where SINC_EN is 0
 i_flush             in      1                  Clears all control state in one cycle
 o_done              out     1                  One-cycle pulse when both streams are complete
 i_valid, o_ready    in, out 1                  Input element stream (M2 column pairs)
@@ -435,7 +436,7 @@ i_share_valid       in      1                  Shared reciprocal request (idle o
 i_share_mant        in      25                 ``M``, ``2^24 <= M < 2^25``
 o_share_valid       out     1                  Result valid, a fixed latency later
 o_share_recip       out     26                 ``Y = floor(2^49 / M)``
-=================== ======= ================== ==============================================
+=================== ======= ================== =========================================================
 
 7.7 Sign stage
 --------------

@@ -111,6 +111,7 @@ module rdg_engine
   lanes_t          al_data;
   beat_tag_t       al_tag;
   // Channel mask out
+  logic            mk_in_ready;
   logic            mk_valid;
   logic            mk_ready;
   lanes_t          mk_data;
@@ -304,8 +305,8 @@ module rdg_engine
       .i_en   (is_p2_r),
       .i_mask (i_cfg.ch_mask),
       .i_flush(i_flush),
-      .i_valid(al_valid),
-      .o_ready(al_ready),
+      .i_valid(al_valid && !is_p3_r),
+      .o_ready(mk_in_ready),
       .i_data (al_data),
       .i_tag  (al_tag),
       .o_valid(mk_valid),
@@ -317,9 +318,16 @@ module rdg_engine
   // ===========================================================================
   // Stolt interpolator (pass 3)
   // ===========================================================================
-  logic                  stolt_done;
-  logic                  stolt_in_ready;
-  logic [UNIT_SAT_W-1:0] stolt_sat;
+  logic                                stolt_done;
+  logic                                stolt_in_ready;
+  logic          [UNIT_SAT_W-1:0]      stolt_sat;
+  cplx16_t       [ NUM_LANES-1:0][1:0] stolt_in_data;
+
+  // Pass 3 bypasses the channel mask, because every lane carries an even and
+  // an odd source row
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_stolt_in
+    assign stolt_in_data[l] = al_out_lanes[l];
+  end
 
   rdg_stolt #(
       .NUM_LANES   (NUM_LANES),
@@ -329,15 +337,16 @@ module rdg_engine
       .i_rst_n      (i_rst_n),
       .i_start      (start_late_r && is_p3_r),
       .i_const      (i_const),
+      .i_sinc       (i_cfg.sinc),
       .i_flush      (i_flush),
       .o_done       (stolt_done),
-      .i_valid      (mk_valid && is_p3_r),
+      .i_valid      (al_valid && is_p3_r),
       .o_ready      (stolt_in_ready),
-      .i_data       (mk_data),
-      .i_strip      (mk_tag.strip),
-      .i_line       (mk_tag.line),
-      .i_pos        (mk_tag.pos),
-      .i_last       (mk_tag.last),
+      .i_data       (stolt_in_data),
+      .i_strip      (al_tag.strip),
+      .i_line       (al_tag.line),
+      .i_pos        (al_tag.pos),
+      .i_last       (al_tag.last),
       .o_valid      (st_valid),
       .i_ready      (st_ready),
       .o_data       (st_data),
@@ -503,7 +512,8 @@ module rdg_engine
   // ===========================================================================
   // Backpressure
   // ===========================================================================
-  assign mk_ready = is_p3_r ? stolt_in_ready : sr_in_ready;
+  assign al_ready = is_p3_r ? stolt_in_ready : mk_in_ready;
+  assign mk_ready = sr_in_ready;
   assign ff_ready = is_p4_r ? i_row_ready : sg_in_ready;
   assign sr_ready = !is_p3_r && ff_in_ready;
   assign st_ready = is_p3_r && ff_in_ready;

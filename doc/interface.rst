@@ -261,9 +261,11 @@ ACQ_NEXT_NUM     0x05C RO      0            [15:0] number the next acquisition s
 SLOT_STATE       0x060 RO      0            two bits per slot, slot 0 in [1:0]
 ARRAY_PITCH      0x064 RW      5033         [15:0] element pitch, 2^-24 m
 ADC_RATE         0x068 RW      19531        [15:0] ADC sample rate, 2^10 Hz
-HEALTH_DEAD      0x070 RW acq  0            [15:0] dead-element energy ratio
-HEALTH_HOT       0x074 RW acq  0            [15:0] hot-element energy ratio
-HEALTH_IMPULSE   0x078 RW acq  0            [15:0] impulse threshold
+HEALTH_OVR       0x06C RW acq  0xFFFF       [15:0] overrange limit, samples per record
+HEALTH_DEAD      0x070 RW acq  0            [15:0] dead-element energy ratio, 2^-8
+HEALTH_HOT       0x074 RW acq  0            [15:0] hot-element energy ratio, 2^-8 (0 = off)
+HEALTH_IMPULSE   0x078 RW acq  0            [15:0] impulse threshold, ADC LSB (0 = off)
+HEALTH_FLOOR     0x07C RW acq  0            [31:0] absolute energy floor
 DET_GAIN         0x080 RW frm  0xFAF7       [15:0] signed detection level offset
 DET_RANGE        0x084 RW frm  0x1996       [15:0] detection slope
 CPLX_SHIFT       0x088 RW frm  0            [4:0] complex image right shift
@@ -348,13 +350,18 @@ Word      Content
 0         [15:0] acquisition number, [26:16] L
 1         damage flags: bit 0 short frame, 1 lost sync, 2 bus error, 3 overflow,
           4 restarted
-2 to 3    dead-channel mask (channel 0 in bit 0 of word 2), 0 without channel health
-4 to 5    hot-channel mask, 0 without channel health
-6         impulse threshold, 0 without channel health
-8 to 71   per-channel record energy, 0 without channel health
+2 to 3    dead-channel mask (channel 0 in bit 0 of word 2)
+4 to 5    hot-channel mask
+6         impulse threshold ``HEALTH_IMPULSE`` of the acquisition
+7         [6:0] channels above the energy floor, [14:8] flagged channels,
+          [16] unusable
+8 to 71   energy of channel ``c`` in word ``8 + c``
 72 to 103 per-channel overrange count of the acquisition, 16 bits each,
           channel 2w in bits 15:0 of word 72 + w
+104       median energy
 ========= ========================================================================
+
+Words 2 to 71 and 104 are 0 in a build without channel health.
 
 The exact burst order of the acquisition writer is given in
 ``doc/arith_acq.rst``.
@@ -399,15 +406,31 @@ sequencer's oldest pointer moves past a released slot at once.
 4.3 Channel health
 ------------------
 
-Channel health is an option (``HEALTH_EN``) that is not built yet. Without it
-the health words of the slot header are 0, channels whose ``CH_MASK`` bit is 0
-are zeroed in pass 2, and the dead, hot and impulse counters stay 0. The option
-must follow two rules when it is built. Impulses are detected and replaced on
-the ADC samples, by comparison with the neighbouring samples of the same
-channel in time, before DC tracking and the FIR, because after the decimation
-filter a single-sample spike is spread over about eight outputs and looks like
-an echo. The energy of each channel is accumulated after that replacement, so
-that spikes cannot hide a dead channel.
+Channel health is an option (``HEALTH_EN``). Its arithmetic is given to the
+bit in ``doc/arith_health.rst``. Impulses are detected after DC tracking and
+the fs/4 mixing and before the FIR, because after the decimation filter a
+single-sample spike is spread over about eight outputs and looks like an
+echo. Each sample is compared with the mean of its two neighbours of the same
+mixer branch, two ADC samples away, and replaced by that mean when it departs
+from it by more than ``HEALTH_IMPULSE``. The energy of each channel is taken
+on the DDC output of the repaired samples, so that spikes cannot hide a dead
+channel.
+
+At the end of every complete record a channel is dead when its energy is
+below ``HEALTH_FLOOR`` or below ``HEALTH_DEAD`` times the median energy of the
+channels above the floor, and hot when its energy is above ``HEALTH_HOT``
+times that median or its overrange count is above ``HEALTH_OVR``. A record
+with more than 32 flagged channels is unusable. The marks go into the slot
+header and the slot table before the slot can become FILLED, so a job never
+sees a record without its marks. A job that takes the record masks the
+flagged channels in addition to those of its ``CH_MASK``, and pass 2 replaces
+every masked channel by linear interpolation between its nearest good
+neighbours along the channel axis, or by the nearest good channel at the
+edges of the array.
+
+Without the option the health words of the slot header are 0, channels whose
+``CH_MASK`` bit is 0 are zeroed in pass 2, and the impulse, dead and hot
+counters stay 0.
 
 5. Descriptors
 ==============
@@ -529,7 +552,8 @@ the ring. The following rules are applied until one ends the search.
 4. A slot with the job's number that is DAMAGED is released and the job ends
    with ERR_DAMAGED. A FILLED slot whose record length differs from REC_LEN is
    released and the job ends with ERR_REC_LEN. A FILLED slot that channel
-   health marked unusable (section 4.3) is released and the job ends with
+   health marked unusable (section 4.3), or whose flagged channels leave
+   fewer than two channels of CH_MASK, is released and the job ends with
    ERR_UNUSABLE. Otherwise the job takes the slot.
 5. A slot with a newer number means that the record was dropped. The job ends
    with ERR_NO_RECORD and takes nothing.
@@ -590,7 +614,9 @@ axis of M3 and of the image is ``z = 0`` to ``N - 1``.
 
 The line exponents of a pass are kept in a table of ``2 N_max`` entries, since
 pass 2 has up to ``2 N`` lines. Without channel health, channels whose CH_MASK
-bit is 0 are zeroed in pass 2.
+bit is 0 are zeroed in pass 2. With it, every channel that is not in CH_MASK
+or that is flagged in the record is interpolated (section 4.3), and pass 2
+takes 64 I cycles more for an interleave of I lines per lane.
 
 6.4 Status word
 ---------------
@@ -746,6 +772,8 @@ table lists them.
 Document                    Content
 =========================== ==========================================================
 ``doc/arith_ddc.rst``       AFE ingest, DC tracking, mixing, FIR, saturation
+``doc/arith_health.rst``    impulse detection, energy, median, dead and hot marks,
+                            unusable records, channel repair
 ``doc/arith_acq.rst``       acquisition writer bursts, slot table, AXI manager
 ``doc/arith_dma.rst``       tile walks, padding, reorder and corner turns
 ``doc/arith_fft.rst``       FFT stages, twiddles, schedules, output normalization,

@@ -179,6 +179,12 @@
 #define RDG_ADC_RATE_RATE_SHIFT                  0u
 #define RDG_ADC_RATE_RATE_MASK                   0x0000FFFFu
 
+/* HEALTH_OVR */
+#define RDG_HEALTH_OVR_OFFSET                    0x06Cu
+#define RDG_HEALTH_OVR_RESET                     0x0000FFFFu
+#define RDG_HEALTH_OVR_LIMIT_SHIFT               0u
+#define RDG_HEALTH_OVR_LIMIT_MASK                0x0000FFFFu
+
 /* HEALTH_DEAD */
 #define RDG_HEALTH_DEAD_OFFSET                   0x070u
 #define RDG_HEALTH_DEAD_RESET                    0x00000000u
@@ -194,8 +200,14 @@
 /* HEALTH_IMPULSE */
 #define RDG_HEALTH_IMPULSE_OFFSET                0x078u
 #define RDG_HEALTH_IMPULSE_RESET                 0x00000000u
-#define RDG_HEALTH_IMPULSE_FACTOR_SHIFT          0u
-#define RDG_HEALTH_IMPULSE_FACTOR_MASK           0x0000FFFFu
+#define RDG_HEALTH_IMPULSE_THRESHOLD_SHIFT       0u
+#define RDG_HEALTH_IMPULSE_THRESHOLD_MASK        0x0000FFFFu
+
+/* HEALTH_FLOOR */
+#define RDG_HEALTH_FLOOR_OFFSET                  0x07Cu
+#define RDG_HEALTH_FLOOR_RESET                   0x00000000u
+#define RDG_HEALTH_FLOOR_FLOOR_SHIFT             0u
+#define RDG_HEALTH_FLOOR_FLOOR_MASK              0xFFFFFFFFu
 
 /* DET_GAIN */
 #define RDG_DET_GAIN_OFFSET                      0x080u

@@ -116,6 +116,9 @@ localparam int unsigned RDG_ARRAY_PITCH_PITCH_MASK           = 32'h0000FFFF;
 localparam int unsigned RDG_ADC_RATE_OFFSET                  = 32'h068;
 localparam int unsigned RDG_ADC_RATE_RATE_SHIFT              = 0;
 localparam int unsigned RDG_ADC_RATE_RATE_MASK               = 32'h0000FFFF;
+localparam int unsigned RDG_HEALTH_OVR_OFFSET                = 32'h06C;
+localparam int unsigned RDG_HEALTH_OVR_LIMIT_SHIFT           = 0;
+localparam int unsigned RDG_HEALTH_OVR_LIMIT_MASK            = 32'h0000FFFF;
 localparam int unsigned RDG_HEALTH_DEAD_OFFSET               = 32'h070;
 localparam int unsigned RDG_HEALTH_DEAD_RATIO_SHIFT          = 0;
 localparam int unsigned RDG_HEALTH_DEAD_RATIO_MASK           = 32'h0000FFFF;
@@ -123,8 +126,11 @@ localparam int unsigned RDG_HEALTH_HOT_OFFSET                = 32'h074;
 localparam int unsigned RDG_HEALTH_HOT_RATIO_SHIFT           = 0;
 localparam int unsigned RDG_HEALTH_HOT_RATIO_MASK            = 32'h0000FFFF;
 localparam int unsigned RDG_HEALTH_IMPULSE_OFFSET            = 32'h078;
-localparam int unsigned RDG_HEALTH_IMPULSE_FACTOR_SHIFT      = 0;
-localparam int unsigned RDG_HEALTH_IMPULSE_FACTOR_MASK       = 32'h0000FFFF;
+localparam int unsigned RDG_HEALTH_IMPULSE_THRESHOLD_SHIFT   = 0;
+localparam int unsigned RDG_HEALTH_IMPULSE_THRESHOLD_MASK    = 32'h0000FFFF;
+localparam int unsigned RDG_HEALTH_FLOOR_OFFSET              = 32'h07C;
+localparam int unsigned RDG_HEALTH_FLOOR_FLOOR_SHIFT         = 0;
+localparam int unsigned RDG_HEALTH_FLOOR_FLOOR_MASK          = 32'hFFFFFFFF;
 localparam int unsigned RDG_DET_GAIN_OFFSET                  = 32'h080;
 localparam int unsigned RDG_DET_GAIN_GAIN_SHIFT              = 0;
 localparam int unsigned RDG_DET_GAIN_GAIN_MASK               = 32'h0000FFFF;
@@ -240,7 +246,7 @@ localparam int unsigned RDG_CH_HOT_COUNT_MASK                = 32'h0000FFFF;
 // ---------------------------------------------------------------------------
 // Table of every register word
 // ---------------------------------------------------------------------------
-localparam int unsigned RDG_NUM_WORDS                        = 92;
+localparam int unsigned RDG_NUM_WORDS                        = 94;
 
 localparam int unsigned RDG_WORD_OFFSET[RDG_NUM_WORDS] = '{
     32'h000,
@@ -265,9 +271,11 @@ localparam int unsigned RDG_WORD_OFFSET[RDG_NUM_WORDS] = '{
     32'h060,
     32'h064,
     32'h068,
+    32'h06C,
     32'h070,
     32'h074,
     32'h078,
+    32'h07C,
     32'h080,
     32'h084,
     32'h088,
@@ -360,6 +368,8 @@ localparam int unsigned RDG_WORD_RESET[RDG_NUM_WORDS] = '{
     32'h00000000,
     32'h000013A9,
     32'h00004C4B,
+    32'h0000FFFF,
+    32'h00000000,
     32'h00000000,
     32'h00000000,
     32'h00000000,
@@ -466,6 +476,8 @@ localparam int unsigned RDG_WORD_RO_MASK[RDG_NUM_WORDS] = '{
     32'h00000000,
     32'h00000000,
     32'h00000000,
+    32'h00000000,
+    32'h00000000,
     32'hFFFFFFFF,
     32'hFFFFFFFF,
     32'hFFFFFFFF,
@@ -554,6 +566,8 @@ localparam int unsigned RDG_WORD_RW_MASK[RDG_NUM_WORDS] = '{
     32'h0000FFFF,
     32'h0000FFFF,
     32'h0000FFFF,
+    32'hFFFFFFFF,
+    32'h0000FFFF,
     32'h0000FFFF,
     32'h0000001F,
     32'h000000FF,
@@ -628,6 +642,8 @@ localparam int unsigned RDG_WORD_W1C_MASK[RDG_NUM_WORDS] = '{
     32'h00000000,
     32'h00000000,
     32'h000001FF,
+    32'h00000000,
+    32'h00000000,
     32'h00000000,
     32'h00000000,
     32'h00000000,
@@ -809,6 +825,8 @@ localparam int unsigned RDG_WORD_W1P_MASK[RDG_NUM_WORDS] = '{
     32'h00000000,
     32'h00000000,
     32'h00000000,
+    32'h00000000,
+    32'h00000000,
     32'h00000000
 };
 
@@ -835,6 +853,8 @@ localparam int unsigned RDG_WORD_SHADOW[RDG_NUM_WORDS] = '{
     0,
     0,
     0,
+    1,
+    1,
     1,
     1,
     1,
@@ -923,6 +943,8 @@ localparam int unsigned RDG_WORD_ACQ_LOCK[RDG_NUM_WORDS] = '{
     1,
     1,
     1,
+    0,
+    0,
     0,
     0,
     0,
@@ -1094,6 +1116,8 @@ localparam int unsigned RDG_WORD_FROM_BUILD[RDG_NUM_WORDS] = '{
     0,
     0,
     0,
+    0,
+    0,
     0
 };
 
@@ -1121,76 +1145,78 @@ function automatic string rdg_word_name(int unsigned index);
     19: return "SLOT_STATE";
     20: return "ARRAY_PITCH";
     21: return "ADC_RATE";
-    22: return "HEALTH_DEAD";
-    23: return "HEALTH_HOT";
-    24: return "HEALTH_IMPULSE";
-    25: return "DET_GAIN";
-    26: return "DET_RANGE";
-    27: return "CPLX_SHIFT";
-    28: return "OUT_EXP";
-    29: return "FFT_SCHED_P1";
-    30: return "FFT_SCHED_P2";
-    31: return "FFT_SCHED_P3";
-    32: return "FFT_SCHED_P4";
-    33: return "JOB_CYCLES";
-    34: return "LAST_STATUS_LO";
-    35: return "LAST_STATUS_HI";
-    36: return "FATAL_STATUS";
-    37: return "FIR_COEF0";
-    38: return "FIR_COEF1";
-    39: return "FIR_COEF2";
-    40: return "FIR_COEF3";
-    41: return "FIR_COEF4";
-    42: return "FIR_COEF5";
-    43: return "FIR_COEF6";
-    44: return "FIR_COEF7";
-    45: return "FIR_COEF8";
-    46: return "FIR_COEF9";
-    47: return "FIR_COEF10";
-    48: return "FIR_COEF11";
-    49: return "FIR_COEF12";
-    50: return "FIR_COEF13";
-    51: return "FIR_COEF14";
-    52: return "FIR_COEF15";
-    53: return "FIR_COEF16";
-    54: return "FIR_COEF17";
-    55: return "FIR_COEF18";
-    56: return "FIR_COEF19";
-    57: return "FIR_COEF20";
-    58: return "FIR_COEF21";
-    59: return "FIR_COEF22";
-    60: return "FIR_COEF23";
-    61: return "FIR_COEF24";
-    62: return "FIR_COEF25";
-    63: return "FIR_COEF26";
-    64: return "FIR_COEF27";
-    65: return "FIR_COEF28";
-    66: return "FIR_COEF29";
-    67: return "FIR_COEF30";
-    68: return "FIR_COEF31";
-    69: return "CNT_JOBS_DONE";
-    70: return "CNT_JOBS_ERR";
-    71: return "CNT_ACQ_DONE";
-    72: return "CNT_ACQ_DROP";
-    73: return "CNT_ACQ_DAMAGED";
-    74: return "CNT_SLOT_STALE";
-    75: return "CNT_SHORT_FRAME";
-    76: return "CNT_LOST_SYNC";
-    77: return "CNT_DC_SAT";
-    78: return "CNT_DDC_SAT";
-    79: return "CNT_FFT_SAT";
-    80: return "CNT_STEER_SAT";
-    81: return "CNT_STOLT_SAT";
-    82: return "CNT_ALIGN_SAT";
-    83: return "CNT_COMP_SAT";
-    84: return "CNT_DET_SAT";
-    85: return "CH_SEL";
-    86: return "CH_OVR";
-    87: return "CH_DDC_SAT";
-    88: return "CH_DC_SAT";
-    89: return "CH_IMPULSE";
-    90: return "CH_DEAD";
-    91: return "CH_HOT";
+    22: return "HEALTH_OVR";
+    23: return "HEALTH_DEAD";
+    24: return "HEALTH_HOT";
+    25: return "HEALTH_IMPULSE";
+    26: return "HEALTH_FLOOR";
+    27: return "DET_GAIN";
+    28: return "DET_RANGE";
+    29: return "CPLX_SHIFT";
+    30: return "OUT_EXP";
+    31: return "FFT_SCHED_P1";
+    32: return "FFT_SCHED_P2";
+    33: return "FFT_SCHED_P3";
+    34: return "FFT_SCHED_P4";
+    35: return "JOB_CYCLES";
+    36: return "LAST_STATUS_LO";
+    37: return "LAST_STATUS_HI";
+    38: return "FATAL_STATUS";
+    39: return "FIR_COEF0";
+    40: return "FIR_COEF1";
+    41: return "FIR_COEF2";
+    42: return "FIR_COEF3";
+    43: return "FIR_COEF4";
+    44: return "FIR_COEF5";
+    45: return "FIR_COEF6";
+    46: return "FIR_COEF7";
+    47: return "FIR_COEF8";
+    48: return "FIR_COEF9";
+    49: return "FIR_COEF10";
+    50: return "FIR_COEF11";
+    51: return "FIR_COEF12";
+    52: return "FIR_COEF13";
+    53: return "FIR_COEF14";
+    54: return "FIR_COEF15";
+    55: return "FIR_COEF16";
+    56: return "FIR_COEF17";
+    57: return "FIR_COEF18";
+    58: return "FIR_COEF19";
+    59: return "FIR_COEF20";
+    60: return "FIR_COEF21";
+    61: return "FIR_COEF22";
+    62: return "FIR_COEF23";
+    63: return "FIR_COEF24";
+    64: return "FIR_COEF25";
+    65: return "FIR_COEF26";
+    66: return "FIR_COEF27";
+    67: return "FIR_COEF28";
+    68: return "FIR_COEF29";
+    69: return "FIR_COEF30";
+    70: return "FIR_COEF31";
+    71: return "CNT_JOBS_DONE";
+    72: return "CNT_JOBS_ERR";
+    73: return "CNT_ACQ_DONE";
+    74: return "CNT_ACQ_DROP";
+    75: return "CNT_ACQ_DAMAGED";
+    76: return "CNT_SLOT_STALE";
+    77: return "CNT_SHORT_FRAME";
+    78: return "CNT_LOST_SYNC";
+    79: return "CNT_DC_SAT";
+    80: return "CNT_DDC_SAT";
+    81: return "CNT_FFT_SAT";
+    82: return "CNT_STEER_SAT";
+    83: return "CNT_STOLT_SAT";
+    84: return "CNT_ALIGN_SAT";
+    85: return "CNT_COMP_SAT";
+    86: return "CNT_DET_SAT";
+    87: return "CH_SEL";
+    88: return "CH_OVR";
+    89: return "CH_DDC_SAT";
+    90: return "CH_DC_SAT";
+    91: return "CH_IMPULSE";
+    92: return "CH_DEAD";
+    93: return "CH_HOT";
     default: return "?";
   endcase
 endfunction

@@ -271,7 +271,7 @@ package rdg_regs_tb_pkg;
       cfg.health_dead = HEALTH_W'(field(RDG_HEALTH_DEAD_OFFSET, RDG_HEALTH_DEAD_RATIO_MASK, 0, 1));
       cfg.health_hot = HEALTH_W'(field(RDG_HEALTH_HOT_OFFSET, RDG_HEALTH_HOT_RATIO_MASK, 0, 1));
       cfg.health_impulse =
-          HEALTH_W'(field(RDG_HEALTH_IMPULSE_OFFSET, RDG_HEALTH_IMPULSE_FACTOR_MASK, 0, 1));
+          HEALTH_W'(field(RDG_HEALTH_IMPULSE_OFFSET, RDG_HEALTH_IMPULSE_THRESHOLD_MASK, 0, 1));
       return cfg;
     endfunction
 

@@ -3,6 +3,7 @@ rtl/common/rdg_common_pkg.sv
 rtl/regs/rdg_reg_pkg.sv
 rtl/afe/rdg_afe_pkg.sv
 rtl/ddc/rdg_ddc_pkg.sv
+rtl/health/rdg_health_pkg.sv
 rtl/acq/rdg_acq_pkg.sv
 rtl/axi/rdg_axi_pkg.sv
 rtl/dma/rdg_dma_pkg.sv
@@ -22,6 +23,7 @@ rtl/regs/rdg_regs.sv
 rtl/afe/rdg_afe_ingest.sv
 rtl/ddc/rdg_ddc_lane.sv
 rtl/ddc/rdg_ddc.sv
+rtl/health/rdg_health_impulse.sv
 rtl/acq/rdg_slot_table.sv
 rtl/acq/rdg_acq_collect.sv
 rtl/acq/rdg_acq_pace.sv

@@ -262,6 +262,67 @@ module rdg_top
   );
 
   // ===========================================================================
+  // Impulse detection
+  // ===========================================================================
+  logic                                          fir_valid;
+  logic       [                     PHASE_W-1:0] fir_phase;
+  logic       [        rdg_afe_pkg::STEP_W-1:0] fir_step;
+  logic       [       rdg_afe_pkg::GROUP_W-1:0] fir_group;
+  logic       [AFE_LANES-1:0][ADC_W-1:0]         fir_data;
+  logic       [                   AFE_LANES-1:0] fir_ovr;
+  logic                                          fir_first;
+  logic       [                       LEN_W-1:0] fir_len;
+  logic                                          fir_last;
+  logic                                          fir_abort;
+  acq_flags_t                                    fir_flags;
+  logic       [                      NUM_CH-1:0] impulse;
+
+  if (HEALTH_EN) begin : g_impulse
+    rdg_health_impulse u_health_impulse (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_threshold (acq_cfg.health_impulse),
+        .i_blank     (acq_cfg.blank),
+        .i_slot_valid(slot_valid),
+        .i_slot_phase(slot_phase),
+        .i_slot_step (slot_step),
+        .i_slot_group(slot_group),
+        .i_slot_data (slot_data),
+        .i_slot_ovr  (slot_ovr),
+        .i_acq_first (ingest_first),
+        .i_acq_len   (ingest_len),
+        .i_acq_last  (ingest_last),
+        .i_acq_abort (ingest_abort),
+        .i_acq_flags (ingest_flags),
+        .o_slot_valid(fir_valid),
+        .o_slot_phase(fir_phase),
+        .o_slot_step (fir_step),
+        .o_slot_group(fir_group),
+        .o_slot_data (fir_data),
+        .o_slot_ovr  (fir_ovr),
+        .o_acq_first (fir_first),
+        .o_acq_len   (fir_len),
+        .o_acq_last  (fir_last),
+        .o_acq_abort (fir_abort),
+        .o_acq_flags (fir_flags),
+        .o_impulse   (impulse)
+    );
+  end else begin : g_no_impulse
+    assign fir_valid = slot_valid;
+    assign fir_phase = slot_phase;
+    assign fir_step  = slot_step;
+    assign fir_group = slot_group;
+    assign fir_data  = slot_data;
+    assign fir_ovr   = slot_ovr;
+    assign fir_first = ingest_first;
+    assign fir_len   = ingest_len;
+    assign fir_last  = ingest_last;
+    assign fir_abort = ingest_abort;
+    assign fir_flags = ingest_flags;
+    assign impulse   = '0;
+  end
+
+  // ===========================================================================
   // DDC
   // ===========================================================================
   logic                                          ddc_start;
@@ -283,17 +344,17 @@ module rdg_top
   rdg_ddc u_ddc (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_slot_valid   (slot_valid),
-      .i_slot_phase   (slot_phase),
-      .i_slot_step    (slot_step),
-      .i_slot_group   (slot_group),
-      .i_slot_data    (slot_data),
-      .i_slot_ovr     (slot_ovr),
-      .i_acq_first    (ingest_first),
-      .i_acq_len      (ingest_len),
-      .i_acq_last     (ingest_last),
-      .i_acq_abort    (ingest_abort),
-      .i_acq_flags    (ingest_flags),
+      .i_slot_valid   (fir_valid),
+      .i_slot_phase   (fir_phase),
+      .i_slot_step    (fir_step),
+      .i_slot_group   (fir_group),
+      .i_slot_data    (fir_data),
+      .i_slot_ovr     (fir_ovr),
+      .i_acq_first    (fir_first),
+      .i_acq_len      (fir_len),
+      .i_acq_last     (fir_last),
+      .i_acq_abort    (fir_abort),
+      .i_acq_flags    (fir_flags),
       .i_fir_coef     (acq_cfg.fir),
       .o_acq_start    (ddc_start),
       .o_acq_len      (ddc_len),
@@ -489,6 +550,7 @@ module rdg_top
     chan_events.ddc_sat.phase = ddc_sat_phase;
     chan_events.dc_sat.lanes  = dc_sat_lanes;
     chan_events.dc_sat.phase  = dc_sat_phase;
+    chan_events.impulse       = impulse;
 
     reg_status                = job_status;
     reg_status.acq_active     = acq_active;

@@ -20,6 +20,7 @@ package rdg_reg_pkg;
   localparam int BLANK_W = 12;
   localparam int DC_SHIFT_W = 4;
   localparam int HEALTH_W = 16;
+  localparam int FLOOR_W = 32;
   localparam int PITCH_W = 16;
   localparam int RATE_W = 16;
   localparam int DET_W = 16;
@@ -96,9 +97,11 @@ package rdg_reg_pkg;
   localparam reg_addr_t ADDR_SLOT_STATE = 12'h060;
   localparam reg_addr_t ADDR_ARRAY_PITCH = 12'h064;
   localparam reg_addr_t ADDR_ADC_RATE = 12'h068;
+  localparam reg_addr_t ADDR_HEALTH_OVR = 12'h06C;
   localparam reg_addr_t ADDR_HEALTH_DEAD = 12'h070;
   localparam reg_addr_t ADDR_HEALTH_HOT = 12'h074;
   localparam reg_addr_t ADDR_HEALTH_IMPULSE = 12'h078;
+  localparam reg_addr_t ADDR_HEALTH_FLOOR = 12'h07C;
   localparam reg_addr_t ADDR_DET_GAIN = 12'h080;
   localparam reg_addr_t ADDR_DET_RANGE = 12'h084;
   localparam reg_addr_t ADDR_CPLX_SHIFT = 12'h088;
@@ -149,6 +152,8 @@ package rdg_reg_pkg;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_DEAD = '0;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_HOT = '0;
   localparam logic [HEALTH_W-1:0] RST_HEALTH_IMP = '0;
+  localparam logic [HEALTH_W-1:0] RST_HEALTH_OVR = '1;
+  localparam logic [FLOOR_W-1:0] RST_HEALTH_FLOOR = '0;
   localparam logic [DET_W-1:0] RST_DET_GAIN = 16'hFAF7;
   localparam logic [DET_W-1:0] RST_DET_RANGE = 16'h1996;
   localparam logic [SCHED_W-1:0] RST_FFT_SCHED = 10'h3FE;
@@ -167,6 +172,8 @@ package rdg_reg_pkg;
     logic [HEALTH_W-1:0]   health_dead;
     logic [HEALTH_W-1:0]   health_hot;
     logic [HEALTH_W-1:0]   health_impulse;
+    logic [HEALTH_W-1:0]   health_ovr;
+    logic [FLOOR_W-1:0]    health_floor;
   } acq_cfg_t;
 
   typedef struct packed {
@@ -206,7 +213,9 @@ package rdg_reg_pkg;
       fir: '0,
       health_dead: RST_HEALTH_DEAD,
       health_hot: RST_HEALTH_HOT,
-      health_impulse: RST_HEALTH_IMP
+      health_impulse: RST_HEALTH_IMP,
+      health_ovr: RST_HEALTH_OVR,
+      health_floor: RST_HEALTH_FLOOR
   };
 
   localparam det_cfg_t DET_CFG_RESET = '{

@@ -303,6 +303,12 @@ module rdg_regs
         ADDR_HEALTH_HOT: begin
           read_value[HEALTH_W-1:0] = acq_live_r.health_hot;
         end
+        ADDR_HEALTH_OVR: begin
+          read_value[HEALTH_W-1:0] = acq_live_r.health_ovr;
+        end
+        ADDR_HEALTH_FLOOR: begin
+          read_value[FLOOR_W-1:0] = acq_live_r.health_floor;
+        end
         ADDR_HEALTH_IMPULSE: begin
           read_value[HEALTH_W-1:0] = acq_live_r.health_impulse;
         end
@@ -506,6 +512,14 @@ module rdg_regs
         ADDR_HEALTH_HOT: begin
           word = merge(APB_DATA_W'(acq_live_r.health_hot), i_apb_pwdata, strobe_mask);
           acq_live_nxt.health_hot = word[HEALTH_W-1:0];
+        end
+        ADDR_HEALTH_OVR: begin
+          word = merge(APB_DATA_W'(acq_live_r.health_ovr), i_apb_pwdata, strobe_mask);
+          acq_live_nxt.health_ovr = word[HEALTH_W-1:0];
+        end
+        ADDR_HEALTH_FLOOR: begin
+          word = merge(acq_live_r.health_floor, i_apb_pwdata, strobe_mask);
+          acq_live_nxt.health_floor = word;
         end
         ADDR_HEALTH_IMPULSE: begin
           word = merge(APB_DATA_W'(acq_live_r.health_impulse), i_apb_pwdata, strobe_mask);

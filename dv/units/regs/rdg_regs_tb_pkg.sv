@@ -272,6 +272,8 @@ package rdg_regs_tb_pkg;
       cfg.health_hot = HEALTH_W'(field(RDG_HEALTH_HOT_OFFSET, RDG_HEALTH_HOT_RATIO_MASK, 0, 1));
       cfg.health_impulse =
           HEALTH_W'(field(RDG_HEALTH_IMPULSE_OFFSET, RDG_HEALTH_IMPULSE_THRESHOLD_MASK, 0, 1));
+      cfg.health_ovr = HEALTH_W'(field(RDG_HEALTH_OVR_OFFSET, RDG_HEALTH_OVR_LIMIT_MASK, 0, 1));
+      cfg.health_floor = FLOOR_W'(field(RDG_HEALTH_FLOOR_OFFSET, RDG_HEALTH_FLOOR_FLOOR_MASK, 0, 1));
       return cfg;
     endfunction
 

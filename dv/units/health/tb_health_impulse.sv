@@ -1,0 +1,372 @@
+// =============================================================================
+// tb_health_impulse.sv : impulse detector against its reference model
+// =============================================================================
+
+module tb_health_impulse;
+
+  import rdg_pkg::*;
+  import rdg_afe_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+  localparam int LATENCY = 10;
+  localparam int MAX_N = 4 * REC_LEN_MAX;
+  localparam longint WATCHDOG_CYCLES = 5_000_000;
+
+  string test_name;
+  int    records;
+  int    errors;
+
+  // ---------------------------------------------------------------------------
+  // Clock and design
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic [15:0]                       threshold;
+  logic [11:0]                       blank;
+  logic                              in_valid;
+  logic [1:0]                        in_phase;
+  logic [1:0]                        in_step;
+  logic [9:0]                        in_group;
+  logic [AFE_LANES-1:0][ADC_W-1:0]   in_data;
+  logic [AFE_LANES-1:0]              in_ovr;
+  logic                              in_first;
+  logic [LEN_W-1:0]                  in_len;
+  logic                              in_last;
+  logic                              in_abort;
+  acq_flags_t                        in_flags;
+  logic                              out_valid;
+  logic [1:0]                        out_phase;
+  logic [1:0]                        out_step;
+  logic [9:0]                        out_group;
+  logic [AFE_LANES-1:0][ADC_W-1:0]   out_data;
+  logic [AFE_LANES-1:0]              out_ovr;
+  logic                              out_first;
+  logic [LEN_W-1:0]                  out_len;
+  logic                              out_last;
+  logic                              out_abort;
+  acq_flags_t                        out_flags;
+  logic [NUM_CH-1:0]                 impulse;
+
+  rdg_health_impulse dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_threshold (threshold),
+      .i_blank     (blank),
+      .i_slot_valid(in_valid),
+      .i_slot_phase(in_phase),
+      .i_slot_step (in_step),
+      .i_slot_group(in_group),
+      .i_slot_data (in_data),
+      .i_slot_ovr  (in_ovr),
+      .i_acq_first (in_first),
+      .i_acq_len   (in_len),
+      .i_acq_last  (in_last),
+      .i_acq_abort (in_abort),
+      .i_acq_flags (in_flags),
+      .o_slot_valid(out_valid),
+      .o_slot_phase(out_phase),
+      .o_slot_step (out_step),
+      .o_slot_group(out_group),
+      .o_slot_data (out_data),
+      .o_slot_ovr  (out_ovr),
+      .o_acq_first (out_first),
+      .o_acq_len   (out_len),
+      .o_acq_last  (out_last),
+      .o_acq_abort (out_abort),
+      .o_acq_flags (out_flags),
+      .o_impulse   (impulse)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // One record at a time: the input samples, the samples delivered per
+  // channel, and the expected output and hits from the rule of the spec.
+  int e_in    [NUM_CH][MAX_N];
+  int r_exp   [NUM_CH][MAX_N];
+  bit hit_exp [NUM_CH][MAX_N];
+  int r_seen  [NUM_CH][MAX_N];
+  bit hit_seen[NUM_CH][MAX_N];
+  int delivered[NUM_CH];
+  int seen     [NUM_CH];
+  int rec_blank;
+  int rec_thresh;
+  int total_hits;
+  int expected_hits;
+
+  function automatic void model_record();
+    int p;
+    int d;
+    expected_hits = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int n = 0; n < delivered[c]; n++) begin
+        r_exp[c][n]   = e_in[c][n];
+        hit_exp[c][n] = 1'b0;
+        if (rec_thresh != 0 && n >= rec_blank + 2 && n + 2 < delivered[c]) begin
+          p = r_exp[c][n-2] + e_in[c][n+2];
+          d = 2 * e_in[c][n] + p;
+          if ((d < 0 ? -d : d) > 2 * rec_thresh) begin
+            r_exp[c][n]   = (-p) >>> 1;
+            if (r_exp[c][n] > 8191) r_exp[c][n] = 8191;
+            hit_exp[c][n] = 1'b1;
+            expected_hits++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_record(string what);
+    int bad;
+    bad = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (seen[c] != delivered[c]) begin
+        $error("%s: channel %0d left %0d samples of %0d", what, c, seen[c], delivered[c]);
+        bad++;
+      end
+      for (int n = 0; n < seen[c] && n < delivered[c]; n++) begin
+        if (r_seen[c][n] != r_exp[c][n] || hit_seen[c][n] != hit_exp[c][n]) begin
+          if (bad < 10) begin
+            $error("%s: channel %0d sample %0d out %0d hit %0d, expected %0d hit %0d (in %0d)",
+                   what, c, n, r_seen[c][n], hit_seen[c][n], r_exp[c][n], hit_exp[c][n],
+                   e_in[c][n]);
+          end
+          bad++;
+        end
+      end
+    end
+    errors += bad;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output monitor
+  // ---------------------------------------------------------------------------
+  // The side band must be the input delayed by the latency, so the monitor
+  // keeps the input of every cycle in a short history.
+  typedef struct packed {
+    logic       valid;
+    logic [1:0] phase;
+    logic [1:0] step;
+    logic [9:0] group;
+    logic [15:0] ovr;
+    logic       first;
+    logic [LEN_W-1:0] len;
+    logic       last;
+    logic       abort;
+    acq_flags_t flags;
+  } side_t;
+
+  side_t history[LATENCY+1];
+
+  always @(posedge clk) begin
+    side_t now;
+    now = '{in_valid, in_phase, in_step, in_group, in_valid ? in_ovr : 16'(0), in_first, in_len, in_last, in_abort,
+            in_flags};
+    for (int k = LATENCY; k > 0; k--) history[k] = history[k-1];
+    history[0] = rst_n ? now : '0;
+    #1;
+    if (rst_n && cycle > LATENCY + 2) begin
+      if ({out_valid, out_phase, out_step, out_group, out_ovr, out_first, out_len, out_last,
+           out_abort, out_flags} !== history[LATENCY-1]) begin
+        $error("cycle %0d: side band %h differs from the input of %0d cycles before, %h", cycle,
+               {out_valid, out_phase, out_step, out_group, out_ovr, out_first, out_len, out_last,
+                out_abort, out_flags}, LATENCY, history[LATENCY-1]);
+        errors++;
+      end
+      if (out_valid) begin
+        for (int lane = 0; lane < AFE_LANES; lane++) begin
+          int c;
+          int n;
+          c = 4 * lane + out_phase;
+          n = 4 * out_group + out_step;
+          r_seen[c][n]   = $signed(out_data[lane]);
+          hit_seen[c][n] = impulse[c];
+          seen[c]        = n + 1;
+        end
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (impulse[c] && !(out_valid && (c % 4 == out_phase))) begin
+          $error("cycle %0d: impulse of channel %0d without its slot", cycle, c);
+          errors++;
+        end
+        total_hits += impulse[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      in_valid = 1'b0;
+      in_first = 1'b0;
+      in_last  = 1'b0;
+      in_abort = 1'b0;
+      in_flags = '0;
+      in_ovr   = '0;
+    end
+  endtask
+
+  // Sample n of channel c: fs/4 echoes with slow envelopes, noise and
+  // impulses, following the mode
+  function automatic int stimulus(string mode, int c, int n, int len4, int echo_at, int echo_w);
+    real env_i;
+    real env_q;
+    real x;
+    int  v;
+    int  branch;
+    env_i = 0.0;
+    env_q = 0.0;
+    if (n >= echo_at && n < echo_at + 4 * echo_w) begin
+      x     = (n - echo_at - 2.0 * echo_w) / (0.6 * echo_w);
+      env_i = 8191.0 * $exp(-x * x) * ((c % 3 == 0) ? 1.0 : 0.7);
+      env_q = 8191.0 * $exp(-x * x) * ((c % 3 == 1) ? 0.0 : 0.6);
+    end
+    branch = n % 4;
+    case (branch)
+      0: x = env_i;
+      1: x = -env_q;
+      2: x = -env_i;
+      default: x = env_q;
+    endcase
+    v = $rtoi(x + ((x >= 0) ? 0.5 : -0.5));
+    if (mode != "echo") v += $urandom_range(16) - 8;
+    if (mode != "echo" && $urandom_range(99) < 2) begin
+      v += ($urandom_range(1) ? 1 : -1) * int'($urandom_range(8191, 1500));
+    end
+    if (v > 8191) v = 8191;
+    if (v < -8192) v = -8192;
+    return v;
+  endfunction
+
+  task automatic run_record(string mode, int len, int blank_n, int thresh, int abort_at);
+    int echo_at;
+    int echo_w;
+    int slots;
+    echo_at = $urandom_range(4 * len - 60);
+    echo_w  = $urandom_range(40, 24);
+    if (mode == "blank") echo_at = blank_n;
+    slots = 16 * len;
+    for (int c = 0; c < NUM_CH; c++) delivered[c] = 0;
+    @(negedge clk);
+    threshold = 16'(thresh);
+    blank     = 12'(blank_n);
+    rec_blank = blank_n;
+    rec_thresh = thresh;
+    for (int j = 0; j < slots; j++) begin
+      int n;
+      int p;
+      if (j == abort_at) break;
+      n = j / 4;
+      p = j % 4;
+      in_valid = 1'b1;
+      in_phase = 2'(p);
+      in_step  = 2'(n % 4);
+      in_group = 10'(n / 4);
+      in_first = (j == 0);
+      in_len   = LEN_W'(len);
+      in_last  = (j == slots - 1);
+      in_abort = 1'b0;
+      in_flags = '0;
+      in_ovr   = 16'($urandom);
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        int c;
+        int v;
+        c = 4 * lane + p;
+        v = (n < blank_n) ? 0 : stimulus(mode, c, n, 4 * len, echo_at, echo_w);
+        e_in[c][n]   = v;
+        delivered[c] = n + 1;
+        in_data[lane] = ADC_W'(v);
+      end
+      @(negedge clk);
+      // Ingest and the blank register change only between records
+      threshold = 16'($urandom);
+      blank     = 12'($urandom);
+    end
+    in_valid = 1'b0;
+    in_first = 1'b0;
+    in_last  = 1'b0;
+    if (abort_at < slots) begin
+      in_abort = 1'b1;
+      in_flags = 5'b00010;
+    end
+    idle(LATENCY + 4);
+    model_record();
+    check_record($sformatf("%s record L=%0d B=%0d T=%0d", mode, len, blank_n, thresh));
+    if (mode == "echo" && expected_hits != 0) begin
+      $error("echo record: the model expects %0d replacements", expected_hits);
+      errors++;
+    end
+    for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("RECORDS=%d", records)) records = 6;
+    errors = 0;
+    total_hits = 0;
+    cycle = 0;
+    for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
+    threshold = '0;
+    blank     = '0;
+    idle(1);
+    rst_n = 1'b0;
+    idle(4);
+    rst_n = 1'b1;
+    idle(4);
+
+    for (int rec = 0; rec < records; rec++) begin
+      int len;
+      len = 64 + 16 * $urandom_range(4);
+      case (test_name)
+        "echo": run_record("echo", len, $urandom_range(40), 400, 1 << 30);
+        "blank": run_record("blank", len, 4 * $urandom_range(30, 2) + $urandom_range(3), 150,
+                            1 << 30);
+        default: begin
+          run_record((rec % 3 == 0) ? "echo" : "random", len, $urandom_range(60),
+                     (rec % 3 == 0) ? 400 : (rec % 5 == 4) ? 0 : $urandom_range(400, 20),
+                     ($urandom_range(3) == 0) ? $urandom_range(16 * len - 1) : 1 << 30);
+        end
+      endcase
+      idle($urandom_range(8, 2));
+    end
+
+    $display("impulses counted: %0d", total_hits);
+    if (test_name != "echo" && total_hits == 0) begin
+      $error("no impulse was replaced");
+      errors++;
+    end
+    if (test_name == "echo" && total_hits != 0) begin
+      $error("%0d samples of a clean echo were replaced", total_hits);
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule

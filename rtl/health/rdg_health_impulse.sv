@@ -1,0 +1,211 @@
+// =============================================================================
+// rdg_health_impulse.sv : impulse detection and replacement before the FIR
+// =============================================================================
+
+module rdg_health_impulse
+  import rdg_pkg::*;
+  import rdg_afe_pkg::*;
+  import rdg_ddc_pkg::side_t;
+  import rdg_health_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Shadowed parameters
+    input logic [IMP_THRESH_W-1:0] i_threshold,
+    input logic [     BLANK_W-1:0] i_blank,
+
+    // Slot stream from ingest
+    input logic                                  i_slot_valid,
+    input logic       [  PHASE_W-1:0]            i_slot_phase,
+    input logic       [   STEP_W-1:0]            i_slot_step,
+    input logic       [  GROUP_W-1:0]            i_slot_group,
+    input logic       [AFE_LANES-1:0][ADC_W-1:0] i_slot_data,
+    input logic       [AFE_LANES-1:0]            i_slot_ovr,
+    input logic                                  i_acq_first,
+    input logic       [    LEN_W-1:0]            i_acq_len,
+    input logic                                  i_acq_last,
+    input logic                                  i_acq_abort,
+    input acq_flags_t                            i_acq_flags,
+
+    // Slot stream to the DDC
+    output logic                                  o_slot_valid,
+    output logic       [  PHASE_W-1:0]            o_slot_phase,
+    output logic       [   STEP_W-1:0]            o_slot_step,
+    output logic       [  GROUP_W-1:0]            o_slot_group,
+    output logic       [AFE_LANES-1:0][ADC_W-1:0] o_slot_data,
+    output logic       [AFE_LANES-1:0]            o_slot_ovr,
+    output logic                                  o_acq_first,
+    output logic       [    LEN_W-1:0]            o_acq_len,
+    output logic                                  o_acq_last,
+    output logic                                  o_acq_abort,
+    output acq_flags_t                            o_acq_flags,
+
+    // Replaced samples, one bit per channel
+    output logic [NUM_CH-1:0] o_impulse
+);
+
+  localparam int CENTER = IMP_SPAN;
+  localparam int OUT = CENTER + 1;
+
+  typedef logic signed [ADC_W-1:0] sample_t;
+  typedef logic signed [IMP_DEV_W-1:0] dev_t;
+
+  // ---------------------------------------------------------------------------
+  // Window
+  // ---------------------------------------------------------------------------
+  // Position k holds the slot that entered k + 1 cycles ago. A channel's
+  // samples are four slots apart, so the center has its later neighbour at
+  // position 0 and its earlier one, already replaced, at the last position.
+  side_t                                        side_in;
+  side_t                                        side_r     [OUT+1];
+  sample_t        [AFE_LANES-1:0]               window_r   [IMP_WINDOW];
+  sample_t        [AFE_LANES-1:0]               center_out;
+  logic           [IMP_RUN_W-1:0]               run_r;
+
+  always_comb begin
+    side_in         = '0;
+    side_in.valid   = i_slot_valid;
+    side_in.phase   = i_slot_phase;
+    side_in.step    = i_slot_step;
+    side_in.group   = i_slot_group;
+    side_in.ovr     = i_slot_valid ? i_slot_ovr : '0;
+    side_in.first   = i_acq_first;
+    side_in.len     = i_acq_len;
+    side_in.last    = i_acq_last;
+    side_in.aborted = i_acq_abort;
+    side_in.flags   = i_acq_flags;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k <= OUT; k++) begin
+        side_r[k] <= '0;
+      end
+    end else begin
+      side_r[0] <= side_in;
+      for (int k = 1; k <= OUT; k++) begin
+        side_r[k] <= side_r[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    window_r[0] <= i_slot_data;
+    for (int k = 1; k < IMP_WINDOW; k++) begin
+      window_r[k] <= (k == OUT) ? center_out : window_r[k-1];
+    end
+  end
+
+  // Consecutive slots of one record up to position 0
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_slot_valid) begin
+      run_r <= '0;
+    end else if (i_acq_first) begin
+      run_r <= IMP_RUN_W'(1);
+    end else if (run_r != IMP_RUN_W'(IMP_WINDOW)) begin
+      run_r <= run_r + IMP_RUN_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parameters of the record at the center
+  // ---------------------------------------------------------------------------
+  // The shadow may already hold the next record's values while the tail of
+  // this one passes the center, so each record takes them at its first slot.
+  logic [IMP_THRESH_W-1:0] thresh_entry_r;
+  logic [     BLANK_W-1:0] blank_entry_r;
+  logic [IMP_THRESH_W-1:0] thresh_r;
+  logic [     BLANK_W-1:0] blank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      thresh_entry_r <= '0;
+      blank_entry_r  <= '0;
+      thresh_r       <= '0;
+      blank_r        <= '0;
+    end else begin
+      if (i_acq_first) begin
+        thresh_entry_r <= i_threshold;
+        blank_entry_r  <= i_blank;
+      end
+      if (side_r[CENTER-1].first) begin
+        thresh_r <= thresh_entry_r;
+        blank_r  <= blank_entry_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test and replacement
+  // ---------------------------------------------------------------------------
+  logic [INDEX_W-1:0] center_index;
+  logic               test;
+  logic [AFE_LANES-1:0] hit;
+
+  assign center_index = {side_r[CENTER].group, side_r[CENTER].step};
+  assign test = (run_r == IMP_RUN_W'(IMP_WINDOW)) && (thresh_r != '0) &&
+                ({1'b0, center_index} >= ({1'b0, blank_r} + (INDEX_W + 1)'(IMP_NEIGHBOUR)));
+
+  always_comb begin
+    dev_t                    deviation;
+    dev_t                    magnitude;
+    logic signed [ADC_W:0]   pair;
+    logic signed [ADC_W+1:0] mean;
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      pair      = (ADC_W + 1)'(window_r[IMP_WINDOW-1][lane]) + (ADC_W + 1)'(window_r[0][lane]);
+      deviation = (dev_t'(window_r[CENTER][lane]) <<< 1) + dev_t'(pair);
+      magnitude = deviation[IMP_DEV_W-1] ? -deviation : deviation;
+      mean      = (-(ADC_W + 2)'(pair)) >>> 1;
+      hit[lane] = test && ($unsigned(magnitude) > {thresh_r, 1'b0});
+      if (!hit[lane]) begin
+        center_out[lane] = window_r[CENTER][lane];
+      end else if (mean > (ADC_W + 2)'(ADC_MAX)) begin
+        center_out[lane] = ADC_MAX;
+      end else begin
+        center_out[lane] = mean[ADC_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_impulse <= '0;
+    end else begin
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        for (int phase = 0; phase < AFE_PHASES; phase++) begin
+          o_impulse[AFE_PHASES*lane+phase] <= hit[lane] &&
+                                              (side_r[CENTER].phase == PHASE_W'(phase));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_slot_valid = side_r[OUT].valid;
+  assign o_slot_phase = side_r[OUT].phase;
+  assign o_slot_step  = side_r[OUT].step;
+  assign o_slot_group = side_r[OUT].group;
+  assign o_slot_data  = window_r[OUT];
+  assign o_slot_ovr   = side_r[OUT].ovr;
+  assign o_acq_first  = side_r[OUT].first;
+  assign o_acq_len    = side_r[OUT].len;
+  assign o_acq_last   = side_r[OUT].last;
+  assign o_acq_abort  = side_r[OUT].aborted;
+  assign o_acq_flags  = side_r[OUT].flags;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_test_in_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   test |-> side_r[CENTER].valid && side_r[0].valid)
+  else $error("%m: sample tested without both neighbours");
+
+  a_no_hit_untested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_impulse != '0) |-> $past(test))
+  else $error("%m: impulse counted on an untested sample");
+
+endmodule

@@ -24,6 +24,7 @@ rtl/afe/rdg_afe_ingest.sv
 rtl/ddc/rdg_ddc_lane.sv
 rtl/ddc/rdg_ddc.sv
 rtl/health/rdg_health_impulse.sv
+rtl/health/rdg_health_stats.sv
 rtl/acq/rdg_slot_table.sv
 rtl/acq/rdg_acq_collect.sv
 rtl/acq/rdg_acq_pace.sv

@@ -1,0 +1,2 @@
+-f rtl/health/health.f
+dv/units/health/tb_health_stats.sv

@@ -1,0 +1,409 @@
+// =============================================================================
+// rdg_health_stats.sv : channel energy, median and dead and hot marks
+// =============================================================================
+
+module rdg_health_stats
+  import rdg_pkg::*;
+  import rdg_afe_pkg::PHASE_W;
+  import rdg_health_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Shadowed thresholds, taken at the record start
+    input logic [    ENERGY_W-1:0] i_floor,
+    input logic [     RATIO_W-1:0] i_dead_ratio,
+    input logic [     RATIO_W-1:0] i_hot_ratio,
+    input logic [ OVR_LIMIT_W-1:0] i_ovr_limit,
+    input logic [IMP_THRESH_W-1:0] i_threshold,
+
+    // Record stream at the writer input
+    input logic                          i_acq_start,
+    input logic                          i_smp_valid,
+    input logic    [      PHASE_W-1:0]   i_smp_phase,
+    input logic    [        LEN_W-1:0]   i_smp_index,
+    input cplx16_t                       i_smp_data   [AFE_LANES],
+    input logic                          i_close,
+    input logic    [  OVR_LIMIT_W-1:0]   i_ovr_count  [   NUM_CH],
+
+    // Marks of the last closed record
+    output logic                          o_ready,
+    output logic                          o_mark_valid,
+    output logic [      NUM_CH-1:0]       o_dead,
+    output logic [      NUM_CH-1:0]       o_hot,
+    output logic [    ENERGY_W-1:0]       o_energy     [NUM_CH],
+    output logic [    ENERGY_W-1:0]       o_median,
+    output logic [  CH_COUNT_W-1:0]       o_above,
+    output logic [  CH_COUNT_W-1:0]       o_flagged,
+    output logic                          o_unusable,
+    output logic [IMP_THRESH_W-1:0]       o_threshold
+);
+
+  localparam int BIT_W = $clog2(ENERGY_W);
+  localparam int REF_W = RATIO_PROD_W - RATIO_FRAC + 1;
+  localparam int DRAIN = 3;
+
+  typedef logic [ENERGY_ACC_W-1:0] acc_t;
+  typedef logic [ENERGY_W-1:0] energy_t;
+
+  // ---------------------------------------------------------------------------
+  // Squares
+  // ---------------------------------------------------------------------------
+  logic                                  beat_valid_r;
+  logic                                  beat_first_r;
+  logic    [PHASE_W-1:0]                 beat_phase_r;
+  cplx16_t [AFE_LANES-1:0]               beat_data_r;
+  logic                                  square_valid_r;
+  logic                                  square_first_r;
+  logic    [PHASE_W-1:0]                 square_phase_r;
+  logic    [AFE_LANES-1:0][POWER_W-1:0]  square_re_r;
+  logic    [AFE_LANES-1:0][POWER_W-1:0]  square_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r   <= 1'b0;
+      square_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r   <= i_smp_valid;
+      square_valid_r <= beat_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_first_r <= (i_smp_index == '0);
+    beat_phase_r <= i_smp_phase;
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      beat_data_r[lane] <= i_smp_data[lane];
+    end
+
+    square_first_r <= beat_first_r;
+    square_phase_r <= beat_phase_r;
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      square_re_r[lane] <= POWER_W'(beat_data_r[lane].re * beat_data_r[lane].re);
+      square_im_r[lane] <= POWER_W'(beat_data_r[lane].im * beat_data_r[lane].im);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Energy accumulators
+  // ---------------------------------------------------------------------------
+  // The first sample of a channel loads its accumulator, so nothing of an
+  // earlier record, complete or not, is carried over.
+  acc_t acc_r[AFE_LANES][AFE_PHASES];
+
+  always_ff @(posedge i_clk) begin
+    if (square_valid_r) begin
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        acc_r[lane][square_phase_r] <=
+            (square_first_r ? '0 : acc_r[lane][square_phase_r]) +
+            ENERGY_ACC_W'(square_re_r[lane]) + ENERGY_ACC_W'(square_im_r[lane]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Thresholds of the record
+  // ---------------------------------------------------------------------------
+  logic [    ENERGY_W-1:0] rec_floor_r;
+  logic [     RATIO_W-1:0] rec_dead_ratio_r;
+  logic [     RATIO_W-1:0] rec_hot_ratio_r;
+  logic [ OVR_LIMIT_W-1:0] rec_ovr_limit_r;
+  logic [IMP_THRESH_W-1:0] rec_threshold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_acq_start) begin
+      rec_floor_r      <= i_floor;
+      rec_dead_ratio_r <= i_dead_ratio;
+      rec_hot_ratio_r  <= i_hot_ratio;
+      rec_ovr_limit_r  <= i_ovr_limit;
+      rec_threshold_r  <= i_threshold;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Marking sequence
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    MARK_IDLE,
+    MARK_DRAIN,
+    MARK_FLOOR,
+    MARK_COUNT,
+    MARK_SELECT,
+    MARK_PRODUCT,
+    MARK_LIMIT,
+    MARK_RATIO,
+    MARK_DONE
+  } mark_state_e;
+
+  mark_state_e             state_r;
+  mark_state_e             state_nxt;
+  logic        [BIT_W-1:0] step_r;
+  logic                    step_end;
+  logic                    copy;
+  logic                    ratio_load;
+
+  always_comb begin
+    unique case (state_r)
+      MARK_DRAIN:   step_end = (step_r == BIT_W'(DRAIN - 1));
+      MARK_PRODUCT: step_end = (step_r == BIT_W'(RATIO_W - 1));
+      MARK_FLOOR, MARK_SELECT, MARK_RATIO: step_end = (step_r == BIT_W'(ENERGY_W - 1));
+      default:      step_end = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      MARK_IDLE:    if (i_close) state_nxt = MARK_DRAIN;
+      MARK_DRAIN:   if (step_end) state_nxt = MARK_FLOOR;
+      MARK_FLOOR:   if (step_end) state_nxt = MARK_COUNT;
+      MARK_COUNT:   state_nxt = MARK_SELECT;
+      MARK_SELECT:  if (step_end) state_nxt = MARK_PRODUCT;
+      MARK_PRODUCT: if (step_end) state_nxt = MARK_LIMIT;
+      MARK_LIMIT:   state_nxt = MARK_RATIO;
+      MARK_RATIO:   if (step_end) state_nxt = MARK_DONE;
+      MARK_DONE:    state_nxt = MARK_IDLE;
+      default:      state_nxt = MARK_IDLE;
+    endcase
+  end
+
+  assign copy       = (state_r == MARK_DRAIN) && step_end;
+  assign ratio_load = (state_r == MARK_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= MARK_IDLE;
+      step_r  <= '0;
+    end else begin
+      state_r <= state_nxt;
+      step_r  <= (state_nxt != state_r) ? '0 : step_r + BIT_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Energy registers
+  // ---------------------------------------------------------------------------
+  // Every walk reads the energies from the most significant bit by rotating
+  // them, so after 32 steps each holds its own value again.
+  energy_t              energy_r   [NUM_CH];
+  logic    [NUM_CH-1:0] energy_msb;
+  logic    [NUM_CH-1:0] ovr_over_r;
+  logic                 rotate;
+
+  assign rotate = (state_r == MARK_FLOOR) || (state_r == MARK_SELECT) || (state_r == MARK_RATIO);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      energy_msb[c] = energy_r[c][ENERGY_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (copy) begin
+        energy_r[c]   <= acc_r[c/AFE_PHASES][c%AFE_PHASES][ENERGY_SHIFT+:ENERGY_W];
+        ovr_over_r[c] <= (i_ovr_count[c] > rec_ovr_limit_r);
+      end else if (rotate) begin
+        energy_r[c] <= {energy_r[c][ENERGY_W-2:0], energy_r[c][ENERGY_W-1]};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bit-serial comparisons
+  // ---------------------------------------------------------------------------
+  // Two comparators per channel against references shifted out beside the
+  // energies, the floor in the first walk and the two ratio limits in the
+  // last.
+  energy_t              ref_a_r;
+  energy_t              ref_b_r;
+  logic    [NUM_CH-1:0] less_a_r;
+  logic    [NUM_CH-1:0] more_a_r;
+  logic    [NUM_CH-1:0] less_b_r;
+  logic    [NUM_CH-1:0] more_b_r;
+  logic                 compare;
+
+  assign compare = (state_r == MARK_FLOOR) || (state_r == MARK_RATIO);
+
+  always_ff @(posedge i_clk) begin
+    if (copy || ratio_load) begin
+      less_a_r <= '0;
+      more_a_r <= '0;
+      less_b_r <= '0;
+      more_b_r <= '0;
+    end else if (compare) begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (!less_a_r[c] && !more_a_r[c]) begin
+          less_a_r[c] <= !energy_msb[c] && ref_a_r[ENERGY_W-1];
+          more_a_r[c] <= energy_msb[c] && !ref_a_r[ENERGY_W-1];
+        end
+        if (!less_b_r[c] && !more_b_r[c]) begin
+          less_b_r[c] <= !energy_msb[c] && ref_b_r[ENERGY_W-1];
+          more_b_r[c] <= energy_msb[c] && !ref_b_r[ENERGY_W-1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Median by radix select
+  // ---------------------------------------------------------------------------
+  logic    [    NUM_CH-1:0] below_r;
+  logic    [    NUM_CH-1:0] candidate_r;
+  logic    [CH_COUNT_W-1:0] above_r;
+  logic    [CH_COUNT_W-1:0] rank_r;
+  logic    [CH_COUNT_W-1:0] zeros;
+  logic    [CH_COUNT_W-1:0] above;
+  logic                     take_zero;
+  energy_t                  median_r;
+
+  always_comb begin
+    zeros = '0;
+    above = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      zeros += CH_COUNT_W'(candidate_r[c] && !energy_msb[c]);
+      above += CH_COUNT_W'(!less_a_r[c]);
+    end
+  end
+
+  assign take_zero = (rank_r < zeros);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == MARK_COUNT) begin
+      below_r     <= less_a_r;
+      above_r     <= above;
+      rank_r      <= (above == '0) ? '0 : (above - CH_COUNT_W'(1)) >> 1;
+      candidate_r <= ~less_a_r;
+    end else if (state_r == MARK_SELECT) begin
+      if (take_zero) begin
+        candidate_r <= candidate_r & ~energy_msb;
+      end else begin
+        candidate_r <= candidate_r & energy_msb;
+        rank_r      <= rank_r - zeros;
+      end
+    end
+  end
+
+  // No channel above the floor leaves no candidate, and the median is 0
+  always_ff @(posedge i_clk) begin
+    if (state_r == MARK_SELECT) begin
+      median_r <= {median_r[ENERGY_W-2:0], !take_zero && (above_r != '0)};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ratio limits
+  // ---------------------------------------------------------------------------
+  // 256 E < M RD exactly when E < ceil(M RD / 256), and 256 E > M RH exactly
+  // when E > floor(M RH / 256). A limit of 2^32 or more marks every channel
+  // dead, or none hot.
+  logic [RATIO_PROD_W-1:0] prod_dead_r;
+  logic [RATIO_PROD_W-1:0] prod_hot_r;
+  logic [     RATIO_W-1:0] dead_ratio_r;
+  logic [     RATIO_W-1:0] hot_ratio_r;
+  logic [       REF_W-1:0] limit_dead;
+  logic [       REF_W-1:0] limit_hot;
+  logic                    all_dead_r;
+  logic                    none_hot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == MARK_COUNT) begin
+      prod_dead_r  <= '0;
+      prod_hot_r   <= '0;
+      dead_ratio_r <= rec_dead_ratio_r;
+      hot_ratio_r  <= rec_hot_ratio_r;
+    end else if (state_r == MARK_PRODUCT) begin
+      prod_dead_r  <= (prod_dead_r << 1) + (dead_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
+      prod_hot_r   <= (prod_hot_r << 1) + (hot_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
+      dead_ratio_r <= dead_ratio_r << 1;
+      hot_ratio_r  <= hot_ratio_r << 1;
+    end
+  end
+
+  assign limit_dead = REF_W'((RATIO_PROD_W + 1)'(prod_dead_r) + (RATIO_PROD_W + 1)'(2 ** RATIO_FRAC - 1)
+                             >> RATIO_FRAC);
+  assign limit_hot  = REF_W'(prod_hot_r >> RATIO_FRAC);
+
+  always_ff @(posedge i_clk) begin
+    if (copy) begin
+      ref_a_r <= rec_floor_r;
+    end else if (ratio_load) begin
+      ref_a_r    <= limit_dead[ENERGY_W-1:0];
+      ref_b_r    <= limit_hot[ENERGY_W-1:0];
+      all_dead_r <= (limit_dead[REF_W-1:ENERGY_W] != '0);
+      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (rec_hot_ratio_r == '0);
+    end else if (compare) begin
+      ref_a_r <= {ref_a_r[ENERGY_W-2:0], 1'b0};
+      ref_b_r <= {ref_b_r[ENERGY_W-2:0], 1'b0};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Marks
+  // ---------------------------------------------------------------------------
+  logic [    NUM_CH-1:0] dead;
+  logic [    NUM_CH-1:0] hot;
+  logic [CH_COUNT_W-1:0] flagged;
+  logic                  mark_valid_r;
+  logic [    NUM_CH-1:0] dead_r;
+  logic [    NUM_CH-1:0] hot_r;
+  logic [CH_COUNT_W-1:0] flagged_r;
+  logic                  unusable_r;
+  logic [IMP_THRESH_W-1:0] threshold_r;
+
+  always_comb begin
+    flagged = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      dead[c] = below_r[c] || all_dead_r || less_a_r[c];
+      hot[c]  = !dead[c] && ((!none_hot_r && more_b_r[c]) || ovr_over_r[c]);
+      flagged += CH_COUNT_W'(dead[c] || hot[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_valid_r <= 1'b0;
+    end else begin
+      mark_valid_r <= (state_r == MARK_DONE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == MARK_DONE) begin
+      dead_r      <= dead;
+      hot_r       <= hot;
+      flagged_r   <= flagged;
+      unusable_r  <= (flagged > CH_COUNT_W'(UNUSABLE_ABOVE));
+      threshold_r <= rec_threshold_r;
+    end
+  end
+
+  assign o_ready      = (state_r == MARK_IDLE);
+  assign o_mark_valid = mark_valid_r;
+  assign o_dead       = dead_r;
+  assign o_hot        = hot_r;
+  assign o_energy     = energy_r;
+  assign o_median     = median_r;
+  assign o_above      = above_r;
+  assign o_flagged    = flagged_r;
+  assign o_unusable   = unusable_r;
+  assign o_threshold  = threshold_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_close_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> (state_r == MARK_IDLE))
+  else $error("%m: record closed while the marks of the last one are being made");
+
+  a_beats_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_smp_valid |-> !beat_valid_r)
+  else $error("%m: beats in consecutive cycles");
+
+  a_one_candidate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (state_r == MARK_PRODUCT) && (step_r == '0) && (above_r != '0) |->
+                   (candidate_r != '0))
+  else $error("%m: the median select lost every candidate");
+
+endmodule

@@ -248,6 +248,8 @@ package rdg_pkg;
     logic [ACQ_NUM_W-1:0] acq_num;
     logic [LEN_W-1:0]     rec_len;
     acq_flags_t           flags;
+    logic                 unusable;
+    logic [NUM_CH-1:0]    flagged;
   } slot_entry_t;
 
   // ---------------------------------------------------------------------------

@@ -56,6 +56,7 @@ rtl/stolt/rdg_recip.sv
 rtl/stolt/rdg_stolt_lane.sv
 rtl/stolt/rdg_stolt.sv
 rtl/stolt/rdg_stolt_sign.sv
+rtl/health/rdg_health_repair.sv
 rtl/engine/rdg_ch_mask.sv
 rtl/engine/rdg_engine.sv
 rtl/seq/rdg_job_const.sv

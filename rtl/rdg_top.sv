@@ -152,7 +152,7 @@ module rdg_top
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // Health thresholds wait for the channel health unit
+  // The thresholds of channel health are unused in a build without it
   /* verilator lint_off UNUSEDSIGNAL */
   acq_cfg_t acq_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -264,18 +264,18 @@ module rdg_top
   // ===========================================================================
   // Impulse detection
   // ===========================================================================
-  logic                                          fir_valid;
-  logic       [                     PHASE_W-1:0] fir_phase;
-  logic       [        rdg_afe_pkg::STEP_W-1:0] fir_step;
-  logic       [       rdg_afe_pkg::GROUP_W-1:0] fir_group;
-  logic       [AFE_LANES-1:0][ADC_W-1:0]         fir_data;
-  logic       [                   AFE_LANES-1:0] fir_ovr;
-  logic                                          fir_first;
-  logic       [                       LEN_W-1:0] fir_len;
-  logic                                          fir_last;
-  logic                                          fir_abort;
-  acq_flags_t                                    fir_flags;
-  logic       [                      NUM_CH-1:0] impulse;
+  logic                                             fir_valid;
+  logic       [             PHASE_W-1:0]            fir_phase;
+  logic       [ rdg_afe_pkg::STEP_W-1:0]            fir_step;
+  logic       [rdg_afe_pkg::GROUP_W-1:0]            fir_group;
+  logic       [           AFE_LANES-1:0][ADC_W-1:0] fir_data;
+  logic       [           AFE_LANES-1:0]            fir_ovr;
+  logic                                             fir_first;
+  logic       [               LEN_W-1:0]            fir_len;
+  logic                                             fir_last;
+  logic                                             fir_abort;
+  acq_flags_t                                       fir_flags;
+  logic       [              NUM_CH-1:0]            impulse;
 
   if (HEALTH_EN) begin : g_impulse
     rdg_health_impulse u_health_impulse (
@@ -428,39 +428,53 @@ module rdg_top
       .o_acq_flags(pace_flags)
   );
 
-  rdg_acq_writer u_acq_writer (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ring_base  (ring_cfg.base),
-      .i_ring_stride(ring_stride),
-      .i_ring_slots (ring_cfg.slots),
-      .i_acq_start  (pace_start),
-      .i_acq_len    (pace_len),
-      .i_smp_valid  (pace_valid),
-      .i_smp_phase  (pace_phase),
-      .i_smp_index  (pace_index),
-      .i_smp_data   (smp_lanes),
-      .i_acq_end    (pace_end),
-      .i_acq_abort  (pace_abort),
-      .i_acq_flags  (pace_flags),
-      .i_ovr_lanes  (ovr_lanes),
-      .i_ovr_phase  (ovr_phase),
-      .o_aw_valid   (aw_valid[WCLIENT_ACQ]),
-      .o_aw         (aw_req[WCLIENT_ACQ]),
-      .i_aw_ready   (aw_ready[WCLIENT_ACQ]),
-      .o_w_valid    (w_valid[WCLIENT_ACQ]),
-      .o_w          (w_req[WCLIENT_ACQ]),
-      .i_w_ready    (w_ready[WCLIENT_ACQ]),
-      .i_b_valid    (b_valid[WCLIENT_ACQ]),
-      .i_b          (b_resp[WCLIENT_ACQ]),
-      .o_slots      (slots),
-      .o_oldest     (slot_oldest),
-      .o_used_count (slot_used),
-      .o_next_num   (acq_next_num),
-      .i_release    (slot_release),
-      .o_evt_filled (evt_acq_filled),
-      .o_evt_dropped(evt_acq_dropped),
-      .o_evt_damaged(evt_acq_damaged)
+  logic              marks_valid;
+  logic [NUM_CH-1:0] marks_dead;
+  logic [NUM_CH-1:0] marks_hot;
+
+  rdg_acq_writer #(
+      .HEALTH_EN(HEALTH_EN)
+  ) u_acq_writer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_health_floor  (acq_cfg.health_floor),
+      .i_health_dead   (acq_cfg.health_dead),
+      .i_health_hot    (acq_cfg.health_hot),
+      .i_health_ovr    (acq_cfg.health_ovr),
+      .i_health_impulse(acq_cfg.health_impulse),
+      .i_ring_base     (ring_cfg.base),
+      .i_ring_stride   (ring_stride),
+      .i_ring_slots    (ring_cfg.slots),
+      .i_acq_start     (pace_start),
+      .i_acq_len       (pace_len),
+      .i_smp_valid     (pace_valid),
+      .i_smp_phase     (pace_phase),
+      .i_smp_index     (pace_index),
+      .i_smp_data      (smp_lanes),
+      .i_acq_end       (pace_end),
+      .i_acq_abort     (pace_abort),
+      .i_acq_flags     (pace_flags),
+      .i_ovr_lanes     (ovr_lanes),
+      .i_ovr_phase     (ovr_phase),
+      .o_aw_valid      (aw_valid[WCLIENT_ACQ]),
+      .o_aw            (aw_req[WCLIENT_ACQ]),
+      .i_aw_ready      (aw_ready[WCLIENT_ACQ]),
+      .o_w_valid       (w_valid[WCLIENT_ACQ]),
+      .o_w             (w_req[WCLIENT_ACQ]),
+      .i_w_ready       (w_ready[WCLIENT_ACQ]),
+      .i_b_valid       (b_valid[WCLIENT_ACQ]),
+      .i_b             (b_resp[WCLIENT_ACQ]),
+      .o_slots         (slots),
+      .o_oldest        (slot_oldest),
+      .o_used_count    (slot_used),
+      .o_next_num      (acq_next_num),
+      .i_release       (slot_release),
+      .o_evt_filled    (evt_acq_filled),
+      .o_evt_dropped   (evt_acq_dropped),
+      .o_evt_damaged   (evt_acq_damaged),
+      .o_marks_valid   (marks_valid),
+      .o_marks_dead    (marks_dead),
+      .o_marks_hot     (marks_hot)
   );
 
   // ===========================================================================
@@ -551,6 +565,9 @@ module rdg_top
     chan_events.dc_sat.lanes  = dc_sat_lanes;
     chan_events.dc_sat.phase  = dc_sat_phase;
     chan_events.impulse       = impulse;
+    chan_events.mark_valid    = marks_valid;
+    chan_events.dead          = marks_dead;
+    chan_events.hot           = marks_hot;
 
     reg_status                = job_status;
     reg_status.acq_active     = acq_active;
@@ -637,7 +654,8 @@ module rdg_top
   // ===========================================================================
   rdg_engine #(
       .NUM_LANES   (NUM_LANES),
-      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .HEALTH_EN   (HEALTH_EN)
   ) u_engine (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -52,6 +52,10 @@ package rdg_acq_pkg;
   localparam int HDR_OVR_BEAT = 9;
   localparam int CH_PER_BEAT = AXI_DATA_W / OVR_W;
   localparam int HDR_OVR_BEATS = NUM_CH / CH_PER_BEAT;
+  localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
+  localparam int HDR_ENERGY_BEAT = 1;
+  localparam int HDR_ENERGY_BEATS = NUM_CH / WORDS_PER_BEAT;
+  localparam int HDR_MEDIAN_BEAT = 13;
 
   typedef enum logic {
     JOB_GROUP  = 1'b0,

@@ -5,47 +5,62 @@
 module rdg_acq_writer
   import rdg_pkg::*;
   import rdg_acq_pkg::*;
-(
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+  import rdg_health_pkg::*;
+#(
+    parameter bit HEALTH_EN = 1'b0
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // Shadowed health thresholds, unused without channel health
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [    ENERGY_W-1:0] i_health_floor,
+    input  logic        [     RATIO_W-1:0] i_health_dead,
+    input  logic        [     RATIO_W-1:0] i_health_hot,
+    input  logic        [ OVR_LIMIT_W-1:0] i_health_ovr,
+    input  logic        [IMP_THRESH_W-1:0] i_health_impulse,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Ring registers, KiB aligned so bits 9:0 are not used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [AXI_ADDR_W-1:0] i_ring_base,
-    input  logic        [AXI_ADDR_W-1:0] i_ring_stride,
+    input  logic        [  AXI_ADDR_W-1:0] i_ring_base,
+    input  logic        [  AXI_ADDR_W-1:0] i_ring_stride,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [      SLOT_W:0] i_ring_slots,
+    input  logic        [        SLOT_W:0] i_ring_slots,
     // DDC
-    input  logic                         i_acq_start,
-    input  logic        [     LEN_W-1:0] i_acq_len,
-    input  logic                         i_smp_valid,
-    input  logic        [           1:0] i_smp_phase,
-    input  logic        [     LEN_W-1:0] i_smp_index,
-    input  cplx16_t                      i_smp_data   [AFE_LANES],
-    input  logic                         i_acq_end,
-    input  logic                         i_acq_abort,
-    input  acq_flags_t                   i_acq_flags,
+    input  logic                           i_acq_start,
+    input  logic        [       LEN_W-1:0] i_acq_len,
+    input  logic                           i_smp_valid,
+    input  logic        [             1:0] i_smp_phase,
+    input  logic        [       LEN_W-1:0] i_smp_index,
+    input  cplx16_t                        i_smp_data      [AFE_LANES],
+    input  logic                           i_acq_end,
+    input  logic                           i_acq_abort,
+    input  acq_flags_t                     i_acq_flags,
     // Ingest overrange pulses
-    input  logic        [ AFE_LANES-1:0] i_ovr_lanes,
-    input  logic        [           1:0] i_ovr_phase,
+    input  logic        [   AFE_LANES-1:0] i_ovr_lanes,
+    input  logic        [             1:0] i_ovr_phase,
     // AXI write client
-    output logic                         o_aw_valid,
-    output axi_ax_t                      o_aw,
-    input  logic                         i_aw_ready,
-    output logic                         o_w_valid,
-    output axi_w_t                       o_w,
-    input  logic                         i_w_ready,
-    input  logic                         i_b_valid,
-    input  axi_b_t                       i_b,
+    output logic                           o_aw_valid,
+    output axi_ax_t                        o_aw,
+    input  logic                           i_aw_ready,
+    output logic                           o_w_valid,
+    output axi_w_t                         o_w,
+    input  logic                           i_w_ready,
+    input  logic                           i_b_valid,
+    input  axi_b_t                         i_b,
     // Sequencer
-    output slot_entry_t                  o_slots      [MAX_SLOTS],
-    output logic        [    SLOT_W-1:0] o_oldest,
-    output logic        [      SLOT_W:0] o_used_count,
-    output logic        [ ACQ_NUM_W-1:0] o_next_num,
-    input  logic                         i_release,
+    output slot_entry_t                    o_slots         [MAX_SLOTS],
+    output logic        [      SLOT_W-1:0] o_oldest,
+    output logic        [        SLOT_W:0] o_used_count,
+    output logic        [   ACQ_NUM_W-1:0] o_next_num,
+    input  logic                           i_release,
     // Events
-    output logic                         o_evt_filled,
-    output logic                         o_evt_dropped,
-    output logic                         o_evt_damaged
+    output logic                           o_evt_filled,
+    output logic                           o_evt_dropped,
+    output logic                           o_evt_damaged,
+    // Health marks of a closed record, for the channel counters
+    output logic                           o_marks_valid,
+    output logic        [      NUM_CH-1:0] o_marks_dead,
+    output logic        [      NUM_CH-1:0] o_marks_hot
 );
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -131,10 +146,24 @@ module rdg_acq_writer
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
-  logic       outcome;
-  slot_t      outcome_slot;
-  logic       outcome_damaged;
-  acq_flags_t outcome_flags;
+  logic                          outcome;
+  slot_t                         outcome_slot;
+  logic                          outcome_damaged;
+  acq_flags_t                    outcome_flags;
+
+  // Health marks, defined with the header snapshot below
+  logic                          marks_valid;
+  logic                          marks_ready;
+  logic       [      NUM_CH-1:0] marks_dead;
+  logic       [      NUM_CH-1:0] marks_hot;
+  logic       [    ENERGY_W-1:0] marks_energy    [NUM_CH];
+  logic       [    ENERGY_W-1:0] marks_median;
+  logic       [  CH_COUNT_W-1:0] marks_above;
+  logic       [  CH_COUNT_W-1:0] marks_flagged;
+  logic                          marks_unusable;
+  logic       [IMP_THRESH_W-1:0] marks_threshold;
+  slot_t                         hdr_slot_r;
+  logic       [   ACQ_NUM_W-1:0] hdr_num_r;
 
   rdg_slot_table u_slot_table (
       .i_clk            (i_clk),
@@ -148,6 +177,11 @@ module rdg_acq_writer
       .i_outcome_slot   (outcome_slot),
       .i_outcome_damaged(outcome_damaged),
       .i_outcome_flags  (outcome_flags),
+      .i_marks          (marks_valid),
+      .i_marks_slot     (hdr_slot_r),
+      .i_marks_num      (hdr_num_r),
+      .i_marks_unusable (marks_unusable),
+      .i_marks_flagged  (marks_dead | marks_hot),
       .o_slots          (o_slots),
       .o_oldest         (o_oldest),
       .o_used_count     (o_used_count),
@@ -252,7 +286,6 @@ module rdg_acq_writer
   logic       [    OVR_W-1:0] ovr_count_r    [NUM_CH];
   logic       [    OVR_W-1:0] ovr_count_nxt  [NUM_CH];
   logic       [    OVR_W-1:0] ovr_snap_r     [NUM_CH];
-  logic       [ACQ_NUM_W-1:0] hdr_num_r;
   logic       [    LEN_W-1:0] hdr_len_r;
   acq_flags_t                 hdr_flags_r;
   logic                       snap_free;
@@ -298,6 +331,7 @@ module rdg_acq_writer
       ovr_snap_r <= ovr_count_nxt;
     end
     if (close_header) begin
+      hdr_slot_r  <= cur_slot_r;
       hdr_num_r   <= cur_num_r;
       hdr_len_r   <= cur_len_r;
       hdr_flags_r <= i_acq_flags;
@@ -313,6 +347,57 @@ module rdg_acq_writer
       snap_busy_r <= 1'b0;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Channel health
+  // ---------------------------------------------------------------------------
+  // The header waits for the marks of its record, and the marks stay until
+  // the next header, which cannot close before this one has been read out.
+  if (HEALTH_EN) begin : g_health
+    rdg_health_stats u_health_stats (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_floor     (i_health_floor),
+        .i_dead_ratio(i_health_dead),
+        .i_hot_ratio (i_health_hot),
+        .i_ovr_limit (i_health_ovr),
+        .i_threshold (i_health_impulse),
+        .i_acq_start (i_acq_start),
+        .i_smp_valid (i_smp_valid),
+        .i_smp_phase (i_smp_phase),
+        .i_smp_index (i_smp_index),
+        .i_smp_data  (i_smp_data),
+        .i_close     (close_header),
+        .i_ovr_count (ovr_snap_r),
+        .o_ready     (marks_ready),
+        .o_mark_valid(marks_valid),
+        .o_dead      (marks_dead),
+        .o_hot       (marks_hot),
+        .o_energy    (marks_energy),
+        .o_median    (marks_median),
+        .o_above     (marks_above),
+        .o_flagged   (marks_flagged),
+        .o_unusable  (marks_unusable),
+        .o_threshold (marks_threshold)
+    );
+  end else begin : g_no_health
+    assign marks_ready     = 1'b1;
+    assign marks_valid     = 1'b0;
+    assign marks_dead      = '0;
+    assign marks_hot       = '0;
+    assign marks_median    = '0;
+    assign marks_above     = '0;
+    assign marks_flagged   = '0;
+    assign marks_unusable  = 1'b0;
+    assign marks_threshold = '0;
+    for (genvar c = 0; c < NUM_CH; c++) begin : g_energy
+      assign marks_energy[c] = '0;
+    end
+  end
+
+  assign o_marks_valid = marks_valid;
+  assign o_marks_dead  = marks_dead;
+  assign o_marks_hot   = marks_hot;
 
   // ---------------------------------------------------------------------------
   // Burst job queue
@@ -388,7 +473,7 @@ module rdg_acq_writer
                                                    (act_burst_r == BURST_IDX_W'(HEADER_BURSTS - 1));
   assign act_drop = act_valid_r && !aw_valid_r && stop_r[act_slot_r];
   assign act_present = act_valid_r && !aw_valid_r && !stop_r[act_slot_r] && !tagq_full &&
-                       !wcmd_full;
+                       !wcmd_full && ((act_kind_r != JOB_HEADER) || marks_ready);
   assign jobq_pop = !act_valid_r && (jobq_count_r != '0);
   assign drop_half = act_drop && (act_kind_r == JOB_GROUP);
   assign drop_snap = act_drop && (act_kind_r == JOB_HEADER);
@@ -537,12 +622,27 @@ module rdg_acq_writer
       .o_rd_data    (group_data)
   );
 
-  // Header beat: words 0 and 1 in beat 0, overrange counts in beats 9 to 12
+  // Header beat: words 0 to 7 in beat 0, energies in beats 1 to 8, overrange
+  // counts in beats 9 to 12 and the median in beat 13
   always_comb begin
     header_data = '0;
     if (s1_hdr_beat_r == '0) begin
-      header_data[31:0]  = {5'b0, hdr_len_r, hdr_num_r};
-      header_data[63:32] = {27'b0, hdr_flags_r};
+      header_data[31:0]    = {5'b0, hdr_len_r, hdr_num_r};
+      header_data[63:32]   = {27'b0, hdr_flags_r};
+      header_data[127:64]  = marks_dead;
+      header_data[191:128] = marks_hot;
+      header_data[223:192] = 32'(marks_threshold);
+      header_data[255:224] = {15'b0, marks_unusable, 1'b0, marks_flagged, 1'b0, marks_above};
+    end
+    for (int k = 0; k < HDR_ENERGY_BEATS; k++) begin
+      if (s1_hdr_beat_r == HDR_BEAT_W'(HDR_ENERGY_BEAT + k)) begin
+        for (int c = 0; c < WORDS_PER_BEAT; c++) begin
+          header_data[c*ENERGY_W+:ENERGY_W] = marks_energy[WORDS_PER_BEAT*k+c];
+        end
+      end
+    end
+    if (s1_hdr_beat_r == HDR_BEAT_W'(HDR_MEDIAN_BEAT)) begin
+      header_data[ENERGY_W-1:0] = marks_median;
     end
     for (int k = 0; k < HDR_OVR_BEATS; k++) begin
       if (s1_hdr_beat_r == HDR_BEAT_W'(HDR_OVR_BEAT + k)) begin

@@ -16,6 +16,11 @@ module rdg_slot_table
     input  logic        [   SLOT_W-1:0] i_outcome_slot,
     input  logic                        i_outcome_damaged,
     input  acq_flags_t                  i_outcome_flags,
+    input  logic                        i_marks,
+    input  logic        [   SLOT_W-1:0] i_marks_slot,
+    input  logic        [ACQ_NUM_W-1:0] i_marks_num,
+    input  logic                        i_marks_unusable,
+    input  logic        [   NUM_CH-1:0] i_marks_flagged,
     output slot_entry_t                 o_slots          [MAX_SLOTS],
     output logic        [   SLOT_W-1:0] o_oldest,
     output logic        [     SLOT_W:0] o_used_count,
@@ -83,6 +88,13 @@ module rdg_slot_table
     newest_nxt = newest;
     used_nxt   = used;
 
+    // Health marks, only while the record still fills its own slot
+    if (i_marks && (slots_r[i_marks_slot].state == SLOT_FILLING) &&
+        (slots_r[i_marks_slot].acq_num == i_marks_num)) begin
+      slots_nxt[i_marks_slot].unusable = i_marks_unusable;
+      slots_nxt[i_marks_slot].flagged  = i_marks_flagged;
+    end
+
     // Outcome from the writer
     if (i_outcome) begin
       slots_nxt[i_outcome_slot].flags = slots_r[i_outcome_slot].flags | i_outcome_flags;
@@ -110,13 +122,15 @@ module rdg_slot_table
 
     // Kept start
     if (i_start && keep) begin
-      slots_nxt[newest].state   = SLOT_FILLING;
-      slots_nxt[newest].discard = 1'b0;
-      slots_nxt[newest].acq_num = next_num_r;
-      slots_nxt[newest].rec_len = i_start_len;
-      slots_nxt[newest].flags   = '0;
-      newest_nxt                = step(newest, last_slot);
-      used_nxt                  = used_nxt + count_t'(1);
+      slots_nxt[newest].state    = SLOT_FILLING;
+      slots_nxt[newest].discard  = 1'b0;
+      slots_nxt[newest].acq_num  = next_num_r;
+      slots_nxt[newest].rec_len  = i_start_len;
+      slots_nxt[newest].flags    = '0;
+      slots_nxt[newest].unusable = 1'b0;
+      slots_nxt[newest].flagged  = '0;
+      newest_nxt                 = step(newest, last_slot);
+      used_nxt                   = used_nxt + count_t'(1);
     end
   end
 

@@ -8,6 +8,7 @@ module rdg_engine
 #(
     parameter  int NUM_LANES    = 4,
     parameter  int FFT_MAX_LOG2 = 10,
+    parameter  bit HEALTH_EN    = 1'b0,
     localparam int MANT_W       = rdg_stolt_pkg::MANT_W,
     localparam int RECIP_W      = rdg_stolt_pkg::RECIP_W
 ) (
@@ -283,12 +284,14 @@ module rdg_engine
   // Channel mask (pass 2)
   // ===========================================================================
   rdg_ch_mask #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .HEALTH_EN(HEALTH_EN)
   ) u_ch_mask (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (is_p2_r),
       .i_mask (i_cfg.ch_mask),
+      .i_lines(i_cfg.lines),
       .i_flush(i_flush),
       .i_valid(al_valid),
       .o_ready(al_ready),

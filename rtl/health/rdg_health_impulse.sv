@@ -57,11 +57,11 @@ module rdg_health_impulse
   // Position k holds the slot that entered k + 1 cycles ago. A channel's
   // samples are four slots apart, so the center has its later neighbour at
   // position 0 and its earlier one, already replaced, at the last position.
-  side_t                                        side_in;
-  side_t                                        side_r     [OUT+1];
-  sample_t        [AFE_LANES-1:0]               window_r   [IMP_WINDOW];
-  sample_t        [AFE_LANES-1:0]               center_out;
-  logic           [IMP_RUN_W-1:0]               run_r;
+  side_t                   side_in;
+  side_t                   side_r     [     OUT+1];
+  sample_t [AFE_LANES-1:0] window_r   [IMP_WINDOW];
+  sample_t [AFE_LANES-1:0] center_out;
+  logic    [IMP_RUN_W-1:0] run_r;
 
   always_comb begin
     side_in         = '0;
@@ -139,8 +139,8 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // Test and replacement
   // ---------------------------------------------------------------------------
-  logic [INDEX_W-1:0] center_index;
-  logic               test;
+  logic [  INDEX_W-1:0] center_index;
+  logic                 test;
   logic [AFE_LANES-1:0] hit;
 
   assign center_index = {side_r[CENTER].group, side_r[CENTER].step};
@@ -150,7 +150,7 @@ module rdg_health_impulse
   always_comb begin
     dev_t                    deviation;
     dev_t                    magnitude;
-    logic signed [ADC_W:0]   pair;
+    logic signed [  ADC_W:0] pair;
     logic signed [ADC_W+1:0] mean;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       pair      = (ADC_W + 1)'(window_r[IMP_WINDOW-1][lane]) + (ADC_W + 1)'(window_r[0][lane]);

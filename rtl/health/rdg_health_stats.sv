@@ -18,25 +18,25 @@ module rdg_health_stats
     input logic [IMP_THRESH_W-1:0] i_threshold,
 
     // Record stream at the writer input
-    input logic                          i_acq_start,
-    input logic                          i_smp_valid,
-    input logic    [      PHASE_W-1:0]   i_smp_phase,
-    input logic    [        LEN_W-1:0]   i_smp_index,
-    input cplx16_t                       i_smp_data   [AFE_LANES],
-    input logic                          i_close,
-    input logic    [  OVR_LIMIT_W-1:0]   i_ovr_count  [   NUM_CH],
+    input logic                      i_acq_start,
+    input logic                      i_smp_valid,
+    input logic    [    PHASE_W-1:0] i_smp_phase,
+    input logic    [      LEN_W-1:0] i_smp_index,
+    input cplx16_t                   i_smp_data [AFE_LANES],
+    input logic                      i_close,
+    input logic    [OVR_LIMIT_W-1:0] i_ovr_count[   NUM_CH],
 
     // Marks of the last closed record
-    output logic                          o_ready,
-    output logic                          o_mark_valid,
-    output logic [      NUM_CH-1:0]       o_dead,
-    output logic [      NUM_CH-1:0]       o_hot,
-    output logic [    ENERGY_W-1:0]       o_energy     [NUM_CH],
-    output logic [    ENERGY_W-1:0]       o_median,
-    output logic [  CH_COUNT_W-1:0]       o_above,
-    output logic [  CH_COUNT_W-1:0]       o_flagged,
-    output logic                          o_unusable,
-    output logic [IMP_THRESH_W-1:0]       o_threshold
+    output logic                    o_ready,
+    output logic                    o_mark_valid,
+    output logic [      NUM_CH-1:0] o_dead,
+    output logic [      NUM_CH-1:0] o_hot,
+    output logic [    ENERGY_W-1:0] o_energy    [NUM_CH],
+    output logic [    ENERGY_W-1:0] o_median,
+    output logic [  CH_COUNT_W-1:0] o_above,
+    output logic [  CH_COUNT_W-1:0] o_flagged,
+    output logic                    o_unusable,
+    output logic [IMP_THRESH_W-1:0] o_threshold
 );
 
   localparam int BIT_W = $clog2(ENERGY_W);
@@ -49,15 +49,15 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Squares
   // ---------------------------------------------------------------------------
-  logic                                  beat_valid_r;
-  logic                                  beat_first_r;
-  logic    [PHASE_W-1:0]                 beat_phase_r;
-  cplx16_t [AFE_LANES-1:0]               beat_data_r;
-  logic                                  square_valid_r;
-  logic                                  square_first_r;
-  logic    [PHASE_W-1:0]                 square_phase_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0]  square_re_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0]  square_im_r;
+  logic                                 beat_valid_r;
+  logic                                 beat_first_r;
+  logic    [  PHASE_W-1:0]              beat_phase_r;
+  cplx16_t [AFE_LANES-1:0]              beat_data_r;
+  logic                                 square_valid_r;
+  logic                                 square_first_r;
+  logic    [  PHASE_W-1:0]              square_phase_r;
+  logic    [AFE_LANES-1:0][POWER_W-1:0] square_re_r;
+  logic    [AFE_LANES-1:0][POWER_W-1:0] square_im_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -144,10 +144,10 @@ module rdg_health_stats
 
   always_comb begin
     unique case (state_r)
-      MARK_DRAIN:   step_end = (step_r == BIT_W'(DRAIN - 1));
-      MARK_PRODUCT: step_end = (step_r == BIT_W'(RATIO_W - 1));
+      MARK_DRAIN:                          step_end = (step_r == BIT_W'(DRAIN - 1));
+      MARK_PRODUCT:                        step_end = (step_r == BIT_W'(RATIO_W - 1));
       MARK_FLOOR, MARK_SELECT, MARK_RATIO: step_end = (step_r == BIT_W'(ENERGY_W - 1));
-      default:      step_end = 1'b1;
+      default:                             step_end = 1'b1;
     endcase
   end
 
@@ -322,7 +322,7 @@ module rdg_health_stats
 
   assign limit_dead = REF_W'((RATIO_PROD_W + 1)'(prod_dead_r) + (RATIO_PROD_W + 1)'(2 ** RATIO_FRAC - 1)
                              >> RATIO_FRAC);
-  assign limit_hot  = REF_W'(prod_hot_r >> RATIO_FRAC);
+  assign limit_hot = REF_W'(prod_hot_r >> RATIO_FRAC);
 
   always_ff @(posedge i_clk) begin
     if (copy) begin
@@ -341,14 +341,14 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Marks
   // ---------------------------------------------------------------------------
-  logic [    NUM_CH-1:0] dead;
-  logic [    NUM_CH-1:0] hot;
-  logic [CH_COUNT_W-1:0] flagged;
-  logic                  mark_valid_r;
-  logic [    NUM_CH-1:0] dead_r;
-  logic [    NUM_CH-1:0] hot_r;
-  logic [CH_COUNT_W-1:0] flagged_r;
-  logic                  unusable_r;
+  logic [      NUM_CH-1:0] dead;
+  logic [      NUM_CH-1:0] hot;
+  logic [  CH_COUNT_W-1:0] flagged;
+  logic                    mark_valid_r;
+  logic [      NUM_CH-1:0] dead_r;
+  logic [      NUM_CH-1:0] hot_r;
+  logic [  CH_COUNT_W-1:0] flagged_r;
+  logic                    unusable_r;
   logic [IMP_THRESH_W-1:0] threshold_r;
 
   always_comb begin

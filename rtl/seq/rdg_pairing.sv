@@ -13,10 +13,12 @@ module rdg_pairing
     input  logic                         i_cancel,
     input  logic         [ACQ_NUM_W-1:0] i_acq_num,
     input  logic         [    LEN_W-1:0] i_rec_len,
+    input  logic         [   NUM_CH-1:0] i_ch_mask,
     output logic                         o_busy,
     output logic                         o_done,
     output status_code_e                 o_code,
     output logic         [   SLOT_W-1:0] o_slot,
+    output logic         [   NUM_CH-1:0] o_flagged,
     // Slot table
     input  slot_entry_t                  i_slots     [MAX_SLOTS],
     input  logic         [   SLOT_W-1:0] i_oldest,
@@ -37,6 +39,11 @@ module rdg_pairing
   slot_state_e                  entry_state_r;
   logic         [ACQ_NUM_W-1:0] entry_num_r;
   logic         [    LEN_W-1:0] entry_len_r;
+  logic                         entry_unusable_r;
+  logic         [   NUM_CH-1:0] entry_flagged_r;
+  logic         [   NUM_CH-1:0] good;
+  logic                         few_good;
+  logic         [   NUM_CH-1:0] flagged_r;
   logic         [   SLOT_W-1:0] oldest_r;
   logic                         ring_empty_r;
   logic         [ACQ_NUM_W-1:0] next_num_r;
@@ -55,18 +62,25 @@ module rdg_pairing
   // taken in the next cycle already shows the slot that follows.
   always_ff @(posedge i_clk) begin
     if (state_r == PAIR_LOOK) begin
-      entry_state_r <= i_slots[i_oldest].state;
-      entry_num_r   <= i_slots[i_oldest].acq_num;
-      entry_len_r   <= i_slots[i_oldest].rec_len;
-      oldest_r      <= i_oldest;
-      ring_empty_r  <= (i_used_count == '0);
-      next_num_r    <= i_next_num;
+      entry_state_r    <= i_slots[i_oldest].state;
+      entry_num_r      <= i_slots[i_oldest].acq_num;
+      entry_len_r      <= i_slots[i_oldest].rec_len;
+      entry_unusable_r <= i_slots[i_oldest].unusable;
+      entry_flagged_r  <= i_slots[i_oldest].flagged;
+      oldest_r         <= i_oldest;
+      ring_empty_r     <= (i_used_count == '0);
+      next_num_r       <= i_next_num;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Pairing rules
   // ---------------------------------------------------------------------------
+  // Channel health leaves the job fewer than two good channels when at most
+  // one bit of the mask survives its flags
+  assign good     = i_ch_mask & ~entry_flagged_r;
+  assign few_good = ((good & (good - NUM_CH'(1))) == '0);
+
   always_comb begin
     state_nxt   = state_r;
     release_nxt = 1'b0;
@@ -106,6 +120,9 @@ module rdg_pairing
               if (entry_len_r != i_rec_len) begin
                 release_nxt = 1'b1;
                 code_nxt    = ST_ERR_REC_LEN;
+              end else if (entry_unusable_r || few_good) begin
+                release_nxt = 1'b1;
+                code_nxt    = ST_ERR_UNUSABLE;
               end
             end
             default: ;
@@ -133,15 +150,17 @@ module rdg_pairing
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= PAIR_IDLE;
-      done_r  <= 1'b0;
-      code_r  <= ST_DONE;
-      slot_r  <= '0;
+      done_r <= 1'b0;
+      code_r <= ST_DONE;
+      slot_r <= '0;
+      flagged_r <= '0;
     end else begin
       state_r <= state_nxt;
       done_r  <= done_nxt;
       if (done_nxt) begin
         code_r <= code_nxt;
         slot_r <= oldest_r;
+        flagged_r <= entry_flagged_r;
       end
     end
   end
@@ -154,6 +173,7 @@ module rdg_pairing
   assign o_done    = done_r;
   assign o_code    = code_r;
   assign o_slot    = slot_r;
+  assign o_flagged = flagged_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -309,6 +309,7 @@ module rdg_seq
   logic                      pair_done;
   status_code_e              pair_code;
   logic         [SLOT_W-1:0] pair_slot;
+  logic         [NUM_CH-1:0] pair_flagged;
   logic                      pair_release;
   logic                      pair_stale;
   logic                      abort_now;
@@ -324,10 +325,12 @@ module rdg_seq
       .i_cancel    (pair_cancel),
       .i_acq_num   (job_desc_r.acq_num),
       .i_rec_len   (job_desc_r.rec_len),
+      .i_ch_mask   (job_desc_r.ch_mask),
       .o_busy      (pair_busy),
       .o_done      (pair_done),
       .o_code      (pair_code),
       .o_slot      (pair_slot),
+      .o_flagged   (pair_flagged),
       .i_slots     (i_slots),
       .i_oldest    (i_slot_oldest),
       .i_used_count(i_slot_used),
@@ -686,7 +689,7 @@ module rdg_seq
     if (!i_rst_n) begin
       eng_cfg_r <= '0;
     end else if (state_r == JOB_SETUP) begin
-      eng_cfg_r.ch_mask <= job_desc_r.ch_mask;
+      eng_cfg_r.ch_mask <= job_desc_r.ch_mask & ~pair_flagged;
       eng_cfg_r.sched   <= i_fft_sched[2'(pass_r-pass_num_t'(1))];
       unique case (pass_r)
         pass_num_t'(1): begin

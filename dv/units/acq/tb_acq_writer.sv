@@ -136,6 +136,11 @@ module tb_acq_writer;
   rdg_acq_writer u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n_pin),
+      .i_health_floor  ('0),
+      .i_health_dead   ('0),
+      .i_health_hot    ('0),
+      .i_health_ovr    ('0),
+      .i_health_impulse('0),
       .i_ring_base  (ring_base_pin),
       .i_ring_stride(ring_stride_sig_pin),
       .i_ring_slots (ring_slots_sig_pin),
@@ -165,7 +170,10 @@ module tb_acq_writer;
       .i_release    (release_slot_pin),
       .o_evt_filled (evt_filled_dut),
       .o_evt_dropped(evt_dropped_dut),
-      .o_evt_damaged(evt_damaged_dut)
+      .o_evt_damaged(evt_damaged_dut),
+      .o_marks_valid(),
+      .o_marks_dead (),
+      .o_marks_hot  ()
   );
 
   always #5 clk = !clk;

@@ -34,31 +34,31 @@ module tb_health_impulse;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  logic [15:0]                       threshold;
-  logic [11:0]                       blank;
-  logic                              in_valid;
-  logic [1:0]                        in_phase;
-  logic [1:0]                        in_step;
-  logic [9:0]                        in_group;
-  logic [AFE_LANES-1:0][ADC_W-1:0]   in_data;
-  logic [AFE_LANES-1:0]              in_ovr;
-  logic                              in_first;
-  logic [LEN_W-1:0]                  in_len;
-  logic                              in_last;
-  logic                              in_abort;
-  acq_flags_t                        in_flags;
-  logic                              out_valid;
-  logic [1:0]                        out_phase;
-  logic [1:0]                        out_step;
-  logic [9:0]                        out_group;
-  logic [AFE_LANES-1:0][ADC_W-1:0]   out_data;
-  logic [AFE_LANES-1:0]              out_ovr;
-  logic                              out_first;
-  logic [LEN_W-1:0]                  out_len;
-  logic                              out_last;
-  logic                              out_abort;
-  acq_flags_t                        out_flags;
-  logic [NUM_CH-1:0]                 impulse;
+  logic       [         15:0]            threshold;
+  logic       [         11:0]            blank;
+  logic                                  in_valid;
+  logic       [          1:0]            in_phase;
+  logic       [          1:0]            in_step;
+  logic       [          9:0]            in_group;
+  logic       [AFE_LANES-1:0][ADC_W-1:0] in_data;
+  logic       [AFE_LANES-1:0]            in_ovr;
+  logic                                  in_first;
+  logic       [    LEN_W-1:0]            in_len;
+  logic                                  in_last;
+  logic                                  in_abort;
+  acq_flags_t                            in_flags;
+  logic                                  out_valid;
+  logic       [          1:0]            out_phase;
+  logic       [          1:0]            out_step;
+  logic       [          9:0]            out_group;
+  logic       [AFE_LANES-1:0][ADC_W-1:0] out_data;
+  logic       [AFE_LANES-1:0]            out_ovr;
+  logic                                  out_first;
+  logic       [    LEN_W-1:0]            out_len;
+  logic                                  out_last;
+  logic                                  out_abort;
+  acq_flags_t                            out_flags;
+  logic       [   NUM_CH-1:0]            impulse;
 
   rdg_health_impulse dut (
       .i_clk       (clk),
@@ -95,13 +95,13 @@ module tb_health_impulse;
   // ---------------------------------------------------------------------------
   // One record at a time: the input samples, the samples delivered per
   // channel, and the expected output and hits from the rule of the spec.
-  int e_in    [NUM_CH][MAX_N];
-  int r_exp   [NUM_CH][MAX_N];
-  bit hit_exp [NUM_CH][MAX_N];
-  int r_seen  [NUM_CH][MAX_N];
-  bit hit_seen[NUM_CH][MAX_N];
-  int delivered[NUM_CH];
-  int seen     [NUM_CH];
+  int e_in          [NUM_CH] [MAX_N];
+  int r_exp         [NUM_CH] [MAX_N];
+  bit hit_exp       [NUM_CH] [MAX_N];
+  int r_seen        [NUM_CH] [MAX_N];
+  bit hit_seen      [NUM_CH] [MAX_N];
+  int delivered     [NUM_CH];
+  int seen          [NUM_CH];
   int rec_blank;
   int rec_thresh;
   int total_hits;
@@ -119,7 +119,7 @@ module tb_health_impulse;
           p = r_exp[c][n-2] + e_in[c][n+2];
           d = 2 * e_in[c][n] + p;
           if ((d < 0 ? -d : d) > 2 * rec_thresh) begin
-            r_exp[c][n]   = (-p) >>> 1;
+            r_exp[c][n] = (-p) >>> 1;
             if (r_exp[c][n] > 8191) r_exp[c][n] = 8191;
             hit_exp[c][n] = 1'b1;
             expected_hits++;
@@ -157,41 +157,51 @@ module tb_health_impulse;
   // The side band must be the input delayed by the latency, so the monitor
   // keeps the input of every cycle in a short history.
   typedef struct packed {
-    logic       valid;
-    logic [1:0] phase;
-    logic [1:0] step;
-    logic [9:0] group;
-    logic [15:0] ovr;
-    logic       first;
+    logic             valid;
+    logic [1:0]       phase;
+    logic [1:0]       step;
+    logic [9:0]       group;
+    logic [15:0]      ovr;
+    logic             first;
     logic [LEN_W-1:0] len;
-    logic       last;
-    logic       abort;
-    acq_flags_t flags;
+    logic             last;
+    logic             abort;
+    acq_flags_t       flags;
   } side_t;
 
   side_t history[LATENCY+1];
 
   always @(posedge clk) begin
     side_t now;
-    now = '{in_valid, in_phase, in_step, in_group, in_valid ? in_ovr : 16'(0), in_first, in_len, in_last, in_abort,
-            in_flags};
+    now = '{
+        in_valid,
+        in_phase,
+        in_step,
+        in_group,
+        in_valid ? in_ovr : 16'(0),
+        in_first,
+        in_len,
+        in_last,
+        in_abort,
+        in_flags
+    };
     for (int k = LATENCY; k > 0; k--) history[k] = history[k-1];
     history[0] = rst_n ? now : '0;
     #1;
     if (rst_n && cycle > LATENCY + 2) begin
       if ({out_valid, out_phase, out_step, out_group, out_ovr, out_first, out_len, out_last,
            out_abort, out_flags} !== history[LATENCY-1]) begin
-        $error("cycle %0d: side band %h differs from the input of %0d cycles before, %h", cycle,
-               {out_valid, out_phase, out_step, out_group, out_ovr, out_first, out_len, out_last,
-                out_abort, out_flags}, LATENCY, history[LATENCY-1]);
+        $error("cycle %0d: side band %h differs from the input of %0d cycles before, %h", cycle, {
+               out_valid, out_phase, out_step, out_group, out_ovr, out_first, out_len, out_last,
+               out_abort, out_flags}, LATENCY, history[LATENCY-1]);
         errors++;
       end
       if (out_valid) begin
         for (int lane = 0; lane < AFE_LANES; lane++) begin
           int c;
           int n;
-          c = 4 * lane + out_phase;
-          n = 4 * out_group + out_step;
+          c              = 4 * lane + out_phase;
+          n              = 4 * out_group + out_step;
           r_seen[c][n]   = $signed(out_data[lane]);
           hit_seen[c][n] = impulse[c];
           seen[c]        = n + 1;
@@ -264,9 +274,9 @@ module tb_health_impulse;
     slots = 16 * len;
     for (int c = 0; c < NUM_CH; c++) delivered[c] = 0;
     @(negedge clk);
-    threshold = 16'(thresh);
-    blank     = 12'(blank_n);
-    rec_blank = blank_n;
+    threshold  = 16'(thresh);
+    blank      = 12'(blank_n);
+    rec_blank  = blank_n;
     rec_thresh = thresh;
     for (int j = 0; j < slots; j++) begin
       int n;
@@ -276,20 +286,20 @@ module tb_health_impulse;
       p = j % 4;
       in_valid = 1'b1;
       in_phase = 2'(p);
-      in_step  = 2'(n % 4);
+      in_step = 2'(n % 4);
       in_group = 10'(n / 4);
       in_first = (j == 0);
-      in_len   = LEN_W'(len);
-      in_last  = (j == slots - 1);
+      in_len = LEN_W'(len);
+      in_last = (j == slots - 1);
       in_abort = 1'b0;
       in_flags = '0;
-      in_ovr   = 16'($urandom);
+      in_ovr = 16'($urandom);
       for (int lane = 0; lane < AFE_LANES; lane++) begin
         int c;
         int v;
         c = 4 * lane + p;
         v = (n < blank_n) ? 0 : stimulus(mode, c, n, 4 * len, echo_at, echo_w);
-        e_in[c][n]   = v;
+        e_in[c][n] = v;
         delivered[c] = n + 1;
         in_data[lane] = ADC_W'(v);
       end
@@ -338,8 +348,8 @@ module tb_health_impulse;
       len = 64 + 16 * $urandom_range(4);
       case (test_name)
         "echo": run_record("echo", len, $urandom_range(40), 400, 1 << 30);
-        "blank": run_record("blank", len, 4 * $urandom_range(30, 2) + $urandom_range(3), 150,
-                            1 << 30);
+        "blank":
+        run_record("blank", len, 4 * $urandom_range(30, 2) + $urandom_range(3), 150, 1 << 30);
         default: begin
           run_record((rec % 3 == 0) ? "echo" : "random", len, $urandom_range(60),
                      (rec % 3 == 0) ? 400 : (rec % 5 == 4) ? 0 : $urandom_range(400, 20),

@@ -26,28 +26,28 @@ module tb_health_stats;
   // ---------------------------------------------------------------------------
   // Design
   // ---------------------------------------------------------------------------
-  logic [31:0]       floor_in;
-  logic [15:0]       dead_ratio;
-  logic [15:0]       hot_ratio;
-  logic [15:0]       ovr_limit;
-  logic [15:0]       threshold;
-  logic              acq_start;
-  logic              smp_valid;
-  logic [1:0]        smp_phase;
-  logic [LEN_W-1:0]  smp_index;
-  cplx16_t           smp_data    [AFE_LANES];
-  logic              close;
-  logic [15:0]       ovr_count   [NUM_CH];
-  logic              ready;
-  logic              mark_valid;
-  logic [NUM_CH-1:0] dead;
-  logic [NUM_CH-1:0] hot;
-  logic [31:0]       energy      [NUM_CH];
-  logic [31:0]       median;
-  logic [6:0]        above;
-  logic [6:0]        flagged;
-  logic              unusable;
-  logic [15:0]       threshold_out;
+  logic    [      31:0] floor_in;
+  logic    [      15:0] dead_ratio;
+  logic    [      15:0] hot_ratio;
+  logic    [      15:0] ovr_limit;
+  logic    [      15:0] threshold;
+  logic                 acq_start;
+  logic                 smp_valid;
+  logic    [       1:0] smp_phase;
+  logic    [ LEN_W-1:0] smp_index;
+  cplx16_t              smp_data      [AFE_LANES];
+  logic                 close;
+  logic    [      15:0] ovr_count     [   NUM_CH];
+  logic                 ready;
+  logic                 mark_valid;
+  logic    [NUM_CH-1:0] dead;
+  logic    [NUM_CH-1:0] hot;
+  logic    [      31:0] energy        [   NUM_CH];
+  logic    [      31:0] median;
+  logic    [       6:0] above;
+  logic    [       6:0] flagged;
+  logic                 unusable;
+  logic    [      15:0] threshold_out;
 
   rdg_health_stats dut (
       .i_clk       (clk),
@@ -79,17 +79,17 @@ module tb_health_stats;
   // ---------------------------------------------------------------------------
   // Reference model
   // ---------------------------------------------------------------------------
-  longint sum_exp[NUM_CH];
-  longint e_exp  [NUM_CH];
+  longint sum_exp    [NUM_CH];
+  longint e_exp      [NUM_CH];
   int     marks_seen;
 
   task automatic check_marks(string what, longint floor_v, longint rd, longint rh, longint vl,
                              int t);
-    longint sorted[$];
+    longint sorted[     $];
     longint m;
     int     k;
-    bit     d_exp[NUM_CH];
-    bit     h_exp[NUM_CH];
+    bit     d_exp [NUM_CH];
+    bit     h_exp [NUM_CH];
     int     f;
     for (int c = 0; c < NUM_CH; c++) begin
       e_exp[c] = sum_exp[c] >> 10;
@@ -222,7 +222,9 @@ module tb_health_stats;
     constant_data = 1'b0;
     for (int c = 0; c < NUM_CH; c++) begin
       ovr_count[c] = $urandom_range(3) == 0 ? 16'($urandom_range(200)) : 16'(0);
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: amp[c] = 0;
         1: amp[c] = 3;
         2: amp[c] = 32767;
@@ -230,9 +232,9 @@ module tb_health_stats;
         default: amp[c] = live + $urandom_range(live / 4);
       endcase
     end
-    run_record($sformatf("random %0d", rec), 64 + 16 * $urandom_range(4),
-               $urandom_range(3) == 0 ? 0 : longint'(live) * live / 4, $urandom_range(128),
-               $urandom_range(1) ? 0 : $urandom_range(2048, 256), $urandom_range(150));
+    run_record($sformatf("random %0d", rec), 64 + 16 * $urandom_range(4), $urandom_range(3
+               ) == 0 ? 0 : longint'(live) * live / 4, $urandom_range(128), $urandom_range(1
+               ) ? 0 : $urandom_range(2048, 256), $urandom_range(150));
   endtask
 
   task automatic case_ties();

@@ -1,0 +1,296 @@
+// =============================================================================
+// tb_health_repair.sv : pass-2 channel repair against its reference model
+// =============================================================================
+
+module tb_health_repair #(
+    parameter int NUM_LANES = 4
+);
+
+  import rdg_pkg::*;
+  import rdg_engine_pkg::*;
+
+  localparam int INTERLEAVE = LINES_IN_FLIGHT / NUM_LANES;
+  localparam int LINE_LEN = 2 * NUM_CH;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+
+  string test_name;
+  int    errors;
+  int    ready_pct;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Design
+  // ---------------------------------------------------------------------------
+  logic                      en;
+  logic      [   NUM_CH-1:0] good;
+  logic      [    LEN_W-1:0] lines;
+  logic                      flush;
+  logic                      in_valid;
+  logic                      in_ready;
+  cplx16_t   [NUM_LANES-1:0] in_data;
+  beat_tag_t                 in_tag;
+  logic                      out_valid;
+  logic                      out_ready;
+  cplx16_t   [NUM_LANES-1:0] out_data;
+  beat_tag_t                 out_tag;
+
+  rdg_ch_mask #(
+      .NUM_LANES(NUM_LANES),
+      .HEALTH_EN(1'b1)
+  ) dut (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_en   (en),
+      .i_mask (good),
+      .i_lines(lines),
+      .i_flush(flush),
+      .i_valid(in_valid),
+      .o_ready(in_ready),
+      .i_data (in_data),
+      .i_tag  (in_tag),
+      .o_valid(out_valid),
+      .i_ready(out_ready),
+      .o_data (out_data),
+      .o_tag  (out_tag)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+  // Expected beats in order: tag and data of every lane
+  typedef struct {
+    beat_tag_t tag;
+    int        re[NUM_LANES];
+    int        im[NUM_LANES];
+  } beat_s;
+
+  beat_s expected[$];
+
+  function automatic int recip(int d);
+    return (2 ** 17 + d) / (2 * d);
+  endfunction
+
+  function automatic int interpolate(int va, int vb, int k, int d);
+    longint w;
+    longint p;
+    w = longint'(k) * recip(d);
+    p = w * (vb - va) + 2 ** 15;
+    return va + int'(p >>> 16);
+  endfunction
+
+  // Repair one line of 64 channel values, both parts
+  function automatic void repair(ref int v[NUM_CH], input logic [NUM_CH-1:0] mask);
+    int out[NUM_CH];
+    for (int x = 0; x < NUM_CH; x++) begin
+      int a;
+      int b;
+      a = -1;
+      b = -1;
+      for (int c = 0; c < x; c++) if (mask[c]) a = c;
+      for (int c = NUM_CH - 1; c > x; c--) if (mask[c]) b = c;
+      if (mask[x]) out[x] = v[x];
+      else if (a >= 0 && b >= 0) out[x] = interpolate(v[a], v[b], x - a, b - a);
+      else if (b >= 0) out[x] = v[b];
+      else if (a >= 0) out[x] = v[a];
+      else out[x] = 0;
+    end
+    v = out;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Output check
+  // ---------------------------------------------------------------------------
+  int checked;
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      if (expected.size() == 0) begin
+        $error("beat %0d with nothing expected", checked);
+        errors++;
+      end else begin
+        beat_s e;
+        bit    bad;
+        e   = expected.pop_front();
+        bad = (out_tag !== e.tag);
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if ($signed(out_data[lane].re) != e.re[lane] || $signed(out_data[lane].im) != e.im[lane])
+            bad = 1'b1;
+        end
+        if (bad) begin
+          if (errors < 12) begin
+            $error(
+                "beat %0d: strip %0d line %0d pos %0d last %0b lane 0 (%0d, %0d), expected strip %0d line %0d pos %0d last %0b (%0d, %0d)",
+                checked, out_tag.strip, out_tag.line, out_tag.pos, out_tag.last,
+                $signed(out_data[0].re), $signed(out_data[0].im), e.tag.strip, e.tag.line,
+                e.tag.pos, e.tag.last, e.re[0], e.im[0]);
+          end
+          errors++;
+        end
+        checked++;
+      end
+    end
+  end
+
+  always @(negedge clk) out_ready <= ($urandom_range(99) < ready_pct);
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  int val_re[][LINES_IN_FLIGHT][NUM_CH];
+  int val_im[][LINES_IN_FLIGHT][NUM_CH];
+  int rep_re[][LINES_IN_FLIGHT][NUM_CH];
+  int rep_im[][LINES_IN_FLIGHT][NUM_CH];
+
+  task automatic run_pass(string what, logic [NUM_CH-1:0] mask, int strips, bit repair_on);
+    int start_count;
+    start_count = checked;
+    val_re = new[strips];
+    val_im = new[strips];
+    rep_re = new[strips];
+    rep_im = new[strips];
+    for (int s = 0; s < strips; s++) begin
+      for (int l = 0; l < LINES_IN_FLIGHT; l++) begin
+        int rre[NUM_CH];
+        int rim[NUM_CH];
+        for (int c = 0; c < NUM_CH; c++) begin
+          rre[c] = $urandom_range(65535) - 32768;
+          rim[c] = $urandom_range(65535) - 32768;
+          if ($urandom_range(7) == 0) rre[c] = ($urandom_range(1) ? 32767 : -32768);
+          val_re[s][l][c] = rre[c];
+          val_im[s][l][c] = rim[c];
+        end
+        if (repair_on) begin
+          repair(rre, mask);
+          repair(rim, mask);
+        end
+        for (int c = 0; c < NUM_CH; c++) begin
+          rep_re[s][l][c] = rre[c];
+          rep_im[s][l][c] = rim[c];
+        end
+      end
+    end
+    // Expected stream: same order and tags as the input
+    for (int s = 0; s < strips; s++) begin
+      for (int pos = 0; pos < LINE_LEN; pos++) begin
+        for (int j = 0; j < INTERLEAVE; j++) begin
+          beat_s e;
+          e.tag.strip = STRIP_W'(s);
+          e.tag.line  = LINE_W'(j * NUM_LANES);
+          e.tag.pos   = POS_W'(pos);
+          e.tag.last  = (pos == LINE_LEN - 1) && (j == INTERLEAVE - 1);
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            int l;
+            l = j * NUM_LANES + lane;
+            e.re[lane] = (pos < NUM_CH) ? rep_re[s][l][pos] : 0;
+            e.im[lane] = (pos < NUM_CH) ? rep_im[s][l][pos] : 0;
+          end
+          expected.push_back(e);
+        end
+      end
+    end
+    @(negedge clk);
+    en    = repair_on;
+    good  = mask;
+    lines = LEN_W'(strips * LINES_IN_FLIGHT);
+    for (int s = 0; s < strips; s++) begin
+      for (int pos = 0; pos < LINE_LEN; pos++) begin
+        for (int j = 0; j < INTERLEAVE; j++) begin
+          in_valid = ($urandom_range(9) != 0);
+          while (!in_valid) begin
+            @(negedge clk);
+            in_valid = ($urandom_range(9) != 0);
+          end
+          in_tag.strip = STRIP_W'(s);
+          in_tag.line  = LINE_W'(j * NUM_LANES);
+          in_tag.pos   = POS_W'(pos);
+          in_tag.last  = (pos == LINE_LEN - 1) && (j == INTERLEAVE - 1);
+          for (int lane = 0; lane < NUM_LANES; lane++) begin
+            int l;
+            l = j * NUM_LANES + lane;
+            in_data[lane].re = (pos < NUM_CH) ? 16'(val_re[s][l][pos]) : '0;
+            in_data[lane].im = (pos < NUM_CH) ? 16'(val_im[s][l][pos]) : '0;
+          end
+          @(posedge clk);
+          while (!in_ready) @(posedge clk);
+          @(negedge clk);
+          in_valid = 1'b0;
+        end
+      end
+    end
+    in_valid = 1'b0;
+    while (expected.size() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    en = 1'b0;
+    @(negedge clk);
+    $display("%s: %0d beats checked", what, checked - start_count);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic [NUM_CH-1:0] mask;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "cases";
+    if (!$value$plusargs("READY=%d", ready_pct)) ready_pct = 80;
+    errors   = 0;
+    checked  = 0;
+    en       = 1'b0;
+    good     = '1;
+    lines    = '0;
+    flush    = 1'b0;
+    in_valid = 1'b0;
+    in_tag   = '0;
+    in_data  = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    if (test_name == "cases") begin
+      run_pass("no mask", '1, 2, 1'b1);
+      mask = '1;
+      mask[0] = 1'b0;
+      mask[1] = 1'b0;
+      mask[63] = 1'b0;
+      run_pass("edge channels", mask, 2, 1'b1);
+      mask = '1;
+      mask[20] = 1'b0;
+      mask[21] = 1'b0;
+      mask[40] = 1'b0;
+      run_pass("two adjacent masked channels", mask, 3, 1'b1);
+      mask = '0;
+      mask[30] = 1'b1;
+      run_pass("one good channel", mask, 1, 1'b1);
+      run_pass("no good channel", '0, 1, 1'b1);
+      mask = '0;
+      mask[0] = 1'b1;
+      mask[63] = 1'b1;
+      run_pass("widest gap", mask, 1, 1'b1);
+      run_pass("other pass, unchanged", {$urandom, $urandom}, 2, 1'b0);
+    end else begin
+      for (int k = 0; k < 6; k++) begin
+        mask = {$urandom, $urandom} | {$urandom, $urandom};
+        run_pass($sformatf("random mask %0d", k), mask, 1 + $urandom_range(3), 1'b1);
+      end
+    end
+
+    if (errors == 0 && checked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $display("TEST FAILED watchdog");
+    $finish;
+  end
+
+endmodule

@@ -2,7 +2,9 @@
 // tb_acq_writer.sv : acquisition writer unit testbench
 // =============================================================================
 
-module tb_acq_writer;
+module tb_acq_writer #(
+    parameter bit HEALTH_EN = 1'b0
+);
 
   import rdg_pkg::*;
 
@@ -13,15 +15,21 @@ module tb_acq_writer;
   localparam int WATCHDOG = 600_000;
   localparam int HDR_WORDS = SLOT_HDR_BYTES / 4;
 
-  string                        test;
-  int                           num_acq;
-  int                           ring_slots;
-  int                           aw_ready_pct;
-  int                           w_ready_pct;
-  int                           lat_max;
-  int                           fixed_len;
-  int                           release_max;
-  longint                       ring_stride;
+  string  test;
+  int     num_acq;
+  int     ring_slots;
+  int     aw_ready_pct;
+  int     w_ready_pct;
+  int     lat_max;
+  int     fixed_len;
+  int     release_max;
+  longint ring_stride;
+
+  // Health thresholds, fixed for a whole test
+  localparam longint HEALTH_FLOOR = 64'd0;
+  localparam int HEALTH_DEAD = 250;
+  localparam int HEALTH_HOT = 260;
+  localparam int HEALTH_OVR = 2;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -133,47 +141,49 @@ module tb_acq_writer;
     evt_damaged <= evt_damaged_dut;
   end
 
-  rdg_acq_writer u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n_pin),
-      .i_health_floor  ('0),
-      .i_health_dead   ('0),
-      .i_health_hot    ('0),
-      .i_health_ovr    ('0),
-      .i_health_impulse('0),
-      .i_ring_base  (ring_base_pin),
-      .i_ring_stride(ring_stride_sig_pin),
-      .i_ring_slots (ring_slots_sig_pin),
-      .i_acq_start  (acq_start_pin),
-      .i_acq_len    (acq_len_pin),
-      .i_smp_valid  (smp_valid_pin),
-      .i_smp_phase  (smp_phase_pin),
-      .i_smp_index  (smp_index_pin),
-      .i_smp_data   (smp_data_pin),
-      .i_acq_end    (acq_end_pin),
-      .i_acq_abort  (acq_abort_pin),
-      .i_acq_flags  (acq_flags_pin),
-      .i_ovr_lanes  (ovr_lanes_pin),
-      .i_ovr_phase  (ovr_phase_pin),
-      .o_aw_valid   (aw_valid_dut),
-      .o_aw         (aw_dut),
-      .i_aw_ready   (aw_ready_pin),
-      .o_w_valid    (w_valid_dut),
-      .o_w          (w_dut),
-      .i_w_ready    (w_ready_pin),
-      .i_b_valid    (b_valid_pin),
-      .i_b          (b_pin),
-      .o_slots      (slots_dut),
-      .o_oldest     (oldest_dut),
-      .o_used_count (used_count_dut),
-      .o_next_num   (next_num_dut),
-      .i_release    (release_slot_pin),
-      .o_evt_filled (evt_filled_dut),
-      .o_evt_dropped(evt_dropped_dut),
-      .o_evt_damaged(evt_damaged_dut),
-      .o_marks_valid(),
-      .o_marks_dead (),
-      .o_marks_hot  ()
+  rdg_acq_writer #(
+      .HEALTH_EN(HEALTH_EN)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n_pin),
+      .i_health_floor  (32'(HEALTH_FLOOR)),
+      .i_health_dead   (16'(HEALTH_DEAD)),
+      .i_health_hot    (16'(HEALTH_HOT)),
+      .i_health_ovr    (16'(HEALTH_OVR)),
+      .i_health_impulse(16'h1234),
+      .i_ring_base     (ring_base_pin),
+      .i_ring_stride   (ring_stride_sig_pin),
+      .i_ring_slots    (ring_slots_sig_pin),
+      .i_acq_start     (acq_start_pin),
+      .i_acq_len       (acq_len_pin),
+      .i_smp_valid     (smp_valid_pin),
+      .i_smp_phase     (smp_phase_pin),
+      .i_smp_index     (smp_index_pin),
+      .i_smp_data      (smp_data_pin),
+      .i_acq_end       (acq_end_pin),
+      .i_acq_abort     (acq_abort_pin),
+      .i_acq_flags     (acq_flags_pin),
+      .i_ovr_lanes     (ovr_lanes_pin),
+      .i_ovr_phase     (ovr_phase_pin),
+      .o_aw_valid      (aw_valid_dut),
+      .o_aw            (aw_dut),
+      .i_aw_ready      (aw_ready_pin),
+      .o_w_valid       (w_valid_dut),
+      .o_w             (w_dut),
+      .i_w_ready       (w_ready_pin),
+      .i_b_valid       (b_valid_pin),
+      .i_b             (b_pin),
+      .o_slots         (slots_dut),
+      .o_oldest        (oldest_dut),
+      .o_used_count    (used_count_dut),
+      .o_next_num      (next_num_dut),
+      .i_release       (release_slot_pin),
+      .o_evt_filled    (evt_filled_dut),
+      .o_evt_dropped   (evt_dropped_dut),
+      .o_evt_damaged   (evt_damaged_dut),
+      .o_marks_valid   (),
+      .o_marks_dead    (),
+      .o_marks_hot     ()
   );
 
   always #5 clk = !clk;
@@ -479,6 +489,60 @@ module tb_acq_writer;
     if (state == SLOT_FREE) slot_owner[s] = -1;
   endtask
 
+  // Header words and slot marks of channel health, from the record's samples
+  logic [31:0] health_word    [HDR_WORDS];
+  int          health_flagged;
+
+  task automatic health_words(input int i, input int len);
+    longint              energy  [NUM_CH];
+    longint              sorted  [     $];
+    longint              median;
+    logic   [NUM_CH-1:0] dead;
+    logic   [NUM_CH-1:0] hot;
+    int                  flagged;
+    int                  s;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      longint sum;
+      sum = 0;
+      for (int m = 0; m < len; m++) begin
+        cplx16_t v;
+        v = sample (acqs[i].num, ch, m);
+        sum += longint'($signed(v.re)) * $signed(v.re) + longint'($signed(v.im)) * $signed(v.im);
+      end
+      energy[ch] = sum >> 10;
+      if (energy[ch] >= HEALTH_FLOOR) sorted.push_back(energy[ch]);
+    end
+    sorted.sort();
+    median  = (sorted.size() == 0) ? 0 : sorted[(sorted.size()-1)/2];
+    flagged = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      dead[ch] = (energy[ch] < HEALTH_FLOOR) || (256 * energy[ch] < median * HEALTH_DEAD);
+      hot[ch] = !dead[ch] && ((256 * energy[ch] > median * HEALTH_HOT) ||
+                              (acqs[i].ovr[ch] > HEALTH_OVR));
+      flagged += dead[ch] || hot[ch];
+    end
+    health_flagged += flagged;
+    for (int k = 0; k < HDR_WORDS; k++) health_word[k] = '0;
+    health_word[2] = dead[31:0];
+    health_word[3] = dead[63:32];
+    health_word[4] = hot[31:0];
+    health_word[5] = hot[63:32];
+    health_word[6] = 32'h1234;
+    health_word[7] = {15'b0, flagged > 32, 1'b0, 7'(flagged), 1'b0, 7'(sorted.size())};
+    for (int ch = 0; ch < NUM_CH; ch++) health_word[8+ch] = 32'(energy[ch]);
+    health_word[104] = 32'(median);
+    s = acqs[i].slot;
+    if (slots[s].flagged !== (dead | hot) || slots[s].unusable !== (flagged > 32))
+      fail($sformatf(
+           "acquisition %0d: slot marks %h unusable %0b, expected %h %0b",
+           acqs[i].num,
+           slots[s].flagged,
+           slots[s].unusable,
+           dead | hot,
+           flagged > 32
+           ));
+  endtask
+
   // Every byte of record and header
   task automatic check_record(input int i);
     longint        base;
@@ -503,11 +567,13 @@ module tb_acq_writer;
         end
       end
     end
+    if (HEALTH_EN) health_words(i, len);
     for (int k = 0; k < HDR_WORDS; k++) begin
       want = '0;
       if (k == 0) want = {5'b0, 11'(len), 16'(acqs[i].num)};
       if (k == 1) want = 32'(acqs[i].hdr_flags);
       if (k >= 72 && k < 104) want = {16'(acqs[i].ovr[2*(k-72)+1]), 16'(acqs[i].ovr[2*(k-72)])};
+      if (HEALTH_EN && ((k >= 2 && k < 72) || k == 104)) want = health_word[k];
       got = mem.exists((base + 4 * k) >> 2) ? mem[(base+4*k)>>2] : 32'hxxxx_xxxx;
       if (got !== want) begin
         if (bad < 10)
@@ -909,6 +975,10 @@ module tb_acq_writer;
     if (cnt_damaged != exp_damaged)
       fail($sformatf("%0d damaged events, expected %0d", cnt_damaged, exp_damaged));
     if (exp_filled == 0) fail("no record was checked");
+    if (HEALTH_EN) begin
+      $display("%0d channels flagged in the checked records", health_flagged);
+      if (health_flagged == 0) fail("no channel was flagged");
+    end
 
     $display("%s: %0d acquisitions, %0d filled, %0d dropped, %0d damaged, %0d cycles", test,
              acqs.size(), exp_filled, exp_dropped, exp_damaged, cycle);

@@ -162,11 +162,17 @@ Word       Value
 ========== ====================================================================
 0          ``{5'b0, L, number}``
 1          ``i_acq_flags`` of the end pulse in bits 4:0
+2 to 7     health marks, threshold and counts (``doc/arith_health.rst`` section 6)
+8 to 71    channel energies
 72 to 103  overrange counts, channel ``2w`` in bits 15:0 of word ``72 + w``
+104        median energy
 ========== ====================================================================
 
-The dead and hot masks, the impulse threshold and the energies (words 2 to 71)
-are written as 0, because the writer has no input for channel health yet.
+Words 2 to 71 and 104 are 0 without channel health. With it the statistics
+unit (``rdg_health_stats``) sits inside the writer, takes the snapshot's
+overrange counts, and the first AW request of a header is held back until
+the marks of its record are complete. The marks are then written into the
+slot table entry (section 3.2).
 
 An overrange pulse on lane ``l`` with phase ``p`` adds one to the count of
 channel ``4l + p``. Counts saturate at 65535. Every pulse up to and including
@@ -271,13 +277,16 @@ not taken until the next start.
 ===================== ==========================================================
 Event                 Change
 ===================== ==========================================================
+Health marks          At the marked slot, if it is FILLING with the record's
+                      number, the unusable bit and the flagged mask are set
 Outcome of slot s     FILLING becomes FILLED or DAMAGED and the flags are ORed
                       in, or FREE when the discard bit is set
 i_release             At the oldest slot, FILLED or DAMAGED becomes FREE and
                       FILLING sets the discard bit. The oldest pointer moves on
                       and the used count falls by one
-Kept start            The slot at the newest pointer becomes FILLING, the newest
-                      pointer moves on and the used count rises by one
+Kept start            The slot at the newest pointer becomes FILLING with its
+                      marks cleared, the newest pointer moves on and the used
+                      count rises by one
 ===================== ==========================================================
 
 A release with a used count of 0 is ignored. The sequencer must not issue one.
@@ -498,6 +507,9 @@ acq_overflow        AW held off until the double buffer overflows
 acq_slverr          SLVERR on a data burst and DECERR on a header burst
 acq_release_filling Release of a FILLING slot that then fills, and of one that aborts
 acq_reset           Reset in mid-acquisition, then a start in the first cycle after it
+acq_health          With channel health built: every header word and the slot marks
+                    against energies, median and marks computed from the samples
+                    (also slow memory, and SLVERR and DECERR)
 axi_random          Random traffic on every client, 10 % guard faults, error responses
 axi_random_slow     40 % ready, latency up to 100
 axi_full_ready      Ready always high
@@ -526,8 +538,6 @@ The writer has not been synthesized on its own.
 
 The following points are known and accepted for this revision.
 
-* The header words for channel health (2 to 71) are written as 0, because the
-  writer has no input for them yet.
 * The flags of the end or abort pulse of an acquisition that was already
   stopped are not recorded in its slot.
 * After an acquisition stops, W beats of its bursts that were already accepted

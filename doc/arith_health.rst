@@ -246,16 +246,57 @@ two). Every element still leaves with the tag of its own line and position.
 ================
 
 The testbench in ``dv/units/health`` runs each part of the unit against a
-model written from this document. The tests are listed in the following
-table.
+model written from this document, and the writer testbench checks the header
+and the slot marks with the option built. The tests in the following table
+run under ``make test`` and passed in the simulator when this document was
+last revised.
 
-=================== =====================================================================
-Test                Content
-=================== =====================================================================
-health_impulse      Full-scale fs/4 echo without impulses (nothing replaced), impulses
-                    inside and outside echoes, impulses during blanking, aborted records
-health_median       Median and marks against a sort: ties, equal energies, one dominant
-                    channel, channels below the floor, 33 silent channels
-health_repair       Edge channels, two adjacent masked channels, fewer than two good
-                    channels
-=================== =====================================================================
+===================== ===================================================================
+Test                  Content
+===================== ===================================================================
+health_impulse_echo   Full-scale fs/4 echoes with slow envelopes and no impulse: nothing
+                      replaced, every output sample and the side band checked
+health_impulse_blank  An echo that starts right after blanking, impulses inside and
+                      outside echoes, blanked samples (zero, never tested)
+health_impulse_random Random echoes, noise, 2 % impulses, random thresholds including 0,
+                      aborted records
+health_median_cases   Median and marks against a sort: ties, all energies equal, one
+                      dominant channel, channels below the floor, 33 silent channels
+                      (unusable, no live channel hot), every channel overranged,
+                      no channel above the floor
+health_median_random  Random energies, floors, ratios and overrange counts
+health_repair_cases   Edge channels, two adjacent masked channels, one good channel,
+                      no good channel, the widest gap, another pass left unchanged
+health_repair_random  Random masks, 50 % output ready
+health_repair_l2      Random masks with two lanes (interleave 8)
+acq_health            Writer with channel health: every header word and the slot marks
+                      (``dv/units/acq``)
+===================== ===================================================================
+
+The pairing rule of section 8 is not covered by a unit test. The seq
+testbench passes with it but drives no marks. The top-level tests that plant
+dead, hot and impulsive channels need the health model of the top-level
+testbench, which is written separately from this document.
+
+11. Limits
+==========
+
+The following points are known and accepted for this revision.
+
+* A test compares the branch sample with its neighbours two ADC samples
+  away, so an echo whose branch envelope bends by more than ``T`` over that
+  distance is also replaced. For an echo of full-scale amplitude ``A`` and a
+  Gaussian envelope of standard deviation ``s`` ADC samples the bend is about
+  ``2 A / s^2``, so ``T`` must stay above that of the shortest echo expected.
+  The test ``health_impulse_echo`` uses ``s`` of 10 to 17 samples and ``T`` of
+  400.
+* The detector keeps its own window of 17 slots (about 3,800 flip-flops)
+  beside the DDC delay line, which holds the same samples.
+* The marks need 119 cycles after the end of a record, during which the
+  header waits. A record is at least 1,024 cycles long, so the next record
+  never waits for them.
+* The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
+  register stages and an eight-entry queue to the element stream of every
+  pass.
+* None of the health units has been synthesized yet, so their area and
+  slack are not known.

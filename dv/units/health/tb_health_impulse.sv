@@ -2,7 +2,9 @@
 // tb_health_impulse.sv : impulse detector against its reference model
 // =============================================================================
 
-module tb_health_impulse;
+module tb_health_impulse #(
+    parameter bit STANDALONE = 1'b1
+);
 
   import rdg_pkg::*;
   import rdg_afe_pkg::*;
@@ -15,6 +17,8 @@ module tb_health_impulse;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
 
   string test_name;
+  bit    done = 1'b0;
+  bit    passed = 1'b0;
   int    records;
   int    errors;
 
@@ -368,9 +372,13 @@ module tb_health_impulse;
       $error("%0d samples of a clean echo were replaced", total_hits);
       errors++;
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    passed = (errors == 0);
+    done   = 1'b1;
+    if (STANDALONE) begin
+      if (passed) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
   end
 
   initial begin

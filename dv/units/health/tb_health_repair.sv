@@ -3,7 +3,8 @@
 // =============================================================================
 
 module tb_health_repair #(
-    parameter int NUM_LANES = 4
+    parameter int NUM_LANES  = 4,
+    parameter bit STANDALONE = 1'b1
 );
 
   import rdg_pkg::*;
@@ -14,6 +15,8 @@ module tb_health_repair #(
   localparam longint WATCHDOG_CYCLES = 2_000_000;
 
   string test_name;
+  bit    done = 1'b0;
+  bit    passed = 1'b0;
   int    errors;
   int    ready_pct;
 
@@ -282,9 +285,13 @@ module tb_health_repair #(
       end
     end
 
-    if (errors == 0 && checked > 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    passed = (errors == 0 && checked > 0);
+    done   = 1'b1;
+    if (STANDALONE) begin
+      if (passed) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
   end
 
   initial begin

@@ -2,7 +2,9 @@
 // tb_health_stats.sv : energy, median and marks against a sort
 // =============================================================================
 
-module tb_health_stats;
+module tb_health_stats #(
+    parameter bit STANDALONE = 1'b1
+);
 
   import rdg_pkg::*;
 
@@ -10,6 +12,8 @@ module tb_health_stats;
   localparam int MARK_BOUND = 160;
 
   string test_name;
+  bit    done = 1'b0;
+  bit    passed = 1'b0;
   int    records;
   int    errors;
 
@@ -335,9 +339,13 @@ module tb_health_stats;
       $error("%0d mark pulses for %0d records", marks_seen, records);
       errors++;
     end
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    passed = (errors == 0);
+    done   = 1'b1;
+    if (STANDALONE) begin
+      if (passed) $display("TEST PASSED");
+      else $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
   end
 
   initial begin

@@ -35,7 +35,7 @@ SYNTH_PARAMS ?= $(PARAMS_$(SYNTH_BUILD))
 SYNTH_RESET  ?= i_rst_n
 
 # Units whose mutant rows run; a unit joins once its own tests pass
-MUTANT_UNITS ?= afe ddc regs common seq engine acq axi steer stolt fft dma comp
+MUTANT_UNITS ?= afe ddc regs common seq engine acq axi steer stolt fft dma comp health
 UNIT         ?=
 
 include tools/tools.mk

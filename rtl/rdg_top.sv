@@ -147,7 +147,7 @@ module rdg_top
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // Health thresholds wait for the channel health unit
+  // The thresholds of channel health are unused in a build without it
   /* verilator lint_off UNUSEDSIGNAL */
   acq_cfg_t acq_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -257,6 +257,67 @@ module rdg_top
   );
 
   // ===========================================================================
+  // Impulse detection
+  // ===========================================================================
+  logic                                             fir_valid;
+  logic       [             PHASE_W-1:0]            fir_phase;
+  logic       [ rdg_afe_pkg::STEP_W-1:0]            fir_step;
+  logic       [rdg_afe_pkg::GROUP_W-1:0]            fir_group;
+  logic       [           AFE_LANES-1:0][ADC_W-1:0] fir_data;
+  logic       [           AFE_LANES-1:0]            fir_ovr;
+  logic                                             fir_first;
+  logic       [               LEN_W-1:0]            fir_len;
+  logic                                             fir_last;
+  logic                                             fir_abort;
+  acq_flags_t                                       fir_flags;
+  logic       [              NUM_CH-1:0]            impulse;
+
+  if (HEALTH_EN) begin : g_impulse
+    rdg_health_impulse u_health_impulse (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_threshold (acq_cfg.health_impulse),
+        .i_blank     (acq_cfg.blank),
+        .i_slot_valid(slot_valid),
+        .i_slot_phase(slot_phase),
+        .i_slot_step (slot_step),
+        .i_slot_group(slot_group),
+        .i_slot_data (slot_data),
+        .i_slot_ovr  (slot_ovr),
+        .i_acq_first (ingest_first),
+        .i_acq_len   (ingest_len),
+        .i_acq_last  (ingest_last),
+        .i_acq_abort (ingest_abort),
+        .i_acq_flags (ingest_flags),
+        .o_slot_valid(fir_valid),
+        .o_slot_phase(fir_phase),
+        .o_slot_step (fir_step),
+        .o_slot_group(fir_group),
+        .o_slot_data (fir_data),
+        .o_slot_ovr  (fir_ovr),
+        .o_acq_first (fir_first),
+        .o_acq_len   (fir_len),
+        .o_acq_last  (fir_last),
+        .o_acq_abort (fir_abort),
+        .o_acq_flags (fir_flags),
+        .o_impulse   (impulse)
+    );
+  end else begin : g_no_impulse
+    assign fir_valid = slot_valid;
+    assign fir_phase = slot_phase;
+    assign fir_step  = slot_step;
+    assign fir_group = slot_group;
+    assign fir_data  = slot_data;
+    assign fir_ovr   = slot_ovr;
+    assign fir_first = ingest_first;
+    assign fir_len   = ingest_len;
+    assign fir_last  = ingest_last;
+    assign fir_abort = ingest_abort;
+    assign fir_flags = ingest_flags;
+    assign impulse   = '0;
+  end
+
+  // ===========================================================================
   // DDC
   // ===========================================================================
   logic                                          ddc_start;
@@ -278,17 +339,17 @@ module rdg_top
   rdg_ddc u_ddc (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_slot_valid   (slot_valid),
-      .i_slot_phase   (slot_phase),
-      .i_slot_step    (slot_step),
-      .i_slot_group   (slot_group),
-      .i_slot_data    (slot_data),
-      .i_slot_ovr     (slot_ovr),
-      .i_acq_first    (ingest_first),
-      .i_acq_len      (ingest_len),
-      .i_acq_last     (ingest_last),
-      .i_acq_abort    (ingest_abort),
-      .i_acq_flags    (ingest_flags),
+      .i_slot_valid   (fir_valid),
+      .i_slot_phase   (fir_phase),
+      .i_slot_step    (fir_step),
+      .i_slot_group   (fir_group),
+      .i_slot_data    (fir_data),
+      .i_slot_ovr     (fir_ovr),
+      .i_acq_first    (fir_first),
+      .i_acq_len      (fir_len),
+      .i_acq_last     (fir_last),
+      .i_acq_abort    (fir_abort),
+      .i_acq_flags    (fir_flags),
       .i_fir_coef     (acq_cfg.fir),
       .o_acq_start    (ddc_start),
       .o_acq_len      (ddc_len),
@@ -362,39 +423,53 @@ module rdg_top
       .o_acq_flags(pace_flags)
   );
 
-  rdg_acq_writer u_acq_writer (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_ring_base  (ring_cfg.base),
-      .i_ring_stride(ring_stride),
-      .i_ring_slots (ring_cfg.slots),
-      .i_acq_start  (pace_start),
-      .i_acq_len    (pace_len),
-      .i_smp_valid  (pace_valid),
-      .i_smp_phase  (pace_phase),
-      .i_smp_index  (pace_index),
-      .i_smp_data   (smp_lanes),
-      .i_acq_end    (pace_end),
-      .i_acq_abort  (pace_abort),
-      .i_acq_flags  (pace_flags),
-      .i_ovr_lanes  (ovr_lanes),
-      .i_ovr_phase  (ovr_phase),
-      .o_aw_valid   (aw_valid[WCLIENT_ACQ]),
-      .o_aw         (aw_req[WCLIENT_ACQ]),
-      .i_aw_ready   (aw_ready[WCLIENT_ACQ]),
-      .o_w_valid    (w_valid[WCLIENT_ACQ]),
-      .o_w          (w_req[WCLIENT_ACQ]),
-      .i_w_ready    (w_ready[WCLIENT_ACQ]),
-      .i_b_valid    (b_valid[WCLIENT_ACQ]),
-      .i_b          (b_resp[WCLIENT_ACQ]),
-      .o_slots      (slots),
-      .o_oldest     (slot_oldest),
-      .o_used_count (slot_used),
-      .o_next_num   (acq_next_num),
-      .i_release    (slot_release),
-      .o_evt_filled (evt_acq_filled),
-      .o_evt_dropped(evt_acq_dropped),
-      .o_evt_damaged(evt_acq_damaged)
+  logic              marks_valid;
+  logic [NUM_CH-1:0] marks_dead;
+  logic [NUM_CH-1:0] marks_hot;
+
+  rdg_acq_writer #(
+      .HEALTH_EN(HEALTH_EN)
+  ) u_acq_writer (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_health_floor  (acq_cfg.health_floor),
+      .i_health_dead   (acq_cfg.health_dead),
+      .i_health_hot    (acq_cfg.health_hot),
+      .i_health_ovr    (acq_cfg.health_ovr),
+      .i_health_impulse(acq_cfg.health_impulse),
+      .i_ring_base     (ring_cfg.base),
+      .i_ring_stride   (ring_stride),
+      .i_ring_slots    (ring_cfg.slots),
+      .i_acq_start     (pace_start),
+      .i_acq_len       (pace_len),
+      .i_smp_valid     (pace_valid),
+      .i_smp_phase     (pace_phase),
+      .i_smp_index     (pace_index),
+      .i_smp_data      (smp_lanes),
+      .i_acq_end       (pace_end),
+      .i_acq_abort     (pace_abort),
+      .i_acq_flags     (pace_flags),
+      .i_ovr_lanes     (ovr_lanes),
+      .i_ovr_phase     (ovr_phase),
+      .o_aw_valid      (aw_valid[WCLIENT_ACQ]),
+      .o_aw            (aw_req[WCLIENT_ACQ]),
+      .i_aw_ready      (aw_ready[WCLIENT_ACQ]),
+      .o_w_valid       (w_valid[WCLIENT_ACQ]),
+      .o_w             (w_req[WCLIENT_ACQ]),
+      .i_w_ready       (w_ready[WCLIENT_ACQ]),
+      .i_b_valid       (b_valid[WCLIENT_ACQ]),
+      .i_b             (b_resp[WCLIENT_ACQ]),
+      .o_slots         (slots),
+      .o_oldest        (slot_oldest),
+      .o_used_count    (slot_used),
+      .o_next_num      (acq_next_num),
+      .i_release       (slot_release),
+      .o_evt_filled    (evt_acq_filled),
+      .o_evt_dropped   (evt_acq_dropped),
+      .o_evt_damaged   (evt_acq_damaged),
+      .o_marks_valid   (marks_valid),
+      .o_marks_dead    (marks_dead),
+      .o_marks_hot     (marks_hot)
   );
 
   // ===========================================================================
@@ -484,6 +559,10 @@ module rdg_top
     chan_events.ddc_sat.phase = ddc_sat_phase;
     chan_events.dc_sat.lanes  = dc_sat_lanes;
     chan_events.dc_sat.phase  = dc_sat_phase;
+    chan_events.impulse       = impulse;
+    chan_events.mark_valid    = marks_valid;
+    chan_events.dead          = marks_dead;
+    chan_events.hot           = marks_hot;
 
     reg_status                = job_status;
     reg_status.acq_active     = acq_active;
@@ -566,7 +645,8 @@ module rdg_top
   // ===========================================================================
   rdg_engine #(
       .NUM_LANES   (NUM_LANES),
-      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .HEALTH_EN   (HEALTH_EN)
   ) u_engine (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -250,6 +250,7 @@ module rdg_seq
   logic                      pair_done;
   status_code_e              pair_code;
   logic         [SLOT_W-1:0] pair_slot;
+  logic         [NUM_CH-1:0] pair_flagged;
   logic                      pair_release;
   logic                      pair_stale;
   logic                      abort_now;
@@ -265,10 +266,12 @@ module rdg_seq
       .i_cancel    (pair_cancel),
       .i_acq_num   (job_desc_r.acq_num),
       .i_rec_len   (job_desc_r.rec_len),
+      .i_ch_mask   (job_desc_r.ch_mask),
       .o_busy      (pair_busy),
       .o_done      (pair_done),
       .o_code      (pair_code),
       .o_slot      (pair_slot),
+      .o_flagged   (pair_flagged),
       .i_slots     (i_slots),
       .i_oldest    (i_slot_oldest),
       .i_used_count(i_slot_used),
@@ -609,6 +612,7 @@ module rdg_seq
       .i_entry       (job_entry_r),
       .i_entry_end   (job_entry_end_r),
       .i_slot        (slot_r),
+      .i_flagged     (pair_flagged),
       .i_fft_sched   (i_fft_sched),
       .i_ring_base   (i_ring_cfg.base),
       .i_ring_stride (i_ring_cfg.stride),

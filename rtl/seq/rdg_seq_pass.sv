@@ -24,6 +24,7 @@ module rdg_seq_pass
     input logic       [    AXI_ADDR_W-1:0] i_entry,
     input logic       [         END_W-1:0] i_entry_end,
     input logic       [        SLOT_W-1:0] i_slot,
+    input logic       [        NUM_CH-1:0] i_flagged,
     input fft_sched_t                      i_fft_sched,
     input logic       [    AXI_ADDR_W-1:0] i_ring_base,
     input logic       [      STRIDE_W-1:0] i_ring_stride,
@@ -77,7 +78,7 @@ module rdg_seq_pass
     if (!i_rst_n) begin
       o_eng_cfg <= '0;
     end else if (i_setup) begin
-      o_eng_cfg.ch_mask     <= i_desc.ch_mask;
+      o_eng_cfg.ch_mask     <= i_desc.ch_mask & ~i_flagged;
       o_eng_cfg.sched       <= i_fft_sched[2'(i_pass-pass_num_t'(1))];
       o_eng_cfg.band_lo     <= i_desc.band_lo;
       o_eng_cfg.band        <= band;

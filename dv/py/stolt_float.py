@@ -1,164 +1,225 @@
 #!/usr/bin/env python3
 # =============================================================================
-# stolt_float.py : float model of the steered f-k migration
+# stolt_float.py : float64 steered f-k migration on the 2N source grid
 # =============================================================================
-"""Float64 model of the steering, Stolt and lateral correction geometry.
+"""Float64 model of the steered f-k migration of one record.
 
-Synthesizes baseband channel data of point scatterers under a steered plane
-wave, migrates it with the same mapping as the hardware and reports where
-each scatterer lands. Run with --check to compare peak positions against the
-true positions for a set of angles.
+The source spectrum is sampled on 2N bins, the time origin is the record
+centre shifted by TIME_OFFSET, and the Stolt mapping is the steered
+exploding-reflector mapping sqrt(a F^2 + m^2 B). Every parameter is given in
+its register or descriptor encoding. Run with --check to migrate point
+targets at several angles and report how far each peak lands from its true
+position.
 """
 
 import argparse
+from dataclasses import dataclass
 
 import numpy as np
 
 LAT = 128
 ELEMENTS = 64
+SINC_TAPS = 6
+
+
+# -----------------------------------------------------------------------------
+# Job
+# -----------------------------------------------------------------------------
+@dataclass
+class Job:
+    angle: int = 0              # 2^-16 turn
+    sound_speed: int = 1540     # m/s
+    rec_len: int = 64           # output samples
+    demod: int = 16384          # 2^-16 of the ADC rate
+    band_lo: int = -64          # bins of the 2N grid
+    band_hi: int = 63
+    time_offset: int = 0        # 2^-6 output samples
+    sinc: bool = False
+    pitch: int = 5033           # ARRAY_PITCH, 2^-24 m
+    rate: int = 19531           # ADC_RATE, 2^10 Hz
+
+    @property
+    def size(self):
+        return max(64, 1 << int(np.ceil(np.log2(self.rec_len))))
+
+    @property
+    def theta(self):
+        return 2 * np.pi * self.angle / 65536
+
+    @property
+    def pitch_m(self):
+        return self.pitch / 2 ** 24
+
+    @property
+    def baseband_rate(self):
+        return self.rate * 1024 / 4
+
+    @property
+    def rho(self):
+        return self.pitch_m * self.baseband_rate / self.sound_speed
+
+    @property
+    def pixel_depth(self):
+        return self.sound_speed / (2 * self.baseband_rate)
 
 
 def erm_constants(theta):
-    """Return (a, s2, lateral) for steering angle theta in radians."""
+    """Return (a, 1 / (1 + cos + sin^2), lateral slope) of the steered model."""
     cs, sn = np.cos(theta), np.sin(theta)
-    s2 = 1.0 / (1.0 + cs + sn * sn)
     a = 4.0 * (2.0 - cs) / (1.0 + cs) ** 2
-    lateral = sn / (2.0 - cs)
-    return a, s2, lateral
+    return a, 1.0 / (1.0 + cs + sn * sn), sn / (2.0 - cs)
 
 
-def synth(scatterers, theta, pitch, c, fs, length, cycles=2.0):
-    """Baseband record (ELEMENTS x length) after a fs/4 DDC."""
-    fb = fs / 4.0
-    f0 = fs / 4.0
-    t = np.arange(length) / fb
-    x_ref = 0.0 if theta >= 0 else (ELEMENTS - 1) * pitch
+def sinc_weights(mu):
+    """Six weights for source bins j0-2 .. j0+3 at fraction mu, summing to one."""
+    d = np.arange(-2, 4)[None, :] - np.asarray(mu, float)[..., None]
+    w = np.sinc(d) * np.cos(np.pi * d / SINC_TAPS) ** 2
+    return w / np.sum(w, axis=-1, keepdims=True)
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+def synth(job, scatterers, cycles=2.0, delay=0.0):
+    """Baseband record (ELEMENTS x L) after an fs/4 DDC.
+
+    scatterers holds (x, z, amplitude) in metres. delay adds a time offset in
+    output samples to every echo, as the FIR and the transmitter do.
+    """
+    fb = job.baseband_rate
+    f0 = fb
+    t = np.arange(job.rec_len) / fb
+    theta = job.theta
+    x_ref = 0.0 if theta >= 0 else (ELEMENTS - 1) * job.pitch_m
     sigma = cycles / f0 / 2.0
-    data = np.zeros((ELEMENTS, length), complex)
+    xe = np.arange(ELEMENTS) * job.pitch_m
+    data = np.zeros((ELEMENTS, job.rec_len), complex)
     for xs, zs, amp in scatterers:
-        for e in range(ELEMENTS):
-            xe = e * pitch
-            tof = (zs * np.cos(theta) + (xs - x_ref) * np.sin(theta)
-                   + np.hypot(xe - xs, zs)) / c
-            env = np.exp(-0.5 * ((t - tof) / sigma) ** 2)
-            data[e] += amp * env * np.exp(-2j * np.pi * f0 * tof)
+        tof = (zs * np.cos(theta) + (xs - x_ref) * np.sin(theta)
+               + np.hypot(xe - xs, zs)) / job.sound_speed + delay / fb
+        env = np.exp(-0.5 * ((t[None, :] - tof[:, None]) / sigma) ** 2)
+        data += amp * env * np.exp(-2j * np.pi * f0 * tof)[:, None]
     return data
 
 
-def migrate(data, theta, pitch, c, fs, demod=16384, centre=True, a_override=None,
-            record=None):
-    """Steered f-k migration on the hardware's grid, float64 throughout."""
-    length = data.shape[1] if record is None else record
-    n = max(64, 1 << int(np.ceil(np.log2(data.shape[1]))))
-    fb = fs / 4.0
-    df = fb / n
-    f_base = n * demod / 16384.0 - n / 2.0
-    a, s2, lateral = erm_constants(theta)
-    if a_override is not None:
-        a = a_override
-    rho = pitch * fb / c
-    big_b = (n / (LAT * rho)) ** 2 * s2
+def quantize(data, full_scale=12000):
+    peak = max(np.max(np.abs(data.real)), np.max(np.abs(data.imag)))
+    data = data / peak * full_scale
+    return np.round(data.real) + 1j * np.round(data.imag)
+
+
+# -----------------------------------------------------------------------------
+# Migration
+# -----------------------------------------------------------------------------
+def source_spectrum(job, record):
+    """Passes 1 and 2: band window of the 2N grid, steering, lateral FFT.
+
+    Returns the B x 128 k-space matrix, row c holding 2N-grid bin BAND_LO + c.
+    """
+    n = job.size
+    theta = job.theta
+    spec = np.fft.fft(record, 2 * n, axis=1)
+    bins = np.arange(job.band_lo, job.band_hi + 1)
+    spec = spec[:, bins % (2 * n)]
+
+    # Per-channel delay, centring and time offset, bin j at 2N DEMOD / 16384 + j
+    f2 = 2 * n * job.demod / 16384 + bins
     x_ref = 0 if theta >= 0 else ELEMENTS - 1
-    tau_c = length / 2.0 if centre else 0.0
+    advance = ((np.arange(ELEMENTS) - x_ref) * job.rho * np.sin(theta)
+               + job.rec_len / 2 + job.time_offset / 64)
+    spec = spec * np.exp(2j * np.pi * f2[None, :] * advance[:, None] / (2 * n))
+    return np.fft.fft(spec, LAT, axis=0).T
 
-    # pass 1: axial FFT, increasing frequency, steering ramp
-    spec = np.fft.fftshift(np.fft.fft(data, n, axis=1), axes=1)
-    rows = np.arange(n)
-    f_abs = f_base + rows
-    delay = (np.arange(ELEMENTS) - x_ref)[:, None] * rho * np.sin(theta) + tau_c
-    spec = spec * np.exp(2j * np.pi * f_abs[None, :] * delay / n)
 
-    # pass 2: lateral FFT over the zero-padded aperture
-    kspace = np.fft.fft(spec, LAT, axis=0)
-
-    # pass 3: Stolt mapping, obliquity, restore, inverse axial FFT
+def stolt(job, kspace):
+    """Pass 3 before the inverse FFT: N output bins of every kx column."""
+    n = job.size
+    a, s2, _ = erm_constants(job.theta)
+    big_b = (n / (LAT * job.rho)) ** 2 * s2
     m = np.fft.fftfreq(LAT, 1.0 / LAT)
+    f_out = n * job.demod / 16384 - n / 2 + np.arange(n)
+    width = job.band_hi - job.band_lo + 1
     out = np.zeros((LAT, n), complex)
-    f_out = f_base + rows
     for col in range(LAT):
         f_src = np.sqrt(a * f_out ** 2 + m[col] ** 2 * big_b)
-        j = f_src - f_base
-        j0 = np.floor(j).astype(int)
-        mu = j - j0
-        ok = (f_out > 0) & (j0 >= 0) & (j0 <= n - 1)
-        x0 = np.where(ok, kspace[col, np.clip(j0, 0, n - 1)], 0)
-        nxt = np.clip(j0 + 1, 0, n - 1)
-        x1 = np.where(ok & (j0 + 1 <= n - 1), kspace[col, nxt], 0)
-        y = (1 - mu) * x0 + mu * x1
-        y *= np.where(ok, f_out / np.maximum(f_src, 1e-9), 0)
-        y *= np.exp(-2j * np.pi * f_src * tau_c / n)
-        out[col] = y
+        pos = 2 * f_src - 2 * n * job.demod / 16384 - job.band_lo
+        j0 = np.floor(pos).astype(int)
+        mu = pos - j0
+        valid = (f_out > 0) & (j0 >= 0) & (j0 < width)
+        column = np.concatenate([np.zeros(3, complex), kspace[:, col], np.zeros(4, complex)])
+        if job.sinc:
+            taps = np.clip(j0[:, None] + np.arange(-2, 4)[None, :], -3, width + 3) + 3
+            value = np.sum(sinc_weights(mu) * column[taps], axis=1)
+        else:
+            low = np.clip(j0, -3, width + 2) + 3
+            value = (1 - mu) * column[low] + mu * column[low + 1]
+        weight = f_out / np.maximum(f_src, 1e-12)
+        value = value * weight * np.exp(-2j * np.pi * f_src * job.rec_len / (2 * n))
+        out[col] = np.where(valid, value, 0)
+    return out
+
+
+def migrate(job, record):
+    """Complex image (N x 128) of one record, inverse transforms with 1/N."""
+    n = job.size
+    out = stolt(job, source_spectrum(job, record))
+    rows = np.arange(n)
     image = np.fft.ifft(out, axis=1) * ((-1.0) ** rows)[None, :]
 
-    # pass 4: lateral correction, inverse lateral FFT
-    slope = lateral * c / (2 * fb) / (LAT * pitch)
+    # Lateral correction, inverse lateral FFT
+    _, _, lateral = erm_constants(job.theta)
+    slope = lateral / (2 * LAT * job.rho)
+    m = np.fft.fftfreq(LAT, 1.0 / LAT)
     image = image * np.exp(2j * np.pi * m[:, None] * rows[None, :] * slope)
-    return np.fft.ifft(image, axis=0)
+    return np.fft.ifft(image, axis=0).T
+
+
+# -----------------------------------------------------------------------------
+# Metrics
+# -----------------------------------------------------------------------------
+def true_pixel(job, x, z):
+    """(row, column) of a scatterer in the image, as reals."""
+    return z / job.pixel_depth, x / job.pitch_m
+
+
+def peak_near(image, row, col, reach=4):
+    r0, c0 = max(0, int(round(row)) - reach), max(0, int(round(col)) - reach)
+    window = np.abs(image[r0:int(round(row)) + reach + 1, c0:int(round(col)) + reach + 1])
+    r, c = np.unravel_index(np.argmax(window), window.shape)
+    return r0 + r, c0 + c
 
 
 def check(args):
-    pitch, c, fs = 0.3e-3, 1540.0, 20e6
-    fb = fs / 4
-    dz = c / (2 * fb)
     worst = 0.0
     for deg in args.angles:
-        theta = np.deg2rad(deg)
-        targets = [(20 * pitch, 120 * dz, 1.0), (40 * pitch, 300 * dz, 1.0)]
-        for label, a_fix in (("derived", None), ("alternative", "alt")):
-            a_val = None
-            if a_fix == "alt":
-                cs, sn = np.cos(theta), np.sin(theta)
-                a_val = 2 * (1 + cs + sn * sn) ** 2 / (1 + cs) ** 3
-            data = synth(targets, theta, pitch, c, fs, args.length)
-            img = np.abs(migrate(data, theta, pitch, c, fs, a_override=a_val))
+        job = Job(angle=int(round(deg / 360 * 65536)), rec_len=args.length,
+                  band_lo=-args.length, band_hi=args.length - 1)
+        dz = job.pixel_depth
+        targets = [(20 * job.pitch_m, 0.2 * args.length * dz, 1.0),
+                   (40 * job.pitch_m, 0.55 * args.length * dz, 1.0),
+                   (30 * job.pitch_m, 0.9 * args.length * dz, 1.0)]
+        for sinc in (False, True):
+            job.sinc = sinc
+            image = migrate(job, synth(job, targets))
             for xs, zs, _ in targets:
-                x0, z0 = xs / pitch, zs / dz
-                win = img[int(x0) - 8:int(x0) + 9, int(z0) - 24:int(z0) + 25]
-                px, pz = np.unravel_index(np.argmax(win), win.shape)
-                ex = int(x0) - 8 + px - x0
-                ez = int(z0) - 24 + pz - z0
-                if label == "derived":
-                    worst = max(worst, abs(ex), abs(ez))
-                print(f"{deg:6.1f} deg {label:11s} target ({x0:5.1f},{z0:6.1f})"
-                      f" error x {ex:+5.1f} z {ez:+5.1f} pixels")
-    print(f"largest error with the derived mapping: {worst:.1f} pixels")
+                row, col = true_pixel(job, xs, zs)
+                r, c = peak_near(image, row, col)
+                error = max(abs(r - row), abs(c - col))
+                worst = max(worst, error)
+                print(f"{deg:6.1f} deg {'sinc' if sinc else 'linear':6s} target ({col:5.1f}, "
+                      f"{row:6.1f}) peak ({c}, {r}) error {error:.1f} pixel")
+    print(f"largest error {worst:.1f} pixel")
     return 0 if worst <= 1.0 else 1
-
-
-def centring(args):
-    """Peak loss and error of linear interpolation with L = N, with and
-    without the centred time origin, against the record padded to 8N."""
-    pitch, c, fs = 0.3e-3, 1540.0, 20e6
-    dz = c / (2 * fs / 4)
-    length = args.length
-    for deg in (0.0, 20.0):
-        theta = np.deg2rad(deg)
-        for depth in (16, length // 4, length // 2, 3 * length // 4, length - 32):
-            data = synth([(32 * pitch, depth * dz, 1.0)], theta, pitch, c, fs, length)
-            padded = np.pad(data, ((0, 0), (0, 7 * length)))
-            ref = np.abs(migrate(padded, theta, pitch, c, fs, record=length))[:, :length]
-            line = f"{deg:5.1f} deg echo at {depth:4d}:"
-            for centre in (False, True):
-                img = np.abs(migrate(data, theta, pitch, c, fs, centre=centre))
-                peak = 20 * np.log10(img.max() / ref.max())
-                err = 20 * np.log10(np.linalg.norm(img - ref) / ref.max())
-                name = "centred" if centre else "plain"
-                line += f"  {name} peak {peak:+5.1f} dB error {err:+6.1f} dB"
-            print(line)
-    return 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--check", action="store_true")
-    parser.add_argument("--centring", action="store_true")
     parser.add_argument("--length", type=int, default=512)
     parser.add_argument("--angles", type=float, nargs="+", default=[0, 10, -20, 20, 30])
     args = parser.parse_args()
     if args.check:
         raise SystemExit(check(args))
-    if args.centring:
-        raise SystemExit(centring(args))
     parser.print_help()
 
 

@@ -25,8 +25,10 @@ class rdg_mig_model;
   int       sound_speed = 1540;
   int       rec_len     = REC_LEN_MIN;
   int       demod       = 16384;
-  int       band_lo     = -32;
-  int       band_hi     = 31;
+  int       band_lo     = -64;
+  int       band_hi     = 63;
+  int       time_offset;
+  bit       sinc;
   bit [63:0] ch_mask    = '1;
   /* verilator lint_on UNDRIVEN */
 
@@ -35,22 +37,20 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   int       log2_n;
   int       size_n;
-  phase_t   p1_start0;
-  phase_t   p1_start_step;
-  phase_t   p1_inc0;
-  phase_t   p1_inc_step;
+  int       band_w;
+  longint   d_step;
+  longint   d_zero;
+  longint   f2_base;
   phase_t   p4_slope;
   longint   a_const;
   longint   b_factor;
   longint   f_base;
-  int       row_lo;
-  int       row_hi;
   int       rstep;
 
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  // Matrices are row-major: m1 is 64 x N, m2 is N x 128, m3 is 128 x N and
+  // Matrices are row-major: m1 is 64 x B, m2 is B x 128, m3 is 128 x N and
   // image is N x 128 (depth rows of pass 4 before the compounder)
   cint_t    m1   [];
   cint_t    m2   [];
@@ -363,8 +363,6 @@ class rdg_mig_model;
     longint yc, yu, yv, yg, yr;
     int     ec, eu, ev, eg, er;
     longint rho;
-    longint d;
-    longint d0;
     longint gd;
     longint u_val;
     longint v_val;
@@ -376,18 +374,22 @@ class rdg_mig_model;
     log2_n = axial_log2(rec_len);
     size_n = 1 << log2_n;
     n      = log2_n;
+    band_w = band_hi - band_lo + 1;
 
+    // Steering delay per channel and advance of channel 0, 34 fractional bits
     sincos(phase_t'(longint'(angle) <<< 16), cs, sn);
-    pr  = longint'(pitch) * longint'(rate);
+    pr     = longint'(pitch) * longint'(rate);
     rcp(longint'(sound_speed), yc, ec);
-    rho = (pr * yc) >>> (9 + ec);
-    d   = (rho * sn) >>> 16;
-    d0  = (longint'(rec_len) <<< 33) - xref * d;
-    gd  = 2 * longint'(demod) - 16384;
-    p1_inc_step   = phase_t'(d >>> (n + 2));
-    p1_inc0       = phase_t'(d0 >>> (n + 2));
-    p1_start_step = phase_t'((gd * d) >>> 17);
-    p1_start0     = phase_t'((gd * d0) >>> 17);
+    rho    = (pr * yc) >>> (9 + ec);
+    d_step = (rho * sn) >>> 16;
+    d_zero = (longint'(rec_len) <<< 33) + (longint'(time_offset) <<< 28) - xref * d_step;
+
+    // Absolute frequency of bin 0, on the N grid and on the 2N grid
+    gd      = 2 * longint'(demod) - 16384;
+    f_base  = (gd <<< n) >>> 7;
+    f2_base = longint'(demod) <<< (n - 5);
+
+    // Stolt and lateral constants
     u_val = (64'sd1 <<< 18) + cs + ((sn * sn) >>> 18);
     rcp(u_val, yu, eu);
     v_val = (64'sd1 <<< 18) + cs;
@@ -401,54 +403,116 @@ class rdg_mig_model;
     b_factor = (yu * t2) >>> (2 * er + eu - 2 * n - 42);
     t3       = (yr * yg) >>> 25;
     p4_slope = phase_t'((sn * t3) >>> (er + eg - 31));
-    f_base   = (gd <<< n) >>> 7;
-    row_lo   = band_lo + (1 << (n - 1));
-    row_hi   = band_hi + (1 << (n - 1));
     rstep    = rec_len << (10 - n);
   endfunction
 
+  // 2N-grid bin of pass-2 line c, the half-grids stored one after the other
+  function int line_bin(int c);
+    return (c < band_w / 2) ? band_lo + 2 * c : band_lo + 2 * (c - band_w / 2) + 1;
+  endfunction
+
+  // Pass-2 steering phase of line c at channel p: F2 (d p + D0) / 2N turns.
+  // Only the low 64 bits of the products are needed for a phase modulo 2^32.
+  function phase_t pass2_phase(int c, int p);
+    longint f2 = f2_base + (longint'(line_bin(c)) <<< 8);
+    phase_t start = phase_t'((f2 * d_zero) >>> (log2_n + 11));
+    phase_t inc = phase_t'((f2 * d_step) >>> (log2_n + 11));
+    return start + phase_t'(p) * inc;
+  endfunction
+
+  // Pass-1 half-bin rotation of sample q of a half-grid-1 line, -q / 2N turns
+  function phase_t half_bin_phase(int q);
+    return -(phase_t'(q) << (31 - log2_n));
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Stolt interpolation of one column (kx index m), aligned input in column
+  // Windowed-sinc weights, 16 fractional bits, summing to exactly 2^16
   // ---------------------------------------------------------------------------
+  localparam int SINC_TAPS   = 6;
+  localparam int SINC_PHASES = 256;
+
+  static int sinc_table[SINC_PHASES+1][SINC_TAPS];
+
+  static function void build_sinc_table();
+    real pi = 3.14159265358979323846;
+    for (int f = 0; f <= SINC_PHASES; f++) begin
+      real w[SINC_TAPS];
+      real total = 0.0;
+      int  sum = 0;
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        real d = real'(t - 2) - real'(f) / SINC_PHASES;
+        w[t] = (d == 0.0) ? 1.0 : $sin(pi * d) / (pi * d);
+        w[t] = w[t] * $cos(pi * d / SINC_TAPS) * $cos(pi * d / SINC_TAPS);
+        total += w[t];
+      end
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        sinc_table[f][t] = int'($floor(65536.0 * w[t] / total + 0.5));
+        sum += sinc_table[f][t];
+      end
+      sinc_table[f][(f < SINC_PHASES / 2) ? 2 : 3] += 65536 - sum;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stolt interpolation of one column (kx index m), aligned input in 2N-grid
+  // order from BAND_LO, so column[s] is bin BAND_LO + s
+  // ---------------------------------------------------------------------------
+  function longint source_position(int k, int m);
+    longint fo = f_base + 256 * longint'(k);
+    // The product is formed wide, and in range its upper half is zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [127:0] wide = (128'(a_const) * 128'(fo) * 128'(fo)) >>> 16;
+    /* verilator lint_on UNUSEDSIGNAL */
+    return isqrt(longint'(wide) + longint'(m * m) * b_factor);
+  endfunction
+
   function void stolt_column(ref cint_t column[], input int m, ref cint_t out[]);
     out = new[size_n];
     for (int k = 0; k < size_n; k++) begin
       longint fo = f_base + 256 * longint'(k);
-      // The product is formed wide, and in range its upper half is zero
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [127:0] wide = (128'(a_const) * 128'(fo) * 128'(fo)) >>> 16;
-      /* verilator lint_on UNUSEDSIGNAL */
-      longint r_val = longint'(wide) + longint'(m * m) * b_factor;
-      longint fs = isqrt(r_val);
-      longint js = fs - 16 * f_base;
+      longint fs = source_position(k, m);
+      longint js = 2 * fs - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
       longint j0 = js >>> 12;
       longint mu = js - (j0 <<< 12);
       longint y;
       longint w;
       int     e;
-      cint_t  x0;
-      cint_t  x1;
+      cint_t  t;
       cint_t  u;
       phase_t pr;
       out[k].re = 0;
       out[k].im = 0;
-      if (fo <= 0 || j0 < longint'(row_lo) || j0 > longint'(row_hi)) continue;
+      if (fo <= 0 || j0 < 0 || j0 >= longint'(band_w)) continue;
 
       // Obliquity
       e = leading_one(fs);
       y = (64'sd1 <<< 49) / (fs <<< (24 - e));
       w = (fo * y) >>> (4 + e);
 
-      // Linear interpolation
-      x0 = column[j0];
-      if (j0 + 1 > longint'(row_hi)) begin
+      // Interpolation, 12 fractional bits (linear) or 16 (sinc)
+      if (sinc) begin
+        int phase = int'((mu + 8) >>> 4);
+        t.re = 0;
+        t.im = 0;
+        for (int tap = 0; tap < SINC_TAPS; tap++) begin
+          longint s = j0 + tap - 2;
+          if (s < 0 || s >= longint'(band_w)) continue;
+          t.re += longint'(sinc_table[phase][tap]) * column[s].re;
+          t.im += longint'(sinc_table[phase][tap]) * column[s].im;
+        end
+        u.re = rnd(t.re * w, 34);
+        u.im = rnd(t.im * w, 34);
+      end else begin
+        cint_t x0 = column[j0];
+        cint_t x1;
         x1.re = 0;
         x1.im = 0;
-      end else begin
-        x1 = column[j0+1];
+        if (j0 + 1 < longint'(band_w)) x1 = column[j0+1];
+        t.re = 4096 * x0.re + (x1.re - x0.re) * mu;
+        t.im = 4096 * x0.im + (x1.im - x0.im) * mu;
+        u.re = rnd(t.re * w, 30);
+        u.im = rnd(t.im * w, 30);
       end
-      u.re = rnd((4096 * x0.re + (x1.re - x0.re) * mu) * w, 30);
-      u.im = rnd((4096 * x0.im + (x1.im - x0.im) * mu) * w, 30);
 
       // Centring phase
       pr     = phase_t'(-((fs * longint'(rstep)) <<< 9));
@@ -469,6 +533,7 @@ class rdg_mig_model;
     int     width;
 
     job_constants();
+    if (sinc_table[0][2] == 0) build_sinc_table();
     n         = log2_n;
     size      = size_n;
     fft_sat   = 0;
@@ -477,62 +542,60 @@ class rdg_mig_model;
     align_sat = 0;
     comp_sat  = 0;
     det_sat   = 0;
-    m1        = new[NUM_CH * size];
-    m2        = new[size * lat];
+    m1        = new[NUM_CH * band_w];
+    m2        = new[band_w * lat];
     m3        = new[lat * size];
     image     = new[size * lat];
-    exp1      = new[NUM_CH];
-    exp2      = new[size];
+    exp1      = new[2 * NUM_CH];
+    exp2      = new[band_w];
     exp3      = new[lat];
 
-    // Pass 1: axial FFT per channel, pass-1 offset, steering ramp and band window
+    // Pass 1: axial FFT per channel and half-grid, band window out
     shifts = ones_below(sched[0], n);
-    for (int x = 0; x < NUM_CH; x++) begin
+    for (int l = 0; l < 2 * NUM_CH; l++) begin
+      int x = l % NUM_CH;
+      int h = l / NUM_CH;
       line = new[size];
-      for (int p = 0; p < size; p++) begin
-        line[p].re = (p < rec_len) ? longint'(record[x][p].re) : 0;
-        line[p].im = (p < rec_len) ? longint'(record[x][p].im) : 0;
+      for (int q = 0; q < size; q++) begin
+        line[q].re = (q < rec_len) ? longint'(record[x][q].re) : 0;
+        line[q].im = (q < rec_len) ? longint'(record[x][q].im) : 0;
+        if (h == 1) line[q] = rotate(line[q], half_bin_phase(q), 0, steer_sat);
       end
       fft(line, n, 1'b0, sched[0], fft_sat);
-      exp1[x] = normalize(line, 15, 0, shifts, fft_sat);
-      for (int k = 0; k < size; k++) begin
-        cint_t  v = line[(k+size/2)%size];
-        phase_t start = p1_start0 + phase_t'(x) * p1_start_step;
-        phase_t inc = p1_inc0 + phase_t'(x) * p1_inc_step;
-        if (k < row_lo || k > row_hi) begin
-          m1[x*size+k].re = 0;
-          m1[x*size+k].im = 0;
-        end else begin
-          m1[x*size+k] = rotate(v, start + phase_t'(k) * inc, 0, steer_sat);
-        end
+      exp1[l] = normalize(line, 15, 0, shifts, fft_sat);
+      for (int c = 0; c < band_w / 2; c++) begin
+        int bin = (band_lo / 2 + c) & (size - 1);
+        m1[x*band_w+h*band_w/2+c] = line[bin];
       end
     end
     align_exp[0] = 0;
 
-    // Pass 2: lateral FFT per frequency row, aperture padded to 128
+    // Pass 2: lateral FFT per source bin, steering in, aperture padded to 128
     align_exp[1] = exp1[0];
-    foreach (exp1[x]) if (exp1[x] > align_exp[1]) align_exp[1] = exp1[x];
+    foreach (exp1[l]) if (exp1[l] > align_exp[1]) align_exp[1] = exp1[l];
     shifts = ones_below(sched[1], LOG2_LAT);
-    for (int k = 0; k < size; k++) begin
+    for (int c = 0; c < band_w; c++) begin
+      int h = (c < band_w / 2) ? 0 : 1;
       line = new[lat];
       for (int p = 0; p < lat; p++) begin
         line[p].re = 0;
         line[p].im = 0;
-        if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*size+k], align_exp[1], exp1[p]);
+        if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*band_w+c], align_exp[1], exp1[p+NUM_CH*h]);
+        if (p < NUM_CH) line[p] = rotate(line[p], pass2_phase(c, p), 0, steer_sat);
       end
       fft(line, LOG2_LAT, 1'b0, sched[1], fft_sat);
-      exp2[k] = normalize(line, 16, align_exp[1], shifts, fft_sat);
-      for (int q = 0; q < lat; q++) m2[k*lat+q] = line[q];
+      exp2[c] = normalize(line, 16, align_exp[1], shifts, fft_sat);
+      for (int q = 0; q < lat; q++) m2[c*lat+q] = line[q];
     end
 
     // Pass 3: Stolt interpolation, inverse axial FFT, (-1)^n sign
     align_exp[2] = exp2[0];
-    foreach (exp2[k]) if (exp2[k] > align_exp[2]) align_exp[2] = exp2[k];
+    foreach (exp2[c]) if (exp2[c] > align_exp[2]) align_exp[2] = exp2[c];
     shifts = ones_below(sched[2], n);
     for (int q = 0; q < lat; q++) begin
       int m = (q < lat / 2) ? q : q - lat;
-      line = new[size];
-      for (int k = 0; k < size; k++) line[k] = align(m2[k*lat+q], align_exp[2], exp2[k]);
+      line = new[band_w];
+      for (int c = 0; c < band_w; c++) line[line_bin(c)-band_lo] = align(m2[c*lat+q], align_exp[2], exp2[c]);
       stolt_column(line, m, out);
       fft(out, n, 1'b1, sched[2], fft_sat);
       exp3[q] = normalize(out, 16, align_exp[2], shifts, fft_sat);

@@ -103,9 +103,124 @@ module tb_model;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Parseval per line: output energy against input energy over the gain
+  // ---------------------------------------------------------------------------
+  // The default schedule makes the transform the DFT over 2^(n-1), so the
+  // output norm is sqrt(N) / 2^(n-1) times the input norm. Each output element
+  // is within the stage bound of check_fft, so the norms differ by at most
+  // sqrt(N) times that bound.
+  task automatic check_parseval(int n, bit inverse, int lines);
+    int    size = 1 << n;
+    cint_t line[];
+    real   worst = 0.0;
+    real   bound = (2.0 * n + 2.0) * $sqrt(real'(size));
+    int    sat_count = 0;
+    for (int l = 0; l < lines; l++) begin
+      real energy_in = 0.0;
+      real energy_out = 0.0;
+      int  amplitude = 32767 >> $urandom_range(12, 0);
+      line = new[size];
+      foreach (line[i]) begin
+        line[i].re = longint'($urandom_range(2 * amplitude, 0)) - longint'(amplitude);
+        line[i].im = longint'($urandom_range(2 * amplitude, 0)) - longint'(amplitude);
+        energy_in += real'(line[i].re * line[i].re + line[i].im * line[i].im);
+      end
+      rdg_mig_model::fft(line, n, inverse, 10'h3FE, sat_count);
+      foreach (line[i]) energy_out += real'(line[i].re * line[i].re + line[i].im * line[i].im);
+      if (distance($sqrt(energy_out), $sqrt(energy_in * size) / (2.0 ** (n - 1))) > worst)
+        worst = distance($sqrt(energy_out), $sqrt(energy_in * size) / (2.0 ** (n - 1)));
+    end
+    $display("parseval n=%0d %s: worst norm difference %.1f LSB over %0d lines, bound %.1f", n,
+             inverse ? "inverse" : "forward", worst, lines, bound);
+    if (worst > bound) fail($sformatf("parseval n=%0d norm difference %.1f above %.1f", n, worst, bound));
+    if (sat_count != 0) fail($sformatf("parseval n=%0d saturated", n));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Forward then inverse, both half-grids, through the output normalization
+  // ---------------------------------------------------------------------------
+  // A line of L samples goes through the pass-1 path of its half-grid
+  // (rotation by -q / 2N for half-grid 1, forward FFT, 15-bit fill) and back
+  // (inverse FFT, 16-bit fill, rotation by +q / 2N). With line exponents E1
+  // and E2 the result is N x / 2^(E1 + E2). The RMS error bound is the
+  // stage bound of the inverse, the forward stage bound grown by sqrt(N) over
+  // 2^E2, and half a unit for each rotation, in units of the result.
+  task automatic check_round_trip(int n, int len, int half);
+    rdg_mig_model model = new();
+    int    size = 1 << n;
+    cint_t line[];
+    cint_t source[];
+    int    e1;
+    int    e2;
+    int    sat_count = 0;
+    real   gain;
+    real   error = 0.0;
+    real   bound;
+    model.rec_len = len;
+    model.job_constants();
+    line = new[size];
+    foreach (line[q]) begin
+      line[q].re = (q < len) ? longint'($urandom_range(40000, 0)) - 20000 : 0;
+      line[q].im = (q < len) ? longint'($urandom_range(40000, 0)) - 20000 : 0;
+    end
+    source = line;
+    if (half == 1) foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], model.half_bin_phase(q), 0, sat_count);
+    rdg_mig_model::fft(line, n, 1'b0, 10'h3FE, sat_count);
+    e1 = rdg_mig_model::normalize(line, 15, 0, n - 1, sat_count);
+    rdg_mig_model::fft(line, n, 1'b1, 10'h3FE, sat_count);
+    e2 = rdg_mig_model::normalize(line, 16, 0, n - 1, sat_count);
+    if (half == 1) foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], -model.half_bin_phase(q), 0, sat_count);
+    gain = real'(size) / (2.0 ** (e1 + e2));
+    foreach (line[q]) begin
+      real re = line[q].re - gain * source[q].re;
+      real im = line[q].im - gain * source[q].im;
+      error += re * re + im * im;
+    end
+    error = $sqrt(error / size);
+    bound = (2.0 * n + 2.0) * (1.0 + $sqrt(real'(size)) / (2.0 ** e2)) + 0.5 + 0.5 * gain;
+    $display("round trip n=%0d L=%0d half-grid %0d: exponents %0d %0d, RMS error %.2f LSB, bound %.2f", n, len,
+             half, e1, e2, error, bound);
+    if (error > bound) fail($sformatf("round trip n=%0d half-grid %0d error %.2f above %.2f", n, half, error, bound));
+    if (sat_count != 0) fail($sformatf("round trip n=%0d half-grid %0d saturated", n, half));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Source index monotonic in kz for every column
+  // ---------------------------------------------------------------------------
+  task automatic check_monotonic(int angle, int len, int demod, int band_lo, int band_hi);
+    rdg_mig_model model = new();
+    int steps = 0;
+    int largest = 0;
+    model.angle   = angle;
+    model.rec_len = len;
+    model.demod   = demod;
+    model.band_lo = band_lo;
+    model.band_hi = band_hi;
+    model.job_constants();
+    for (int q = 0; q < LAT_SIZE; q++) begin
+      int     m = (q < LAT_SIZE / 2) ? q : q - LAT_SIZE;
+      longint last = -1;
+      for (int k = 0; k < model.size_n; k++) begin
+        longint fo = model.f_base + 256 * longint'(k);
+        longint js = 2 * model.source_position(k, m) - 32 * model.f_base -
+                     (longint'(model.size_n + band_lo) <<< 12);
+        longint j0 = js >>> 12;
+        if (fo <= 0 || j0 < 0 || j0 >= model.band_w) continue;
+        if (last >= 0 && j0 < last) fail($sformatf("column %0d: source index falls from %0d to %0d at k %0d", m, last, j0, k));
+        if (last >= 0 && j0 - last > largest) largest = int'(j0 - last);
+        last = j0;
+        steps++;
+      end
+    end
+    $display("monotonic source index angle %0d N %0d band %0d..%0d: %0d valid bins, largest advance %0d",
+             angle, model.size_n, band_lo, band_hi, steps, largest);
+    if (largest > 3) fail($sformatf("source index advances by %0d bins in one output", largest));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Per-job constants against their float definitions
   // ---------------------------------------------------------------------------
-  task automatic check_constants(int angle, int speed, int len, int demod);
+  task automatic check_constants(int angle, int speed, int len, int demod, int time_offset);
     rdg_mig_model model = new();
     real theta = 2.0 * PI * angle / 65536.0;
     real cs = $cos(theta);
@@ -119,17 +234,18 @@ module tb_model;
     real slope;
     real d;
     real d0;
-    real g;
     real ra;
     real rb;
     real rs;
     real rd;
+    real worst = 0.0;
     model.angle       = angle;
     model.sound_speed = speed;
     model.rec_len     = len;
     model.demod       = demod;
-    model.band_lo     = -32;
-    model.band_hi     = 31;
+    model.time_offset = time_offset;
+    model.band_lo     = -64;
+    model.band_hi     = 63;
     model.job_constants();
     pitch  = model.pitch / (2.0 ** 24);
     rate   = model.rate * 1024.0;
@@ -139,24 +255,33 @@ module tb_model;
     b      = (n_size / (128.0 * rho)) ** 2 / (1.0 + cs + sn * sn);
     slope  = sn / (256.0 * rho * (2.0 - cs));
     d      = rho * sn;
-    d0     = len / 2.0 - ((angle < 0) ? 63.0 : 0.0) * d;
-    g      = demod / 16384.0 - 0.5;
+    d0     = len / 2.0 + time_offset / 64.0 - ((angle < 0) ? 63.0 : 0.0) * d;
     ra     = model.a_const / (2.0 ** 24);
     rb     = model.b_factor / (2.0 ** 24);
     rs     = $signed(model.p4_slope) / (2.0 ** 32);
-    rd     = $signed(model.p1_inc_step) / (2.0 ** 32) * n_size;
+    rd     = model.d_step / (2.0 ** 34);
     $display("constants angle %0d: a %.6f (%.6f), B %.4f (%.4f), S %.3e (%.3e), d %.6f (%.6f)",
              angle, ra, a, rb, b, rs, slope, rd, d);
     if (distance(ra, a) > 1e-4 * a) fail($sformatf("constant a %.6f, float %.6f", ra, a));
     if (distance(rb, b) > 1e-3 * b + 1e-6) fail($sformatf("constant B %.6f, float %.6f", rb, b));
     if (distance(rs, slope) > 1e-3 * distance(slope, 0.0) + 1e-9) fail($sformatf("constant S %.4e, float %.4e", rs, slope));
-    if (distance(rd, d) > 1e-3 * distance(d, 0.0) + 1e-6) fail($sformatf("constant d %.6f, float %.6f", rd, d));
-    if (distance(model.f_base / 256.0, g * n_size) > 1e-9) fail("constant F_base");
+    if (distance(rd, d) > 1e-5) fail($sformatf("constant d %.6f, float %.6f", rd, d));
+    if (distance(model.d_zero / (2.0 ** 34), d0) > 1e-3) fail($sformatf("constant D0 %.6f, float %.6f", model.d_zero / (2.0 ** 34), d0));
+    if (distance(model.f_base / 256.0, (demod / 16384.0 - 0.5) * n_size) > 1e-9) fail("constant F_base");
 
-    // p1_inc0 is D0 / N modulo one turn
-    rd = real'(model.p1_inc0) / (2.0 ** 32) - (d0 / n_size - $floor(d0 / n_size));
-    if (distance(rd, 0.0) > 1e-5 && distance(rd, 1.0) > 1e-5 && distance(rd, -1.0) > 1e-5)
-      fail($sformatf("constant D0 / N off by %.3e turn", rd));
+    // Pass-2 phases against F2 (d p + D0) / 2N with the model's own d and D0.
+    // Start and increment are each truncated to 32 bits, so channel p is off
+    // by less than p + 1 units of 2^-32 turn.
+    for (int c = 0; c < model.band_w; c += 7)
+      for (int p = 0; p < NUM_CH; p += 9) begin
+        real f2 = 2.0 * n_size * demod / 16384.0 + model.line_bin(c);
+        real exact = f2 * (model.d_step * p + model.d_zero) / (2.0 ** 34) / (2.0 * n_size);
+        real seen = real'(model.pass2_phase(c, p)) / (2.0 ** 32);
+        real gap = seen - (exact - $floor(exact));
+        gap = distance(gap, $floor(gap + 0.5));
+        worst = (gap > worst) ? gap : worst;
+      end
+    if (worst > 2.0 ** -26) fail($sformatf("pass-2 phase off by %.2e turn", worst));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -190,30 +315,51 @@ module tb_model;
       check_fft(n, 1'b1, 32767);
     end
     check_fft(7, 1'b0, 300);
+    for (int n = 6; n <= 10; n++) begin
+      check_parseval(n, 1'b0, 40);
+      check_parseval(n, 1'b1, 40);
+    end
+    for (int half = 0; half < 2; half++) begin
+      check_round_trip(6, 64, half);
+      check_round_trip(7, 100, half);
+      check_round_trip(9, 512, half);
+      check_round_trip(10, 1024, half);
+    end
     check_sincos();
-    check_constants(0, 1540, 64, 16384);
-    check_constants(1820, 1540, 64, 16384);
-    check_constants(-3641, 1450, 512, 15000);
-    check_constants(5461, 2000, 1024, 20000);
-    check_constants(-5461, 1000, 100, 9000);
+    check_constants(0, 1540, 64, 16384, 0);
+    check_constants(1820, 1540, 64, 16384, 248);
+    check_constants(-3641, 1450, 512, 15000, -1000);
+    check_constants(5461, 2000, 1024, 20000, 32767);
+    check_constants(-5461, 1000, 100, 9000, -32768);
+    check_monotonic(0, 64, 16384, -64, 63);
+    check_monotonic(5461, 512, 16384, -384, 383);
+    check_monotonic(-5461, 1024, 20000, -1024, 1023);
+    check_monotonic(2000, 128, 9000, -96, 31);
   endtask
 
   // ---------------------------------------------------------------------------
   // Accuracy against the float64 migration of the same record
   // ---------------------------------------------------------------------------
+  // The case is generated into build/cases by the float model first
   task automatic test_accuracy(string case_name);
     rdg_mig_model model = new();
     cplx16_t      record[NUM_CH][$];
-    logic [31:0]  words[NUM_CH*REC_LEN_MIN];
+    logic [31:0]  words[];
+    string        base = {"build/cases/", case_name};
     int           file;
+    int           status;
     int           angle;
     int           speed;
     int           demod;
     int           len;
     int           size;
+    int           band_lo;
+    int           band_hi;
+    int           time_offset;
+    int           sinc;
     int           targets;
-    int           target_col[$];
-    int           target_row[$];
+    real          target_col[$];
+    real          target_row[$];
     real          ref_re[];
     real          ref_im[];
     real          scale;
@@ -221,31 +367,27 @@ module tb_model;
     real          worst = 0.0;
     real          error_energy = 0.0;
     real          peak_energy = 0.0;
-    int           worst_offset = 0;
-    int           best_ref;
-    int           best_model;
-    int           pixel;
-    real          max_ref;
-    real          max_model;
+    real          worst_offset = 0.0;
     real          mag;
-    int           col;
-    int           row;
+    real          col;
+    real          row;
     string        dump_name;
 
-    // Record and reference
-    $readmemh({"dv/tests/cases/", case_name, "_record.hex"}, words);
-    file = $fopen({"dv/tests/cases/", case_name, "_float.txt"}, "r");
-    if (file == 0 || $isunknown(words[NUM_CH*REC_LEN_MIN-1])) begin
-      fail($sformatf("case %s could not be read", case_name));
+    status = $system({"python3 dv/py/gen_mig_cases.py ", case_name, " --out build/cases"});
+    if (status != 0) begin
+      fail($sformatf("case %s could not be generated (exit %0d)", case_name, status));
       return;
     end
-    if ($fgets(dump_name, file) == 0 ||
-        $fscanf(file, "%d %d %d %d %d %d", angle, speed, demod, len, size, targets) != 6) begin
-      fail("reference header could not be parsed");
+
+    // Header, targets and reference image
+    file = $fopen({base, "_float.txt"}, "r");
+    if (file == 0 || $fscanf(file, "%d %d %d %d %d %d %d %d %d %d", angle, speed, demod, len, size, band_lo,
+                             band_hi, time_offset, sinc, targets) != 10) begin
+      fail($sformatf("reference of case %s could not be read", case_name));
       return;
     end
     for (int t = 0; t < targets; t++) begin
-      if ($fscanf(file, "%d %d", col, row) != 2) fail("target line could not be parsed");
+      if ($fscanf(file, "%f %f", col, row) != 2) fail("target line could not be parsed");
       target_col.push_back(col);
       target_row.push_back(row);
     end
@@ -257,6 +399,12 @@ module tb_model;
         return;
       end
     $fclose(file);
+    words = new[NUM_CH * len];
+    $readmemh({base, "_record.hex"}, words);
+    if ($isunknown(words[NUM_CH*len-1])) begin
+      fail($sformatf("record of case %s could not be read", case_name));
+      return;
+    end
     for (int ch = 0; ch < NUM_CH; ch++)
       for (int m = 0; m < len; m++) record[ch].push_back(cplx16_t'(words[ch*len+m]));
 
@@ -266,8 +414,10 @@ module tb_model;
     model.sound_speed = speed;
     model.demod       = demod;
     model.rec_len     = len;
-    model.band_lo     = -size / 2;
-    model.band_hi     = size / 2 - 1;
+    model.band_lo     = band_lo;
+    model.band_hi     = band_hi;
+    model.time_offset = time_offset;
+    model.sinc        = sinc != 0;
     model.pick_out_exp(record);
     model.run(record);
     $display("%s: pass exponents %0d %0d %0d, OUT_EXP %0d, saturations fft %0d steer %0d stolt %0d align %0d",
@@ -294,44 +444,44 @@ module tb_model;
       $fclose(file);
     end
 
-    // Peaks near each point target, model against float
+    // Peaks near each point target against its true position
     for (int t = 0; t < targets; t++) begin
-      int offset;
-      best_ref   = -1;
-      best_model = -1;
-      max_ref    = -1.0;
-      max_model  = -1.0;
-      for (int z = target_row[t] - 3; z <= target_row[t] + 3; z++) begin
-        for (int x = target_col[t] - 3; x <= target_col[t] + 3; x++) begin
-          pixel = z * LAT_SIZE + x;
-          mag   = magnitude(ref_re[pixel], ref_im[pixel]);
-          if (mag > max_ref) begin
-            max_ref  = mag;
-            best_ref = pixel;
-          end
+      int  best_model = -1;
+      int  best_ref = -1;
+      real max_model = -1.0;
+      real max_ref = -1.0;
+      real offset;
+      for (int z = int'(target_row[t]) - 4; z <= int'(target_row[t]) + 5; z++) begin
+        for (int x = int'(target_col[t]) - 4; x <= int'(target_col[t]) + 5; x++) begin
+          int pixel = z * LAT_SIZE + x;
+          if (z < 0 || z >= size || x < 0 || x >= LAT_SIZE) continue;
           mag = magnitude(model.image[pixel].re, model.image[pixel].im);
           if (mag > max_model) begin
             max_model  = mag;
             best_model = pixel;
           end
+          mag = magnitude(ref_re[pixel], ref_im[pixel]);
+          if (mag > max_ref) begin
+            max_ref  = mag;
+            best_ref = pixel;
+          end
         end
       end
-      offset = int'(distance(best_ref / LAT_SIZE, best_model / LAT_SIZE));
-      if (distance(best_ref % LAT_SIZE, best_model % LAT_SIZE) > offset)
-        offset = int'(distance(best_ref % LAT_SIZE, best_model % LAT_SIZE));
-      $display("%s: target (%0d, %0d) float peak (%0d, %0d) model peak (%0d, %0d)", case_name,
-               target_col[t], target_row[t], best_ref % LAT_SIZE, best_ref / LAT_SIZE,
-               best_model % LAT_SIZE, best_model / LAT_SIZE);
+      offset = distance(best_model / LAT_SIZE, target_row[t]);
+      if (distance(best_model % LAT_SIZE, target_col[t]) > offset) offset = distance(best_model % LAT_SIZE, target_col[t]);
+      $display("%s: target (%.1f, %.1f) float peak (%0d, %0d) model peak (%0d, %0d)", case_name, target_col[t],
+               target_row[t], best_ref % LAT_SIZE, best_ref / LAT_SIZE, best_model % LAT_SIZE, best_model / LAT_SIZE);
       worst_offset = (offset > worst_offset) ? offset : worst_offset;
     end
 
-    $display("ACCURACY %s: peak %.1f LSB, worst pixel error %.1f dB and RMS error %.1f dB below peak, error energy %.1f dB below image energy, worst peak offset %0d pixel",
+    $display("ACCURACY %s: peak %.1f LSB, worst pixel error %.1f dB and RMS error %.1f dB below peak, error energy %.1f dB below image energy, worst peak offset %.1f pixel",
              case_name, peak, 20.0 * $log10(peak / worst),
              20.0 * $log10(peak / $sqrt(error_energy / (size * LAT_SIZE))),
              10.0 * $log10(peak_energy / error_energy), worst_offset);
     if (20.0 * $log10(peak / worst) < 60.0)
       fail($sformatf("%s: image error %.1f dB below peak, target 60 dB", case_name, 20.0 * $log10(peak / worst)));
-    if (worst_offset > 1) fail($sformatf("%s: a point peak is %0d pixels from the float model's", case_name, worst_offset));
+    if (worst_offset > 1.0)
+      fail($sformatf("%s: a point peak is %.1f pixels from its true position", case_name, worst_offset));
   endtask
 
   // ---------------------------------------------------------------------------

@@ -12,6 +12,7 @@ class rdg_job_model;
     bit               last;
     bit               bmode_en;
     bit               cplx_en;
+    bit               sinc;
     bit signed [15:0] angle;
     bit [15:0]        sound_speed;
     bit [10:0]        rec_len;
@@ -19,6 +20,7 @@ class rdg_job_model;
     bit signed [10:0] band_lo;
     bit signed [10:0] band_hi;
     bit [63:0]        ch_mask;
+    bit signed [15:0] time_offset;
     bit [63:0]        buf_addr[5];
     bit [31:0]        buf_size[5];
   } desc_t;
@@ -31,6 +33,8 @@ class rdg_job_model;
 
   int    fft_max_log2 = 10;
   bit    compound_en  = 1'b1;
+  int    pitch        = 5033;
+  int    rate         = 19531;
 
   // Set by the tests through the class handle, which the usage check does not follow
   /* verilator lint_off UNDRIVEN */
@@ -44,11 +48,12 @@ class rdg_job_model;
   // Format
   // ---------------------------------------------------------------------------
   function void write_desc(rdg_axi_mem mem, addr_t addr, desc_t desc);
-    mem.poke32(addr + 'h00, {12'd0, desc.cplx_en, desc.bmode_en, desc.last, desc.first, desc.acq_num});
+    mem.poke32(addr + 'h00, {11'd0, desc.sinc, desc.cplx_en, desc.bmode_en, desc.last, desc.first, desc.acq_num});
     mem.poke32(addr + 'h04, {desc.sound_speed, desc.angle});
     mem.poke32(addr + 'h08, {desc.demod, 5'd0, desc.rec_len});
     mem.poke32(addr + 'h0C, {5'd0, desc.band_hi, 5'd0, desc.band_lo});
     mem.poke64(addr + 'h10, desc.ch_mask);
+    mem.poke64(addr + 'h18, {48'd0, desc.time_offset});
     for (int b = 0; b < 5; b++) begin
       int offset = 'h20 + 16 * b;
       mem.poke64(addr + addr_t'(offset), desc.buf_addr[b]);
@@ -76,9 +81,10 @@ class rdg_job_model;
     endcase
   endfunction
 
-  function longint buffer_need(int n, int b);
+  function longint buffer_need(int n, int band_bins, int b);
     case (b)
-      BUF_SCRATCH_A, BUF_SCRATCH_B: return 512 * longint'(n);
+      BUF_SCRATCH_A: return 512 * longint'(n);
+      BUF_SCRATCH_B: return 512 * longint'(band_bins);
       BUF_ACCUM: return 1024 * longint'(n);
       BUF_BMODE: return 128 * longint'(n);
       default:   return 512 * longint'(n);
@@ -102,15 +108,19 @@ class rdg_job_model;
     n = axial_size(len);
     if (desc.angle > 5461 || desc.angle < -5461) return ST_ERR_ANGLE;
     if (desc.sound_speed < 1000 || desc.sound_speed > 2000) return ST_ERR_SPEED;
+    if (longint'(pitch) * longint'(rate) < (longint'(desc.sound_speed) <<< 14) ||
+        longint'(pitch) * longint'(rate) >= (longint'(desc.sound_speed) <<< 18))
+      return ST_ERR_GEOMETRY;
     if (desc.demod == 0 || desc.demod >= 32768) return ST_ERR_DEMOD;
-    if (int'(desc.band_lo) < -n / 2 || int'(desc.band_hi) > n / 2 - 1 || desc.band_lo > desc.band_hi)
+    if (int'(desc.band_lo) < -n || int'(desc.band_hi) > n - 1 || desc.band_lo > desc.band_hi ||
+        desc.band_lo[4:0] != 5'd0 || desc.band_hi[4:0] != 5'h1F)
       return ST_ERR_BAND;
     if (channels < 2) return ST_ERR_MASK;
     for (int b = 0; b < 5; b++)
       if (buffer_used(desc, b) && (desc.buf_addr[b][11:0] != 0 || desc.buf_addr[b][63:40] != 0))
         return ST_ERR_ALIGN;
     for (int b = 0; b < 5; b++)
-      if (buffer_used(desc, b) && (longint'(desc.buf_size[b]) < buffer_need(n, b) ||
+      if (buffer_used(desc, b) && (longint'(desc.buf_size[b]) < buffer_need(n, int'(desc.band_hi - desc.band_lo) + 1, b) ||
                                    longint'(desc.buf_addr[b]) + longint'(desc.buf_size[b]) > limit))
         return ST_ERR_SMALL;
     for (int b = 0; b < 5; b++) begin

@@ -29,6 +29,7 @@ class rdg_mig_model;
   int       band_hi     = 63;
   int       time_offset;
   bit       sinc;
+  bit       sinc_en     = 1'b1;
   bit [63:0] ch_mask    = '1;
   /* verilator lint_on UNDRIVEN */
 
@@ -466,6 +467,15 @@ class rdg_mig_model;
     return isqrt(longint'(wide) + longint'(m * m) * b_factor);
   endfunction
 
+  // Output bin k of column m: 0 valid, 1 evanescent, 2 source off the band window
+  function int bin_state(int k, int m);
+    longint fo = f_base + 256 * longint'(k);
+    longint js = 2 * source_position(k, m) - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+    if (fo <= 0) return 1;
+    if ((js >>> 12) < 0 || (js >>> 12) >= longint'(band_w)) return 2;
+    return 0;
+  endfunction
+
   function void stolt_column(ref cint_t column[], input int m, ref cint_t out[]);
     out = new[size_n];
     for (int k = 0; k < size_n; k++) begin
@@ -562,11 +572,12 @@ class rdg_mig_model;
         if (h == 1) line[q] = rotate(line[q], half_bin_phase(q), 0, steer_sat);
       end
       fft(line, n, 1'b0, sched[0], fft_sat);
-      exp1[l] = normalize(line, 15, 0, shifts, fft_sat);
-      for (int c = 0; c < band_w / 2; c++) begin
-        int bin = (band_lo / 2 + c) & (size - 1);
-        m1[x*band_w+h*band_w/2+c] = line[bin];
-      end
+
+      // Only the band bins are read out, and only they set the line width
+      out = new[band_w / 2];
+      foreach (out[c]) out[c] = line[(band_lo/2+c)&(size-1)];
+      exp1[l] = normalize(out, 15, 0, shifts, fft_sat);
+      foreach (out[c]) m1[x*band_w+h*band_w/2+c] = out[c];
     end
     align_exp[0] = 0;
 
@@ -751,6 +762,28 @@ class rdg_mig_model;
       sb.expect_word_later(addr, {bmode[i+3], bmode[i+2], bmode[i+1], bmode[i]});
     end
     foreach (cplx[i]) sb.expect_word_later(cplx_base + addr_t'(4 * i), pack(cplx[i]));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job fields and expected scratch matrices
+  // ---------------------------------------------------------------------------
+  function void set_job(rdg_job_model::desc_t desc);
+    angle       = int'(desc.angle);
+    sound_speed = int'(desc.sound_speed);
+    rec_len     = int'(desc.rec_len);
+    demod       = int'(desc.demod);
+    band_lo     = int'(desc.band_lo);
+    band_hi     = int'(desc.band_hi);
+    time_offset = int'(desc.time_offset);
+    sinc        = desc.sinc && sinc_en;
+    ch_mask     = desc.ch_mask;
+  endfunction
+
+  // M1 and M3 share SCRATCH_A, so every word is queued behind earlier ones
+  function void expect_scratch(rdg_scoreboard sb, addr_t scratch_a, addr_t scratch_b);
+    expect_matrix(sb, scratch_a, m1, NUM_CH, band_w, 1'b1);
+    expect_matrix(sb, scratch_b, m2, band_w, LAT_SIZE, 1'b1);
+    expect_matrix(sb, scratch_a, m3, LAT_SIZE, size_n, 1'b1);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -670,6 +670,7 @@ task automatic setup_jobs(int count);
   jobs.fft_max_log2 = BUILD_FFT_MAX_LOG2;
   jobs.compound_en  = BUILD_COMPOUND_EN;
   mig.compound_en   = BUILD_COMPOUND_EN;
+  mig.sinc_en       = BUILD_SINC_EN;
   jobs.desc_base  = DESC_BASE;
   jobs.desc_count = count;
   jobs.ring_base  = acq.ring_base;
@@ -753,13 +754,7 @@ task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, 
     if (!record_of(int'(desc.acq_num), record)) begin
       fail($sformatf("descriptor %0d: no complete record %0d was predicted", jobs_queued, desc.acq_num));
     end else if (migrate_expected) begin
-      mig.angle       = int'(desc.angle);
-      mig.sound_speed = int'(desc.sound_speed);
-      mig.rec_len     = int'(desc.rec_len);
-      mig.demod       = int'(desc.demod);
-      mig.band_lo     = int'(desc.band_lo);
-      mig.band_hi     = int'(desc.band_hi);
-      mig.ch_mask     = desc.ch_mask;
+      mig.set_job(desc);
       if (!out_exp_chosen) begin
         mig.pick_out_exp(record);
         out_exp_reg    = mig.out_exp;
@@ -769,9 +764,7 @@ task automatic add_job(rdg_job_model::desc_t desc, bit migrate_expected = 1'b1, 
       mig.out_exp = out_exp_reg;
       mig.run(record);
       mig.compound(desc.first, desc.last, desc.bmode_en, desc.cplx_en);
-      rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[0]), mig.m1, NUM_CH, mig.size_n, 1'b1);
-      rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[1]), mig.m2, mig.size_n, LAT_SIZE, 1'b1);
-      rdg_mig_model::expect_matrix(env.sb, addr_t'(desc.buf_addr[0]), mig.m3, LAT_SIZE, mig.size_n, 1'b1);
+      mig.expect_scratch(env.sb, addr_t'(desc.buf_addr[0]), addr_t'(desc.buf_addr[1]));
       if (BUILD_COMPOUND_EN && !desc.last) mig.expect_accum(env.sb, addr_t'(desc.buf_addr[2]));
       else mig.expect_images(env.sb, addr_t'(desc.buf_addr[3]), addr_t'(desc.buf_addr[4]));
       pass = 3'd4;
@@ -1600,6 +1593,6 @@ task automatic run_test(string name);
     "job_strobe_stop":   test_job_strobe_stop();
     "job_discard":       test_job_discard();
     "job_bfp_step":      test_job_bfp_step();
-    default:             test_not_modelled(name);
+    default:             run_grid_test(name);
   endcase
 endtask

@@ -418,6 +418,10 @@ module tb_model;
     model.band_hi     = band_hi;
     model.time_offset = time_offset;
     model.sinc        = sinc != 0;
+    void'($value$plusargs("SCHED_P1=%h", model.sched[0]));
+    void'($value$plusargs("SCHED_P2=%h", model.sched[1]));
+    void'($value$plusargs("SCHED_P3=%h", model.sched[2]));
+    void'($value$plusargs("SCHED_P4=%h", model.sched[3]));
     model.pick_out_exp(record);
     model.run(record);
     $display("%s: pass exponents %0d %0d %0d, OUT_EXP %0d, saturations fft %0d steer %0d stolt %0d align %0d",
@@ -441,6 +445,18 @@ module tb_model;
       file = $fopen(dump_name, "w");
       foreach (model.image[i]) $fdisplay(file, "%0d %0d", model.image[i].re, model.image[i].im);
       $fdisplay(file, "%0d", model.out_exp);
+      $fclose(file);
+    end
+
+    // Optional dump of the matrices of passes 2 and 3 for the error split by stage
+    if ($value$plusargs("DUMP_STAGES=%s", dump_name)) begin
+      file = $fopen(dump_name, "w");
+      $fdisplay(file, "%0d %0d %0d", model.band_w, size, model.out_exp);
+      foreach (model.exp2[c]) $fdisplay(file, "%0d", model.exp2[c]);
+      foreach (model.m2[i]) $fdisplay(file, "%0d %0d", model.m2[i].re, model.m2[i].im);
+      foreach (model.exp3[q]) $fdisplay(file, "%0d", model.exp3[q]);
+      foreach (model.m3[i]) $fdisplay(file, "%0d %0d", model.m3[i].re, model.m3[i].im);
+      foreach (model.image[i]) $fdisplay(file, "%0d %0d", model.image[i].re, model.image[i].im);
       $fclose(file);
     end
 

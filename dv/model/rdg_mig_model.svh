@@ -41,7 +41,13 @@ class rdg_mig_model;
   int       band_w;
   longint   d_step;
   longint   d_zero;
-  longint   f2_base;
+  phase_t   p1_inc;
+  phase_t   p2_start0;
+  phase_t   p2_start_step;
+  phase_t   p2_start_jump;
+  phase_t   p2_inc0;
+  phase_t   p2_inc_step;
+  phase_t   p2_inc_jump;
   phase_t   p4_slope;
   longint   a_const;
   longint   b_factor;
@@ -89,7 +95,7 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   static longint twiddle_cos[256];
   static longint twiddle_sin[256];
-  static longint sine_table [1025];
+  static longint sine_table [256];
   static bit     tables_ready;
 
   function new();
@@ -102,8 +108,8 @@ class rdg_mig_model;
       twiddle_cos[k] = longint'($floor(65536.0 * $cos(two_pi * k / 1024.0) + 0.5));
       twiddle_sin[k] = longint'($floor(65536.0 * $sin(two_pi * k / 1024.0) + 0.5));
     end
-    for (int i = 0; i <= 1024; i++)
-      sine_table[i] = longint'($floor(262144.0 * $sin(two_pi * i / 4096.0) + 0.5));
+    for (int i = 0; i < 256; i++)
+      sine_table[i] = longint'($floor(1048576.0 * $sin(two_pi * (i + 0.5) / 1024.0) + 0.5));
     tables_ready = 1'b1;
   endfunction
 
@@ -188,36 +194,38 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   // Sine and cosine of a 32-bit phase
   // ---------------------------------------------------------------------------
+  // Second-order expansion about the midpoint of one of 256 segments a quadrant
   static function void sincos(phase_t phase, output longint cos_out, output longint sin_out);
-    bit [23:0] u = 24'(phase >> 8) + 24'd2048;
-    int        index = int'(u[23:12]);
-    longint    residual = longint'(u[11:0]) - 2048;
-    int        quadrant = index >> 10;
-    int        j = index % 1024;
-    longint    c0;
-    longint    s0;
-    longint    e;
+    int     quadrant = int'(phase[31:30]);
+    int     i = int'(phase[29:22]);
+    longint r = longint'(phase[21:6]) - 32768;
+    longint rh = r >>> 6;
+    longint c0;
+    longint s0;
+    longint e;
+    longint q;
     case (quadrant)
       0: begin
-        c0 = sine_table[1024-j];
-        s0 = sine_table[j];
+        c0 = sine_table[255-i];
+        s0 = sine_table[i];
       end
       1: begin
-        c0 = -sine_table[j];
-        s0 = sine_table[1024-j];
+        c0 = -sine_table[i];
+        s0 = sine_table[255-i];
       end
       2: begin
-        c0 = -sine_table[1024-j];
-        s0 = -sine_table[j];
+        c0 = -sine_table[255-i];
+        s0 = -sine_table[i];
       end
       default: begin
-        c0 = sine_table[j];
-        s0 = -sine_table[1024-j];
+        c0 = sine_table[i];
+        s0 = -sine_table[255-i];
       end
     endcase
-    e       = rnd(residual * 25736, 12);
-    sin_out = s0 + rnd(e * c0, 24);
-    cos_out = c0 - rnd(e * s0, 24);
+    e       = rnd(r * 25736, 14);
+    q       = rnd(rh * rh * 316, 20);
+    sin_out = rnd((s0 <<< 24) + e * c0 - q * s0, 26);
+    cos_out = rnd((c0 <<< 24) - e * s0 - q * c0, 26);
   endfunction
 
   static function cint_t rotate(cint_t x, phase_t phase, int half, ref int count);
@@ -344,6 +352,10 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   // Per-job constants
   // ---------------------------------------------------------------------------
+  // Pass 1 halves every line in its rotation and starts from exponent 1, so
+  // the exponents of M1 keep the scale of the record
+  localparam int PASS1_EXP = 1;
+
   static function void rcp(longint x, output longint y, output int e);
     longint mant;
     e    = leading_one(x);
@@ -365,6 +377,8 @@ class rdg_mig_model;
     int     ec, eu, ev, eg, er;
     longint rho;
     longint gd;
+    longint fb;
+    longint bm;
     longint u_val;
     longint v_val;
     longint g_val;
@@ -385,10 +399,20 @@ class rdg_mig_model;
     d_step = (rho * sn) >>> 16;
     d_zero = (longint'(rec_len) <<< 33) + (longint'(time_offset) <<< 28) - xref * d_step;
 
-    // Absolute frequency of bin 0, on the N grid and on the 2N grid
-    gd      = 2 * longint'(demod) - 16384;
-    f_base  = (gd <<< n) >>> 7;
-    f2_base = longint'(demod) <<< (n - 5);
+    // Pass-1 half-bin step and pass-2 ramps. FB is 2^13 F2(BAND_LO) and BM is
+    // 1 - B. Only the low 64 bits of the products are kept, which hold every
+    // bit of a phase modulo 2^32.
+    fb            = (longint'(demod) <<< n) + (longint'(band_lo) <<< 13);
+    bm            = longint'(band_lo - band_hi);
+    p1_inc        = phase_t'((64'sd1 <<< 32) - (64'sd1 <<< (31 - n)));
+    p2_inc0       = phase_t'((fb * d_step) >>> (n + 16));
+    p2_start0     = phase_t'((fb * d_zero) >>> (n + 16));
+    p2_inc_jump   = phase_t'((bm * d_step) >>> (n + 3));
+    p2_start_jump = phase_t'((bm * d_zero) >>> (n + 3));
+    p2_inc_step   = phase_t'(d_step >>> (n + 2));
+    p2_start_step = phase_t'(d_zero >>> (n + 2));
+    gd            = 2 * longint'(demod) - 16384;
+    f_base        = (gd <<< n) >>> 7;
 
     // Stolt and lateral constants
     u_val = (64'sd1 <<< 18) + cs + ((sn * sn) >>> 18);
@@ -412,46 +436,62 @@ class rdg_mig_model;
     return (c < band_w / 2) ? band_lo + 2 * c : band_lo + 2 * (c - band_w / 2) + 1;
   endfunction
 
-  // Pass-2 steering phase of line c at channel p: F2 (d p + D0) / 2N turns.
-  // Only the low 64 bits of the products are needed for a phase modulo 2^32.
+  // Pass-2 steering phase of line c at channel p, the NCO ramp of the line
   function phase_t pass2_phase(int c, int p);
-    longint f2 = f2_base + (longint'(line_bin(c)) <<< 8);
-    phase_t start = phase_t'((f2 * d_zero) >>> (log2_n + 11));
-    phase_t inc = phase_t'((f2 * d_step) >>> (log2_n + 11));
+    bit     odd = c >= band_w / 2;
+    phase_t start = p2_start0 + phase_t'(c) * p2_start_step + (odd ? p2_start_jump : '0);
+    phase_t inc = p2_inc0 + phase_t'(c) * p2_inc_step + (odd ? p2_inc_jump : '0);
     return start + phase_t'(p) * inc;
   endfunction
 
-  // Pass-1 half-bin rotation of sample q of a half-grid-1 line, -q / 2N turns
-  function phase_t half_bin_phase(int q);
-    return -(phase_t'(q) << (31 - log2_n));
+  // Pass-1 rotation of sample q of line l, -q / 2N turns on the odd half-grid
+  function phase_t pass1_phase(int l, int q);
+    return (l >= NUM_CH) ? phase_t'(q) * p1_inc : '0;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Windowed-sinc weights, 16 fractional bits, summing to exactly 2^16
+  // Kaiser-windowed sinc weights, 14 fractional bits, each row summing to 2^14
   // ---------------------------------------------------------------------------
-  localparam int SINC_TAPS   = 6;
-  localparam int SINC_PHASES = 256;
+  localparam int SINC_TAPS = 6;
+  localparam int SINC_ROWS = 64;
 
-  static int sinc_table[SINC_PHASES+1][SINC_TAPS];
+  static int sinc_table[SINC_ROWS][SINC_TAPS];
+
+  static function real bessel_i0(real x);
+    real term = 1.0;
+    real sum = 1.0;
+    for (int k = 1; k < 40; k++) begin
+      term = term * (x / (2.0 * k)) * (x / (2.0 * k));
+      sum += term;
+    end
+    return sum;
+  endfunction
 
   static function void build_sinc_table();
     real pi = 3.14159265358979323846;
-    for (int f = 0; f <= SINC_PHASES; f++) begin
+    for (int p = 0; p < SINC_ROWS; p++) begin
       real w[SINC_TAPS];
       real total = 0.0;
       int  sum = 0;
+      int  largest = 0;
       for (int t = 0; t < SINC_TAPS; t++) begin
-        real d = real'(t - 2) - real'(f) / SINC_PHASES;
-        w[t] = (d == 0.0) ? 1.0 : $sin(pi * d) / (pi * d);
-        w[t] = w[t] * $cos(pi * d / SINC_TAPS) * $cos(pi * d / SINC_TAPS);
+        real d = real'(t - 2) - (p + 0.5) / 128.0;
+        w[t] = $sin(pi * d) / (pi * d) * bessel_i0(5.0 * $sqrt(1.0 - (d / 3.0) * (d / 3.0))) / bessel_i0(5.0);
         total += w[t];
       end
       for (int t = 0; t < SINC_TAPS; t++) begin
-        sinc_table[f][t] = int'($floor(65536.0 * w[t] / total + 0.5));
-        sum += sinc_table[f][t];
+        sinc_table[p][t] = int'($floor(16384.0 * w[t] / total + 0.5));
+        sum += sinc_table[p][t];
+        if ((w[t] < 0.0 ? -w[t] : w[t]) > (w[largest] < 0.0 ? -w[largest] : w[largest])) largest = t;
       end
-      sinc_table[f][(f < SINC_PHASES / 2) ? 2 : 3] += 65536 - sum;
+      sinc_table[p][largest] += 16384 - sum;
     end
+  endfunction
+
+  // Weight of row r0 - 2 + tap at fraction mu
+  static function longint sinc_weight(longint mu, int tap);
+    int row = int'(mu >>> 5);
+    return (row < SINC_ROWS) ? longint'(sinc_table[row][tap]) : longint'(sinc_table[127-row][SINC_TAPS-1-tap]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -499,30 +539,18 @@ class rdg_mig_model;
       y = (64'sd1 <<< 49) / (fs <<< (24 - e));
       w = (fo * y) >>> (4 + e);
 
-      // Interpolation, 12 fractional bits (linear) or 16 (sinc)
-      if (sinc) begin
-        int phase = int'((mu + 8) >>> 4);
-        t.re = 0;
-        t.im = 0;
-        for (int tap = 0; tap < SINC_TAPS; tap++) begin
-          longint s = j0 + tap - 2;
-          if (s < 0 || s >= longint'(band_w)) continue;
-          t.re += longint'(sinc_table[phase][tap]) * column[s].re;
-          t.im += longint'(sinc_table[phase][tap]) * column[s].im;
-        end
-        u.re = rnd(t.re * w, 34);
-        u.im = rnd(t.im * w, 34);
-      end else begin
-        cint_t x0 = column[j0];
-        cint_t x1;
-        x1.re = 0;
-        x1.im = 0;
-        if (j0 + 1 < longint'(band_w)) x1 = column[j0+1];
-        t.re = 4096 * x0.re + (x1.re - x0.re) * mu;
-        t.im = 4096 * x0.im + (x1.im - x0.im) * mu;
-        u.re = rnd(t.re * w, 30);
-        u.im = rnd(t.im * w, 30);
+      // Interpolation with weights of 14 fractional bits
+      t.re = 0;
+      t.im = 0;
+      for (int tap = 0; tap < (sinc ? SINC_TAPS : 2); tap++) begin
+        longint row = sinc ? j0 + tap - 2 : j0 + tap;
+        longint weight = sinc ? sinc_weight(mu, tap) : ((tap == 0) ? 4 * (4096 - mu) : 4 * mu);
+        if (row < 0 || row >= longint'(band_w)) continue;
+        t.re += weight * column[row].re;
+        t.im += weight * column[row].im;
       end
+      u.re = rnd(t.re * w, 32);
+      u.im = rnd(t.im * w, 32);
 
       // Centring phase
       pr     = phase_t'(-((fs * longint'(rstep)) <<< 9));
@@ -544,6 +572,7 @@ class rdg_mig_model;
 
     job_constants();
     if (sinc_table[0][2] == 0) build_sinc_table();
+    if (sine_table[255] == 0) build_tables();
     n         = log2_n;
     size      = size_n;
     fft_sat   = 0;
@@ -569,17 +598,17 @@ class rdg_mig_model;
       for (int q = 0; q < size; q++) begin
         line[q].re = (q < rec_len) ? longint'(record[x][q].re) : 0;
         line[q].im = (q < rec_len) ? longint'(record[x][q].im) : 0;
-        if (h == 1) line[q] = rotate(line[q], half_bin_phase(q), 0, steer_sat);
+        line[q] = rotate(line[q], pass1_phase(l, q), 1, steer_sat);
       end
       fft(line, n, 1'b0, sched[0], fft_sat);
 
       // Only the band bins are read out, and only they set the line width
       out = new[band_w / 2];
       foreach (out[c]) out[c] = line[(band_lo/2+c)&(size-1)];
-      exp1[l] = normalize(out, 15, 0, shifts, fft_sat);
+      exp1[l] = normalize(out, 15, PASS1_EXP, shifts, fft_sat);
       foreach (out[c]) m1[x*band_w+h*band_w/2+c] = out[c];
     end
-    align_exp[0] = 0;
+    align_exp[0] = PASS1_EXP;
 
     // Pass 2: lateral FFT per source bin, steering in, aperture padded to 128
     align_exp[1] = exp1[0];

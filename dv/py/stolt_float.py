@@ -71,9 +71,9 @@ def erm_constants(theta):
 
 
 def sinc_weights(mu):
-    """Six weights for source bins j0-2 .. j0+3 at fraction mu, summing to one."""
+    """Six Kaiser-windowed sinc weights for rows r0-2 .. r0+3 at fraction mu."""
     d = np.arange(-2, 4)[None, :] - np.asarray(mu, float)[..., None]
-    w = np.sinc(d) * np.cos(np.pi * d / SINC_TAPS) ** 2
+    w = np.sinc(d) * np.i0(5 * np.sqrt(1 - (d / 3) ** 2)) / np.i0(5)
     return w / np.sum(w, axis=-1, keepdims=True)
 
 

@@ -83,7 +83,7 @@ module tb_model;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Sine and cosine against the stated 1.2 LSB bound
+  // Sine and cosine against the stated 0.66 LSB bound, phase 0 exact
   // ---------------------------------------------------------------------------
   task automatic check_sincos();
     real    worst = 0.0;
@@ -99,7 +99,9 @@ module tb_model;
       if (distance(s, 262144.0 * $sin(2.0 * PI * turns)) > worst) worst = distance(s, 262144.0 * $sin(2.0 * PI * turns));
     end
     $display("sincos: worst error %.3f LSB over 20000 phases", worst);
-    if (worst >= 1.2) fail($sformatf("sincos error %.3f LSB", worst));
+    if (worst >= 0.66) fail($sformatf("sincos error %.3f LSB", worst));
+    rdg_mig_model::sincos('0, c, s);
+    if (c != 262144 || s != 0) fail($sformatf("sincos of phase 0 is (%0d, %0d)", c, s));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -139,12 +141,13 @@ module tb_model;
   // ---------------------------------------------------------------------------
   // Forward then inverse, both half-grids, through the output normalization
   // ---------------------------------------------------------------------------
-  // A line of L samples goes through the pass-1 path of its half-grid
-  // (rotation by -q / 2N for half-grid 1, forward FFT, 15-bit fill) and back
-  // (inverse FFT, 16-bit fill, rotation by +q / 2N). With line exponents E1
-  // and E2 the result is N x / 2^(E1 + E2). The RMS error bound is the
-  // stage bound of the inverse, the forward stage bound grown by sqrt(N) over
-  // 2^E2, and half a unit for each rotation, in units of the result.
+  // A line of L samples goes through the pass-1 path of its half-grid (halving
+  // rotation, by -q / 2N for half-grid 1, forward FFT, 15-bit fill from
+  // exponent 1) and back (inverse FFT, 16-bit fill, rotation by +q / 2N for
+  // half-grid 1). With line exponents E1 and E2 the result is N x / 2^(E1 +
+  // E2). The RMS error bound is the stage bound of the inverse, the forward
+  // stage bound grown by sqrt(N) over 2^E2, and half a unit for each
+  // rotation, in units of the result.
   task automatic check_round_trip(int n, int len, int half);
     rdg_mig_model model = new();
     int    size = 1 << n;
@@ -164,12 +167,12 @@ module tb_model;
       line[q].im = (q < len) ? longint'($urandom_range(40000, 0)) - 20000 : 0;
     end
     source = line;
-    if (half == 1) foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], model.half_bin_phase(q), 0, sat_count);
+    foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], model.pass1_phase(NUM_CH * half, q), 1, sat_count);
     rdg_mig_model::fft(line, n, 1'b0, 10'h3FE, sat_count);
-    e1 = rdg_mig_model::normalize(line, 15, 0, n - 1, sat_count);
+    e1 = rdg_mig_model::normalize(line, 15, rdg_mig_model::PASS1_EXP, n - 1, sat_count);
     rdg_mig_model::fft(line, n, 1'b1, 10'h3FE, sat_count);
     e2 = rdg_mig_model::normalize(line, 16, 0, n - 1, sat_count);
-    if (half == 1) foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], -model.half_bin_phase(q), 0, sat_count);
+    if (half == 1) foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], -model.pass1_phase(NUM_CH, q), 0, sat_count);
     gain = real'(size) / (2.0 ** (e1 + e2));
     foreach (line[q]) begin
       real re = line[q].re - gain * source[q].re;
@@ -270,18 +273,19 @@ module tb_model;
     if (distance(model.f_base / 256.0, (demod / 16384.0 - 0.5) * n_size) > 1e-9) fail("constant F_base");
 
     // Pass-2 phases against F2 (d p + D0) / 2N with the model's own d and D0.
-    // Start and increment are each truncated to 32 bits, so channel p is off
-    // by less than p + 1 units of 2^-32 turn.
+    // Each of the three terms of a line's start and increment is truncated to
+    // 2^-32 turn, and line c scales one of them by c, so the ramp of line c
+    // is off by less than (c + 2) (p + 1) units at channel p.
     for (int c = 0; c < model.band_w; c += 7)
       for (int p = 0; p < NUM_CH; p += 9) begin
         real f2 = 2.0 * n_size * demod / 16384.0 + model.line_bin(c);
         real exact = f2 * (model.d_step * p + model.d_zero) / (2.0 ** 34) / (2.0 * n_size);
         real seen = real'(model.pass2_phase(c, p)) / (2.0 ** 32);
         real gap = seen - (exact - $floor(exact));
-        gap = distance(gap, $floor(gap + 0.5));
+        gap = distance(gap, $floor(gap + 0.5)) / ((c + 2.0) * (p + 1.0));
         worst = (gap > worst) ? gap : worst;
       end
-    if (worst > 2.0 ** -26) fail($sformatf("pass-2 phase off by %.2e turn", worst));
+    if (worst > 2.0 ** -32) fail($sformatf("pass-2 phase off by %.2e turn per unit of its bound", worst));
   endtask
 
   // ---------------------------------------------------------------------------

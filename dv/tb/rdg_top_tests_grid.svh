@@ -102,12 +102,14 @@ task automatic test_grid_steep_angle();
   if (off_band == 0) fail("no source bin left the band window");
 endtask
 
-// A low demodulation frequency and a window at the bottom of the band leave
-// the lowest rows evanescent and the outer kx columns with no source at all
+// A window low in the band (absolute bins 32 to 63 of the 2N grid at
+// DEMOD 4096) leaves the lowest output rows evanescent, and every kx column
+// whose smallest source frequency lies above the window entirely without a
+// valid bin
 task automatic test_grid_evanescent();
   int off_band;
   int dead_columns;
-  grid_job_t job = grid_job(128, -128, -97, 150_000);
+  grid_job_t job = grid_job(128, -32, -1, 150_000);
   job.demod = 16'd4096;
   job.angle = 16'd0;
   run_grid_job(job);

@@ -190,10 +190,15 @@ module tb_model;
   // ---------------------------------------------------------------------------
   // Source index monotonic in kz for every column
   // ---------------------------------------------------------------------------
-  task automatic check_monotonic(int angle, int len, int demod, int band_lo, int band_hi);
+  // Also counts the bins whose source leaves the window and the columns with
+  // no valid bin, which the corner-case jobs must produce
+  task automatic check_monotonic(int angle, int len, int demod, int band_lo, int band_hi, int min_off_band = 0,
+                                 int min_dead = 0);
     rdg_mig_model model = new();
     int steps = 0;
     int largest = 0;
+    int off_band = 0;
+    int dead = 0;
     model.angle   = angle;
     model.rec_len = len;
     model.demod   = demod;
@@ -203,7 +208,10 @@ module tb_model;
     for (int q = 0; q < LAT_SIZE; q++) begin
       int     m = (q < LAT_SIZE / 2) ? q : q - LAT_SIZE;
       longint last = -1;
+      int     valid = 0;
       for (int k = 0; k < model.size_n; k++) begin
+        valid += (model.bin_state(k, m) == 0);
+        off_band += (model.bin_state(k, m) == 2);
         longint fo = model.f_base + 256 * longint'(k);
         longint js = 2 * model.source_position(k, m) - 32 * model.f_base -
                      (longint'(model.size_n + band_lo) <<< 12);
@@ -214,10 +222,12 @@ module tb_model;
         last = j0;
         steps++;
       end
+      dead += (valid == 0);
     end
-    $display("monotonic source index angle %0d N %0d band %0d..%0d: %0d valid bins, largest advance %0d",
-             angle, model.size_n, band_lo, band_hi, steps, largest);
+    $display("monotonic source index angle %0d N %0d DEMOD %0d band %0d..%0d: %0d valid bins, largest advance %0d, %0d bins off the window, %0d columns without a valid bin",
+             angle, model.size_n, demod, band_lo, band_hi, steps, largest, off_band, dead);
     if (largest > 3) fail($sformatf("source index advances by %0d bins in one output", largest));
+    if (off_band < min_off_band || dead < min_dead) fail("the window does not produce the corner case");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -339,6 +349,9 @@ module tb_model;
     check_monotonic(5461, 512, 16384, -384, 383);
     check_monotonic(-5461, 1024, 20000, -1024, 1023);
     check_monotonic(2000, 128, 9000, -96, 31);
+    check_monotonic(5461, 128, 16384, -32, 31, 1, 0);
+    check_monotonic(-5461, 128, 16384, -32, 31, 1, 0);
+    check_monotonic(0, 128, 4096, -32, -1, 0, 1);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -190,8 +190,9 @@ module tb_model;
   // ---------------------------------------------------------------------------
   // Source index monotonic in kz for every column
   // ---------------------------------------------------------------------------
-  // Also counts the bins whose source leaves the window and the columns with
-  // no valid bin, which the corner-case jobs must produce
+  // Also checks the row bound r0 >= 2 k - D - 1 that the single column buffer
+  // relies on, and counts the bins whose source leaves the window and the
+  // columns with no valid bin, which the corner-case jobs must produce
   task automatic check_monotonic(int angle, int len, int demod, int band_lo, int band_hi, int min_off_band = 0,
                                  int min_dead = 0);
     rdg_mig_model model = new();
@@ -217,6 +218,8 @@ module tb_model;
                      (longint'(model.size_n + band_lo) <<< 12);
         longint j0 = js >>> 12;
         if (fo <= 0 || j0 < 0 || j0 >= model.band_w) continue;
+        if (j0 < 2 * k - (model.size_n + band_lo) - 1)
+          fail($sformatf("column %0d: source row %0d at k %0d below the load bound", m, j0, k));
         if (last >= 0 && j0 < last) fail($sformatf("column %0d: source index falls from %0d to %0d at k %0d", m, last, j0, k));
         if (last >= 0 && j0 - last > largest) largest = int'(j0 - last);
         last = j0;

@@ -211,12 +211,12 @@ module tb_model;
       longint last = -1;
       int     valid = 0;
       for (int k = 0; k < model.size_n; k++) begin
-        valid += (model.bin_state(k, m) == 0);
-        off_band += (model.bin_state(k, m) == 2);
         longint fo = model.f_base + 256 * longint'(k);
         longint js = 2 * model.source_position(k, m) - 32 * model.f_base -
                      (longint'(model.size_n + band_lo) <<< 12);
         longint j0 = js >>> 12;
+        valid += int'(model.bin_state(k, m) == 0);
+        off_band += int'(model.bin_state(k, m) == 2);
         if (fo <= 0 || j0 < 0 || j0 >= model.band_w) continue;
         if (j0 < 2 * k - (model.size_n + band_lo) - 1)
           fail($sformatf("column %0d: source row %0d at k %0d below the load bound", m, j0, k));
@@ -420,11 +420,13 @@ module tb_model;
       end
     $fclose(file);
     words = new[NUM_CH * len];
-    $readmemh({base, "_record.hex"}, words);
-    if ($isunknown(words[NUM_CH*len-1])) begin
-      fail($sformatf("record of case %s could not be read", case_name));
-      return;
-    end
+    file  = $fopen({base, "_record.hex"}, "r");
+    foreach (words[i])
+      if (file == 0 || $fscanf(file, "%h", words[i]) != 1) begin
+        fail($sformatf("record of case %s could not be read", case_name));
+        return;
+      end
+    $fclose(file);
     for (int ch = 0; ch < NUM_CH; ch++)
       for (int m = 0; m < len; m++) record[ch].push_back(cplx16_t'(words[ch*len+m]));
 

@@ -105,6 +105,27 @@ module tb_model;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Sinc weights: every row sums to 2^14, largest magnitude sum as specified
+  // ---------------------------------------------------------------------------
+  task automatic check_sinc_table();
+    int largest = 0;
+    rdg_mig_model::build_sinc_table();
+    for (int p = 0; p < 64; p++) begin
+      int sum = 0;
+      int magnitude_sum = 0;
+      for (int t = 0; t < 6; t++) begin
+        sum += rdg_mig_model::sinc_table[p][t];
+        magnitude_sum += (rdg_mig_model::sinc_table[p][t] < 0) ? -rdg_mig_model::sinc_table[p][t] :
+                                                                  rdg_mig_model::sinc_table[p][t];
+      end
+      if (sum != 16384) fail($sformatf("sinc row %0d sums to %0d", p, sum));
+      largest = (magnitude_sum > largest) ? magnitude_sum : largest;
+    end
+    $display("sinc table: rows sum to 16384, largest magnitude sum %0d", largest);
+    if (largest != 24078) fail($sformatf("largest sinc magnitude sum %0d, specified 24078", largest));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Parseval per line: output energy against input energy over the gain
   // ---------------------------------------------------------------------------
   // The default schedule makes the transform the DFT over 2^(n-1), so the
@@ -343,6 +364,7 @@ module tb_model;
       check_round_trip(10, 1024, half);
     end
     check_sincos();
+    check_sinc_table();
     check_constants(0, 1540, 64, 16384, 0);
     check_constants(1820, 1540, 64, 16384, 248);
     check_constants(-3641, 1450, 512, 15000, -1000);

@@ -621,8 +621,8 @@ class rdg_mig_model;
         line[p].re = 0;
         line[p].im = 0;
         if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*band_w+c], align_exp[1], exp1[p+NUM_CH*h]);
-        if (p < NUM_CH) line[p] = rotate(line[p], pass2_phase(c, p), 0, steer_sat);
       end
+      for (int p = 0; p < NUM_CH; p++) line[p] = rotate(line[p], pass2_phase(c, p), 0, steer_sat);
       fft(line, LOG2_LAT, 1'b0, sched[1], fft_sat);
       exp2[c] = normalize(line, 16, align_exp[1], shifts, fft_sat);
       for (int q = 0; q < lat; q++) m2[c*lat+q] = line[q];

@@ -25,8 +25,11 @@ class rdg_mig_model;
   int       sound_speed = 1540;
   int       rec_len     = REC_LEN_MIN;
   int       demod       = 16384;
-  int       band_lo     = -32;
-  int       band_hi     = 31;
+  int       band_lo     = -64;
+  int       band_hi     = 63;
+  int       time_offset;
+  bit       sinc;
+  bit       sinc_en     = 1'b1;
   bit [63:0] ch_mask    = '1;
   /* verilator lint_on UNDRIVEN */
 
@@ -35,22 +38,26 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   int       log2_n;
   int       size_n;
-  phase_t   p1_start0;
-  phase_t   p1_start_step;
-  phase_t   p1_inc0;
-  phase_t   p1_inc_step;
+  int       band_w;
+  longint   d_step;
+  longint   d_zero;
+  phase_t   p1_inc;
+  phase_t   p2_start0;
+  phase_t   p2_start_step;
+  phase_t   p2_start_jump;
+  phase_t   p2_inc0;
+  phase_t   p2_inc_step;
+  phase_t   p2_inc_jump;
   phase_t   p4_slope;
   longint   a_const;
   longint   b_factor;
   longint   f_base;
-  int       row_lo;
-  int       row_hi;
   int       rstep;
 
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
-  // Matrices are row-major: m1 is 64 x N, m2 is N x 128, m3 is 128 x N and
+  // Matrices are row-major: m1 is 64 x B, m2 is B x 128, m3 is 128 x N and
   // image is N x 128 (depth rows of pass 4 before the compounder)
   cint_t    m1   [];
   cint_t    m2   [];
@@ -88,7 +95,7 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   static longint twiddle_cos[256];
   static longint twiddle_sin[256];
-  static longint sine_table [1025];
+  static longint sine_table [256];
   static bit     tables_ready;
 
   function new();
@@ -101,8 +108,8 @@ class rdg_mig_model;
       twiddle_cos[k] = longint'($floor(65536.0 * $cos(two_pi * k / 1024.0) + 0.5));
       twiddle_sin[k] = longint'($floor(65536.0 * $sin(two_pi * k / 1024.0) + 0.5));
     end
-    for (int i = 0; i <= 1024; i++)
-      sine_table[i] = longint'($floor(262144.0 * $sin(two_pi * i / 4096.0) + 0.5));
+    for (int i = 0; i < 256; i++)
+      sine_table[i] = longint'($floor(1048576.0 * $sin(two_pi * (i + 0.5) / 1024.0) + 0.5));
     tables_ready = 1'b1;
   endfunction
 
@@ -187,36 +194,38 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   // Sine and cosine of a 32-bit phase
   // ---------------------------------------------------------------------------
+  // Second-order expansion about the midpoint of one of 256 segments a quadrant
   static function void sincos(phase_t phase, output longint cos_out, output longint sin_out);
-    bit [23:0] u = 24'(phase >> 8) + 24'd2048;
-    int        index = int'(u[23:12]);
-    longint    residual = longint'(u[11:0]) - 2048;
-    int        quadrant = index >> 10;
-    int        j = index % 1024;
-    longint    c0;
-    longint    s0;
-    longint    e;
+    int     quadrant = int'(phase[31:30]);
+    int     i = int'(phase[29:22]);
+    longint r = longint'(phase[21:6]) - 32768;
+    longint rh = r >>> 6;
+    longint c0;
+    longint s0;
+    longint e;
+    longint q;
     case (quadrant)
       0: begin
-        c0 = sine_table[1024-j];
-        s0 = sine_table[j];
+        c0 = sine_table[255-i];
+        s0 = sine_table[i];
       end
       1: begin
-        c0 = -sine_table[j];
-        s0 = sine_table[1024-j];
+        c0 = -sine_table[i];
+        s0 = sine_table[255-i];
       end
       2: begin
-        c0 = -sine_table[1024-j];
-        s0 = -sine_table[j];
+        c0 = -sine_table[255-i];
+        s0 = -sine_table[i];
       end
       default: begin
-        c0 = sine_table[j];
-        s0 = -sine_table[1024-j];
+        c0 = sine_table[i];
+        s0 = -sine_table[255-i];
       end
     endcase
-    e       = rnd(residual * 25736, 12);
-    sin_out = s0 + rnd(e * c0, 24);
-    cos_out = c0 - rnd(e * s0, 24);
+    e       = rnd(r * 25736, 14);
+    q       = rnd(rh * rh * 316, 20);
+    sin_out = rnd((s0 <<< 24) + e * c0 - q * s0, 26);
+    cos_out = rnd((c0 <<< 24) - e * s0 - q * c0, 26);
   endfunction
 
   static function cint_t rotate(cint_t x, phase_t phase, int half, ref int count);
@@ -343,6 +352,10 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   // Per-job constants
   // ---------------------------------------------------------------------------
+  // Pass 1 halves every line in its rotation and starts from exponent 1, so
+  // the exponents of M1 keep the scale of the record
+  localparam int PASS1_EXP = 1;
+
   static function void rcp(longint x, output longint y, output int e);
     longint mant;
     e    = leading_one(x);
@@ -363,9 +376,9 @@ class rdg_mig_model;
     longint yc, yu, yv, yg, yr;
     int     ec, eu, ev, eg, er;
     longint rho;
-    longint d;
-    longint d0;
     longint gd;
+    longint fb;
+    longint bm;
     longint u_val;
     longint v_val;
     longint g_val;
@@ -376,18 +389,32 @@ class rdg_mig_model;
     log2_n = axial_log2(rec_len);
     size_n = 1 << log2_n;
     n      = log2_n;
+    band_w = band_hi - band_lo + 1;
 
+    // Steering delay per channel and advance of channel 0, 34 fractional bits
     sincos(phase_t'(longint'(angle) <<< 16), cs, sn);
-    pr  = longint'(pitch) * longint'(rate);
+    pr     = longint'(pitch) * longint'(rate);
     rcp(longint'(sound_speed), yc, ec);
-    rho = (pr * yc) >>> (9 + ec);
-    d   = (rho * sn) >>> 16;
-    d0  = (longint'(rec_len) <<< 33) - xref * d;
-    gd  = 2 * longint'(demod) - 16384;
-    p1_inc_step   = phase_t'(d >>> (n + 2));
-    p1_inc0       = phase_t'(d0 >>> (n + 2));
-    p1_start_step = phase_t'((gd * d) >>> 17);
-    p1_start0     = phase_t'((gd * d0) >>> 17);
+    rho    = (pr * yc) >>> (9 + ec);
+    d_step = (rho * sn) >>> 16;
+    d_zero = (longint'(rec_len) <<< 33) + (longint'(time_offset) <<< 28) - xref * d_step;
+
+    // Pass-1 half-bin step and pass-2 ramps. FB is 2^13 F2(BAND_LO) and BM is
+    // 1 - B. Only the low 64 bits of the products are kept, which hold every
+    // bit of a phase modulo 2^32.
+    fb            = (longint'(demod) <<< n) + (longint'(band_lo) <<< 13);
+    bm            = longint'(band_lo - band_hi);
+    p1_inc        = phase_t'((64'sd1 <<< 32) - (64'sd1 <<< (31 - n)));
+    p2_inc0       = phase_t'((fb * d_step) >>> (n + 16));
+    p2_start0     = phase_t'((fb * d_zero) >>> (n + 16));
+    p2_inc_jump   = phase_t'((bm * d_step) >>> (n + 3));
+    p2_start_jump = phase_t'((bm * d_zero) >>> (n + 3));
+    p2_inc_step   = phase_t'(d_step >>> (n + 2));
+    p2_start_step = phase_t'(d_zero >>> (n + 2));
+    gd            = 2 * longint'(demod) - 16384;
+    f_base        = (gd <<< n) >>> 7;
+
+    // Stolt and lateral constants
     u_val = (64'sd1 <<< 18) + cs + ((sn * sn) >>> 18);
     rcp(u_val, yu, eu);
     v_val = (64'sd1 <<< 18) + cs;
@@ -401,54 +428,129 @@ class rdg_mig_model;
     b_factor = (yu * t2) >>> (2 * er + eu - 2 * n - 42);
     t3       = (yr * yg) >>> 25;
     p4_slope = phase_t'((sn * t3) >>> (er + eg - 31));
-    f_base   = (gd <<< n) >>> 7;
-    row_lo   = band_lo + (1 << (n - 1));
-    row_hi   = band_hi + (1 << (n - 1));
     rstep    = rec_len << (10 - n);
   endfunction
 
+  // 2N-grid bin of pass-2 line c, the half-grids stored one after the other
+  function int line_bin(int c);
+    return (c < band_w / 2) ? band_lo + 2 * c : band_lo + 2 * (c - band_w / 2) + 1;
+  endfunction
+
+  // Pass-2 steering phase of line c at channel p, the NCO ramp of the line
+  function phase_t pass2_phase(int c, int p);
+    bit     odd = c >= band_w / 2;
+    phase_t start = p2_start0 + phase_t'(c) * p2_start_step + (odd ? p2_start_jump : '0);
+    phase_t inc = p2_inc0 + phase_t'(c) * p2_inc_step + (odd ? p2_inc_jump : '0);
+    return start + phase_t'(p) * inc;
+  endfunction
+
+  // Pass-1 rotation of sample q of line l, -q / 2N turns on the odd half-grid
+  function phase_t pass1_phase(int l, int q);
+    return (l >= NUM_CH) ? phase_t'(q) * p1_inc : '0;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Stolt interpolation of one column (kx index m), aligned input in column
+  // Kaiser-windowed sinc weights, 14 fractional bits, each row summing to 2^14
   // ---------------------------------------------------------------------------
+  localparam int SINC_TAPS = 6;
+  localparam int SINC_ROWS = 64;
+
+  static int sinc_table[SINC_ROWS][SINC_TAPS];
+
+  static function real bessel_i0(real x);
+    real term = 1.0;
+    real sum = 1.0;
+    for (int k = 1; k < 40; k++) begin
+      term = term * (x / (2.0 * k)) * (x / (2.0 * k));
+      sum += term;
+    end
+    return sum;
+  endfunction
+
+  static function void build_sinc_table();
+    real pi = 3.14159265358979323846;
+    for (int p = 0; p < SINC_ROWS; p++) begin
+      real w[SINC_TAPS];
+      real total = 0.0;
+      int  sum = 0;
+      int  largest = 0;
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        real d = real'(t - 2) - (p + 0.5) / 128.0;
+        w[t] = $sin(pi * d) / (pi * d) * bessel_i0(5.0 * $sqrt(1.0 - (d / 3.0) * (d / 3.0))) / bessel_i0(5.0);
+        total += w[t];
+      end
+      for (int t = 0; t < SINC_TAPS; t++) begin
+        sinc_table[p][t] = int'($floor(16384.0 * w[t] / total + 0.5));
+        sum += sinc_table[p][t];
+        if ((w[t] < 0.0 ? -w[t] : w[t]) > (w[largest] < 0.0 ? -w[largest] : w[largest])) largest = t;
+      end
+      sinc_table[p][largest] += 16384 - sum;
+    end
+  endfunction
+
+  // Weight of row r0 - 2 + tap at fraction mu
+  static function longint sinc_weight(longint mu, int tap);
+    int row = int'(mu >>> 5);
+    return (row < SINC_ROWS) ? longint'(sinc_table[row][tap]) : longint'(sinc_table[127-row][SINC_TAPS-1-tap]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stolt interpolation of one column (kx index m), aligned input in 2N-grid
+  // order from BAND_LO, so column[s] is bin BAND_LO + s
+  // ---------------------------------------------------------------------------
+  function longint source_position(int k, int m);
+    longint fo = f_base + 256 * longint'(k);
+    // The product is formed wide, and in range its upper half is zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [127:0] wide = (128'(a_const) * 128'(fo) * 128'(fo)) >>> 16;
+    /* verilator lint_on UNUSEDSIGNAL */
+    return isqrt(longint'(wide) + longint'(m * m) * b_factor);
+  endfunction
+
+  // Output bin k of column m: 0 valid, 1 evanescent, 2 source off the band window
+  function int bin_state(int k, int m);
+    longint fo = f_base + 256 * longint'(k);
+    longint js = 2 * source_position(k, m) - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+    if (fo <= 0) return 1;
+    if ((js >>> 12) < 0 || (js >>> 12) >= longint'(band_w)) return 2;
+    return 0;
+  endfunction
+
   function void stolt_column(ref cint_t column[], input int m, ref cint_t out[]);
     out = new[size_n];
     for (int k = 0; k < size_n; k++) begin
       longint fo = f_base + 256 * longint'(k);
-      // The product is formed wide, and in range its upper half is zero
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic signed [127:0] wide = (128'(a_const) * 128'(fo) * 128'(fo)) >>> 16;
-      /* verilator lint_on UNUSEDSIGNAL */
-      longint r_val = longint'(wide) + longint'(m * m) * b_factor;
-      longint fs = isqrt(r_val);
-      longint js = fs - 16 * f_base;
+      longint fs = source_position(k, m);
+      longint js = 2 * fs - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
       longint j0 = js >>> 12;
       longint mu = js - (j0 <<< 12);
       longint y;
       longint w;
       int     e;
-      cint_t  x0;
-      cint_t  x1;
+      cint_t  t;
       cint_t  u;
       phase_t pr;
       out[k].re = 0;
       out[k].im = 0;
-      if (fo <= 0 || j0 < longint'(row_lo) || j0 > longint'(row_hi)) continue;
+      if (fo <= 0 || j0 < 0 || j0 >= longint'(band_w)) continue;
 
       // Obliquity
       e = leading_one(fs);
       y = (64'sd1 <<< 49) / (fs <<< (24 - e));
       w = (fo * y) >>> (4 + e);
 
-      // Linear interpolation
-      x0 = column[j0];
-      if (j0 + 1 > longint'(row_hi)) begin
-        x1.re = 0;
-        x1.im = 0;
-      end else begin
-        x1 = column[j0+1];
+      // Interpolation with weights of 14 fractional bits
+      t.re = 0;
+      t.im = 0;
+      for (int tap = 0; tap < (sinc ? SINC_TAPS : 2); tap++) begin
+        longint row = sinc ? j0 + tap - 2 : j0 + tap;
+        longint weight = sinc ? sinc_weight(mu, tap) : ((tap == 0) ? 4 * (4096 - mu) : 4 * mu);
+        if (row < 0 || row >= longint'(band_w)) continue;
+        t.re += weight * column[row].re;
+        t.im += weight * column[row].im;
       end
-      u.re = rnd((4096 * x0.re + (x1.re - x0.re) * mu) * w, 30);
-      u.im = rnd((4096 * x0.im + (x1.im - x0.im) * mu) * w, 30);
+      u.re = rnd(t.re * w, 32);
+      u.im = rnd(t.im * w, 32);
 
       // Centring phase
       pr     = phase_t'(-((fs * longint'(rstep)) <<< 9));
@@ -469,6 +571,8 @@ class rdg_mig_model;
     int     width;
 
     job_constants();
+    if (sinc_table[0][2] == 0) build_sinc_table();
+    if (sine_table[255] == 0) build_tables();
     n         = log2_n;
     size      = size_n;
     fft_sat   = 0;
@@ -477,62 +581,61 @@ class rdg_mig_model;
     align_sat = 0;
     comp_sat  = 0;
     det_sat   = 0;
-    m1        = new[NUM_CH * size];
-    m2        = new[size * lat];
+    m1        = new[NUM_CH * band_w];
+    m2        = new[band_w * lat];
     m3        = new[lat * size];
     image     = new[size * lat];
-    exp1      = new[NUM_CH];
-    exp2      = new[size];
+    exp1      = new[2 * NUM_CH];
+    exp2      = new[band_w];
     exp3      = new[lat];
 
-    // Pass 1: axial FFT per channel, pass-1 offset, steering ramp and band window
+    // Pass 1: axial FFT per channel and half-grid, band window out
     shifts = ones_below(sched[0], n);
-    for (int x = 0; x < NUM_CH; x++) begin
+    for (int l = 0; l < 2 * NUM_CH; l++) begin
+      int x = l % NUM_CH;
+      int h = l / NUM_CH;
       line = new[size];
-      for (int p = 0; p < size; p++) begin
-        line[p].re = (p < rec_len) ? longint'(record[x][p].re) : 0;
-        line[p].im = (p < rec_len) ? longint'(record[x][p].im) : 0;
+      for (int q = 0; q < size; q++) begin
+        line[q].re = (q < rec_len) ? longint'(record[x][q].re) : 0;
+        line[q].im = (q < rec_len) ? longint'(record[x][q].im) : 0;
+        line[q] = rotate(line[q], pass1_phase(l, q), 1, steer_sat);
       end
       fft(line, n, 1'b0, sched[0], fft_sat);
-      exp1[x] = normalize(line, 15, 0, shifts, fft_sat);
-      for (int k = 0; k < size; k++) begin
-        cint_t  v = line[(k+size/2)%size];
-        phase_t start = p1_start0 + phase_t'(x) * p1_start_step;
-        phase_t inc = p1_inc0 + phase_t'(x) * p1_inc_step;
-        if (k < row_lo || k > row_hi) begin
-          m1[x*size+k].re = 0;
-          m1[x*size+k].im = 0;
-        end else begin
-          m1[x*size+k] = rotate(v, start + phase_t'(k) * inc, 0, steer_sat);
-        end
-      end
-    end
-    align_exp[0] = 0;
 
-    // Pass 2: lateral FFT per frequency row, aperture padded to 128
+      // Only the band bins are read out, and only they set the line width
+      out = new[band_w / 2];
+      foreach (out[c]) out[c] = line[(band_lo/2+c)&(size-1)];
+      exp1[l] = normalize(out, 15, PASS1_EXP, shifts, fft_sat);
+      foreach (out[c]) m1[x*band_w+h*band_w/2+c] = out[c];
+    end
+    align_exp[0] = PASS1_EXP;
+
+    // Pass 2: lateral FFT per source bin, steering in, aperture padded to 128
     align_exp[1] = exp1[0];
-    foreach (exp1[x]) if (exp1[x] > align_exp[1]) align_exp[1] = exp1[x];
+    foreach (exp1[l]) if (exp1[l] > align_exp[1]) align_exp[1] = exp1[l];
     shifts = ones_below(sched[1], LOG2_LAT);
-    for (int k = 0; k < size; k++) begin
+    for (int c = 0; c < band_w; c++) begin
+      int h = (c < band_w / 2) ? 0 : 1;
       line = new[lat];
       for (int p = 0; p < lat; p++) begin
         line[p].re = 0;
         line[p].im = 0;
-        if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*size+k], align_exp[1], exp1[p]);
+        if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*band_w+c], align_exp[1], exp1[p+NUM_CH*h]);
       end
+      for (int p = 0; p < NUM_CH; p++) line[p] = rotate(line[p], pass2_phase(c, p), 0, steer_sat);
       fft(line, LOG2_LAT, 1'b0, sched[1], fft_sat);
-      exp2[k] = normalize(line, 16, align_exp[1], shifts, fft_sat);
-      for (int q = 0; q < lat; q++) m2[k*lat+q] = line[q];
+      exp2[c] = normalize(line, 16, align_exp[1], shifts, fft_sat);
+      for (int q = 0; q < lat; q++) m2[c*lat+q] = line[q];
     end
 
     // Pass 3: Stolt interpolation, inverse axial FFT, (-1)^n sign
     align_exp[2] = exp2[0];
-    foreach (exp2[k]) if (exp2[k] > align_exp[2]) align_exp[2] = exp2[k];
+    foreach (exp2[c]) if (exp2[c] > align_exp[2]) align_exp[2] = exp2[c];
     shifts = ones_below(sched[2], n);
     for (int q = 0; q < lat; q++) begin
       int m = (q < lat / 2) ? q : q - lat;
-      line = new[size];
-      for (int k = 0; k < size; k++) line[k] = align(m2[k*lat+q], align_exp[2], exp2[k]);
+      line = new[band_w];
+      for (int c = 0; c < band_w; c++) line[line_bin(c)-band_lo] = align(m2[c*lat+q], align_exp[2], exp2[c]);
       stolt_column(line, m, out);
       fft(out, n, 1'b1, sched[2], fft_sat);
       exp3[q] = normalize(out, 16, align_exp[2], shifts, fft_sat);
@@ -688,6 +791,28 @@ class rdg_mig_model;
       sb.expect_word_later(addr, {bmode[i+3], bmode[i+2], bmode[i+1], bmode[i]});
     end
     foreach (cplx[i]) sb.expect_word_later(cplx_base + addr_t'(4 * i), pack(cplx[i]));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job fields and expected scratch matrices
+  // ---------------------------------------------------------------------------
+  function void set_job(rdg_job_model::desc_t desc);
+    angle       = int'(desc.angle);
+    sound_speed = int'(desc.sound_speed);
+    rec_len     = int'(desc.rec_len);
+    demod       = int'(desc.demod);
+    band_lo     = int'(desc.band_lo);
+    band_hi     = int'(desc.band_hi);
+    time_offset = int'(desc.time_offset);
+    sinc        = desc.sinc && sinc_en;
+    ch_mask     = desc.ch_mask;
+  endfunction
+
+  // M1 and M3 share SCRATCH_A, so every word is queued behind earlier ones
+  function void expect_scratch(rdg_scoreboard sb, addr_t scratch_a, addr_t scratch_b);
+    expect_matrix(sb, scratch_a, m1, NUM_CH, band_w, 1'b1);
+    expect_matrix(sb, scratch_b, m2, band_w, LAT_SIZE, 1'b1);
+    expect_matrix(sb, scratch_a, m3, LAT_SIZE, size_n, 1'b1);
   endfunction
 
   // ---------------------------------------------------------------------------

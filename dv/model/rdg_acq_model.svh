@@ -2,6 +2,8 @@
 // rdg_acq_model.svh : acquisition path, raw ring and slot table model
 // =============================================================================
 
+typedef class rdg_health_model;
+
 class rdg_acq_model;
 
   typedef bit [AXI_ADDR_W-1:0] addr_t;
@@ -16,6 +18,11 @@ class rdg_acq_model;
   int              acq_blank;
   int              dc_shift    = 8;
   shortint         fir_coef[FIR_TAPS];
+
+  // Health registers in force, and those of earlier acquisitions of the
+  // replay where they differ, by acquisition index
+  rdg_health_model::params_t health;
+  rdg_health_model::params_t health_of[int];
 
   // ---------------------------------------------------------------------------
   // Slot table
@@ -67,6 +74,8 @@ class rdg_acq_model;
     acq_blank       = 0;
     dc_shift        = 8;
     foreach (fir_coef[k]) fir_coef[k] = 0;
+    health = rdg_health_model::reset_params();
+    health_of.delete();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -147,6 +156,8 @@ class rdg_acq_model;
     int                      slots;
     cplx16_t                 record[NUM_CH][$];
     int unsigned             ovr[NUM_CH];
+    int unsigned             impulses[NUM_CH];
+    rdg_health_model::marks_t marks;
   } acq_result_t;
 
   typedef struct {
@@ -162,7 +173,11 @@ class rdg_acq_model;
   int unsigned     ch_ovr    [NUM_CH];
   int unsigned     ch_dc_sat [NUM_CH];
   int unsigned     ch_ddc_sat[NUM_CH];
+  int unsigned     ch_impulse[NUM_CH];
   longint          dc_state  [NUM_CH];
+
+  // Marks of every acquisition of the last replay, by acquisition index
+  rdg_health_model::marks_t marks_of[$];
 
   static function int len_in_force(int written);
     if (written < REC_LEN_MIN) return REC_LEN_MIN;
@@ -259,7 +274,9 @@ class rdg_acq_model;
       ch_ovr[ch]     = 0;
       ch_dc_sat[ch]  = 0;
       ch_ddc_sat[ch] = 0;
+      ch_impulse[ch] = 0;
     end
+    marks_of.delete();
 
     foreach (cycles[i]) begin
       bit valid = 1'b0;
@@ -357,15 +374,26 @@ class rdg_acq_model;
         end
       end
 
-      // Filter every finished record
+      // Impulses, filter and marks of every finished record
       if (!active && results.size() > 0 && results[$].record[0].size() == 0 &&
           results[$].begin_cycle == current.begin_cycle) begin
         int delivered_m = results[$].slots / 16;
+        rdg_health_model::params_t params = health;
+        if (health_of.exists(results.size() - 1)) params = health_of[results.size()-1];
         for (int ch = 0; ch < NUM_CH; ch++) begin
           cplx16_t out[$];
+          results[$].impulses[ch] = 0;
+          if (rdg_health_model::BUILT)
+            results[$].impulses[ch] = rdg_health_model::replace_impulses(e_seq[ch], acq_blank,
+                                                                         results[$].len, params.threshold);
+          ch_impulse[ch] += results[$].impulses[ch];
           fir(CH_W'(ch), e_seq[ch], results[$].len, delivered_m, out);
           results[$].record[ch] = out;
         end
+        results[$].marks.valid = 1'b0;
+        if (rdg_health_model::BUILT && results[$].complete)
+          results[$].marks = rdg_health_model::mark(results[$].record, results[$].len, results[$].ovr, params);
+        marks_of.push_back(results[$].marks);
       end
     end
     if (cnt_short_frame + cnt_lost_sync > 0) irq[IRQ_AFE_SYNC] = 1'b1;
@@ -390,6 +418,7 @@ class rdg_acq_model;
       int offset = 4 * (72 + w);
       sb.expect_word(base + addr_t'(offset), {high, low});
     end
+    if (num < marks_of.size() && marks_of[num].valid) rdg_health_model::expect_words(sb, base, marks_of[num]);
   endfunction
 
   function void expect_record(rdg_scoreboard sb, int slot, cplx16_t record[NUM_CH][$]);

@@ -28,6 +28,7 @@ class rdg_mig_model;
   int       band_lo     = -32;
   int       band_hi     = 31;
   bit [63:0] ch_mask    = '1;
+  bit [63:0] flagged;
   /* verilator lint_on UNDRIVEN */
 
   // ---------------------------------------------------------------------------
@@ -520,6 +521,7 @@ class rdg_mig_model;
         line[p].im = 0;
         if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*size+k], align_exp[1], exp1[p]);
       end
+      if (rdg_health_model::BUILT) rdg_health_model::repair(line, ch_mask & ~flagged);
       fft(line, LOG2_LAT, 1'b0, sched[1], fft_sat);
       exp2[k] = normalize(line, 16, align_exp[1], shifts, fft_sat);
       for (int q = 0; q < lat; q++) m2[k*lat+q] = line[q];

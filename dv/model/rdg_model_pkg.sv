@@ -10,5 +10,6 @@ package rdg_model_pkg;
   `include "rdg_acq_model.svh"
   `include "rdg_job_model.svh"
   `include "rdg_mig_model.svh"
+  `include "rdg_health_model.svh"
 
 endpackage

@@ -81,12 +81,14 @@ def plant(clean, taps, rng):
         gain = np.sqrt(HOT_FACTOR * reference / noise_energy[i])
         adc[:, ch] = np.clip(np.round(clean[:, ch] + gain * noise[:, i]), -limit, limit - 1)
 
-    # Echo deviation sets the threshold, and spikes lie well above it
-    threshold = int(min(1.25 * branch_deviation(clean) + 64, 3000))
+    # The threshold clears the echoes and is at least half of the largest
+    # spike, because a spike above twice the threshold also moves the branch
+    # sample before it
+    threshold = max(int(1.25 * branch_deviation(clean)) + 64, limit // 2)
     count = int(round(IMPULSE_RATE * adc.size))
     flat = rng.choice(adc.size, count, replace=False)
     rows, cols = np.unravel_index(flat, adc.shape)
-    size = rng.integers(threshold + 2000, 2 * limit, count) * rng.choice((-1, 1), count)
+    size = rng.integers(threshold + 900, limit, count) * rng.choice((-1, 1), count)
     adc[rows, cols] = np.clip(adc[rows, cols] + size, -limit, limit - 1)
     return adc.astype(np.int64), threshold, count
 

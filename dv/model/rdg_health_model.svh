@@ -1,0 +1,172 @@
+// =============================================================================
+// rdg_health_model.svh : impulses, channel marks and pass-2 repair
+// =============================================================================
+
+class rdg_health_model;
+
+  typedef bit [AXI_ADDR_W-1:0] addr_t;
+
+  // Present in every build but the one without options
+`ifdef RDG_BUILD_NOOPT
+  static const bit BUILT = 1'b0;
+`else
+  static const bit BUILT = 1'b1;
+`endif
+
+  localparam int UNUSABLE_ABOVE = NUM_CH / 2;
+  localparam int MEDIAN_WORD    = 104;
+
+  // ---------------------------------------------------------------------------
+  // Shadowed registers of one acquisition and the marks of its record
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned ovr_limit;
+    int unsigned dead_ratio;
+    int unsigned hot_ratio;
+    int unsigned threshold;
+    int unsigned floor;
+  } params_t;
+
+  typedef struct {
+    bit          valid;
+    int unsigned threshold;
+    int unsigned energy[NUM_CH];
+    int unsigned median;
+    int          above;
+    int          flagged;
+    bit [63:0]   dead;
+    bit [63:0]   hot;
+    bit          unusable;
+  } marks_t;
+
+  static function params_t reset_params();
+    params_t params;
+    params.ovr_limit  = 16'hFFFF;
+    params.dead_ratio = 0;
+    params.hot_ratio  = 0;
+    params.threshold  = 0;
+    params.floor      = 0;
+    return params;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Impulse detector
+  // ---------------------------------------------------------------------------
+  // Replaces impulses in the corrected samples of one channel and returns the
+  // number replaced. The samples of an aborted record stop where they stop,
+  // so the last two that arrived are never tested.
+  static function int replace_impulses(ref int e[$], input int blank, input int len, input int threshold);
+    int count = 0;
+    int last = (4 * len - 3 < e.size() - 3) ? 4 * len - 3 : e.size() - 3;
+    int source[$] = e;
+    if (threshold == 0) return 0;
+    for (int n = blank + 2; n <= last; n++) begin
+      longint d = 2 * longint'(source[n]) + longint'(e[n-2]) + longint'(source[n+2]);
+      if (d > 2 * longint'(threshold) || -d > 2 * longint'(threshold)) begin
+        longint mean = (-(longint'(e[n-2]) + longint'(source[n+2]))) >>> 1;
+        e[n] = int'((mean > 8191) ? 8191 : mean);
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Energy, median and marks
+  // ---------------------------------------------------------------------------
+  static function int unsigned energy(cplx16_t samples[$], int len);
+    longint sum = 0;
+    for (int m = 0; m < len; m++)
+      sum += longint'(samples[m].re) * longint'(samples[m].re) + longint'(samples[m].im) * longint'(samples[m].im);
+    return int'(sum >> 10);
+  endfunction
+
+  // Rank (K - 1) div 2 of the energies at or above the floor, lower middle
+  static function int unsigned median(int unsigned energies[NUM_CH], int unsigned floor, output int above);
+    int unsigned kept[$];
+    foreach (energies[c]) if (energies[c] >= floor) kept.push_back(energies[c]);
+    above = kept.size();
+    if (above == 0) return 0;
+    kept.sort();
+    return kept[(above-1)/2];
+  endfunction
+
+  static function marks_t mark(cplx16_t record[NUM_CH][$], int len, int unsigned ovr[NUM_CH], params_t params);
+    marks_t marks;
+    longint scaled;
+    marks.valid     = 1'b1;
+    marks.threshold = params.threshold;
+    foreach (marks.energy[c]) marks.energy[c] = energy(record[c], len);
+    marks.median  = median(marks.energy, params.floor, marks.above);
+    marks.flagged = 0;
+    marks.dead    = '0;
+    marks.hot     = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      int unsigned overrange = (ovr[c] > 65535) ? 65535 : ovr[c];
+      scaled = 256 * longint'(marks.energy[c]);
+      marks.dead[c] = marks.energy[c] < params.floor ||
+                      scaled < longint'(marks.median) * longint'(params.dead_ratio);
+      marks.hot[c]  = !marks.dead[c] &&
+                      ((params.hot_ratio != 0 && scaled > longint'(marks.median) * longint'(params.hot_ratio)) ||
+                       overrange > params.ovr_limit);
+      if (marks.dead[c] || marks.hot[c]) marks.flagged++;
+    end
+    marks.unusable = marks.flagged > UNUSABLE_ABOVE;
+    return marks;
+  endfunction
+
+  // Header words 2 to 71 and 104; the build without the option writes 0
+  static function void expect_words(rdg_scoreboard sb, addr_t base, marks_t marks);
+    if (!BUILT) return;
+    sb.expect_word(base + 8, marks.dead[31:0]);
+    sb.expect_word(base + 12, marks.dead[63:32]);
+    sb.expect_word(base + 16, marks.hot[31:0]);
+    sb.expect_word(base + 20, marks.hot[63:32]);
+    sb.expect_word(base + 24, marks.threshold);
+    sb.expect_word(base + 28, {15'd0, marks.unusable, 1'b0, 7'(marks.flagged), 1'b0, 7'(marks.above)});
+    for (int c = 0; c < NUM_CH; c++) sb.expect_word(base + addr_t'(4 * (8 + c)), marks.energy[c]);
+    sb.expect_word(base + addr_t'(4 * MEDIAN_WORD), marks.median);
+  endfunction
+
+  // A record the job may use, with the job's good channels
+  static function bit usable(marks_t marks, bit [63:0] ch_mask);
+    return !marks.unusable && $countones(ch_mask & ~(marks.dead | marks.hot)) >= 2;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pass-2 channel repair
+  // ---------------------------------------------------------------------------
+  static function longint reciprocal(int d);
+    return ((64'sd1 <<< 17) + longint'(d)) / (2 * longint'(d));
+  endfunction
+
+  static function longint between(longint low, longint high, int d, int k);
+    longint w = longint'(k) * reciprocal(d);
+    return low + ((w * (high - low) + (64'sd1 <<< 15)) >>> 16);
+  endfunction
+
+  // Replaces every position of the channel axis that is not good
+  static function void repair(ref rdg_mig_model::cint_t line[], input bit [63:0] good);
+    rdg_mig_model::cint_t source[NUM_CH];
+    for (int x = 0; x < NUM_CH; x++) source[x] = line[x];
+    for (int x = 0; x < NUM_CH; x++) begin
+      int a = -1;
+      int b = -1;
+      if (good[x]) continue;
+      for (int p = x - 1; p >= 0 && a < 0; p--) if (good[p]) a = p;
+      for (int p = x + 1; p < NUM_CH && b < 0; p++) if (good[p]) b = p;
+      if (a >= 0 && b >= 0) begin
+        line[x].re = between(source[a].re, source[b].re, b - a, x - a);
+        line[x].im = between(source[a].im, source[b].im, b - a, x - a);
+      end else if (b >= 0) begin
+        line[x] = source[b];
+      end else if (a >= 0) begin
+        line[x] = source[a];
+      end else begin
+        line[x].re = 0;
+        line[x].im = 0;
+      end
+    end
+  endfunction
+
+endclass

@@ -1,0 +1,562 @@
+// =============================================================================
+// rdg_top_tests_health.svh : channel health and repair tests
+// =============================================================================
+
+localparam bit [11:0] REG_HEALTH_OVR     = 12'h06C;
+localparam bit [11:0] REG_HEALTH_DEAD    = 12'h070;
+localparam bit [11:0] REG_HEALTH_HOT     = 12'h074;
+localparam bit [11:0] REG_HEALTH_IMPULSE = 12'h078;
+localparam bit [11:0] REG_HEALTH_FLOOR   = 12'h07C;
+localparam bit [11:0] REG_CH_IMPULSE     = 12'h310;
+localparam bit [11:0] REG_CH_DEAD        = 12'h314;
+localparam bit [11:0] REG_CH_HOT         = 12'h318;
+
+localparam real       ROBUST_TARGET_DB   = 35.0;
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+function automatic rdg_health_model::params_t health_params(int unsigned threshold, int unsigned floor,
+                                                            int unsigned dead_ratio, int unsigned hot_ratio,
+                                                            int unsigned ovr_limit = 16'hFFFF);
+  rdg_health_model::params_t params;
+  params.threshold  = threshold;
+  params.floor      = floor;
+  params.dead_ratio = dead_ratio;
+  params.hot_ratio  = hot_ratio;
+  params.ovr_limit  = ovr_limit;
+  return params;
+endfunction
+
+// Set by +MODEL_ONLY, which leaves the block idle
+bit health_model_only;
+
+task automatic write_health(rdg_health_model::params_t params);
+  acq.health = params;
+  if (health_model_only) return;
+  env.apb.write(REG_HEALTH_OVR, params.ovr_limit);
+  env.apb.write(REG_HEALTH_DEAD, params.dead_ratio);
+  env.apb.write(REG_HEALTH_HOT, params.hot_ratio);
+  env.apb.write(REG_HEALTH_IMPULSE, params.threshold);
+  env.apb.write(REG_HEALTH_FLOOR, params.floor);
+endtask
+
+// Taps with unit DC gain from the stimulus generator
+task automatic write_unit_fir();
+  logic [15:0] taps[FIR_TAPS];
+  $readmemh("dv/tests/cases/fir_taps.hex", taps);
+  if ($isunknown(taps[FIR_TAPS-1])) fail("dv/tests/cases/fir_taps.hex could not be read");
+  for (int k = 0; k < FIR_TAPS; k++) begin
+    acq.fir_coef[k] = shortint'(taps[k]);
+    env.apb.write(12'(REG_FIR_COEF + 4 * k), 32'(taps[k]));
+  end
+endtask
+
+task automatic health_ring(int len, int slots);
+  configure_ring(RING_BASE, stride_for(len), slots, len);
+  env.apb.write(REG_IRQ_ENABLE, 32'h1FF);
+  write_unit_fir();
+endtask
+
+// Channel data of one record, before faults: instant n, channel c
+int health_scene[][NUM_CH];
+
+function automatic void smooth_scene(int len, int amplitude);
+  real phase[NUM_CH];
+  health_scene = new[AFE_PHASES * len];
+  foreach (phase[c]) phase[c] = $urandom_range(1000, 0) / 1000.0 * 6.2832;
+  foreach (health_scene[n, c]) begin
+    real envelope = 0.6 + 0.4 * $sin(6.2832 * n / 97.0 + c);
+    health_scene[n][c] = int'(amplitude * envelope * $cos(3.14159265 * n / 2.0 + phase[c])) +
+                         $urandom_range(40, 0) - 20;
+  end
+endfunction
+
+// The scene behind a start pulse, with optional overrange bits on every
+// channel in ovr_mask
+function automatic void queue_scene(bit [63:0] ovr_mask = '0);
+  afe_instant_t instant = rdg_afe_drv::quiet();
+  instant.start_phase = 0;
+  env.afe.push(instant);
+  foreach (health_scene[n]) begin
+    instant = rdg_afe_drv::quiet();
+    foreach (instant.sample[c]) begin
+      int value = health_scene[n][c];
+      instant.sample[c] = ADC_W'((value > 8191) ? 8191 : ((value < -8192) ? -8192 : value));
+      instant.ovr[c]    = ovr_mask[c];
+    end
+    env.afe.push(instant);
+  end
+  repeat (2) env.afe.push(rdg_afe_drv::quiet());
+endfunction
+
+function automatic void plant_dead(bit [63:0] channels);
+  foreach (health_scene[n, c]) if (channels[c]) health_scene[n][c] = $urandom_range(2, 0) - 1;
+endfunction
+
+function automatic void plant_hot(bit [63:0] channels, int amplitude);
+  foreach (health_scene[n, c]) if (channels[c]) health_scene[n][c] += $urandom_range(2 * amplitude, 0) - amplitude;
+endfunction
+
+// Spikes on a fraction (in 1/1000) of the samples from instant first on
+function automatic int plant_impulses(int per_mille, int low, int first = 0, int last = -1);
+  int count = 0;
+  if (last < 0) last = health_scene.size() - 1;
+  for (int n = first; n <= last; n++)
+    for (int c = 0; c < NUM_CH; c++)
+      if ($urandom_range(999, 0) < per_mille) begin
+        int size = $urandom_range(8191, low);
+        health_scene[n][c] += ($urandom_range(1, 0) != 0) ? size : -size;
+        count++;
+      end
+  return count;
+endfunction
+
+// The scene's record after reset in a model of its own
+function automatic rdg_acq_model::acq_result_t trial_record(rdg_health_model::params_t params);
+  rdg_acq_model               trial = new();
+  rdg_acq_model::acq_result_t found[$];
+  afe_instant_t               stream[$];
+  afe_instant_t               instant = rdg_afe_drv::quiet();
+  trial.acq_len   = acq.acq_len;
+  trial.acq_blank = acq.acq_blank;
+  trial.dc_shift  = acq.dc_shift;
+  trial.fir_coef  = acq.fir_coef;
+  trial.health    = params;
+  repeat (2) stream.push_back(instant);
+  instant.start_phase = 0;
+  stream.push_back(instant);
+  foreach (health_scene[n]) begin
+    instant = rdg_afe_drv::quiet();
+    foreach (instant.sample[c]) instant.sample[c] = ADC_W'(health_scene[n][c]);
+    stream.push_back(instant);
+  end
+  repeat (4) stream.push_back(rdg_afe_drv::quiet());
+  trial.run_front(stream, found);
+  return found[0];
+endfunction
+
+function automatic rdg_health_model::marks_t trial_marks(rdg_health_model::params_t params);
+  rdg_acq_model::acq_result_t found = trial_record(params);
+  return found.marks;
+endfunction
+
+// Acquisitions since reset that were marked (complete, with a header)
+function automatic void expected_marks(output int unsigned dead[NUM_CH], output int unsigned hot[NUM_CH]);
+  foreach (dead[c]) begin
+    dead[c] = 0;
+    hot[c]  = 0;
+  end
+  foreach (results[i])
+    if (i < result_slot.size() && result_slot[i] >= 0 && results[i].marks.valid)
+      for (int c = 0; c < NUM_CH; c++) begin
+        dead[c] += results[i].marks.dead[c];
+        hot[c]  += results[i].marks.hot[c];
+      end
+endfunction
+
+// Every channel of the counter window
+task automatic check_health_counters();
+  int unsigned dead[NUM_CH];
+  int unsigned hot[NUM_CH];
+  expected_marks(dead, hot);
+  for (int c = 0; c < NUM_CH; c++) begin
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_IMPULSE, (acq.ch_impulse[c] > 65535) ? 32'hFFFF : 32'(acq.ch_impulse[c]), '1, 1'b0,
+                       $sformatf("CH_IMPULSE %0d", c));
+    env.apb.read_check(REG_CH_DEAD, 32'(dead[c]), '1, 1'b0, $sformatf("CH_DEAD %0d", c));
+    env.apb.read_check(REG_CH_HOT, 32'(hot[c]), '1, 1'b0, $sformatf("CH_HOT %0d", c));
+  end
+endtask
+
+// The marks must name exactly the planted channels, or the case is not reached
+task automatic check_marks(int index, bit [63:0] dead, bit [63:0] hot, string what);
+  rdg_health_model::marks_t marks;
+  if (index >= results.size() || !results[index].marks.valid) begin
+    fail($sformatf("%s: acquisition %0d has no marks in the model", what, index));
+    return;
+  end
+  marks = results[index].marks;
+  $display("HEALTH %s: dead %h hot %h, %0d above the floor, median %0d, unusable %0b, %0d impulses", what,
+           marks.dead, marks.hot, marks.above, marks.median, marks.unusable, total_impulses(index));
+  if (marks.dead != dead) fail($sformatf("%s: model marks dead %h, planted %h", what, marks.dead, dead));
+  if (marks.hot != hot) fail($sformatf("%s: model marks hot %h, planted %h", what, marks.hot, hot));
+endtask
+
+function automatic int total_impulses(int index);
+  int sum = 0;
+  foreach (results[index].impulses[c]) sum += results[index].impulses[c];
+  return sum;
+endfunction
+
+// A job on a marked record: repaired migration, or ERR_UNUSABLE
+task automatic add_health_job(rdg_job_model::desc_t desc);
+  rdg_health_model::marks_t marks = results[int'(desc.acq_num)].marks;
+  int    slot;
+  int    code;
+  addr_t status_addr = status_addr_of(jobs_queued);
+  if (!BUILD_HEALTH_EN || rdg_health_model::usable(marks, desc.ch_mask)) begin
+    mig.flagged = BUILD_HEALTH_EN ? (marks.dead | marks.hot) : '0;
+    add_job(desc);
+    mig.flagged = '0;
+    return;
+  end
+  code = jobs.outcome(acq, desc, slot);
+  if (code != int'(ST_DONE)) fail($sformatf("model: job %0d ends with %h before the health rule", jobs_queued, code));
+  jobs.end_job(desc, ST_ERR_UNUSABLE);
+  jobs.write_desc(env.mem, desc_entry(jobs_queued), desc);
+  last_low_exp = rdg_job_model::status_low(ST_ERR_UNUSABLE, 3'd0, 1'b0, desc.acq_num);
+  env.sb.expect_word_later(status_addr, last_low_exp);
+  env.sb.allow(status_addr + 4, status_addr + 8, "status cycle count");
+  jobs_err_exp++;
+  jobs_queued++;
+endtask
+
+// -----------------------------------------------------------------------------
+// Planted faults
+// -----------------------------------------------------------------------------
+// Three dead, two hot and 1% impulsive samples on a smooth echo: header,
+// counters, the record after replacement and the repaired job, bit for bit
+task automatic test_health_planted();
+  bit [63:0] dead = '0;
+  bit [63:0] hot = '0;
+  int        spikes;
+  rdg_health_model::marks_t trial;
+  while ($countones(dead) < 3) dead[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+  while ($countones(hot) < 2) begin
+    int c = $urandom_range(NUM_CH - 1, 0);
+    if (!dead[c]) hot[c] = 1'b1;
+  end
+  health_ring(64, 4);
+  smooth_scene(64, 1500);
+  plant_dead(dead);
+  plant_hot(hot, 6000);
+  spikes = plant_impulses(10, 5000);
+
+  // Floor and ratios from the energies of the scene
+  trial = trial_marks(health_params(0, 0, 0, 0));
+  write_health(health_params(3100, trial.median / 64, 64, 1024));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene();
+  predict();
+  $display("HEALTH planted: %0d spikes, %0d replaced", spikes, total_impulses(0));
+  check_marks(0, dead, hot, "planted");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  check_health_counters();
+
+  setup_jobs(32);
+  add_health_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// Masked channels at both edges and two adjacent ones, from CH_MASK and from
+// the record's marks together, then the record's marks alone
+task automatic test_health_edges();
+  bit [63:0] dead = (64'd1 << 1) | (64'd1 << 31) | (64'd1 << 62);
+  bit [63:0] mask = ~((64'd1 << 0) | (64'd1 << 30) | (64'd1 << 63));
+  rdg_job_model::desc_t desc;
+  rdg_health_model::marks_t trial;
+  health_ring(64, 4);
+  smooth_scene(64, 3000);
+  plant_dead(dead);
+  trial = trial_marks(health_params(0, 0, 0, 0));
+  write_health(health_params(0, trial.median / 64, 0, 0));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene();
+  queue_scene();
+  predict();
+  check_marks(0, dead, '0, "edges");
+  env.afe.drain();
+  settle_acquisitions();
+
+  setup_jobs(32);
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  desc.ch_mask = mask;
+  add_health_job(desc);
+  add_health_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(120_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+// Every channel overranged after blanking: unusable under an overrange
+// limit, then migrated with the limit off
+task automatic test_health_overranged();
+  health_ring(64, 4);
+  acq.acq_blank = 16;
+  env.apb.write(REG_ACQ_BLANK, 32'd16);
+  smooth_scene(64, 6000);
+  write_health(health_params(0, 0, 0, 0, 100));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene('1);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  if (!results[0].marks.unusable || results[0].marks.hot != '1)
+    fail("model: every channel should be hot and the record unusable");
+
+  acq.health_of[0] = acq.health;
+  write_health(health_params(0, 0, 0, 0));
+  queue_scene('1);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  if (results[1].marks.flagged != 0) fail("model: the second record should have no flagged channel");
+
+  env.wait_cycles(64);
+  check_acq_registers();
+
+  setup_jobs(32);
+  add_health_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  add_health_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(120_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+// Spikes inside the blanking and on its last samples: none is counted or
+// replaced there, and the first tested samples use the blanked zeros
+task automatic test_health_blanking();
+  int blank = 40;
+  health_ring(64, 4);
+  acq.acq_blank = blank;
+  env.apb.write(REG_ACQ_BLANK, 32'(blank));
+  smooth_scene(64, 1500);
+  void'(plant_impulses(100, 5000, 0, blank + 3));
+  void'(plant_impulses(10, 5000, blank + 4));
+  write_health(health_params(3100, 0, 0, 0));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene();
+  predict();
+  $display("HEALTH blanking: %0d replaced after %0d blanked samples", total_impulses(0), blank);
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  check_health_counters();
+endtask
+
+// Health registers rewritten in the middle of an acquisition: the record
+// keeps the values of its start and the next one takes the new values
+task automatic test_health_shadow();
+  bit [63:0] hot = 64'd1 << $urandom_range(NUM_CH - 1, 0);
+  rdg_health_model::params_t first;
+  rdg_health_model::params_t second;
+  rdg_health_model::marks_t trial;
+  health_ring(64, 4);
+  smooth_scene(64, 1500);
+  plant_hot(hot, 6000);
+  void'(plant_impulses(10, 5000));
+  trial = trial_marks(health_params(0, 0, 0, 0));
+  first  = health_params(3100, trial.median / 64, 64, 1024, 16'hFFFF);
+  second = health_params(0, 0, 0, 0, 20);
+  write_health(first);
+  acq.health_of[0] = first;
+  acq.health       = second;
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene();
+  queue_scene(hot);
+  predict();
+  check_marks(0, '0, hot, "shadow first");
+  check_marks(1, '0, hot, "shadow second");
+
+  // Rewrite while the first record is half way through the port
+  while (env.afe.backlog() > AFE_PHASES * 64 * 3 / 2) env.wait_cycles(16);
+  write_health(second);
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  check_health_counters();
+  if (total_impulses(1) != 0) fail("model: the second record should have no replacement");
+endtask
+
+// One AFE silent and one more element dead: 33 channels below the floor,
+// none of the 31 live ones hot, the job ends with ERR_UNUSABLE, and the
+// next record migrates
+task automatic test_health_unusable();
+  bit [63:0] silent = 64'h0000_0000_FFFF_FFFF | (64'd1 << 40);
+  rdg_health_model::marks_t trial;
+  health_ring(64, 4);
+  smooth_scene(64, 3000);
+  trial = trial_marks(health_params(0, 0, 0, 0));
+  foreach (health_scene[n, c]) if (silent[c]) health_scene[n][c] = 0;
+  write_health(health_params(0, trial.median / 64, 64, 1024));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene();
+  smooth_scene(64, 3000);
+  queue_scene();
+  predict();
+  check_marks(0, silent, '0, "unusable");
+  if (!results[0].marks.unusable || results[0].marks.above != 31)
+    fail("model: 33 silent channels should leave 31 above the floor and an unusable record");
+  env.afe.drain();
+  settle_acquisitions();
+
+  setup_jobs(32);
+  add_health_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  add_health_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(120_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Robustness
+// -----------------------------------------------------------------------------
+logic [15:0] robust_stream[AFE_PHASES * REC_LEN_MAX * NUM_CH + FIR_TAPS];
+
+// Worst pixel error and RMS error of the model image against the clean float
+// image, in dB below the peak, after the real gain that fits them best
+function automatic void image_error(rdg_mig_model model, real ref_re[], real ref_im[], output real worst_db,
+                                    output real rms_db);
+  real dot = 0.0;
+  real norm = 0.0;
+  real gain;
+  real peak = 0.0;
+  real worst = 0.0;
+  real energy = 0.0;
+  foreach (ref_re[i]) begin
+    dot  += ref_re[i] * model.image[i].re + ref_im[i] * model.image[i].im;
+    norm += ref_re[i] * ref_re[i] + ref_im[i] * ref_im[i];
+  end
+  gain = dot / norm;
+  foreach (ref_re[i]) begin
+    real er = model.image[i].re - gain * ref_re[i];
+    real ei = model.image[i].im - gain * ref_im[i];
+    real mag = gain * $sqrt(ref_re[i] * ref_re[i] + ref_im[i] * ref_im[i]);
+    peak    = (mag > peak) ? mag : peak;
+    mag     = $sqrt(er * er + ei * ei);
+    worst   = (mag > worst) ? mag : worst;
+    energy += mag * mag;
+  end
+  worst_db = 20.0 * $log10(peak / worst);
+  rms_db   = 20.0 * $log10(peak / $sqrt(energy / ref_re.size()));
+endfunction
+
+// Point or speckle frame with four dead, two hot and 1% impulsive samples,
+// generated into build/ at run time. +MODEL_ONLY leaves the block idle and
+// measures the model alone.
+task automatic test_health_robust(string scene, int len);
+  string     name = $sformatf("health_%s_%0d", scene, len);
+  string     path = {"build/cases/", name};
+  int        file;
+  int        angle;
+  int        file_len;
+  int        size;
+  int        threshold;
+  int        spikes;
+  int        dead_count;
+  int        hot_count;
+  int        channel;
+  string     line;
+  bit [63:0] dead = '0;
+  bit [63:0] hot = '0;
+  real       ref_re[];
+  real       ref_im[];
+  real       worst_db;
+  real       rms_db;
+  rdg_health_model::marks_t marks;
+  int samples = AFE_PHASES * len * NUM_CH;
+
+  if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --out build/cases",
+                        name, scene, len)) != 0) begin
+    fail({"the stimulus generator failed for ", name});
+    return;
+  end
+  $readmemh({path, "_afe.hex"}, robust_stream, 0, samples + FIR_TAPS - 1);
+  file = $fopen({path, "_clean.txt"}, "r");
+  if (file == 0 || $isunknown(robust_stream[samples+FIR_TAPS-1]) || $fgets(line, file) == 0 ||
+      $fscanf(file, "%d %d %d %d %d %d %d", angle, file_len, size, threshold, spikes, dead_count, hot_count) != 7 ||
+      file_len != len) begin
+    fail({"case ", name, " could not be read"});
+    return;
+  end
+  for (int i = 0; i < dead_count + hot_count; i++) begin
+    if ($fscanf(file, "%d", channel) != 1) fail("fault channel could not be parsed");
+    if (i < dead_count) dead[channel] = 1'b1;
+    else hot[channel] = 1'b1;
+  end
+  ref_re = new[size * LAT_SIZE];
+  ref_im = new[size * LAT_SIZE];
+  foreach (ref_re[i])
+    if ($fscanf(file, "%f %f", ref_re[i], ref_im[i]) != 2) begin
+      fail($sformatf("reference pixel %0d could not be parsed", i));
+      $fclose(file);
+      return;
+    end
+  $fclose(file);
+
+  // Scene, taps and registers
+  health_scene = new[AFE_PHASES * len];
+  foreach (health_scene[n, c]) health_scene[n][c] = int'($signed(robust_stream[n*NUM_CH+c][ADC_W-1:0]));
+  configure_ring(RING_BASE, stride_for(len), 2, len);
+  env.apb.write(REG_IRQ_ENABLE, 32'h1FF);
+  for (int k = 0; k < FIR_TAPS; k++) begin
+    acq.fir_coef[k] = shortint'(robust_stream[samples+k]);
+    env.apb.write(12'(REG_FIR_COEF + 4 * k), 32'(robust_stream[samples+k]));
+  end
+  acq.dc_shift = 15;
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd15);
+  marks = trial_marks(health_params(threshold, 0, 0, 0));
+  write_health(health_params(threshold, marks.median / 64, 64, 1024));
+
+  // Acquisition, marks against the planted channels
+  if (health_model_only) begin
+    results.delete();
+    results.push_back(trial_record(acq.health));
+    result_slot.delete();
+    result_slot.push_back(acq.start());
+    acq.finish(result_slot[0], 1'b1);
+  end else begin
+    env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+    queue_scene();
+    predict();
+    env.afe.drain();
+    settle_acquisitions();
+  end
+  check_marks(0, dead, hot, name);
+  $display("HEALTH %s: %0d spikes planted, impulse threshold %0d", name, spikes, threshold);
+
+  // Repaired job, and its image against the clean float image
+  setup_jobs(32);
+  add_health_job(job_desc(0, 0, 16'(angle), 1'b1, 1'b1, 1'b1, 1'b1));
+  image_error(mig, ref_re, ref_im, worst_db, rms_db);
+  $display("ROBUSTNESS %s: worst pixel error %.1f dB and RMS error %.1f dB below peak, target %.0f dB", name,
+           worst_db, rms_db, ROBUST_TARGET_DB);
+  if (worst_db < ROBUST_TARGET_DB)
+    fail($sformatf("%s: repaired image %.1f dB below peak, target %.0f dB", name, worst_db, ROBUST_TARGET_DB));
+  if (health_model_only) return;
+  start_jobs();
+  wait_jobs(len > 64 ? 400_000 : 60_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch
+// -----------------------------------------------------------------------------
+task automatic run_health_test(string name);
+  int len = 64;
+  health_model_only = $test$plusargs("MODEL_ONLY");
+  void'($value$plusargs("LEN=%d", len));
+  case (name)
+    "health_planted":         test_health_planted();
+    "health_edges":           test_health_edges();
+    "health_overranged":      test_health_overranged();
+    "health_blanking":        test_health_blanking();
+    "health_shadow":          test_health_shadow();
+    "health_unusable":        test_health_unusable();
+    "health_robust_points":   test_health_robust("points", len);
+    "health_robust_speckle":  test_health_robust("speckle", len);
+    default:                  test_not_modelled(name);
+  endcase
+endtask

@@ -68,6 +68,20 @@ and the interrupt bits. On the plane-wave case of ``acq_planewave`` the
 model's record was compared once with the float DDC of ``dv/py/planewave.py``
 and differed by at most 0.7 LSB. That comparison is not part of ``make test``.
 
+With channel health in the build, the health model (``rdg_health_model``)
+works inside the acquisition model. It replaces impulses in the corrected
+samples of each channel before the FIR, with the rule, edges and blanking of
+``doc/arith_health.rst``, counts them per channel, takes the energy of every
+channel from the filtered record, finds the median above the floor by sorting,
+and marks dead, hot and unusable records. It predicts header words 2 to 71
+and 104 of every record that gets a header. The health registers of each
+acquisition are those in force at its start, and a test that rewrites them
+gives the model the values of each earlier acquisition. In pass 2 the
+migration model replaces every channel that is outside ``CH_MASK`` or flagged
+in the record by the interpolation of ``doc/arith_health.rst`` section 9,
+after the input alignment. Without channel health the model writes 0 into
+the health words and zeroes the channels outside ``CH_MASK``.
+
 The job model follows the job through the descriptor checks, pairing with
 the slot table of the acquisition model, the frame rules and the four passes,
 and predicts M1, M2 and M3 in the tile format, the accumulator, the B-mode and
@@ -91,9 +105,13 @@ Question                                    Reading in the model
 Meaning of "image error 60 dB below peak"   The largest pixel error against the peak, as
                                             ``fkmig.error_db`` defines it. The RMS error is
                                             reported beside it
-Channel repair with ``HEALTH_EN`` set       Not modelled. Pass 2 zeroes the channels whose
-                                            ``CH_MASK`` bit is 0, and the tests use records
-                                            without dead or hot channels
+Impulses of a dropped or aborted record     Counted in ``CH_IMPULSE`` up to the last sample
+                                            whose later neighbour arrived, because the
+                                            detector sits ahead of the writer
+Marks of a dropped record                   None, and ``CH_DEAD`` and ``CH_HOT`` do not count
+                                            it, since it gets no header
+Meaning of "within -35 dB of the model's    The largest pixel error against the peak of the
+image of the clean data"                    float64 image of the clean scene (section 3.2)
 Record length of a slot in pairing          The ``ACQ_LEN`` in force, which the tests never
                                             change between acquisitions
 Float reference of the migration            ``stolt_float.migrate``, which uses the specified
@@ -192,6 +210,32 @@ job_bfp_step            Two one-angle frames of one scene at amplitudes within 2
                         model. Both images are exact, and the mean B-mode change between
                         the frames is within 2 levels of the change that the amplitude
                         ratio gives
+health_model            The health model against cases of ``doc/arith_health.rst``: an
+                        fs/4 echo at full scale replaces nothing, a spike within twice
+                        the threshold is removed, one above it also moves the branch
+                        sample before it, edge, blanked and limited samples, median with
+                        ties and a floor, repair at an edge and across two channels
+health_planted          Three dead and two hot channels and 1% spikes on a smooth fs/4
+                        echo with unit-gain taps: the marks name exactly the planted
+                        channels, record, header and all 64 ``CH_IMPULSE``, ``CH_DEAD``
+                        and ``CH_HOT`` counters exact, then the repaired job exact
+health_edges            Channels 0, 30 and 63 outside ``CH_MASK`` and 1, 31 and 62 dead,
+                        so both edges take a neighbour two channels in and 30 and 31 are
+                        interpolated across three, then the dead channels alone
+health_overranged       Every channel overranged after 16 blanked samples: with
+                        ``HEALTH_OVR`` 100 every channel is hot and the job ends with
+                        ERR_UNUSABLE, then a record with the limit off migrates exactly
+health_blanking         Spikes on 10% of the samples up to three past a blanking of 40,
+                        1% after it: nothing counted or replaced inside the blanking or
+                        on its first two samples
+health_shadow           The five health registers rewritten half way through a record:
+                        that record keeps the values of its start (threshold word,
+                        marks by energy) and the next one takes the new values (marks
+                        by overrange count, nothing replaced)
+health_unusable         One AFE (channels 0 to 31) and channel 40 silent: 33 channels
+                        below the floor, 31 above it, no live channel hot, the job ends
+                        with ERR_UNUSABLE, and the next record migrates
+health_robust_*         The robustness target (section 3.2)
 noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
                         ``job_frame_3``, in which every angle writes its own complex image
                         and no accumulator is touched
@@ -233,6 +277,60 @@ rather than biased in rows 0 and N/2 as it was with half-up rounding.
 targets at -10, 0 and +10 degrees and their compounded image peak within one
 pixel of their geometric positions. The job tests compare the block with the
 bit-exact model only, so the accuracy of the block follows from section 3.1.
+
+3.2 Robustness
+--------------
+
+The ``health_robust_*`` tests take a point or speckle frame from
+``dv/py/gen_health_cases.py``, which the test runs into ``build/cases``. The
+scene is synthesized at the ADC on the register-encoded geometry at 0
+degrees. Channels 5, 22, 41 and 58 are dead (a few LSB of noise), channels 13
+and 47 are hot (broadband noise at 64 times the median energy of the clean
+channels), and 1% of all samples carry a spike of 4,996 to 8,191 LSB. The
+block acquires the faulty frame with ``ACQ_DC_SHIFT`` 15, ``HEALTH_IMPULSE``
+4,096, ``HEALTH_FLOOR`` 1,024, ``HEALTH_DEAD`` 128 (half the median) and
+``HEALTH_HOT`` 1,024 (four times), and migrates it in one job. The threshold
+is half of full scale, because a spike above twice the threshold also moves
+the branch sample before it (``health_model``), and the dead ratio is high
+because the first and last two samples of a record are never tested. A
+spike there stays in its record, and it brought one dead channel of the
+points frame at L = 512 to 0.36 of the median, against 0.56 for the weakest
+live channel of the four frames.
+
+The test checks that the marks of the first acquisition name exactly the
+planted channels, that the block's record, header, counters and job are
+bit-exact against the model, and that the model's image is within the target
+of the float64 image of the clean frame. That image is made by the float DDC
+of ``dv/py/planewave.py`` and the float migration of ``dv/py/stolt_float.py``
+from the clean ADC samples. The metric is the largest pixel error magnitude
+in dB below the peak of the reference, after the model image is divided by
+the real gain that fits it best to the reference. The RMS error is printed
+beside it. With ``+MODEL_ONLY`` the test leaves the block idle and measures
+the model alone. The figures in the following table were printed that way,
+by the simulator run by hand on the lines of ``dv/tests/top.list`` and
+``dv/tests/long/top_long.list``. The same lines under ``make test`` and
+``make test-long`` print the same model figure before the block runs, and
+have not yet run against the health RTL.
+
+====================================== ====== =========== ========= ===============
+Test                                   Target Worst pixel RMS error List run by
+====================================== ====== =========== ========= ===============
+health_robust_points (64 x 64)         35 dB  19.0 dB     37.4 dB   ``make test``
+health_robust_speckle (64 x 64)        35 dB  9.4 dB      27.7 dB   ``make test``
+health_robust_points_long (64 x 512)   35 dB  26.2 dB     51.8 dB   ``make test-long``
+health_robust_speckle_long (64 x 512)  35 dB  16.9 dB     33.0 dB   ``make test-long``
+====================================== ====== =========== ========= ===============
+
+Every frame misses the target. The miss comes from the repair itself and
+not from the fixed-point arithmetic. Linear interpolation of the complex
+baseband between the neighbours of a channel is exact only for a wavefront
+that reaches the array at normal incidence. At 5 MHz the element pitch is
+about one wavelength, so an echo arriving at 10 degrees turns by about 65
+degrees from one element to the next, and the interpolated channel keeps
+less than half of its amplitude. A float64 check of the same frames outside
+the testbench, with the six channels interpolated from the clean data and
+nothing else changed, gave 19.7 dB (points, L = 64), 12.4 dB (speckle,
+L = 64) and 23.0 dB (points, L = 512) at the worst pixel.
 
 4. Assertions and cover points
 ==============================
@@ -292,12 +390,13 @@ The following gaps remain in this plan.
 * Jobs run only at L = 64 in the default CI tests and at L = 512 in the long
   throughput tests. Lengths between are not run. The build without options
   and the layout build run three and four tests each, at L = 64.
-* Channel repair and impulse clipping are not modelled, and no test plants
-  dead, hot or impulsive channels, because channel health is not built. When
-  it is, a planned test plants 1% single-sample spikes at the ADC together with
-  four dead and two hot channels, and checks that every bad channel is flagged
-  in the first acquisition and that no spike reaches the DDC output (interface
-  4.3).
+* The health tests other than ``health_model`` need the statistics unit
+  and the channel repair in the RTL, and fail without them. With the model of
+  channel health, every acquisition test also expects the energies, the
+  median and word 7 in the header, even with every health threshold off.
+* A record that gets an error response on its data bursts has no header and
+  no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
+  tested.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
 * ``JOB_END_BOUND`` is measured at the top level only by ``job_strobe_stop``,
@@ -325,6 +424,13 @@ Test                     Failure
 ======================== =============================================================
 model_acc_speckle_10     Worst pixel error 59.9 dB below peak, target 60 dB
                          (section 3.1)
+health_planted,          The statistics unit and the channel repair are not in
+health_edges,            the RTL
+health_overranged,
+health_blanking,
+health_shadow,
+health_unusable
+health_robust_*          Repaired image below the 35 dB target (section 3.2)
 ======================== =============================================================
 
 The long list ``dv/tests/long/top_long.list`` runs with ``make test-long``.

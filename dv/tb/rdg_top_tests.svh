@@ -1600,7 +1600,7 @@ task automatic run_test(string name);
     "job_strobe_stop":   test_job_strobe_stop();
     "job_discard":       test_job_discard();
     "job_bfp_step":      test_job_bfp_step();
-    "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
+    "health_model", "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
         "health_unusable", "health_robust_points", "health_robust_speckle": run_health_test(name);
     default:             test_not_modelled(name);
   endcase

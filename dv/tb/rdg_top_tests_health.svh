@@ -410,6 +410,67 @@ task automatic test_health_unusable();
 endtask
 
 // -----------------------------------------------------------------------------
+// Model cases from the arithmetic document, without the block
+// -----------------------------------------------------------------------------
+task automatic test_health_model();
+  int e[$];
+  int unsigned energies[NUM_CH];
+  int above;
+  int count;
+  rdg_mig_model::cint_t line[];
+
+  // A full-scale echo at fs/4 is constant in each branch: nothing replaced
+  for (int n = 0; n < 256; n++) e.push_back((n % 4 == 0) ? 8191 : ((n % 4 == 1) ? -5000 : ((n % 4 == 2) ? -8191 : 5000)));
+  count = rdg_health_model::replace_impulses(e, 0, 64, 1);
+  if (count != 0) fail($sformatf("health model: %0d samples of an fs/4 echo replaced", count));
+
+  // A lone spike within twice the threshold is removed, a larger one also
+  // moves the branch sample before it
+  e.delete();
+  repeat (256) e.push_back(0);
+  e[100] = 6000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 4096);
+  if (count != 1 || e[100] != 0 || e[98] != 0) fail("health model: spike within twice the threshold not removed");
+  e[98]  = 0;
+  e[100] = 6000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 2560);
+  if (count != 2 || e[98] != -3000 || e[100] != 1500)
+    fail($sformatf("health model: spike above twice the threshold gave %0d, %0d after %0d replacements", e[98],
+                   e[100], count));
+
+  // Edges and blanking are never tested, and the one value out of range is limited
+  e.delete();
+  repeat (256) e.push_back(0);
+  e[1] = 8000;
+  e[254] = 8000;
+  e[41] = 8000;
+  e[43] = -8192;
+  e[45] = 0;
+  e[47] = -8192;
+  count = rdg_health_model::replace_impulses(e, 42, 64, 100);
+  if (e[1] != 8000 || e[254] != 8000 || e[41] != 8000 || e[43] != -8192) fail("health model: an untested sample was replaced");
+  if (e[45] != 8191) fail($sformatf("health model: replacement between two -8192 samples is %0d", e[45]));
+
+  // Median of the channels at or above the floor, lower middle, ties kept
+  foreach (energies[c]) energies[c] = (c < 10) ? 5 : 100 + c % 3;
+  if (rdg_health_model::median(energies, 50, above) != 101 || above != 54) fail("health model: median with a floor");
+  if (rdg_health_model::median(energies, 1000, above) != 0 || above != 0) fail("health model: median of nothing");
+
+  // Repair weights: an edge takes its neighbour, a gap of three interpolates
+  line = new[LAT_SIZE];
+  foreach (line[x]) begin
+    line[x].re = 1000 * x;
+    line[x].im = -7 * x;
+  end
+  rdg_health_model::repair(line, ~((64'd1 << 0) | (64'd1 << 30) | (64'd1 << 31) | (64'd1 << 63)));
+  if (line[0].re != 1000 || line[63].re != 62000 || line[30].re != 30000 || line[31].re != 31000 ||
+      line[30].im != -210 || line[31].im != -217)
+    fail($sformatf("health model: repair gave %0d %0d %0d %0d", line[0].re, line[30].re, line[31].re, line[63].re));
+  if (rdg_health_model::reciprocal(3) != 21845 || rdg_health_model::reciprocal(63) != 1040)
+    fail("health model: reciprocal table");
+endtask
+
+// -----------------------------------------------------------------------------
 // Robustness
 // -----------------------------------------------------------------------------
 logic [15:0] robust_stream[AFE_PHASES * REC_LEN_MAX * NUM_CH + FIR_TAPS];
@@ -442,6 +503,23 @@ function automatic void image_error(rdg_mig_model model, real ref_re[], real ref
   rms_db   = 20.0 * $log10(peak / $sqrt(energy / ref_re.size()));
 endfunction
 
+// Energies of the planted channels and the range of the others, against the median
+function automatic void energy_spread(rdg_health_model::marks_t marks, bit [63:0] planted, string name);
+  real low = 1.0e9;
+  real high = 0.0;
+  real median = (marks.median == 0) ? 1.0 : real'(marks.median);
+  string text = "";
+  for (int c = 0; c < NUM_CH; c++) begin
+    real ratio = real'(marks.energy[c]) / median;
+    if (planted[c]) text = {text, $sformatf(" %0d:%.3g", c, ratio)};
+    else begin
+      low  = (ratio < low) ? ratio : low;
+      high = (ratio > high) ? ratio : high;
+    end
+  end
+  $display("HEALTH %s: energy over median, planted%s, others %.3f to %.3f", name, text, low, high);
+endfunction
+
 // Point or speckle frame with four dead, two hot and 1% impulsive samples,
 // generated into build/ at run time. +MODEL_ONLY leaves the block idle and
 // measures the model alone.
@@ -464,7 +542,6 @@ task automatic test_health_robust(string scene, int len);
   real       ref_im[];
   real       worst_db;
   real       rms_db;
-  rdg_health_model::marks_t marks;
   int samples = AFE_PHASES * len * NUM_CH;
 
   if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --out build/cases",
@@ -506,8 +583,9 @@ task automatic test_health_robust(string scene, int len);
   end
   acq.dc_shift = 15;
   env.apb.write(REG_ACQ_DC_SHIFT, 32'd15);
-  marks = trial_marks(health_params(threshold, 0, 0, 0));
-  write_health(health_params(threshold, marks.median / 64, 64, 1024));
+  // Floor above the noise of a dead element, dead below half the median
+  // and hot above four times it
+  write_health(health_params(threshold, 1024, 128, 1024));
 
   // Acquisition, marks against the planted channels
   if (health_model_only) begin
@@ -525,6 +603,7 @@ task automatic test_health_robust(string scene, int len);
   end
   check_marks(0, dead, hot, name);
   $display("HEALTH %s: %0d spikes planted, impulse threshold %0d", name, spikes, threshold);
+  energy_spread(results[0].marks, dead | hot, name);
 
   // Repaired job, and its image against the clean float image
   setup_jobs(32);
@@ -549,6 +628,7 @@ task automatic run_health_test(string name);
   health_model_only = $test$plusargs("MODEL_ONLY");
   void'($value$plusargs("LEN=%d", len));
   case (name)
+    "health_model":           test_health_model();
     "health_planted":         test_health_planted();
     "health_edges":           test_health_edges();
     "health_overranged":      test_health_overranged();

@@ -31,6 +31,7 @@ class rdg_mig_model;
   bit       sinc;
   bit       sinc_en     = 1'b1;
   bit [63:0] ch_mask    = '1;
+  bit [63:0] flagged;
   /* verilator lint_on UNDRIVEN */
 
   // ---------------------------------------------------------------------------
@@ -622,6 +623,7 @@ class rdg_mig_model;
         line[p].im = 0;
         if (p < NUM_CH && ch_mask[p]) line[p] = align(m1[p*band_w+c], align_exp[1], exp1[p+NUM_CH*h]);
       end
+      if (rdg_health_model::BUILT) rdg_health_model::repair(line, ch_mask & ~flagged);
       for (int p = 0; p < NUM_CH; p++) line[p] = rotate(line[p], pass2_phase(c, p), 0, steer_sat);
       fft(line, LOG2_LAT, 1'b0, sched[1], fft_sat);
       exp2[c] = normalize(line, 16, align_exp[1], shifts, fft_sat);

@@ -9,6 +9,7 @@ class rdg_tb_env;
   rdg_apb_drv           apb;
   rdg_afe_drv           afe;
   rdg_scoreboard        sb;
+  rdg_bus_monitor       mon;
   longint               max_cycles = 200_000;
   int                   resets;
   // Read by the tests through the class handle
@@ -25,6 +26,7 @@ class rdg_tb_env;
     apb      = new(apb_vif);
     afe      = new(afe_vif);
     afe.ctl  = control;
+    mon      = new(axi, apb_vif, afe_vif);
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("SB_REPORTS=%d", sb.max_reports));
   endfunction
@@ -70,7 +72,7 @@ class rdg_tb_env;
   endtask
 
   function int error_count();
-    return sb.errors + apb.errors + mem.errors + assert_fails;
+    return sb.errors + apb.errors + mem.errors + mon.errors + assert_fails;
   endfunction
 
   function void finish(int extra_errors = 0);
@@ -78,6 +80,8 @@ class rdg_tb_env;
     sb.report();
     $display("AXI memory: %0d read and %0d write bursts (%0d and %0d with error responses)",
              mem.rd_bursts, mem.wr_bursts, mem.rd_err_bursts, mem.wr_err_bursts);
+    $display("Job end: %0d status writes, the latest %0d cycles after its last response or event",
+             mon.status_writes, mon.worst_gap);
     if (total == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -92,6 +96,7 @@ class rdg_tb_env;
     fork
       mem.run();
       afe.run();
+      mon.run();
       watchdog();
     join_none
   endtask

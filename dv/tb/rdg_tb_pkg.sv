@@ -17,6 +17,10 @@ package rdg_tb_pkg;
   `include "rdg_apb_drv.svh"
   `include "rdg_afe_drv.svh"
   `include "rdg_axi_requester.svh"
+  `include "rdg_bus_monitor.svh"
+  `include "rdg_job_item.svh"
+  `include "rdg_rand_round.svh"
+  `include "rdg_tb_cov.svh"
   `include "rdg_tb_env.svh"
 
 endpackage

@@ -657,7 +657,7 @@ endfunction
 
 function automatic addr_t desc_entry(int index);
   int offset = DESC_BYTES * (index % jobs.desc_count);
-  return DESC_BASE + addr_t'(offset);
+  return jobs.desc_base + addr_t'(offset);
 endfunction
 
 function automatic addr_t status_addr_of(int index);
@@ -1600,6 +1600,7 @@ task automatic run_test(string name);
     "job_strobe_stop":   test_job_strobe_stop();
     "job_discard":       test_job_discard();
     "job_bfp_step":      test_job_bfp_step();
+    "random":            test_random();
     default:             test_not_modelled(name);
   endcase
 endtask

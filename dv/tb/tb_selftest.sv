@@ -307,6 +307,7 @@ module tb_selftest;
     ctl.rst_n = 1'b0;
     env = new(ctl, axi, apb, afe);
     env.max_cycles = 100_000;
+    env.mon.block_rules = 1'b0;
     req = new(axi);
     env.start();
     req.run();

@@ -222,6 +222,7 @@ module tb_top;
   string        test_name;
 
   `include "rdg_top_tests.svh"
+  `include "rdg_top_random.svh"
 
   initial begin
     ctl.rst_n = 1'b0;

@@ -657,7 +657,7 @@ endfunction
 
 function automatic addr_t desc_entry(int index);
   int offset = DESC_BYTES * (index % jobs.desc_count);
-  return DESC_BASE + addr_t'(offset);
+  return jobs.desc_base + addr_t'(offset);
 endfunction
 
 function automatic addr_t status_addr_of(int index);
@@ -1593,6 +1593,7 @@ task automatic run_test(string name);
     "job_strobe_stop":   test_job_strobe_stop();
     "job_discard":       test_job_discard();
     "job_bfp_step":      test_job_bfp_step();
+    "random":            test_random();
     "health_model", "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
         "health_unusable", "health_robust_points", "health_robust_speckle": run_health_test(name);
     default:             run_grid_test(name);

@@ -224,6 +224,7 @@ module tb_top;
   `include "rdg_top_tests.svh"
   `include "rdg_top_tests_grid.svh"
   `include "rdg_top_tests_health.svh"
+  `include "rdg_top_random.svh"
 
   initial begin
     ctl.rst_n = 1'b0;

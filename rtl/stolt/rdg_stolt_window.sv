@@ -268,17 +268,22 @@ module rdg_stolt_window
   // Window update and taps
   // ---------------------------------------------------------------------------
   cplx16_t [WIN-1:0] window_r[LINE_SLOTS];
+  cplx16_t [WIN-1:0] window_shifted;
   cplx16_t [WIN-1:0] window_nxt;
   cplx16_t [WIN-1:0] taps_r;
 
+  assign window_shifted = window_r[tok2_slot_r] >> (2 * SAMPLE_W * int'(tok2_shift_r));
+
+  // Linear interpolation holds the positions below its two rows at zero, so
+  // that their zero weights never meet a sample that was not loaded.
   always_comb begin
     for (int p = 0; p < WIN; p++) begin
       if (tok2_write_r[p]) begin
         window_nxt[p] = tok2_in_band_r[p] ? word_r[2'(tok2_base_r+2'(p))] : '0;
-      end else if (p + int'(tok2_shift_r) < WIN) begin
-        window_nxt[p] = window_r[tok2_slot_r][p+int'(tok2_shift_r)];
-      end else begin
+      end else if (!i_sinc && (p < WIN - LINEAR_ROWS)) begin
         window_nxt[p] = '0;
+      end else begin
+        window_nxt[p] = window_shifted[p];
       end
     end
   end

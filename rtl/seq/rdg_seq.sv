@@ -592,14 +592,11 @@ module rdg_seq
   // ===========================================================================
   // Pass configuration and write guard windows
   // ===========================================================================
-  logic             eng_start_r;
-  logic             comp_start_r;
-  logic             flush_r;
-  logic             traffic;
-  logic             status_win;
-  logic [LEN_W-1:0] axial_n;
-
-  assign axial_n = LEN_W'(1) << job_check_r.log2_n;
+  logic eng_start_r;
+  logic comp_start_r;
+  logic flush_r;
+  logic traffic;
+  logic status_win;
 
   // Windows open with the state that uses them
   assign traffic = (state_nxt == JOB_CONST) || (state_nxt == JOB_SETUP) ||
@@ -627,6 +624,7 @@ module rdg_seq
       .i_traffic     (traffic),
       .i_status_win  (status_win),
       .o_eng_cfg     (o_eng_cfg),
+      .o_comp_cfg    (o_comp_cfg),
       .o_guard_acq   (o_guard_acq),
       .o_guard_status(o_guard_status),
       .o_guard_comp  (o_guard_comp),
@@ -654,17 +652,6 @@ module rdg_seq
   assign o_comp_flush = flush_r;
   assign o_comp_stop  = stop_r;
 
-  always_comb begin
-    o_comp_cfg.first_angle = job_desc_r.first_angle;
-    o_comp_cfg.last_angle  = job_desc_r.last_angle;
-    o_comp_cfg.bmode_en    = job_desc_r.bmode_en;
-    o_comp_cfg.cplx_en     = job_desc_r.cplx_en;
-    o_comp_cfg.accum       = job_desc_r.accum;
-    o_comp_cfg.bmode       = job_desc_r.bmode;
-    o_comp_cfg.cplx        = job_desc_r.cplx;
-    o_comp_cfg.rows        = axial_n;
-    o_comp_cfg.log2_n      = job_check_r.log2_n;
-  end
 
   assign o_slot_release = i_rst_n && (pair_release || own_release_r);
   assign o_frame_start  = const_start_r && job_desc_r.first_angle;

@@ -36,6 +36,7 @@ module rdg_seq_pass
     input logic                  i_status_win,
 
     output engine_cfg_t o_eng_cfg,
+    output comp_cfg_t   o_comp_cfg,
     output guard_win_t  o_guard_acq   [GUARD_WINS],
     output guard_win_t  o_guard_status[GUARD_WINS],
     output guard_win_t  o_guard_comp  [GUARD_WINS],
@@ -155,6 +156,19 @@ module rdg_seq_pass
         end
       endcase
     end
+  end
+
+  // Compounder or image output, for the whole job
+  always_comb begin
+    o_comp_cfg.first_angle = i_desc.first_angle;
+    o_comp_cfg.last_angle  = i_desc.last_angle;
+    o_comp_cfg.bmode_en    = i_desc.bmode_en;
+    o_comp_cfg.cplx_en     = i_desc.cplx_en;
+    o_comp_cfg.accum       = i_desc.accum;
+    o_comp_cfg.bmode       = i_desc.bmode;
+    o_comp_cfg.cplx        = i_desc.cplx;
+    o_comp_cfg.rows        = LEN_W'(axial_n);
+    o_comp_cfg.log2_n      = i_check.log2_n;
   end
 
   // ===========================================================================

@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_seq;
+module tb_seq #(
+    parameter bit SINC_EN = 1'b1
+);
 
   import rdg_pkg::*;
   import rdg_reg_pkg::*;
@@ -116,6 +118,7 @@ module tb_seq;
   // ===========================================================================
   rdg_seq #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .SINC_EN     (SINC_EN),
       .COMPOUND_EN (1'b1)
   ) u_dut (
       .i_clk          (clk),
@@ -816,7 +819,7 @@ module tb_seq;
     for (int p = 0; p < 4; p++) begin
       c = cfg_log[p];
       if (c.band_lo != d.band_lo || int'(c.band) != band_width(d) || c.rec_len != d.rec_len ||
-          c.sinc != d.sinc || c.time_offset != d.time_offset || c.ch_mask != d.ch_mask ||
+          c.sinc != (SINC_EN && d.sinc) || c.time_offset != d.time_offset || c.ch_mask != d.ch_mask ||
           c.sched != fft_sched[p])
         fail($sformatf("pass %0d per-job values %p", p + 1, c));
       for (int w = 0; w < 2; w++) begin

@@ -52,8 +52,8 @@ module rdg_seq_queue
   // ===========================================================================
   // Raw-record ring extent
   // ===========================================================================
-  // Both products use operands that are stable for many cycles, and each one is
-  // retimed over the two registers that follow it.
+  // The product has operands that are stable for many cycles and is retimed
+  // over the two registers that follow it
   logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_r;
   logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_q_r;
 

@@ -422,18 +422,20 @@ depth in reach, the corner-turn input never stalls and the reorder buffer is
 offered a new burst and a read beat in every cycle it can take them (the ID of
 each beat stays free). The following table lists the proofs as run.
 
-=================== =================== ===== ======= ==================================
-Proof               Unit                Depth Result  Output covered
-=================== =================== ===== ======= ==================================
-corner_turn_rd.sby  read corner turn    48    passed  first 13 beats of tile 0
-corner_turn_wr.sby  write corner turn   80    passed  first 13 beats of tile 0
-rob.sby             reorder buffer      36    passed  up to 16 beats of the first burst
-=================== =================== ===== ======= ==================================
+=================== =================== ===== ======= ========== ==================================
+Proof               Unit                Depth Result  Run time   Output covered
+=================== =================== ===== ======= ========== ==================================
+corner_turn_rd.sby  read corner turn    48    passed  about 5 min first 13 beats of tile 0
+corner_turn_wr.sby  write corner turn   80    passed  about 7 min first 13 beats of tile 0
+rob.sby             reorder buffer      36    passed  about 5 min up to 16 beats of the first burst
+=================== =================== ===== ======= ========== ==================================
 
-Each proof was also run on a copy of the unit with one deliberate test bug (a
-lane rotation off by one in the corner turn, and the reorder buffer writing
-every burst of an ID to its first tag), and failed at step 36 and step 22.
-The reorder proof reports its failure but gives no trace.
+These results are of the corner turn with its banks in macros. Each proof
+was also run on a copy of the unit with one deliberate test bug (a lane
+rotation off by one in the corner turn, and the reorder buffer writing every
+burst of an ID to its first tag), and failed at step 36 and step 22. With the
+banks in macros only the read corner-turn copy was run again, and it failed
+at step 36. The reorder proof reports its failure but gives no trace.
 
 9.3 Synthesis
 -------------

@@ -471,6 +471,8 @@ seq_reset_mid_job      reset in pass 3, quiet outputs from the first reset
                        cycle, a fetch in the first cycle after reset
 seq_enable             no fetch while SEQ_EN is 0
 seq_nosinc_jobs        the clean jobs in a build without SINC_EN, SINC forced to 0
+seq_wide_band          L = 1,024 with B = 2,048 (2,048 pass-2 lines), then a
+                       32-bin window at the lower edge of the grid
 seq_engine_passes      four passes of a 128-sample record through ``rdg_engine``
 seq_engine_masked      the same with every channel masked, 60% memory ready and
                        50% row ready, pass-2 output must be all zero

@@ -915,6 +915,31 @@ module tb_seq #(
     if (status.last_status.code != ST_DONE || status.job_cycles == 0) fail("last status registers");
   endtask
 
+  // The widest band window of the largest record: 2,048 lines in pass 2,
+  // then a narrow window at the lower edge of the grid
+  task automatic test_wide_band();
+    tb_desc_t d;
+    d = make_desc(0, 1024, 1, 0);
+    d.band_lo = -11'sd1024;
+    d.band_hi = 11'sd1023;
+    d.size[BUF_SCRATCH_B] = 32'h10_0000;
+    acq_fill(int'(d.rec_len), slot, number);
+    d.acq_num = 16'(number);
+    push_desc(d);
+    wait_status(1);
+    expect_code(0, ST_DONE, 4);
+    check_passes(d, slot);
+    d = make_desc(0, 1008, 0, 1);
+    d.band_lo = -11'sd1024;
+    d.band_hi = -11'sd993;
+    acq_fill(int'(d.rec_len), slot, number);
+    d.acq_num = 16'(number);
+    push_desc(d);
+    wait_status(2);
+    expect_code(1, ST_DONE, 4);
+    check_passes(d, slot);
+  endtask
+
   // Every check alone, then two faults at once to show their order
   task automatic test_desc_checks();
     tb_desc_t d;
@@ -1466,6 +1491,7 @@ module tb_seq #(
 
     case (test_name)
       "clean":          test_clean_jobs();
+      "wide":           test_wide_band();
       "desc_checks":    test_desc_checks();
       "desc_random":    test_desc_random();
       "pairing":        test_pairing();

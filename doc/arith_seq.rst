@@ -336,8 +336,8 @@ place before the first burst of that state is presented.
 6.1 Sequencer
 -------------
 
-``rdg_seq`` has the parameters ``FFT_MAX_LOG2`` (10) and ``COMPOUND_EN`` (1)
-and the ports in the following table.
+``rdg_seq`` has the parameters ``FFT_MAX_LOG2`` (10), ``SINC_EN`` (1) and
+``COMPOUND_EN`` (1) and the ports in the following table.
 
 ==================== ===== =========================== ==========================================
 Port                 Dir   Type or width               Meaning

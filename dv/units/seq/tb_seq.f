@@ -4,3 +4,4 @@ rtl/steer/rdg_sincos_rom.sv
 rtl/steer/rdg_sincos.sv
 rtl/acq/rdg_slot_table.sv
 dv/units/seq/tb_seq.sv
+dv/units/seq/tb_seq_nosinc.sv

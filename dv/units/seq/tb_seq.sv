@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_seq;
+module tb_seq #(
+    parameter bit SINC_EN = 1'b1
+);
 
   import rdg_pkg::*;
   import rdg_reg_pkg::*;
@@ -111,6 +113,7 @@ module tb_seq;
   // ===========================================================================
   rdg_seq #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .SINC_EN     (SINC_EN),
       .COMPOUND_EN (1'b1)
   ) u_dut (
       .i_clk          (clk),
@@ -800,7 +803,7 @@ module tb_seq;
     for (int p = 0; p < 4; p++) begin
       c = cfg_log[p];
       if (c.band_lo != d.band_lo || int'(c.band) != band_width(d) || c.rec_len != d.rec_len ||
-          c.sinc != d.sinc || c.time_offset != d.time_offset || c.ch_mask != d.ch_mask ||
+          c.sinc != (SINC_EN && d.sinc) || c.time_offset != d.time_offset || c.ch_mask != d.ch_mask ||
           c.sched != fft_sched[p])
         fail($sformatf("pass %0d per-job values %p", p + 1, c));
       for (int w = 0; w < 2; w++) begin
@@ -894,6 +897,31 @@ module tb_seq;
     if (empty_events != count) fail($sformatf("%0d ring-empty events", empty_events));
     if (int'(status.desc_head) != count) fail("descriptor head did not advance");
     if (status.last_status.code != ST_DONE || status.job_cycles == 0) fail("last status registers");
+  endtask
+
+  // The widest band window of the largest record: 2,048 lines in pass 2,
+  // then a narrow window at the lower edge of the grid
+  task automatic test_wide_band();
+    tb_desc_t d;
+    d = make_desc(0, 1024, 1, 0);
+    d.band_lo = -11'sd1024;
+    d.band_hi = 11'sd1023;
+    d.size[BUF_SCRATCH_B] = 32'h10_0000;
+    acq_fill(int'(d.rec_len), slot, number);
+    d.acq_num = 16'(number);
+    push_desc(d);
+    wait_status(1);
+    expect_code(0, ST_DONE, 4);
+    check_passes(d, slot);
+    d = make_desc(0, 1008, 0, 1);
+    d.band_lo = -11'sd1024;
+    d.band_hi = -11'sd993;
+    acq_fill(int'(d.rec_len), slot, number);
+    d.acq_num = 16'(number);
+    push_desc(d);
+    wait_status(2);
+    expect_code(1, ST_DONE, 4);
+    check_passes(d, slot);
   endtask
 
   // Every check alone, then two faults at once to show their order
@@ -1447,6 +1475,7 @@ module tb_seq;
 
     case (test_name)
       "clean":          test_clean_jobs();
+      "wide":           test_wide_band();
       "desc_checks":    test_desc_checks();
       "desc_random":    test_desc_random();
       "pairing":        test_pairing();

@@ -13,7 +13,8 @@ module rdg_fft_bfly
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_step,
-    input  stage_ctrl_t                   i_ctrl,
+    input  stage_ctrl_t                   i_ctrl_nxt,
+    input  logic                          i_ctrl_load,
     input  logic        [     ADDR_W-1:0] i_addr,
     input  cplx18_t                       i_data,
     output cplx18_t                       o_data,
@@ -27,33 +28,34 @@ module rdg_fft_bfly
     sum_t re;
   } csum_t;
 
-  cplx18_t                   delayed_r;
-  sum_t                      swap_re;
-  sum_t                      swap_im;
-  logic                      negate_re;
-  logic                      negate_im;
-  sum_t                      upper_term_re;
-  sum_t                      upper_term_im;
-  sum_t                      lower_term_re;
-  sum_t                      lower_term_im;
-  logic    [            1:0] c_low_re;
-  logic    [            1:0] c_low_im;
-  logic                      round_en;
-  logic    [            1:0] upper_low_re;
-  logic    [            1:0] upper_low_im;
-  logic    [            1:0] lower_low_re;
-  logic    [            1:0] lower_low_im;
-  csum_t                     upper;
-  csum_t                     lower;
-  csum_t                     upper_r;
-  csum_t                     lower_r;
-  logic                      shift_r;
-  logic                      count_r;
-  logic    [            3:0] sat_flags;
-  cplx18_t                   upper_out;
-  cplx18_t                   lower_out;
-  cplx18_t                   data_r;
-  logic    [STAGE_SAT_W-1:0] sat_count_r;
+  stage_ctrl_t                   ctrl_r;
+  cplx18_t                       delayed_r;
+  sum_t                          swap_re;
+  sum_t                          swap_im;
+  logic                          negate_re;
+  logic                          negate_im;
+  sum_t                          upper_term_re;
+  sum_t                          upper_term_im;
+  sum_t                          lower_term_re;
+  sum_t                          lower_term_im;
+  logic        [            1:0] c_low_re;
+  logic        [            1:0] c_low_im;
+  logic                          round_en;
+  logic        [            1:0] upper_low_re;
+  logic        [            1:0] upper_low_im;
+  logic        [            1:0] lower_low_re;
+  logic        [            1:0] lower_low_im;
+  csum_t                         upper;
+  csum_t                         lower;
+  csum_t                         upper_r;
+  csum_t                         lower_r;
+  logic                          shift_r;
+  logic                          count_r;
+  logic        [            3:0] sat_flags;
+  cplx18_t                       upper_out;
+  cplx18_t                       lower_out;
+  cplx18_t                       data_r;
+  logic        [STAGE_SAT_W-1:0] sat_count_r;
 
   // ---------------------------------------------------------------------------
   // Round and saturate one component
@@ -76,6 +78,17 @@ module rdg_fft_bfly
     end
     return {saturated, result};
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage control
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r <= '0;
+    end else if (i_ctrl_load) begin
+      ctrl_r <= i_ctrl_nxt;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Delay line
@@ -177,11 +190,11 @@ module rdg_fft_bfly
     swap_im   = sum_t'(i_data.im);
     negate_re = 1'b0;
     negate_im = 1'b0;
-    if (i_ctrl.rotate_neg) begin
+    if (ctrl_r.rotate_neg) begin
       swap_re   = sum_t'(i_data.im);
       swap_im   = sum_t'(i_data.re);
       negate_im = 1'b1;
-    end else if (i_ctrl.rotate_pos) begin
+    end else if (ctrl_r.rotate_pos) begin
       swap_re   = sum_t'(i_data.im);
       swap_im   = sum_t'(i_data.re);
       negate_re = 1'b1;
@@ -201,7 +214,7 @@ module rdg_fft_bfly
     return sum_t'(enable && (low_bits != 2'b01));
   endfunction
 
-  assign round_en     = i_ctrl.shift && !i_ctrl.fill;
+  assign round_en     = ctrl_r.shift && !ctrl_r.fill;
   assign c_low_re     = upper_term_re[1:0] + 2'(negate_re);
   assign c_low_im     = upper_term_im[1:0] + 2'(negate_im);
   assign upper_low_re = delayed_r.re[1:0] + c_low_re;
@@ -213,7 +226,7 @@ module rdg_fft_bfly
   // line, both unchanged
 
   always_comb begin
-    if (i_ctrl.fill) begin
+    if (ctrl_r.fill) begin
       upper.re = sum_t'(delayed_r.re);
       upper.im = sum_t'(delayed_r.im);
       lower.re = sum_t'(i_data.re);
@@ -243,7 +256,7 @@ module rdg_fft_bfly
       count_r <= 1'b0;
     end else if (i_step) begin
       shift_r <= round_en;
-      count_r <= i_ctrl.count && !i_ctrl.fill;
+      count_r <= ctrl_r.count && !ctrl_r.fill;
     end
   end
 
@@ -289,12 +302,12 @@ module rdg_fft_bfly
   else $error("%m: delay address %0d past %0d", i_addr, delay_words(DELAY) - 1);
 
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !$isunknown(i_ctrl))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !$isunknown(ctrl_r))
   else $error("%m: stage control unknown");
 
   a_one_rotation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_step |-> !(i_ctrl.rotate_neg && i_ctrl.rotate_pos))
+      i_step |-> !(ctrl_r.rotate_neg && ctrl_r.rotate_pos))
   else $error("%m: rotation by -j and +j at once");
 
 endmodule

@@ -36,7 +36,8 @@ module rdg_fft_ctrl
     output logic                       o_pop,
     output logic                       o_step,
     output logic        [MAX_LOG2-1:0] o_entry_sel,
-    output stage_ctrl_t                o_stage_ctrl    [MAX_LOG2],
+    output stage_ctrl_t                o_stage_ctrl_nxt[MAX_LOG2],
+    output logic                       o_stage_load,
     output logic        [  ADDR_W-1:0] o_stage_addr    [MAX_LOG2],
     output twiddle_t                   o_twiddle       [  NUM_TW],
     output logic                       o_tw_count      [  NUM_TW],
@@ -51,31 +52,30 @@ module rdg_fft_ctrl
     ST_FINISH
   } state_e;
 
-  state_e                     state_r;
-  state_e                     state_nxt;
-  logic        [LOG2_N_W-1:0] log2_n_r;
-  logic                       inverse_r;
-  logic        [ ENTRY_W-1:0] entry_r;
-  logic        [MAX_LOG2-1:0] entry_sel_r;
-  logic        [MAX_LOG2-1:0] shift_mask_r;
-  step_t                      total_r;
-  step_t                      last_r;
-  step_t                      in_count_r;
-  step_t                      push_count_r;
-  logic                       push_r;
-  logic                       push_open_r;
-  logic                       push_final;
-  step_t                      out_count_r;
-  logic                       out_real_r;
-  step_t                      stage_count_r[MAX_LOG2];
-  stage_ctrl_t                stage_ctrl_r [MAX_LOG2];
-  logic        [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
-  logic                       step;
-  logic                       feed_ready;
-  logic                       out_real_nxt;
-  logic                       step_nxt;
-  logic                       step_r;
-  logic                       done_r;
+  state_e                state_r;
+  state_e                state_nxt;
+  logic   [LOG2_N_W-1:0] log2_n_r;
+  logic                  inverse_r;
+  logic   [ ENTRY_W-1:0] entry_r;
+  logic   [MAX_LOG2-1:0] entry_sel_r;
+  logic   [MAX_LOG2-1:0] shift_mask_r;
+  step_t                 total_r;
+  step_t                 last_r;
+  step_t                 in_count_r;
+  step_t                 push_count_r;
+  logic                  push_r;
+  logic                  push_open_r;
+  logic                  push_final;
+  step_t                 out_count_r;
+  logic                  out_real_r;
+  step_t                 stage_count_r[MAX_LOG2];
+  logic   [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
+  logic                  step;
+  logic                  feed_ready;
+  logic                  out_real_nxt;
+  logic                  step_nxt;
+  logic                  step_r;
+  logic                  done_r;
 
   // ---------------------------------------------------------------------------
   // Offsets for the entry stage
@@ -319,15 +319,17 @@ module rdg_fft_ctrl
     end
 
     assign count_nxt = i_start ? count_start : count_step;
-    assign ctrl_nxt  = i_start ? ctrl_start : ctrl_step;
+    assign ctrl_nxt = i_start ? ctrl_start : ctrl_step;
+
+    // Every butterfly keeps its own copy of the control register, so the
+    // rotation and fill bits drive one lane's sums each
+    assign o_stage_ctrl_nxt[t] = ctrl_nxt;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         stage_count_r[t] <= '0;
-        stage_ctrl_r[t]  <= '0;
       end else if (i_start || step) begin
         stage_count_r[t] <= count_nxt;
-        stage_ctrl_r[t]  <= ctrl_nxt;
       end
     end
 
@@ -477,7 +479,7 @@ module rdg_fft_ctrl
   assign o_pop        = step && (state_r == ST_FEED);
   assign o_step       = step;
   assign o_entry_sel  = entry_sel_r;
-  assign o_stage_ctrl = stage_ctrl_r;
+  assign o_stage_load = i_start || step;
   assign o_stage_addr = stage_addr_r;
   assign o_wr_en      = step && out_real_r;
   assign o_done       = done_r;

@@ -94,7 +94,8 @@ module rdg_fft_engine
   logic                                 pop;
   logic                                 step;
   logic        [      FFT_MAX_LOG2-1:0] entry_sel;
-  stage_ctrl_t                          stage_ctrl     [FFT_MAX_LOG2];
+  stage_ctrl_t                          stage_ctrl_nxt [FFT_MAX_LOG2];
+  logic                                 stage_load;
   logic        [            ADDR_W-1:0] stage_addr     [FFT_MAX_LOG2];
   twiddle_t                             twiddle        [      NUM_TW];
   logic                                 tw_count       [      NUM_TW];
@@ -233,7 +234,8 @@ module rdg_fft_engine
       .o_pop           (pop),
       .o_step          (step),
       .o_entry_sel     (entry_sel),
-      .o_stage_ctrl    (stage_ctrl),
+      .o_stage_ctrl_nxt(stage_ctrl_nxt),
+      .o_stage_load    (stage_load),
       .o_stage_addr    (stage_addr),
       .o_twiddle       (twiddle),
       .o_tw_count      (tw_count),
@@ -249,17 +251,18 @@ module rdg_fft_engine
         .MAX_LOG2  (FFT_MAX_LOG2),
         .INTERLEAVE(INTERLEAVE)
     ) u_lane (
-        .i_clk       (i_clk),
-        .i_rst_n     (rst_n_r),
-        .i_step      (step),
-        .i_entry_sel (entry_sel),
-        .i_stage_ctrl(stage_ctrl),
-        .i_stage_addr(stage_addr),
-        .i_twiddle   (twiddle),
-        .i_tw_count  (tw_count),
-        .i_data      (head_data[l]),
-        .o_data      (lane_data[l]),
-        .o_sat_count (lane_sat[l])
+        .i_clk           (i_clk),
+        .i_rst_n         (rst_n_r),
+        .i_step          (step),
+        .i_entry_sel     (entry_sel),
+        .i_stage_ctrl_nxt(stage_ctrl_nxt),
+        .i_stage_load    (stage_load),
+        .i_stage_addr    (stage_addr),
+        .i_twiddle       (twiddle),
+        .i_tw_count      (tw_count),
+        .i_data          (head_data[l]),
+        .o_data          (lane_data[l]),
+        .o_sat_count     (lane_sat[l])
     );
   end
 

@@ -478,27 +478,53 @@ RAM contents, which are never read before they are written in a pass.
 11. RAMs
 ========
 
-The delay lines and output buffers are ``rdg_ram_2p`` arrays with 36-bit
-words. The exponent tables are ``rdg_ram_1p`` arrays with 8-bit words,
-because a bank is either written (write table) or read (read table) for a
-whole pass. The following table lists them per lane for the default build
-(``I = 4``, ``FFT_MAX_LOG2 = 10``). The layout build (``I = 8``,
-``FFT_MAX_LOG2 = 9``) has delay lines of ``I * 2^(8 - t)`` words, from 2,048
-down to 8, and the same output buffer.
+Every array of the engine and the aligner sits behind the RAM wrappers
+``rdg_ram_1p`` and ``rdg_ram_2p``, which map an array of more than 4,096 bits
+to SRAM macros and a smaller one to flip-flops. An array whose reads and
+writes can be paired is one-port, with two 36-bit words per 72-bit row, and
+takes one access every other cycle from each side. The following table lists
+the arrays of one lane for the default build (``I = 4``,
+``FFT_MAX_LOG2 = 10``) and the macros that the wrapper picks by area. The
+layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``) has delay lines of
+``I * 2^(8 - t)`` steps, from 2,048 down to 8, and the same output buffer and
+exponent tables.
 
-================================ ================================ ==========================
-Array                            Words                            Notes
-================================ ================================ ==========================
-Delay line of stage ``t``        ``I * 2^(9 - t)``                2,048 down to 4
-Output buffer                    4,096
-Exponent table banks (four)      ``N_max`` = 1,024                8-bit words, not per lane
-================================ ================================ ==========================
+================================== ======== =============== =================================
+Array                              Wrapper  Words x bits    Macros
+================================== ======== =============== =================================
+Delay line, stage 0 (2,048 steps)  1p       1,024 x 72      5 of 1P_1024x16
+Delay line, stage 1 (1,024 steps)  1p       512 x 72        5 of 1P_512x16
+Delay line, stage 2 (512 steps)    1p       256 x 72        5 of 1P_256x16
+Delay line, stage 3 (256 steps)    1p       128 x 72        5 of 1P_256x16
+Delay line, stage 4 (128 steps)    1p       64 x 72         2 of 1P_64x64
+Delay lines, stages 5 to 9         2p       64 to 4 x 36    flip-flops
+Output buffer, two banks           1p       2 x 1,024 x 72  10 of 1P_1024x16
+Exponent tables, four banks        1p       4 x 1,024 x 8   4 of 1P_1024x8 (aligner, not
+                                                            per lane)
+================================== ======== =============== =================================
 
-A delay line of ``D`` steps uses ``D - 3`` of its ``D`` words at one address
-that reads the old word and writes the new one in the same cycle. The other
-three steps are the lower output register of the butterfly, the RAM output
-with a register that holds it across stalls, and a register between the RAM
-and the adders.
+A delay line of ``D`` steps that maps to macros holds ``D - 4`` words. A word
+takes one step in the lower output register of the butterfly, one in a write
+register, ``D - 4`` in the RAM, one on the RAM output and one in the register
+between the RAM and the adders. Even steps read a row and odd steps write the
+row of the two words before, at the same row address, and the RAM output
+keeps a row until the next read. A shorter delay line holds ``D - 3`` words in
+a two-port array that reads the old word of the address it writes in the same
+step, with a register that holds the read word across a stall.
+
+Each output buffer bank holds the addresses with one value of the top address
+bit. In pass 4 the two frames sit in the two banks, so a read and a write
+never meet in one bank and every read fetches a row. In passes 1 to 3 an even
+word is read with its row and the odd word after it comes from the bank
+output. A row write that meets a row read waits one cycle in a register, and
+the next cycle is always free of reads because the next read is of an odd
+word. The cycle counts of section 10 are the same as with two-port arrays.
+
+Each exponent table bank is only written or only read during a pass, so one
+port serves. The two-port wrapper gives the old word on a read of the address
+written in the same cycle, and the one-port wrapper keeps the word last read
+on its output until the next read. Both properties are asserted in the
+wrappers or checked by the ``ram_1p_random`` and ``ram_2p_random`` tests.
 
 12. Synthesis
 =============

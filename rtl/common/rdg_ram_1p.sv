@@ -132,4 +132,10 @@ module rdg_ram_1p #(
   assert property (@(posedge i_clk) i_en |-> (int'(i_addr) < DEPTH))
   else $error("%m: address %0d past depth %0d", i_addr, DEPTH);
 
+  // Users may take a word from o_rdata cycles after its read, so the read
+  // data must hold through writes and idle cycles
+  a_rdata_held :
+  assert property (@(posedge i_clk) !(i_en && !i_we) && !$isunknown(o_rdata) |=> $stable(o_rdata))
+  else $error("%m: read data changed without a read");
+
 endmodule

@@ -160,6 +160,8 @@ module rdg_ram_2p #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // A read of the address written in the same cycle returns the old word in
+  // both mappings, so no assertion forbids it
   // The first edge is not checked, because the enables come from registers
   // that take their reset at that edge
   a_en_known :

@@ -6,7 +6,7 @@ module tb_rdg_ram_1p;
 
   localparam int CYCLES = 20000;
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int NUM_CHECKERS = 7;
+  localparam int NUM_CHECKERS = 10;
 
   logic i_clk;
   logic done  [NUM_CHECKERS];
@@ -97,6 +97,37 @@ module tb_rdg_ram_1p;
       .i_clk   (i_clk),
       .o_done  (done[6]),
       .o_errors(errors[6])
+  );
+
+  // Shapes of the FFT delay lines, output buffers and exponent tables
+  rdg_ram_1p_checker #(
+      .WIDTH (72),
+      .DEPTH (1024),
+      .CYCLES(CYCLES)
+  ) u_check_72x1024 (
+      .i_clk   (i_clk),
+      .o_done  (done[7]),
+      .o_errors(errors[7])
+  );
+
+  rdg_ram_1p_checker #(
+      .WIDTH (72),
+      .DEPTH (64),
+      .CYCLES(CYCLES)
+  ) u_check_72x64 (
+      .i_clk   (i_clk),
+      .o_done  (done[8]),
+      .o_errors(errors[8])
+  );
+
+  rdg_ram_1p_checker #(
+      .WIDTH (8),
+      .DEPTH (1024),
+      .CYCLES(CYCLES)
+  ) u_check_8x1024 (
+      .i_clk   (i_clk),
+      .o_done  (done[9]),
+      .o_errors(errors[9])
   );
 
   // ---------------------------------------------------------------------------

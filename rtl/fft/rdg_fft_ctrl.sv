@@ -54,6 +54,7 @@ module rdg_fft_ctrl
 
   state_e                state_r;
   state_e                state_nxt;
+  state_e                state_run;
   logic   [LOG2_N_W-1:0] log2_n_r;
   logic                  inverse_r;
   logic   [ ENTRY_W-1:0] entry_r;
@@ -73,6 +74,7 @@ module rdg_fft_ctrl
   logic                  step;
   logic                  feed_ready;
   logic                  out_real_nxt;
+  logic                  out_real_run;
   logic                  step_nxt;
   logic                  step_r;
   logic                  done_r;
@@ -166,27 +168,28 @@ module rdg_fft_ctrl
   // The step is registered because it enables every register of every lane.
   // It is decided from the next state of the input FIFO, the pass counters
   // and the output buffer.
-  assign feed_ready = !out_real_nxt || i_obuf_wr_ok_nxt;
+  assign feed_ready = !out_real_run || i_obuf_wr_ok_nxt;
 
+  // The flush is applied to the step decision last, so the run values leave
+  // it out
   always_comb begin
-    if (i_start || i_flush) begin
-      out_real_nxt = 1'b0;
+    if (i_start) begin
+      out_real_run = 1'b0;
     end else if (step) begin
-      out_real_nxt = next_in_pass(out_count_r, last_r);
+      out_real_run = next_in_pass(out_count_r, last_r);
     end else begin
-      out_real_nxt = out_real_r;
+      out_real_run = out_real_r;
     end
   end
 
+  assign out_real_nxt = out_real_run && !i_flush;
+
   always_comb begin
-    step_nxt = 1'b0;
-    if (!i_flush) begin
-      unique case (state_nxt)
-        ST_FEED:  step_nxt = i_valid_nxt && feed_ready;
-        ST_DRAIN: step_nxt = feed_ready;
-        default:  step_nxt = 1'b0;
-      endcase
-    end
+    unique case (state_run)
+      ST_FEED:  step_nxt = i_valid_nxt && feed_ready && !i_flush;
+      ST_DRAIN: step_nxt = feed_ready && !i_flush;
+      default:  step_nxt = 1'b0;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -202,34 +205,33 @@ module rdg_fft_ctrl
   assign step = step_r && i_rst_n;
 
   always_comb begin
-    state_nxt = state_r;
+    state_run = state_r;
     unique case (state_r)
       ST_IDLE: begin
         if (i_start) begin
-          state_nxt = ST_FEED;
+          state_run = ST_FEED;
         end
       end
       ST_FEED: begin
         if (step && (in_count_r == last_r)) begin
-          state_nxt = ST_DRAIN;
+          state_run = ST_DRAIN;
         end
       end
       ST_DRAIN: begin
         if (step && out_real_r && (out_count_r == last_r)) begin
-          state_nxt = ST_FINISH;
+          state_run = ST_FINISH;
         end
       end
       ST_FINISH: begin
         if (i_obuf_idle) begin
-          state_nxt = ST_IDLE;
+          state_run = ST_IDLE;
         end
       end
-      default: state_nxt = ST_IDLE;
+      default: state_run = ST_IDLE;
     endcase
-    if (i_flush) begin
-      state_nxt = ST_IDLE;
-    end
   end
+
+  assign state_nxt = i_flush ? ST_IDLE : state_run;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -78,34 +78,34 @@ module rdg_fft_obuf
   index_t                   rd_last_r;
   logic      [   POS_W-1:0] band_first_r;
   logic      [   POS_W-1:0] band_last_r;
+  logic      [   POS_W-1:0] band_span_r;
+  index_t                   index_span_r;
+  logic                     setup_r;
   shift_t                   fill_top_r;
   exp_calc_t                line_base_r;
   shift_t                   pass4_shift_r;
   exp_calc_t                start_base;
-  exp_calc_t                start_delta;
-  shift_t                   start_pass4_shift;
+  exp_calc_t                setup_delta;
+  shift_t                   setup_pass4_shift;
   logic      [ SCHED_W-1:0] start_sched;
   logic      [   POS_W-1:0] start_band_first;
-  logic      [     POS_W:0] start_band_end;
-  index_t                   start_rd_first;
-  logic      [   INDEX_W:0] start_rd_end;
+  logic      [     POS_W:0] start_band_half;
 
   assign start_sched = i_sched & SCHED_W'((1 << i_log2_n) - 1);
 
   // Band window of pass 1 in output positions q, where q holds bin
-  // (q + N/2) mod N. The other passes read every position.
+  // (q + N/2) mod N. The other passes read every position. The window's first
+  // position and length are registered at the start, and its ends one cycle
+  // later, long before the first frame is read.
   always_comb begin
     if (i_pass == PASS_AXIAL) begin
       start_band_first = POS_W'(i_band_lo >> 1) + POS_W'(1 << (i_log2_n - 1));
-      start_band_end   = (POS_W + 1)'(start_band_first) + (POS_W + 1)'(i_band_bins >> 1);
+      start_band_half  = (POS_W + 1)'(i_band_bins >> 1);
     end else begin
       start_band_first = '0;
-      start_band_end   = (POS_W + 1)'(1 << i_log2_n);
+      start_band_half  = (POS_W + 1)'(1 << i_log2_n);
     end
   end
-
-  assign start_rd_first = index_t'(start_band_first) << LOG2_I;
-  assign start_rd_end   = (INDEX_W + 1)'(start_band_end) << LOG2_I;
 
   always_comb begin
     start_base = exp_calc_t'(i_align_exp);
@@ -115,47 +115,66 @@ module rdg_fft_obuf
   end
 
   // Pass 4 left shift, -(OUT_EXP - A - S), clamped where the result no longer
-  // changes
+  // changes. It is formed in the cycle after the start from the registered
+  // A + S.
   always_comb begin
-    start_delta = start_base - exp_calc_t'(i_out_exp);
-    if (start_delta > exp_calc_t'(DATA_W - 1)) begin
-      start_pass4_shift = shift_t'(DATA_W - 1);
-    end else if (start_delta < -exp_calc_t'(DATA_W)) begin
-      start_pass4_shift = -shift_t'(DATA_W);
+    setup_delta = line_base_r - exp_calc_t'(i_out_exp);
+    if (setup_delta > exp_calc_t'(DATA_W - 1)) begin
+      setup_pass4_shift = shift_t'(DATA_W - 1);
+    end else if (setup_delta < -exp_calc_t'(DATA_W)) begin
+      setup_pass4_shift = -shift_t'(DATA_W);
     end else begin
-      start_pass4_shift = shift_t'(start_delta);
+      setup_pass4_shift = shift_t'(setup_delta);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass4_r       <= 1'b0;
-      offset_r      <= 1'b0;
-      log2_n_r      <= LOG2_N_W'(MAX_LOG2);
-      strips_r      <= '0;
-      frame_last_r  <= '0;
-      rd_first_r    <= '0;
-      rd_last_r     <= '0;
-      band_first_r  <= '0;
-      band_last_r   <= '0;
-      fill_top_r    <= '0;
-      line_base_r   <= '0;
-      pass4_shift_r <= '0;
+      pass4_r      <= 1'b0;
+      offset_r     <= 1'b0;
+      log2_n_r     <= LOG2_N_W'(MAX_LOG2);
+      strips_r     <= '0;
+      frame_last_r <= '0;
+      band_first_r <= '0;
+      band_span_r  <= '0;
+      index_span_r <= '0;
+      fill_top_r   <= '0;
+      line_base_r  <= '0;
     end else if (i_flush) begin
       strips_r <= '0;
     end else if (i_start) begin
-      pass4_r       <= (i_pass == PASS_INV_LAT);
-      offset_r      <= (i_pass == PASS_AXIAL);
-      log2_n_r      <= i_log2_n;
-      strips_r      <= frame_t'(i_lines >> LINE_W);
-      frame_last_r  <= index_t'((INTERLEAVE << i_log2_n) - 1);
-      rd_first_r    <= start_rd_first;
-      rd_last_r     <= index_t'(start_rd_end - 1'b1);
-      band_first_r  <= start_band_first;
-      band_last_r   <= POS_W'(start_band_end - 1);
-      fill_top_r    <= (i_pass == PASS_AXIAL) ? shift_t'(SAMPLE_W - 2) : shift_t'(SAMPLE_W - 1);
-      line_base_r   <= start_base;
-      pass4_shift_r <= start_pass4_shift;
+      pass4_r      <= (i_pass == PASS_INV_LAT);
+      offset_r     <= (i_pass == PASS_AXIAL);
+      log2_n_r     <= i_log2_n;
+      strips_r     <= frame_t'(i_lines >> LINE_W);
+      frame_last_r <= index_t'((INTERLEAVE << i_log2_n) - 1);
+      band_first_r <= start_band_first;
+      band_span_r  <= POS_W'(start_band_half - 1'b1);
+      index_span_r <= index_t'(((INDEX_W + 1)'(start_band_half) << LOG2_I) - 1'b1);
+      fill_top_r   <= (i_pass == PASS_AXIAL) ? shift_t'(SAMPLE_W - 2) : shift_t'(SAMPLE_W - 1);
+      line_base_r  <= start_base;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r <= 1'b0;
+    end else begin
+      setup_r <= i_start && !i_flush;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_first_r    <= '0;
+      rd_last_r     <= '0;
+      band_last_r   <= '0;
+      pass4_shift_r <= '0;
+    end else if (setup_r) begin
+      pass4_shift_r <= setup_pass4_shift;
+      rd_first_r <= index_t'(band_first_r) << LOG2_I;
+      rd_last_r <= (index_t'(band_first_r) << LOG2_I) + index_span_r;
+      band_last_r <= band_first_r + band_span_r;
     end
   end
 
@@ -169,8 +188,12 @@ module rdg_fft_obuf
   logic   [  POS_W-1:0] wr_xor_r;
   logic   [  POS_W-1:0] wr_position;
   logic   [  POS_W-1:0] wr_mapped;
-  logic   [  POS_W-1:0] wr_output_position;
-  logic                 wr_in_band;
+  logic   [  POS_W-1:0] next_position;
+  logic   [  POS_W-1:0] next_output_position;
+  logic                 next_in_band_r;
+  logic                 wr_in_band_r;
+  logic                 start_in_band;
+  logic   [  LINES_W:0] start_band_top;
   logic   [INDEX_W-1:0] wr_addr;
   logic                 wr_frame_end;
   index_t               rd_index_r;
@@ -179,22 +202,50 @@ module rdg_fft_obuf
   frame_t               rd_frame_nxt;
   frame_t               wr_frame_nxt;
   logic                 complete_nxt;
+  index_t               wr_index_run;
+  frame_t               wr_frame_run;
+  logic                 complete_run;
+  index_t               rd_index_run;
+  frame_t               rd_frame_run;
   logic                 wr_ok_nxt;
   logic                 wr_ok_r;
   frame_t               rd_frame_r;
-  shift_t               norm_shift         [NUM_LANES][INTERLEAVE];
-  exp_t                 line_exp           [NUM_LANES][INTERLEAVE];
+  shift_t               norm_shift           [NUM_LANES][INTERLEAVE];
+  exp_t                 line_exp             [NUM_LANES][INTERLEAVE];
 
   assign wr_position = POS_W'(wr_index_r >> LOG2_I);
   assign wr_mapped = (wr_reverse_r ? reverse_bits(wr_position, log2_n_r) : wr_position) ^ wr_xor_r;
   assign wr_frame_end = (wr_index_r == frame_last_r);
 
-  // Output position of the bin being written, for the width of the read-out
-  // part of the line
-  assign wr_output_position = reverse_bits(
-      wr_position, log2_n_r
+  // Whether the bin being written is read out, for the width of the line. The
+  // flag of the next position is formed a position ahead, at least three
+  // writes, so the bit reversal and compares end in a register of their own.
+  assign next_position = (wr_position + 1'b1) & POS_W'((1 << log2_n_r) - 1);
+  assign next_output_position = reverse_bits(
+      next_position, log2_n_r
   ) ^ (offset_r ? POS_W'(1 << (log2_n_r - 1)) : '0);
-  assign wr_in_band = (wr_output_position >= band_first_r) && (wr_output_position <= band_last_r);
+  // Position 0 holds bin 0, which is in the window when BAND_LO <= 0 < BAND_LO + B
+  assign start_band_top = (LINES_W + 1)'($signed(i_band_lo)) + (LINES_W + 1)'(i_band_bins);
+  assign start_in_band = (i_pass != PASS_AXIAL) || (($signed(
+      i_band_lo
+  ) <= 0) && ($signed(
+      start_band_top
+  ) > 0));
+
+  always_ff @(posedge i_clk) begin
+    next_in_band_r <= (next_output_position >= band_first_r) &&
+        (next_output_position <= band_last_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_in_band_r <= 1'b1;
+    end else if (i_start) begin
+      wr_in_band_r <= start_in_band;
+    end else if (i_wr_en && (wr_index_r[LOG2_I-1:0] == LOG2_I'(INTERLEAVE - 1))) begin
+      wr_in_band_r <= next_in_band_r;
+    end
+  end
 
   always_comb begin
     if (pass4_r) begin
@@ -204,23 +255,21 @@ module rdg_fft_obuf
     end
   end
 
+  // The run values leave out the start and the flush, which the buffer-full
+  // decision applies last, so the flush input is one gate from the step
   always_comb begin
-    wr_index_nxt = wr_index_r;
-    wr_frame_nxt = wr_frame_r;
-    complete_nxt = 1'b0;
-    if (i_start || i_flush) begin
-      wr_index_nxt = '0;
-      wr_frame_nxt = '0;
-    end else begin
-      if (i_wr_en) begin
-        wr_index_nxt = wr_frame_end ? '0 : wr_index_r + 1;
-        complete_nxt = wr_frame_end;
-      end
-      if (complete_r) begin
-        wr_frame_nxt = wr_frame_r + 1;
-      end
+    wr_index_run = wr_index_r;
+    complete_run = 1'b0;
+    if (i_wr_en) begin
+      wr_index_run = wr_frame_end ? '0 : wr_index_r + 1;
+      complete_run = wr_frame_end;
     end
   end
+
+  assign wr_frame_run = complete_r ? wr_frame_r + 1 : wr_frame_r;
+  assign wr_index_nxt = (i_start || i_flush) ? '0 : wr_index_run;
+  assign wr_frame_nxt = (i_start || i_flush) ? '0 : wr_frame_run;
+  assign complete_nxt = complete_run && !(i_start || i_flush);
 
   // A single buffer writes behind the read of the previous frame, and in pass
   // 4 two frames occupy the two halves. The decision is registered because it
@@ -228,13 +277,13 @@ module rdg_fft_obuf
   always_comb begin
     if (i_start || i_flush) begin
       wr_ok_nxt = 1'b1;
-    end else if (complete_nxt) begin
+    end else if (complete_run) begin
       wr_ok_nxt = 1'b0;
     end else if (pass4_r) begin
-      wr_ok_nxt = (wr_frame_nxt - rd_frame_nxt) < frame_t'(2);
+      wr_ok_nxt = (wr_frame_run - rd_frame_run) < frame_t'(2);
     end else begin
-      wr_ok_nxt = (wr_frame_nxt == rd_frame_nxt) ||
-          ((wr_frame_nxt == rd_frame_nxt + 1) && (wr_index_nxt < rd_index_nxt));
+      wr_ok_nxt = (wr_frame_run == rd_frame_run) ||
+          ((wr_frame_run == rd_frame_run + 1) && (wr_index_run < rd_index_run));
     end
   end
 
@@ -303,7 +352,7 @@ module rdg_fft_obuf
           width_slot_r <= '0;
         end else if (i_start || complete_r) begin
           width_slot_r <= '0;
-        end else if (i_wr_en && wr_in_band && (wr_index_r[LOG2_I-1:0] == LOG2_I'(s))) begin
+        end else if (i_wr_en && wr_in_band_r && (wr_index_r[LOG2_I-1:0] == LOG2_I'(s))) begin
           width_slot_r <= width_slot_r | magnitude(i_wr_data[l].re) | magnitude(i_wr_data[l].im);
         end
       end
@@ -542,18 +591,27 @@ module rdg_fft_obuf
   assign rd_info.pos = pass4_r ? rd_position : rd_position - band_first_r;
   assign rd_info.last = rd_frame_end;
 
+  // The read starts at the band window, set up the cycle after the start,
+  // while every frame is still to be written
   always_comb begin
-    rd_index_nxt = rd_index_r;
-    rd_frame_nxt = rd_frame_r;
-    if (i_start) begin
-      rd_index_nxt = start_rd_first;
-      rd_frame_nxt = '0;
-    end else if (i_flush) begin
+    rd_index_run = rd_index_r;
+    rd_frame_run = rd_frame_r;
+    if (rd_issue) begin
+      rd_index_run = rd_frame_end ? rd_first_r : rd_index_r + 1;
+      rd_frame_run = rd_frame_end ? rd_frame_r + 1 : rd_frame_r;
+    end
+  end
+
+  always_comb begin
+    if (i_start || i_flush) begin
       rd_index_nxt = '0;
       rd_frame_nxt = '0;
-    end else if (rd_issue) begin
-      rd_index_nxt = rd_frame_end ? rd_first_r : rd_index_r + 1;
-      rd_frame_nxt = rd_frame_end ? rd_frame_r + 1 : rd_frame_r;
+    end else if (setup_r) begin
+      rd_index_nxt = index_t'(band_first_r) << LOG2_I;
+      rd_frame_nxt = '0;
+    end else begin
+      rd_index_nxt = rd_index_run;
+      rd_frame_nxt = rd_frame_run;
     end
   end
 
@@ -732,7 +790,7 @@ module rdg_fft_obuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start && (i_pass == PASS_AXIAL) |->
       (i_band_bins != '0) && (i_band_bins[4:0] == '0) && (i_band_lo[4:0] == '0) &&
-      (int'(start_band_end) <= (1 << i_log2_n)) && (start_band_end > (POS_W + 1)'(start_band_first)))
+      (int'(start_band_first) + int'(start_band_half) <= (1 << i_log2_n)))
   else
     $error(
         "%m: band window %0d bins from %0d outside the pass-1 spectrum",

@@ -15,6 +15,7 @@ module rdg_fft_bfly
     input  logic                          i_step,
     input  stage_ctrl_t                   i_ctrl_nxt,
     input  logic                          i_ctrl_load,
+    input  rotate_t                       i_rotate_next,
     input  logic        [     ADDR_W-1:0] i_addr,
     input  cplx18_t                       i_data,
     output cplx18_t                       o_data,
@@ -30,8 +31,6 @@ module rdg_fft_bfly
 
   stage_ctrl_t                   ctrl_r;
   cplx18_t                       delayed_r;
-  sum_t                          swap_re;
-  sum_t                          swap_im;
   logic                          negate_re;
   logic                          negate_im;
   sum_t                          upper_term_re;
@@ -56,6 +55,24 @@ module rdg_fft_bfly
   cplx18_t                       lower_out;
   cplx18_t                       data_r;
   logic        [STAGE_SAT_W-1:0] sat_count_r;
+
+  // ---------------------------------------------------------------------------
+  // Rotation of the word handed to the next stage
+  // ---------------------------------------------------------------------------
+  // By -j the parts swap and the new imaginary part is inverted, by +j the new
+  // real part. The next stage adds the missing one.
+  function automatic cplx18_t rotate_word(cplx18_t word, rotate_t rotate);
+    cplx18_t result;
+    result = word;
+    if (rotate.neg) begin
+      result.re = word.im;
+      result.im = ~word.re;
+    end else if (rotate.pos) begin
+      result.re = ~word.im;
+      result.im = word.re;
+    end
+    return result;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Round and saturate one component
@@ -182,27 +199,14 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Butterfly sums
   // ---------------------------------------------------------------------------
-  // Trivial rotation of the lower input by -j or +j. The negation is kept
-  // as an inversion and a carry into the butterfly sum, so the rotation
-  // control reaches one carry network instead of two in a row.
-  always_comb begin
-    swap_re   = sum_t'(i_data.re);
-    swap_im   = sum_t'(i_data.im);
-    negate_re = 1'b0;
-    negate_im = 1'b0;
-    if (ctrl_r.rotate_neg) begin
-      swap_re   = sum_t'(i_data.im);
-      swap_im   = sum_t'(i_data.re);
-      negate_im = 1'b1;
-    end else if (ctrl_r.rotate_pos) begin
-      swap_re   = sum_t'(i_data.im);
-      swap_im   = sum_t'(i_data.re);
-      negate_re = 1'b1;
-    end
-  end
-
-  assign upper_term_re = swap_re ^ {SUM_W{negate_re}};
-  assign upper_term_im = swap_im ^ {SUM_W{negate_im}};
+  // Trivial rotation of the lower input by -j or +j. The stage before swaps
+  // the parts and inverts one of them as it hands the word over, and the
+  // carry that completes the negation enters the sums here, so the rotation
+  // control only reaches the carry inputs.
+  assign negate_re     = ctrl_r.rotate_pos;
+  assign negate_im     = ctrl_r.rotate_neg;
+  assign upper_term_re = sum_t'(i_data.re);
+  assign upper_term_im = sum_t'(i_data.im);
   assign lower_term_re = ~upper_term_re;
   assign lower_term_im = ~upper_term_im;
 
@@ -270,7 +274,7 @@ module rdg_fft_bfly
 
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      data_r <= upper_out;
+      data_r <= rotate_word(upper_out, i_rotate_next);
     end
   end
 

@@ -38,6 +38,7 @@ module rdg_fft_ctrl
     output logic        [MAX_LOG2-1:0] o_entry_sel,
     output stage_ctrl_t                o_stage_ctrl_nxt[MAX_LOG2],
     output logic                       o_stage_load,
+    output rotate_t                    o_rotate_ahead  [MAX_LOG2],
     output logic        [  ADDR_W-1:0] o_stage_addr    [MAX_LOG2],
     output twiddle_t                   o_twiddle       [  NUM_TW],
     output logic                       o_tw_count      [  NUM_TW],
@@ -108,24 +109,32 @@ module rdg_fft_ctrl
     return ((count >= 0) || (count == -1)) && (count < last);
   endfunction
 
+  // Rotation of stage t for a step count, by -j forward and +j inverse
+  function automatic rotate_t stage_rotate(int t, step_t count, logic [LOG2_N_W-1:0] log2_n,
+                                           logic inverse);
+    int   r;
+    int   phase_bit;
+    logic rotate;
+    r         = MAX_LOG2 - t;
+    phase_bit = r - 1 + LOG2_I;
+    rotate    = 1'b0;
+    if ((r % 2 == 1) && (r < MAX_LOG2)) begin
+      rotate = count[phase_bit] && count[phase_bit+1] && (r < int'(log2_n));
+    end
+    return '{neg: rotate && !inverse, pos: rotate && inverse};
+  endfunction
+
   // Fill and rotation controls of stage t for a step count. The caller sets
   // the shift and count fields.
   function automatic stage_ctrl_t stage_ctrl(int t, step_t count, logic [LOG2_N_W-1:0] log2_n,
                                              logic inverse);
     stage_ctrl_t ctrl;
-    int          r;
-    int          phase_bit;
-    logic        rotate;
-    r         = MAX_LOG2 - t;
-    phase_bit = r - 1 + LOG2_I;
-    ctrl      = '0;
-    ctrl.fill = !count[phase_bit];
-    rotate    = 1'b0;
-    if ((r % 2 == 1) && (r < MAX_LOG2)) begin
-      rotate = count[phase_bit] && count[phase_bit+1] && (r < int'(log2_n));
-    end
-    ctrl.rotate_neg = rotate && !inverse;
-    ctrl.rotate_pos = rotate && inverse;
+    rotate_t     rotate;
+    rotate          = stage_rotate(t, count, log2_n, inverse);
+    ctrl            = '0;
+    ctrl.fill       = !count[MAX_LOG2-t-1+LOG2_I];
+    ctrl.rotate_neg = rotate.neg;
+    ctrl.rotate_pos = rotate.pos;
     return ctrl;
   endfunction
 
@@ -326,6 +335,22 @@ module rdg_fft_ctrl
     // Every butterfly keeps its own copy of the control register, so the
     // rotation and fill bits drive one lane's sums each
     assign o_stage_ctrl_nxt[t] = ctrl_nxt;
+
+    // Rotation of the step after the next, which the stage before applies to
+    // the word it hands over
+    rotate_t rotate_ahead_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rotate_ahead_r <= '0;
+      end else if (i_start) begin
+        rotate_ahead_r <= stage_rotate(t, count_start + 1, i_log2_n, i_inverse);
+      end else if (step) begin
+        rotate_ahead_r <= stage_rotate(t, stage_count_r[t] + 2, log2_n_r, inverse_r);
+      end
+    end
+
+    assign o_rotate_ahead[t] = rotate_ahead_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -96,6 +96,7 @@ module rdg_fft_engine
   logic        [      FFT_MAX_LOG2-1:0] entry_sel;
   stage_ctrl_t                          stage_ctrl_nxt [FFT_MAX_LOG2];
   logic                                 stage_load;
+  rotate_t                              rotate_ahead   [FFT_MAX_LOG2];
   logic        [            ADDR_W-1:0] stage_addr     [FFT_MAX_LOG2];
   twiddle_t                             twiddle        [      NUM_TW];
   logic                                 tw_count       [      NUM_TW];
@@ -236,6 +237,7 @@ module rdg_fft_engine
       .o_entry_sel     (entry_sel),
       .o_stage_ctrl_nxt(stage_ctrl_nxt),
       .o_stage_load    (stage_load),
+      .o_rotate_ahead  (rotate_ahead),
       .o_stage_addr    (stage_addr),
       .o_twiddle       (twiddle),
       .o_tw_count      (tw_count),
@@ -257,6 +259,7 @@ module rdg_fft_engine
         .i_entry_sel     (entry_sel),
         .i_stage_ctrl_nxt(stage_ctrl_nxt),
         .i_stage_load    (stage_load),
+        .i_rotate_ahead  (rotate_ahead),
         .i_stage_addr    (stage_addr),
         .i_twiddle       (twiddle),
         .i_tw_count      (tw_count),

@@ -18,6 +18,7 @@ module rdg_fft_lane
     input  logic        [  MAX_LOG2-1:0] i_entry_sel,
     input  stage_ctrl_t                  i_stage_ctrl_nxt[MAX_LOG2],
     input  logic                         i_stage_load,
+    input  rotate_t                      i_rotate_ahead  [MAX_LOG2],
     input  logic        [    ADDR_W-1:0] i_stage_addr    [MAX_LOG2],
     input  twiddle_t                     i_twiddle       [  NUM_TW],
     input  logic                         i_tw_count      [  NUM_TW],
@@ -27,6 +28,7 @@ module rdg_fft_lane
 );
 
   cplx18_t                   input_r;
+  rotate_t                   rotate_next [MAX_LOG2];
   cplx18_t                   stage_in    [MAX_LOG2];
   cplx18_t                   stage_out   [MAX_LOG2];
   cplx18_t                   stage_fwd   [MAX_LOG2];
@@ -48,6 +50,14 @@ module rdg_fft_lane
   // ---------------------------------------------------------------------------
   // Stages
   // ---------------------------------------------------------------------------
+  // A stage rotates the word it hands over for the rotation of the next stage
+  always_comb begin
+    for (int t = 0; t < MAX_LOG2 - 1; t++) begin
+      rotate_next[t] = i_rotate_ahead[t+1];
+    end
+    rotate_next[MAX_LOG2-1] = '0;
+  end
+
   for (genvar t = 0; t < MAX_LOG2; t++) begin : g_stage
     localparam int DELAY = stage_delay(MAX_LOG2, INTERLEAVE, t);
     localparam int STAGE_ADDR_W = $clog2(DELAY);
@@ -64,15 +74,16 @@ module rdg_fft_lane
     rdg_fft_bfly #(
         .DELAY(DELAY)
     ) u_bfly (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_step     (i_step),
-        .i_ctrl_nxt (i_stage_ctrl_nxt[t]),
-        .i_ctrl_load(i_stage_load),
-        .i_addr     (i_stage_addr[t][STAGE_ADDR_W-1:0]),
-        .i_data     (stage_in[t]),
-        .o_data     (stage_out[t]),
-        .o_sat_count(bfly_sat[t])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_step       (i_step),
+        .i_ctrl_nxt   (i_stage_ctrl_nxt[t]),
+        .i_ctrl_load  (i_stage_load),
+        .i_rotate_next(rotate_next[t]),
+        .i_addr       (i_stage_addr[t][STAGE_ADDR_W-1:0]),
+        .i_data       (stage_in[t]),
+        .o_data       (stage_out[t]),
+        .o_sat_count  (bfly_sat[t])
     );
 
     // Twiddle multiplier

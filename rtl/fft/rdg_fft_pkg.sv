@@ -62,6 +62,11 @@ package rdg_fft_pkg;
     logic count;
   } stage_ctrl_t;
 
+  typedef struct packed {
+    logic neg;
+    logic pos;
+  } rotate_t;
+
   // ---------------------------------------------------------------------------
   // Stage geometry
   // ---------------------------------------------------------------------------

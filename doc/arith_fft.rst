@@ -536,64 +536,68 @@ The engine was synthesized alone at the slow corner with
 SYNTH_TOP=rdg_fft_engine SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS="NUM_LANES=2
 FFT_MAX_LOG2=9"``. The aligner was synthesized with ``make synth
 SYNTH_TOP=rdg_fft_align SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS=NUM_LANES=4``.
-The following table gives the results. The worst slack is the one that
-synthesis reports before any layout repair, with ideal clocks and wires
-estimated from fan-out. The area includes the SRAM macros.
+The following table gives the results of the current tree. The worst slack
+is the one that synthesis reports before any layout repair, with ideal clocks
+and wires estimated from fan-out. The layout estimate adds wires, the clock
+tree and port buffers. The area includes the SRAM macros.
 
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                305,797          156,589          5,680
-Registers            40,491           20,573           1,009
-SRAM macros          120              60               2
-Area                 19.94 mm2        10.01 mm2        0.40 mm2
-Worst slack          -0.39 ns         -0.13 ns         +0.94 ns       missed by the engine
-Layout estimate      -0.39 ns         -0.13 ns         +0.37 ns       missed by the engine
+Cells                303,234          154,644          10,452
+Registers            39,916           20,309           1,728
+SRAM macros          128              64               4
+Area                 11.63 mm2        5.85 mm2         0.36 mm2
+Worst slack          +0.80 ns         +1.12 ns         -0.30 ns
+Layout estimate      +0.18 ns         +0.52 ns         +0.46 ns       met by all three
 ==================== ================ ================ ============== ====================
 
-The aligner figures were not measured again after the engine changes below,
-which do not touch the aligner.
+In the default build the latest path of the layout estimate runs from the
+read pointer of the output FIFO to ``o_data``, a port path whose budget is
+set by the block's constraints. In the layout build it lies inside the
+complex sum of a twiddle multiplier. The engine has not been placed and
+routed. The aligner's worst path before repair was not examined.
 
-In the default build the latest path runs from the rotation bit of a stage
-control register in ``rdg_fft_ctrl`` to the lower sum register of the
-butterfly of that stage in every lane. Synthesis builds the butterfly once
-for all lanes and gives its control input a guessed share of the period, and
-then forms the 20-bit sum as a ripple chain. In the layout build the latest
-path lies inside the partial product adder of a twiddle multiplier. The
-timing of the engine is not closed, and the engine has not been placed and
-routed.
+12.1 Area
+---------
 
-12.1 Timing changes
+Before the one-port arrays of section 11, the default build of the engine
+took 19.94 mm2 with 120 two-port macros, and the layout build 10.01 mm2. With
+the delay lines and output buffers in one-port macros of two-word rows the
+default build takes 11.63 mm2 and the layout build 5.85 mm2. One lane of the
+default build holds 2.01 mm2 and the output buffers of the four lanes
+3.47 mm2.
+
+12.2 Timing changes
 -------------------
 
-Four changes of the control removed the worst paths without altering a
-result bit or the cycle figures of section 10:
+The changes below removed the worst paths in turn without altering a result
+bit or the cycle figures of section 10. Each was followed by the default
+``make synth`` command above, and the following table gives its figures. The
+first row is the tree with the band read-out, the one-port arrays and a
+control register in every butterfly, and it missed the clock on the band
+check of the output buffer, which that tree added.
 
-1. The stage start values and start controls are formed apart from the step
-   values and chosen last, and the pass length compares use a registered
-   last index instead of an increment ahead of the compare.
-2. The input accept flag is a register, and the push counter runs one cycle
-   behind the input handshake.
-3. The stage control, lanes and output buffer take the reset from a register
-   inside the engine (section 10).
-4. The butterfly forms the rotation by -j or +j as an inversion and a carry
-   into its sums, not as a negation ahead of them.
+===================================== ============ ============ ========================================
+After change                          Estimate     Cells        Latest path of the estimate
+===================================== ============ ============ ========================================
+Band read-out, one-port arrays,       -1.81 ns     302,565      Write position, through the bit
+control register per butterfly                                  reversal and the band compare, to the
+                                                                line width registers
+In-band flag formed a position ahead  -0.81 ns     302,532      Size setting to the start value of the
+                                                                in-band flag
+Band window ends set up in the cycle  -0.90 ns     302,933      Size setting, through the schedule
+after the start                                                 count, to the pass-4 shift
+Pass-4 shift set up in that cycle     -0.59 ns     302,683      ``i_flush`` to the step register
+Flush applied at the step's last gate -0.07 ns     302,354      Rotation bit of a butterfly's control
+                                                                register to its upper sum register
+Lower input rotated by the stage      +0.18 ns     303,234      Output FIFO read pointer to ``o_data``
+before
+===================================== ============ ============ ========================================
 
-The following table gives the layout estimate of the worst slack after each
-change, from the two ``make synth`` commands above run on the tree of that
-change.
-
-====================== ================ ================ ==================================
-After change           Default build    Layout build     Latest path, default build
-====================== ================ ================ ==================================
-None                   -2.98 ns         -0.94 ns         Start register to stage control
-1 and 2                -0.58 ns         -0.25 ns         ``i_rst_n`` to twiddle lead counter
-3                      -0.51 ns         -0.06 ns         Pass 4 shift of the output buffer
-4                      -0.39 ns         -0.13 ns         Butterfly rotation (section 12)
-====================== ================ ================ ==================================
-
-In the first row synthesis had given up the clock because one path missed by
-far, so paths other than the worst were not built for the clock. The step
-register of the control still drives the enable of every lane register (some
-20,000 per lane pair in the layout build) through one buffer tree. It has
-not been duplicated per lane.
+Before these changes the engine missed the clock by 0.39 ns in the default
+build, on the rotation control of a stage reaching the butterfly sums of
+every lane. The control register is now copied into every butterfly, and the
+rotation by -j or +j of the lower input is made by the stage before, from a
+rotation flag registered one step ahead, so the control reaches only the
+carry inputs of the sums.

@@ -555,8 +555,10 @@ Layout estimate      +0.18 ns         +0.52 ns         +0.46 ns       met by all
 In the default build the latest path of the layout estimate runs from the
 read pointer of the output FIFO to ``o_data``, a port path whose budget is
 set by the block's constraints. In the layout build it lies inside the
-complex sum of a twiddle multiplier. The engine has not been placed and
-routed. The aligner's worst path before repair was not examined.
+complex sum of a twiddle multiplier. In the aligner the worst path before repair runs from
+the shift amount register, which drives the rounding shifters of every lane,
+into the output FIFO, and the buffering of the layout estimate brings it
+within the clock. Neither module has been placed and routed.
 
 12.1 Area
 ---------

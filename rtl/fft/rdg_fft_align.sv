@@ -189,19 +189,19 @@ module rdg_fft_align
   logic                            stage1_valid_r;
   logic                            stage2_valid_r;
   logic                            stage1_table_r;
-  logic                            stage1_inside_r[        2];
-  logic                            stage1_bank_r  [        2];
-  logic                            shifted        [        2];
-  logic                            source_bank    [        2];
+  logic                            stage1_shifted_r[        2];
+  logic                            stage1_bank_r   [        2];
+  logic                            shifted         [        2];
+  logic                            source_bank     [        2];
   beat_info_t                      stage1_info_r;
   beat_info_t                      stage2_info_r;
-  cplx16_pair_t                    stage1_data_r  [NUM_LANES];
-  cplx16_pair_t                    stage2_data_r  [NUM_LANES];
-  logic         [    AMOUNT_W-1:0] stage2_amount_r[        2];
-  logic         [    AMOUNT_W-1:0] amount         [        2];
-  diff_t                           difference     [        2];
-  exp_t                            source_exp     [        2];
-  cplx16_pair_t                    aligned        [NUM_LANES];
+  cplx16_pair_t                    stage1_data_r   [NUM_LANES];
+  cplx16_pair_t                    stage2_data_r   [NUM_LANES];
+  logic         [    AMOUNT_W-1:0] stage2_amount_r [        2];
+  logic         [    AMOUNT_W-1:0] amount          [        2];
+  diff_t                           difference      [        2];
+  exp_t                            source_exp      [        2];
+  cplx16_pair_t                    aligned         [NUM_LANES];
   logic         [FIFO_COUNT_W-1:0] fifo_count;
   logic                            fifo_empty;
   logic                            fifo_full;
@@ -260,8 +260,8 @@ module rdg_fft_align
       stage1_data_r  <= i_data;
       stage1_table_r <= read_table_r;
       for (int k = 0; k < 2; k++) begin
-        stage1_inside_r[k] <= shift_en_r && shifted[k];
-        stage1_bank_r[k]   <= source_bank[k];
+        stage1_shifted_r[k] <= shift_en_r && shifted[k];
+        stage1_bank_r[k] <= source_bank[k];
       end
     end
   end
@@ -272,7 +272,7 @@ module rdg_fft_align
     assign difference[k] = diff_t'(align_exp_r) - diff_t'(source_exp[k]);
 
     always_comb begin
-      if (!stage1_inside_r[k] || (difference[k] <= 0)) begin
+      if (!stage1_shifted_r[k] || (difference[k] <= 0)) begin
         amount[k] = '0;
       end else if (difference[k] >= diff_t'(MAX_SHIFT)) begin
         amount[k] = AMOUNT_W'(MAX_SHIFT);
@@ -370,7 +370,7 @@ module rdg_fft_align
   for (genvar k = 0; k < 2; k++) begin : g_check
     a_shift_not_negative :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        stage1_valid_r && stage1_inside_r[k] |-> (difference[k] >= 0))
+        stage1_valid_r && stage1_shifted_r[k] |-> (difference[k] >= 0))
     else $error("%m: line exponent above the pass maximum");
   end
 

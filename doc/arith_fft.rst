@@ -257,8 +257,8 @@ becomes
 Every row leaves at the exponent ``OUT_EXP``. Saturations here are counted
 separately (``CNT_ALIGN_SAT``), and pass 4 writes no line exponents.
 
-In pass 4 the buffer holds two frames of 128-point rows at once, in two halves
-of ``I * N`` words, and releases the rows of a strip one row per lane. With
+In pass 4 the buffer holds two frames of 128-point rows at once, one in each
+bank of section 11, and releases the rows of a strip one row per lane. With
 ``G = 4 / NUM_LANES``, beat ``i`` of a strip has ``u = i mod G``,
 ``p = (i div G) mod 128`` and ``g = i div (128 * G)``. It carries slot
 ``g * G + u`` at position ``p`` on every lane, so lane ``l`` carries row

@@ -38,6 +38,7 @@ rtl/fft/rdg_fft_bfly.sv
 rtl/fft/rdg_fft_twmul.sv
 rtl/fft/rdg_fft_lane.sv
 rtl/fft/rdg_fft_ctrl.sv
+rtl/fft/rdg_fft_obuf_ram.sv
 rtl/fft/rdg_fft_obuf.sv
 rtl/fft/rdg_fft_engine.sv
 rtl/fft/rdg_fft_align.sv

@@ -414,121 +414,27 @@ module rdg_fft_obuf
   // ---------------------------------------------------------------------------
   // Buffers
   // ---------------------------------------------------------------------------
-  // Each lane has two one-port banks, split by the top address bit, with two
-  // words per row. A write of an even word is held and written with the odd
-  // word after it. A read of an even word fetches the row, and the odd word
-  // that follows it in passes 1 to 3 is taken from the bank output, which
-  // keeps the row until the next read of that bank. In pass 4 every read
-  // fetches a row, and the two frames sit in the two banks, so a read and a
-  // write never meet in one bank. In passes 1 to 3 a read goes first and a row
-  // write that meets it waits one cycle in a register. The read that follows
-  // is always of an odd word, so the waiting write goes in the next cycle.
-  typedef logic [2*2*DATA_W-1:0] row_t;
-  typedef logic [INDEX_W-3:0] row_addr_t;
-
   logic    [INDEX_W-1:0] rd_addr;
   logic                  rd_issue;
-  logic                  rd_access;
-  logic                  rd_fetch;
-  logic                  rd_bank_r;
-  logic                  rd_word_r;
-  logic                  write_row;
-  logic                  write_wait;
-  logic                  waiting_r;
-  logic                  waiting;
-  logic    [INDEX_W-1:0] waiting_addr_r;
-  logic    [INDEX_W-1:0] row_wr_addr;
-  cplx18_t               wr_hold_r      [NUM_LANES];
-  row_t                  waiting_row_r  [NUM_LANES];
-  row_t                  row_wdata      [NUM_LANES];
-  row_t                  bank_rdata     [NUM_LANES] [2];
-  cplx18_t               rd_data        [NUM_LANES];
+  logic                  ram_busy;
+  cplx18_t               rd_data  [NUM_LANES];
 
-  assign write_row  = i_wr_en && wr_index_r[0];
-  assign rd_access  = pass4_r || !rd_addr[0];
-  assign rd_fetch   = rd_issue && rd_access;
-  assign write_wait = write_row && rd_fetch && !pass4_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_wr_en && !wr_index_r[0]) begin
-      wr_hold_r <= i_wr_data;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      waiting_r <= 1'b0;
-    end else if (i_flush) begin
-      waiting_r <= 1'b0;
-    end else begin
-      waiting_r <= write_wait;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (write_wait) begin
-      waiting_addr_r <= wr_addr;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        waiting_row_r[l] <= {i_wr_data[l], wr_hold_r[l]};
-      end
-    end
-  end
-
-  // The wait flag is unknown until the first edge in reset, so the reset also
-  // keeps it off the bank enables
-  assign waiting     = waiting_r && i_rst_n;
-  assign row_wr_addr = waiting ? waiting_addr_r : wr_addr;
-
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      row_wdata[l] = waiting ? waiting_row_r[l] : {i_wr_data[l], wr_hold_r[l]};
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic      write_here;
-    logic      read_here;
-    row_addr_t row_addr;
-
-    assign write_here = (waiting || (write_row && !write_wait)) &&
-        (row_wr_addr[INDEX_W-1] == 1'(b));
-    assign read_here = rd_fetch && (rd_addr[INDEX_W-1] == 1'(b));
-    assign row_addr = read_here ? rd_addr[INDEX_W-2:1] : row_wr_addr[INDEX_W-2:1];
-
-    for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      rdg_ram_1p #(
-          .WIDTH(2 * 2 * DATA_W),
-          .DEPTH(DEPTH / 4)
-      ) u_buffer (
-          .i_clk  (i_clk),
-          .i_en   (write_here || read_here),
-          .i_we   (write_here),
-          .i_addr (row_addr),
-          .i_wdata(row_wdata[l]),
-          .o_rdata(bank_rdata[l][b])
-      );
-    end
-
-    a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_here && read_here))
-    else $error("%m: bank read and written in one cycle");
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_issue) begin
-      rd_word_r <= rd_addr[0];
-      if (rd_access) begin
-        rd_bank_r <= rd_addr[INDEX_W-1];
-      end
-    end
-  end
-
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_read_word
-    row_t row;
-
-    assign row        = bank_rdata[l][rd_bank_r];
-    assign rd_data[l] = rd_word_r ? row[2*DATA_W+:2*DATA_W] : row[0+:2*DATA_W];
-  end
+  rdg_fft_obuf_ram #(
+      .NUM_LANES(NUM_LANES),
+      .DEPTH    (DEPTH)
+  ) u_ram (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_flush  (i_flush),
+      .i_pass4  (pass4_r),
+      .i_wr_en  (i_wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(i_wr_data),
+      .i_rd_en  (rd_issue),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(rd_data),
+      .o_busy   (ram_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Read side
@@ -760,7 +666,7 @@ module rdg_fft_obuf
     assign o_data[l] = fifo_rdata[$bits(beat_info_t)+l*ELEMENT_W+:ELEMENT_W];
   end
 
-  assign o_idle = !waiting_r && (rd_frame_r == strips_r) && (wr_frame_r == strips_r) && !stage1_valid_r &&
+  assign o_idle = !ram_busy && (rd_frame_r == strips_r) && (wr_frame_r == strips_r) && !stage1_valid_r &&
       !stage2_valid_r && !stage3_valid_r && !stage4_valid_r && fifo_empty && !exp_busy_r;
 
   // ---------------------------------------------------------------------------
@@ -769,10 +675,6 @@ module rdg_fft_obuf
   a_fifo_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_valid_r |-> !fifo_full)
   else $error("%m: output FIFO overflow");
-
-  a_waiting_write_goes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_r |-> !rd_fetch && !write_row)
-  else $error("%m: held row write meets another access");
 
   a_write_into_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> o_wr_ok)

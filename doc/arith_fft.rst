@@ -257,8 +257,8 @@ becomes
 Every row leaves at the exponent ``OUT_EXP``. Saturations here are counted
 separately (``CNT_ALIGN_SAT``), and pass 4 writes no line exponents.
 
-In pass 4 the buffer holds two frames of 128-point rows at once, in two halves
-of ``I * N`` words, and releases the rows of a strip one row per lane. With
+In pass 4 the buffer holds two frames of 128-point rows at once, one in each
+bank of section 11, and releases the rows of a strip one row per lane. With
 ``G = 4 / NUM_LANES``, beat ``i`` of a strip has ``u = i mod G``,
 ``p = (i div G) mod 128`` and ``g = i div (128 * G)``. It carries slot
 ``g * G + u`` at position ``p`` on every lane, so lane ``l`` carries row
@@ -478,27 +478,53 @@ RAM contents, which are never read before they are written in a pass.
 11. RAMs
 ========
 
-The delay lines and output buffers are ``rdg_ram_2p`` arrays with 36-bit
-words. The exponent tables are ``rdg_ram_1p`` arrays with 8-bit words,
-because a bank is either written (write table) or read (read table) for a
-whole pass. The following table lists them per lane for the default build
-(``I = 4``, ``FFT_MAX_LOG2 = 10``). The layout build (``I = 8``,
-``FFT_MAX_LOG2 = 9``) has delay lines of ``I * 2^(8 - t)`` words, from 2,048
-down to 8, and the same output buffer.
+Every array of the engine and the aligner sits behind the RAM wrappers
+``rdg_ram_1p`` and ``rdg_ram_2p``, which map an array of more than 4,096 bits
+to SRAM macros and a smaller one to flip-flops. An array whose reads and
+writes can be paired is one-port, with two 36-bit words per 72-bit row, and
+takes one access every other cycle from each side. The following table lists
+the arrays of one lane for the default build (``I = 4``,
+``FFT_MAX_LOG2 = 10``) and the macros that the wrapper picks by area. The
+layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``) has delay lines of
+``I * 2^(8 - t)`` steps, from 2,048 down to 8, and the same output buffer and
+exponent tables.
 
-================================ ================================ ==========================
-Array                            Words                            Notes
-================================ ================================ ==========================
-Delay line of stage ``t``        ``I * 2^(9 - t)``                2,048 down to 4
-Output buffer                    4,096
-Exponent table banks (four)      ``N_max`` = 1,024                8-bit words, not per lane
-================================ ================================ ==========================
+================================== ======== =============== =================================
+Array                              Wrapper  Words x bits    Macros
+================================== ======== =============== =================================
+Delay line, stage 0 (2,048 steps)  1p       1,024 x 72      5 of 1P_1024x16
+Delay line, stage 1 (1,024 steps)  1p       512 x 72        5 of 1P_512x16
+Delay line, stage 2 (512 steps)    1p       256 x 72        5 of 1P_256x16
+Delay line, stage 3 (256 steps)    1p       128 x 72        5 of 1P_256x16
+Delay line, stage 4 (128 steps)    1p       64 x 72         2 of 1P_64x64
+Delay lines, stages 5 to 9         2p       64 to 4 x 36    flip-flops
+Output buffer, two banks           1p       2 x 1,024 x 72  10 of 1P_1024x16
+Exponent tables, four banks        1p       4 x 1,024 x 8   4 of 1P_1024x8 (aligner, not
+                                                            per lane)
+================================== ======== =============== =================================
 
-A delay line of ``D`` steps uses ``D - 3`` of its ``D`` words at one address
-that reads the old word and writes the new one in the same cycle. The other
-three steps are the lower output register of the butterfly, the RAM output
-with a register that holds it across stalls, and a register between the RAM
-and the adders.
+A delay line of ``D`` steps that maps to macros holds ``D - 4`` words. A word
+takes one step in the lower output register of the butterfly, one in a write
+register, ``D - 4`` in the RAM, one on the RAM output and one in the register
+between the RAM and the adders. Even steps read a row and odd steps write the
+row of the two words before, at the same row address, and the RAM output
+keeps a row until the next read. A shorter delay line holds ``D - 3`` words in
+a two-port array that reads the old word of the address it writes in the same
+step, with a register that holds the read word across a stall.
+
+Each output buffer bank holds the addresses with one value of the top address
+bit. In pass 4 the two frames sit in the two banks, so a read and a write
+never meet in one bank and every read fetches a row. In passes 1 to 3 an even
+word is read with its row and the odd word after it comes from the bank
+output. A row write that meets a row read waits one cycle in a register, and
+the next cycle is always free of reads because the next read is of an odd
+word. The cycle counts of section 10 are the same as with two-port arrays.
+
+Each exponent table bank is only written or only read during a pass, so one
+port serves. The two-port wrapper gives the old word on a read of the address
+written in the same cycle, and the one-port wrapper keeps the word last read
+on its output until the next read. Both properties are asserted in the
+wrappers or checked by the ``ram_1p_random`` and ``ram_2p_random`` tests.
 
 12. Synthesis
 =============
@@ -510,64 +536,70 @@ The engine was synthesized alone at the slow corner with
 SYNTH_TOP=rdg_fft_engine SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS="NUM_LANES=2
 FFT_MAX_LOG2=9"``. The aligner was synthesized with ``make synth
 SYNTH_TOP=rdg_fft_align SYNTH_LIST=rtl/fft/fft.f SYNTH_PARAMS=NUM_LANES=4``.
-The following table gives the results. The worst slack is the one that
-synthesis reports before any layout repair, with ideal clocks and wires
-estimated from fan-out. The area includes the SRAM macros.
+The following table gives the results of the current tree. The worst slack
+is the one that synthesis reports before any layout repair, with ideal clocks
+and wires estimated from fan-out. The layout estimate adds wires, the clock
+tree and port buffers. The area includes the SRAM macros.
 
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                305,797          156,589          5,680
-Registers            40,491           20,573           1,009
-SRAM macros          120              60               2
-Area                 19.94 mm2        10.01 mm2        0.40 mm2
-Worst slack          -0.39 ns         -0.13 ns         +0.94 ns       missed by the engine
-Layout estimate      -0.39 ns         -0.13 ns         +0.37 ns       missed by the engine
+Cells                303,234          154,644          10,452
+Registers            39,916           20,309           1,728
+SRAM macros          128              64               4
+Area                 11.63 mm2        5.85 mm2         0.36 mm2
+Worst slack          +0.80 ns         +1.12 ns         -0.30 ns
+Layout estimate      +0.18 ns         +0.52 ns         +0.46 ns       met by all three
 ==================== ================ ================ ============== ====================
 
-The aligner figures were not measured again after the engine changes below,
-which do not touch the aligner.
+In the default build the latest path of the layout estimate runs from the
+read pointer of the output FIFO to ``o_data``, a port path whose budget is
+set by the block's constraints. In the layout build it lies inside the
+complex sum of a twiddle multiplier. In the aligner the worst path before repair runs from
+the shift amount register, which drives the rounding shifters of every lane,
+into the output FIFO, and the buffering of the layout estimate brings it
+within the clock. Neither module has been placed and routed.
 
-In the default build the latest path runs from the rotation bit of a stage
-control register in ``rdg_fft_ctrl`` to the lower sum register of the
-butterfly of that stage in every lane. Synthesis builds the butterfly once
-for all lanes and gives its control input a guessed share of the period, and
-then forms the 20-bit sum as a ripple chain. In the layout build the latest
-path lies inside the partial product adder of a twiddle multiplier. The
-timing of the engine is not closed, and the engine has not been placed and
-routed.
+12.1 Area
+---------
 
-12.1 Timing changes
+Before the one-port arrays of section 11, the default build of the engine
+took 19.94 mm2 with 120 two-port macros, and the layout build 10.01 mm2. With
+the delay lines and output buffers in one-port macros of two-word rows the
+default build takes 11.63 mm2 and the layout build 5.85 mm2. One lane of the
+default build holds 2.01 mm2 and the output buffers of the four lanes
+3.47 mm2.
+
+12.2 Timing changes
 -------------------
 
-Four changes of the control removed the worst paths without altering a
-result bit or the cycle figures of section 10:
+The changes below removed the worst paths in turn without altering a result
+bit or the cycle figures of section 10. Each was followed by the default
+``make synth`` command above, and the following table gives its figures. The
+first row is the tree with the band read-out, the one-port arrays and a
+control register in every butterfly, and it missed the clock on the band
+check of the output buffer, which that tree added.
 
-1. The stage start values and start controls are formed apart from the step
-   values and chosen last, and the pass length compares use a registered
-   last index instead of an increment ahead of the compare.
-2. The input accept flag is a register, and the push counter runs one cycle
-   behind the input handshake.
-3. The stage control, lanes and output buffer take the reset from a register
-   inside the engine (section 10).
-4. The butterfly forms the rotation by -j or +j as an inversion and a carry
-   into its sums, not as a negation ahead of them.
+===================================== ============ ============ ========================================
+After change                          Estimate     Cells        Latest path of the estimate
+===================================== ============ ============ ========================================
+Band read-out, one-port arrays,       -1.81 ns     302,565      Write position, through the bit
+control register per butterfly                                  reversal and the band compare, to the
+                                                                line width registers
+In-band flag formed a position ahead  -0.81 ns     302,532      Size setting to the start value of the
+                                                                in-band flag
+Band window ends set up in the cycle  -0.90 ns     302,933      Size setting, through the schedule
+after the start                                                 count, to the pass-4 shift
+Pass-4 shift set up in that cycle     -0.59 ns     302,683      ``i_flush`` to the step register
+Flush applied at the step's last gate -0.07 ns     302,354      Rotation bit of a butterfly's control
+                                                                register to its upper sum register
+Lower input rotated by the stage      +0.18 ns     303,234      Output FIFO read pointer to ``o_data``
+before
+===================================== ============ ============ ========================================
 
-The following table gives the layout estimate of the worst slack after each
-change, from the two ``make synth`` commands above run on the tree of that
-change.
-
-====================== ================ ================ ==================================
-After change           Default build    Layout build     Latest path, default build
-====================== ================ ================ ==================================
-None                   -2.98 ns         -0.94 ns         Start register to stage control
-1 and 2                -0.58 ns         -0.25 ns         ``i_rst_n`` to twiddle lead counter
-3                      -0.51 ns         -0.06 ns         Pass 4 shift of the output buffer
-4                      -0.39 ns         -0.13 ns         Butterfly rotation (section 12)
-====================== ================ ================ ==================================
-
-In the first row synthesis had given up the clock because one path missed by
-far, so paths other than the worst were not built for the clock. The step
-register of the control still drives the enable of every lane register (some
-20,000 per lane pair in the layout build) through one buffer tree. It has
-not been duplicated per lane.
+Before these changes the engine missed the clock by 0.39 ns in the default
+build, on the rotation control of a stage reaching the butterfly sums of
+every lane. The control register is now copied into every butterfly, and the
+rotation by -j or +j of the lower input is made by the stage before, from a
+rotation flag registered one step ahead, so the control reaches only the
+carry inputs of the sums.

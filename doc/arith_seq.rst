@@ -10,8 +10,8 @@ descriptor from the descriptor ring (``rdg_desc_fetch``), checks it
 (``rdg_desc_check``) and holds it until the job before it has ended
 (``rdg_seq_queue``), pairs the job with its record in the raw-record ring
 (``rdg_pairing``), derives the per-job constants (``rdg_job_const``) and runs
-the four passes of the migration engine, whose configuration and write-guard
-windows ``rdg_seq_pass`` forms. ``rdg_seq_status`` forms the status word,
+the four passes of the migration engine, whose configuration, compounder
+configuration and write-guard windows ``rdg_seq_pass`` forms. ``rdg_seq_status`` forms the status word,
 writes it and keeps the status registers, events and frame state. It ends every job with a status
 write into the job's own descriptor entry. On an error it stops the job's
 traffic, waits for every outstanding response and clears the engine before it
@@ -336,8 +336,8 @@ place before the first burst of that state is presented.
 6.1 Sequencer
 -------------
 
-``rdg_seq`` has the parameters ``FFT_MAX_LOG2`` (10) and ``COMPOUND_EN`` (1)
-and the ports in the following table.
+``rdg_seq`` has the parameters ``FFT_MAX_LOG2`` (10), ``SINC_EN`` (1) and
+``COMPOUND_EN`` (1) and the ports in the following table.
 
 ==================== ===== =========================== ==========================================
 Port                 Dir   Type or width               Meaning
@@ -470,6 +470,9 @@ seq_prefetch           fetch in pass 4, a rejected descriptor after the job
 seq_reset_mid_job      reset in pass 3, quiet outputs from the first reset
                        cycle, a fetch in the first cycle after reset
 seq_enable             no fetch while SEQ_EN is 0
+seq_nosinc_jobs        the clean jobs in a build without SINC_EN, SINC forced to 0
+seq_wide_band          L = 1,024 with B = 2,048 (2,048 pass-2 lines), then a
+                       32-bin window at the lower edge of the grid
 seq_engine_passes      four passes of a 128-sample record through ``rdg_engine``
 seq_engine_masked      the same with every channel masked, 60% memory ready and
                        50% row ready, pass-2 output must be all zero

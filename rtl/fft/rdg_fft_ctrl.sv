@@ -36,7 +36,9 @@ module rdg_fft_ctrl
     output logic                       o_pop,
     output logic                       o_step,
     output logic        [MAX_LOG2-1:0] o_entry_sel,
-    output stage_ctrl_t                o_stage_ctrl    [MAX_LOG2],
+    output stage_ctrl_t                o_stage_ctrl_nxt[MAX_LOG2],
+    output logic                       o_stage_load,
+    output rotate_t                    o_rotate_ahead  [MAX_LOG2],
     output logic        [  ADDR_W-1:0] o_stage_addr    [MAX_LOG2],
     output twiddle_t                   o_twiddle       [  NUM_TW],
     output logic                       o_tw_count      [  NUM_TW],
@@ -51,31 +53,32 @@ module rdg_fft_ctrl
     ST_FINISH
   } state_e;
 
-  state_e                     state_r;
-  state_e                     state_nxt;
-  logic        [LOG2_N_W-1:0] log2_n_r;
-  logic                       inverse_r;
-  logic        [ ENTRY_W-1:0] entry_r;
-  logic        [MAX_LOG2-1:0] entry_sel_r;
-  logic        [MAX_LOG2-1:0] shift_mask_r;
-  step_t                      total_r;
-  step_t                      last_r;
-  step_t                      in_count_r;
-  step_t                      push_count_r;
-  logic                       push_r;
-  logic                       push_open_r;
-  logic                       push_final;
-  step_t                      out_count_r;
-  logic                       out_real_r;
-  step_t                      stage_count_r[MAX_LOG2];
-  stage_ctrl_t                stage_ctrl_r [MAX_LOG2];
-  logic        [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
-  logic                       step;
-  logic                       feed_ready;
-  logic                       out_real_nxt;
-  logic                       step_nxt;
-  logic                       step_r;
-  logic                       done_r;
+  state_e                state_r;
+  state_e                state_nxt;
+  state_e                state_run;
+  logic   [LOG2_N_W-1:0] log2_n_r;
+  logic                  inverse_r;
+  logic   [ ENTRY_W-1:0] entry_r;
+  logic   [MAX_LOG2-1:0] entry_sel_r;
+  logic   [MAX_LOG2-1:0] shift_mask_r;
+  step_t                 total_r;
+  step_t                 last_r;
+  step_t                 in_count_r;
+  step_t                 push_count_r;
+  logic                  push_r;
+  logic                  push_open_r;
+  logic                  push_final;
+  step_t                 out_count_r;
+  logic                  out_real_r;
+  step_t                 stage_count_r[MAX_LOG2];
+  logic   [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
+  logic                  step;
+  logic                  feed_ready;
+  logic                  out_real_nxt;
+  logic                  out_real_run;
+  logic                  step_nxt;
+  logic                  step_r;
+  logic                  done_r;
 
   // ---------------------------------------------------------------------------
   // Offsets for the entry stage
@@ -106,24 +109,32 @@ module rdg_fft_ctrl
     return ((count >= 0) || (count == -1)) && (count < last);
   endfunction
 
+  // Rotation of stage t for a step count, by -j forward and +j inverse
+  function automatic rotate_t stage_rotate(int t, step_t count, logic [LOG2_N_W-1:0] log2_n,
+                                           logic inverse);
+    int   r;
+    int   phase_bit;
+    logic rotate;
+    r         = MAX_LOG2 - t;
+    phase_bit = r - 1 + LOG2_I;
+    rotate    = 1'b0;
+    if ((r % 2 == 1) && (r < MAX_LOG2)) begin
+      rotate = count[phase_bit] && count[phase_bit+1] && (r < int'(log2_n));
+    end
+    return '{neg: rotate && !inverse, pos: rotate && inverse};
+  endfunction
+
   // Fill and rotation controls of stage t for a step count. The caller sets
   // the shift and count fields.
   function automatic stage_ctrl_t stage_ctrl(int t, step_t count, logic [LOG2_N_W-1:0] log2_n,
                                              logic inverse);
     stage_ctrl_t ctrl;
-    int          r;
-    int          phase_bit;
-    logic        rotate;
-    r         = MAX_LOG2 - t;
-    phase_bit = r - 1 + LOG2_I;
-    ctrl      = '0;
-    ctrl.fill = !count[phase_bit];
-    rotate    = 1'b0;
-    if ((r % 2 == 1) && (r < MAX_LOG2)) begin
-      rotate = count[phase_bit] && count[phase_bit+1] && (r < int'(log2_n));
-    end
-    ctrl.rotate_neg = rotate && !inverse;
-    ctrl.rotate_pos = rotate && inverse;
+    rotate_t     rotate;
+    rotate          = stage_rotate(t, count, log2_n, inverse);
+    ctrl            = '0;
+    ctrl.fill       = !count[MAX_LOG2-t-1+LOG2_I];
+    ctrl.rotate_neg = rotate.neg;
+    ctrl.rotate_pos = rotate.pos;
     return ctrl;
   endfunction
 
@@ -166,27 +177,28 @@ module rdg_fft_ctrl
   // The step is registered because it enables every register of every lane.
   // It is decided from the next state of the input FIFO, the pass counters
   // and the output buffer.
-  assign feed_ready = !out_real_nxt || i_obuf_wr_ok_nxt;
+  assign feed_ready = !out_real_run || i_obuf_wr_ok_nxt;
 
+  // The flush is applied to the step decision last, so the run values leave
+  // it out
   always_comb begin
-    if (i_start || i_flush) begin
-      out_real_nxt = 1'b0;
+    if (i_start) begin
+      out_real_run = 1'b0;
     end else if (step) begin
-      out_real_nxt = next_in_pass(out_count_r, last_r);
+      out_real_run = next_in_pass(out_count_r, last_r);
     end else begin
-      out_real_nxt = out_real_r;
+      out_real_run = out_real_r;
     end
   end
 
+  assign out_real_nxt = out_real_run && !i_flush;
+
   always_comb begin
-    step_nxt = 1'b0;
-    if (!i_flush) begin
-      unique case (state_nxt)
-        ST_FEED:  step_nxt = i_valid_nxt && feed_ready;
-        ST_DRAIN: step_nxt = feed_ready;
-        default:  step_nxt = 1'b0;
-      endcase
-    end
+    unique case (state_run)
+      ST_FEED:  step_nxt = i_valid_nxt && feed_ready && !i_flush;
+      ST_DRAIN: step_nxt = feed_ready && !i_flush;
+      default:  step_nxt = 1'b0;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -202,34 +214,33 @@ module rdg_fft_ctrl
   assign step = step_r && i_rst_n;
 
   always_comb begin
-    state_nxt = state_r;
+    state_run = state_r;
     unique case (state_r)
       ST_IDLE: begin
         if (i_start) begin
-          state_nxt = ST_FEED;
+          state_run = ST_FEED;
         end
       end
       ST_FEED: begin
         if (step && (in_count_r == last_r)) begin
-          state_nxt = ST_DRAIN;
+          state_run = ST_DRAIN;
         end
       end
       ST_DRAIN: begin
         if (step && out_real_r && (out_count_r == last_r)) begin
-          state_nxt = ST_FINISH;
+          state_run = ST_FINISH;
         end
       end
       ST_FINISH: begin
         if (i_obuf_idle) begin
-          state_nxt = ST_IDLE;
+          state_run = ST_IDLE;
         end
       end
-      default: state_nxt = ST_IDLE;
+      default: state_run = ST_IDLE;
     endcase
-    if (i_flush) begin
-      state_nxt = ST_IDLE;
-    end
   end
+
+  assign state_nxt = i_flush ? ST_IDLE : state_run;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,15 +330,33 @@ module rdg_fft_ctrl
     end
 
     assign count_nxt = i_start ? count_start : count_step;
-    assign ctrl_nxt  = i_start ? ctrl_start : ctrl_step;
+    assign ctrl_nxt = i_start ? ctrl_start : ctrl_step;
+
+    // Every butterfly keeps its own copy of the control register, so the
+    // rotation and fill bits drive one lane's sums each
+    assign o_stage_ctrl_nxt[t] = ctrl_nxt;
+
+    // Rotation of the step after the next, which the stage before applies to
+    // the word it hands over
+    rotate_t rotate_ahead_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rotate_ahead_r <= '0;
+      end else if (i_start) begin
+        rotate_ahead_r <= stage_rotate(t, count_start + 1, i_log2_n, i_inverse);
+      end else if (step) begin
+        rotate_ahead_r <= stage_rotate(t, stage_count_r[t] + 2, log2_n_r, inverse_r);
+      end
+    end
+
+    assign o_rotate_ahead[t] = rotate_ahead_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         stage_count_r[t] <= '0;
-        stage_ctrl_r[t]  <= '0;
       end else if (i_start || step) begin
         stage_count_r[t] <= count_nxt;
-        stage_ctrl_r[t]  <= ctrl_nxt;
       end
     end
 
@@ -477,7 +506,7 @@ module rdg_fft_ctrl
   assign o_pop        = step && (state_r == ST_FEED);
   assign o_step       = step;
   assign o_entry_sel  = entry_sel_r;
-  assign o_stage_ctrl = stage_ctrl_r;
+  assign o_stage_load = i_start || step;
   assign o_stage_addr = stage_addr_r;
   assign o_wr_en      = step && out_real_r;
   assign o_done       = done_r;

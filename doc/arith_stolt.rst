@@ -278,9 +278,9 @@ of half-grid 1 (strips 4 to 7, ``H(l) = 1``) are rotated by
 ``sincos(n P1_INC)``, so ``y`` is ``x e^(-j pi n / N) / 2``. Both use
 ``h = 1`` and neither can saturate.
 
-Every pass-1 line is therefore scaled by 1/2. The exponent bookkeeping must
-add 1 to the exponent of every pass-1 line (pass 1 starts from exponent 1
-instead of 0), so that the exponents of M1 keep the scale of the record.
+Every pass-1 line is therefore scaled by 1/2, which the exponent bookkeeping
+does not see (pass 1 starts from exponent 0) and the reference model must
+apply.
 
 6.3 Pass 2
 ----------

@@ -120,7 +120,8 @@ module rdg_comp_quad
   a_stream_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_fire |-> (i_pos == POS_W'(exp_pos)) && (i_line == exp_line) &&
-                  (i_strip == exp_group[GROUP_W-1:GROUPS_IN_STRIP_W]) && (i_last == exp_last))
+                  (i_strip == rdg_engine_pkg::STRIP_W'(exp_group[GROUP_W-1:GROUPS_IN_STRIP_W])) &&
+                  (i_last == exp_last))
   else $error("%m: beat at strip %0d line %0d pos %0d out of order", i_strip, i_line, i_pos);
 
   a_quads_legal :

@@ -68,9 +68,6 @@ module rdg_engine
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
   typedef cplx16_t [NUM_LANES-1:0][rdg_dma_pkg::PAIR-1:0] pair_lanes_t;
 
-  // The tiled DMA counts up to 128 strips, the stream fields hold 64
-  localparam int DMA_STRIP_W = rdg_dma_pkg::STRIP_W;
-
   // ===========================================================================
   // Pass selection and starts
   // ===========================================================================
@@ -153,9 +150,6 @@ module rdg_engine
   // ===========================================================================
   // Tiled DMA
   // ===========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DMA_STRIP_W-1:0] rd_strip;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic            rd_done;
   logic            rd_idle;
   logic            rd_err;
@@ -164,8 +158,6 @@ module rdg_engine
   logic            wr_idle;
   logic            wr_err;
   logic      [1:0] wr_err_resp;
-
-  assign rd_tag.strip = STRIP_W'(rd_strip);
 
   // An error on either side stops both; each side latches its stop
   rdg_dma_rd #(
@@ -196,7 +188,7 @@ module rdg_engine
       .o_valid      (rd_valid),
       .i_ready      (rd_ready),
       .o_data       (rd_data),
-      .o_strip      (rd_strip),
+      .o_strip      (rd_tag.strip),
       .o_line       (rd_tag.line),
       .o_pos        (rd_tag.pos),
       .o_last       (rd_tag.last)
@@ -221,7 +213,7 @@ module rdg_engine
       .i_valid   (sg_valid),
       .o_ready   (sg_ready),
       .i_data    (sg_data),
-      .i_strip   (DMA_STRIP_W'(sg_tag.strip)),
+      .i_strip   (sg_tag.strip),
       .i_line    (sg_tag.line),
       .i_pos     (sg_tag.pos),
       .i_last    (sg_tag.last),
@@ -244,19 +236,12 @@ module rdg_engine
   logic [GRID_W-1:0] exp_line;
   exp_t    exp_value;
   exp_t    align_exp;
-  // The engine's strip tag is narrower than the FFT unit's, which counts the
-  // 128 strips of pass 2 at B = 2,048
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [rdg_fft_pkg::STRIP_W-1:0] al_strip;
-  /* verilator lint_on UNUSEDSIGNAL */
   // The largest exponent of the running pass is for observation only
   /* verilator lint_off UNUSEDSIGNAL */
   exp_t    pass_exp_max;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [rdg_fft_pkg::ALIGN_SAT_W-1:0] fft_align_sat;
   logic [rdg_fft_pkg::SAT_COUNT_W-1:0] fft_sat;
-
-  assign al_tag.strip = STRIP_W'(al_strip);
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -277,14 +262,14 @@ module rdg_engine
       .i_valid       (rd_valid),
       .o_ready       (rd_ready),
       .i_data        (al_in_lanes),
-      .i_strip       (rdg_fft_pkg::STRIP_W'(rd_tag.strip)),
+      .i_strip       (rd_tag.strip),
       .i_line        (rd_tag.line),
       .i_pos         (rd_tag.pos),
       .i_last        (rd_tag.last),
       .o_valid       (al_valid),
       .i_ready       (al_ready),
       .o_data        (al_out_lanes),
-      .o_strip       (al_strip),
+      .o_strip       (al_tag.strip),
       .o_line        (al_tag.line),
       .o_pos         (al_tag.pos),
       .o_last        (al_tag.last),
@@ -407,15 +392,11 @@ module rdg_engine
   cplx16_t ff_in_lanes [NUM_LANES];
   cplx16_t ff_out_lanes[NUM_LANES];
   logic    fft_done;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [rdg_fft_pkg::STRIP_W-1:0] ff_strip;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [GRID_W-1:0] band_lo;
   logic [rdg_fft_pkg::LINES_W-1:0] band_bins;
 
   assign band_bins = rdg_fft_pkg::LINES_W'(i_cfg.band);
   assign band_lo   = GRID_W'(i_cfg.band_lo);
-  assign ff_tag.strip = STRIP_W'(ff_strip);
 
   always_comb begin
     if (is_p3_r) begin
@@ -454,14 +435,14 @@ module rdg_engine
       .i_valid          (ff_in_valid),
       .o_ready          (ff_in_ready),
       .i_data           (ff_in_lanes),
-      .i_strip          (rdg_fft_pkg::STRIP_W'(ff_in_tag.strip)),
+      .i_strip          (ff_in_tag.strip),
       .i_line           (ff_in_tag.line),
       .i_pos            (ff_in_tag.pos),
       .i_last           (ff_in_tag.last),
       .o_valid          (ff_valid),
       .i_ready          (ff_ready),
       .o_data           (ff_out_lanes),
-      .o_strip          (ff_strip),
+      .o_strip          (ff_tag.strip),
       .o_line           (ff_tag.line),
       .o_pos            (ff_tag.pos),
       .o_last           (ff_tag.last),

@@ -9,11 +9,10 @@ package rdg_engine_pkg;
   // ---------------------------------------------------------------------------
   // Stream fields
   // ---------------------------------------------------------------------------
-  // Sizes reach 2 N_max (pass 2 lines, M1 columns, M2 rows). The strip
-  // field is shared with every unit of the stream and holds 64 strips, so
-  // pass 2 is limited to B of 1,024 until it widens.
+  // Sizes reach 2 N_max (pass 2 lines, M1 columns, M2 rows), and the strip
+  // field counts the 2 N_max / 16 strips of pass 2
   localparam int DIM_W = GRID_W + 1;
-  localparam int STRIP_W = 6;
+  localparam int STRIP_W = GRID_W - LINE_W;
   localparam int LOG2_N_W = 4;
   localparam int FFT_SCHED_W = 10;
 

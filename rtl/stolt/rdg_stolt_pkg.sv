@@ -9,7 +9,7 @@ package rdg_stolt_pkg;
   // ---------------------------------------------------------------------------
   // Number formats
   // ---------------------------------------------------------------------------
-  localparam int STRIP_W = 6;
+  localparam int STRIP_W = rdg_pkg::GRID_W - rdg_pkg::LINE_W;
   localparam int PHASE_W = 32;
   localparam int TRIG_W = 20;
   localparam int TRIG_FRAC = 18;

@@ -1,3 +1,4 @@
+rtl/rdg_pkg.sv
 rtl/stolt/rdg_stolt_pkg.sv
 rtl/steer/rdg_mac.sv
 rtl/steer/rdg_sincos_rom.sv

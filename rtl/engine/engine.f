@@ -32,6 +32,8 @@ rtl/steer/rdg_nco.sv
 rtl/steer/rdg_steer.sv
 rtl/stolt/rdg_sqrt.sv
 rtl/stolt/rdg_recip.sv
+rtl/stolt/rdg_sinc_rom.sv
+rtl/stolt/rdg_stolt_window.sv
 rtl/stolt/rdg_stolt_lane.sv
 rtl/stolt/rdg_stolt.sv
 rtl/stolt/rdg_stolt_sign.sv

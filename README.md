@@ -154,17 +154,6 @@ with its reason.
 - Mutants M018 and M031 are waived as equivalent by reading, not by a tool.
   M022 and M025 are proved equivalent by the Yosys equivalence scripts in
   `formal/`, run by hand, not in CI.
-- `seq_engine_passes`, `seq_engine_masked` and `seq_engine_l2_passes` (make
-  test) fail: the pass configuration is on the 2N grid, but the FFT output
-  buffer still delivers N positions per pass-1 line instead of the B / 2 of
-  the band window, and the aligner and the Stolt interpolator take one element
-  per lane, so element 1 of a paired pass-3 beat stops at the tiled DMA.
-  Mutant M014 is checked by `seq_engine_passes` and is killed by this failure
-  alone until the test passes again.
-- Band windows wider than 1,024 bins (N = 1,024 only) cannot run: pass 2 then
-  has more than 64 strips and 1,023 lines, but the stream's strip field is
-  6 bits in every unit and the FFT engine's line count is 11 bits. The tiled
-  DMA and the sequencer count up to 2,048 lines.
 - A guard fault cannot be provoked through the ports, because every buffer that
   passes the descriptor checks lies inside its window. The guard is tested in
   the AXI manager and sequencer unit tests only.

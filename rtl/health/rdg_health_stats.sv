@@ -180,6 +180,24 @@ module rdg_health_stats
     end
   end
 
+  // The next record can start while this one is still marked, so the marking
+  // sequence works on a copy of the thresholds taken at the close
+  logic [    ENERGY_W-1:0] mark_floor_r;
+  logic [     RATIO_W-1:0] mark_dead_ratio_r;
+  logic [     RATIO_W-1:0] mark_hot_ratio_r;
+  logic [ OVR_LIMIT_W-1:0] mark_ovr_limit_r;
+  logic [IMP_THRESH_W-1:0] mark_threshold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_close) begin
+      mark_floor_r      <= rec_floor_r;
+      mark_dead_ratio_r <= rec_dead_ratio_r;
+      mark_hot_ratio_r  <= rec_hot_ratio_r;
+      mark_ovr_limit_r  <= rec_ovr_limit_r;
+      mark_threshold_r  <= rec_threshold_r;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Energy registers
   // ---------------------------------------------------------------------------
@@ -202,7 +220,7 @@ module rdg_health_stats
     for (int c = 0; c < NUM_CH; c++) begin
       if (copy) begin
         energy_r[c]   <= acc_r[c/AFE_PHASES][c%AFE_PHASES][ENERGY_SHIFT+:ENERGY_W];
-        ovr_over_r[c] <= (i_ovr_count[c] > rec_ovr_limit_r);
+        ovr_over_r[c] <= (i_ovr_count[c] > mark_ovr_limit_r);
       end else if (rotate) begin
         energy_r[c] <= {energy_r[c][ENERGY_W-2:0], energy_r[c][ENERGY_W-1]};
       end
@@ -310,8 +328,8 @@ module rdg_health_stats
     if (state_r == MARK_COUNT) begin
       prod_dead_r  <= '0;
       prod_hot_r   <= '0;
-      dead_ratio_r <= rec_dead_ratio_r;
-      hot_ratio_r  <= rec_hot_ratio_r;
+      dead_ratio_r <= mark_dead_ratio_r;
+      hot_ratio_r  <= mark_hot_ratio_r;
     end else if (state_r == MARK_PRODUCT) begin
       prod_dead_r  <= (prod_dead_r << 1) + (dead_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
       prod_hot_r   <= (prod_hot_r << 1) + (hot_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
@@ -326,12 +344,12 @@ module rdg_health_stats
 
   always_ff @(posedge i_clk) begin
     if (copy) begin
-      ref_a_r <= rec_floor_r;
+      ref_a_r <= mark_floor_r;
     end else if (ratio_load) begin
       ref_a_r    <= limit_dead[ENERGY_W-1:0];
       ref_b_r    <= limit_hot[ENERGY_W-1:0];
       all_dead_r <= (limit_dead[REF_W-1:ENERGY_W] != '0);
-      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (rec_hot_ratio_r == '0);
+      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (mark_hot_ratio_r == '0);
     end else if (compare) begin
       ref_a_r <= {ref_a_r[ENERGY_W-2:0], 1'b0};
       ref_b_r <= {ref_b_r[ENERGY_W-2:0], 1'b0};
@@ -374,7 +392,7 @@ module rdg_health_stats
       hot_r       <= hot;
       flagged_r   <= flagged;
       unusable_r  <= (flagged > CH_COUNT_W'(UNUSABLE_ABOVE));
-      threshold_r <= rec_threshold_r;
+      threshold_r <= mark_threshold_r;
     end
   end
 

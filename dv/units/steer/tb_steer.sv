@@ -211,7 +211,7 @@ module tb_steer #(
           int line;
           line = g * 16 + s * NUM_LANES + l;
           y = model_out(line, k, expected_sat);
-          if ($signed(out_data[l].re) != y.re || $signed(out_data[l].im) != y.im) begin
+          if ($signed(out_data[l].re) !== y.re || $signed(out_data[l].im) !== y.im) begin
             errors++;
             if (errors < 20) begin
               $error("line %0d pos %0d: got %0d %0d, expected %0d %0d", line, k,

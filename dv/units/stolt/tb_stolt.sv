@@ -267,7 +267,7 @@ module tb_stolt #(
             pushed_off++;
           end
           if (bin.prop) last_r0[q] = bin.r0;
-          if ($signed(out_data[l].re) != bin.y.re || $signed(out_data[l].im) != bin.y.im) begin
+          if ($signed(out_data[l].re) !== bin.y.re || $signed(out_data[l].im) !== bin.y.im) begin
             errors++;
             if (errors < 20) begin
               $error("line %0d pos %0d: got %0d %0d, expected %0d %0d (valid %0d)", q, k,

@@ -29,52 +29,62 @@ module rdg_sincos
   // ---------------------------------------------------------------------------
   // Segment, residual and table
   // ---------------------------------------------------------------------------
-  logic        [INDEX_W-1:0] index;
-  logic        [TABLE_W-1:0] value_up;
-  logic        [TABLE_W-1:0] value_down;
-  logic        [        1:0] quadrant_r;
-  logic        [TABLE_W-1:0] up_r;
-  logic        [TABLE_W-1:0] down_r;
-  logic signed [RESID_W-1:0] resid_r;
-
-  assign index = i_phase[29:22];
-
-  rdg_sincos_rom u_rom_up (
-      .i_index(index),
-      .o_value(value_up)
-  );
-
-  rdg_sincos_rom u_rom_down (
-      .i_index(~index),
-      .o_value(value_down)
-  );
+  // The phase is registered before the table, because it may arrive late
+  // from an adder in front of the generator.
+  logic        [     INDEX_W-1:0] index_r;
+  logic        [             1:0] quadrant_r;
+  logic signed [     RESID_W-1:0] resid_r;
+  logic        [     TABLE_W-1:0] value_up;
+  logic        [     TABLE_W-1:0] value_down;
+  logic        [             1:0] quadrant_d_r;
+  logic        [     TABLE_W-1:0] up_r;
+  logic        [     TABLE_W-1:0] down_r;
+  logic signed [ANGLE_PROD_W-1:0] angle_prod_r;
 
   // The residual from the midpoint is P[21:6] - 2^15, its top bit inverted
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       quadrant_r <= i_phase[31:30];
-      up_r       <= value_up;
-      down_r     <= value_down;
+      index_r    <= i_phase[29:22];
       resid_r    <= $signed({~i_phase[21], i_phase[20:6]});
+    end
+  end
+
+  rdg_sincos_rom u_rom_up (
+      .i_index(index_r),
+      .o_value(value_up)
+  );
+
+  rdg_sincos_rom u_rom_down (
+      .i_index(~index_r),
+      .o_value(value_down)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      quadrant_d_r <= quadrant_r;
+      up_r         <= value_up;
+      down_r       <= value_down;
+      angle_prod_r <= resid_r * $signed(ANGLE_PROD_W'(TWO_PI_Q12));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Midpoint pair and residual angle
   // ---------------------------------------------------------------------------
-  logic signed [       MID_W-1:0] up;
-  logic signed [       MID_W-1:0] down;
-  logic signed [       MID_W-1:0] cos0_r;
-  logic signed [       MID_W-1:0] sin0_r;
-  logic signed [       MID_W-1:0] neg_sin0_r;
-  logic signed [ANGLE_PROD_W-1:0] angle_prod_r;
+  logic signed [  MID_W-1:0] up;
+  logic signed [  MID_W-1:0] down;
+  logic signed [  MID_W-1:0] cos0_r;
+  logic signed [  MID_W-1:0] sin0_r;
+  logic signed [  MID_W-1:0] neg_sin0_r;
+  logic signed [ANGLE_W-1:0] angle_r;
 
   assign up   = $signed({1'b0, up_r});
   assign down = $signed({1'b0, down_r});
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      unique case (quadrant_r)
+      unique case (quadrant_d_r)
         2'd0: begin
           cos0_r     <= down;
           sin0_r     <= up;
@@ -96,21 +106,7 @@ module rdg_sincos
           neg_sin0_r <= down;
         end
       endcase
-      angle_prod_r <= resid_r * $signed(ANGLE_PROD_W'(TWO_PI_Q12));
-    end
-  end
-
-  logic signed [ANGLE_W-1:0] angle_r;
-  logic signed [  MID_W-1:0] cos0_d_r;
-  logic signed [  MID_W-1:0] sin0_d_r;
-  logic signed [  MID_W-1:0] neg_sin0_d_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      angle_r      <= ANGLE_W'((angle_prod_r + ANGLE_PROD_W'(1 << 13)) >>> 14);
-      cos0_d_r     <= cos0_r;
-      sin0_d_r     <= sin0_r;
-      neg_sin0_d_r <= neg_sin0_r;
+      angle_r <= ANGLE_W'((angle_prod_r + ANGLE_PROD_W'(1 << 13)) >>> 14);
     end
   end
 
@@ -133,10 +129,10 @@ module rdg_sincos
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (angle_r),
-      .i_b  (cos0_d_r),
+      .i_b  (cos0_r),
       .i_a1 ('0),
       .i_b1 ('0),
-      .i_c  ((SUM_W'(sin0_d_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
+      .i_c  ((SUM_W'(sin0_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
       .o_sum(sin_sum)
   );
 
@@ -151,10 +147,10 @@ module rdg_sincos
       .i_clk(i_clk),
       .i_en (i_en),
       .i_a  (angle_r),
-      .i_b  (neg_sin0_d_r),
+      .i_b  (neg_sin0_r),
       .i_a1 ('0),
       .i_b1 ('0),
-      .i_c  ((SUM_W'(cos0_d_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
+      .i_c  ((SUM_W'(cos0_r) <<< BASE_SHIFT) + (SUM_W'(1) <<< (OUT_SHIFT - 1))),
       .o_sum(cos_sum)
   );
 

@@ -589,6 +589,26 @@ root and the reciprocal resolve one digit per stage. The NCO splits its
 32-bit sums into two halves, which the line queue and the free-running set-up
 registers allow. None of this changes the arithmetic of sections 4 to 8.
 
+Synthesis at the slow corner gives the figures in the following table. Each
+unit was synthesized alone by ``make synth`` with ``SYNTH_TOP`` set to it,
+empty ``SYNTH_PARAMS`` and a file list of the common, macro and unit lists
+(the Stolt list for the constants). Slack is the layout estimate of
+synthesis at 12.5 ns. The generator and rotator rows are the instances inside
+``rdg_steer``, each with its multiply-adds.
+
+======================== ======= ========= ========================================
+Module                   Cells   Slack     Worst path
+======================== ======= ========= ========================================
+rdg_steer, 4 lanes       91,779  +0.84 ns  half-grid select to a rotator product
+rdg_sincos, one          7,691             (9,877 with the 1,025-entry table)
+rdg_rotator, one         9,364
+rdg_nco                  15,482
+rdg_job_const            15,718  +0.27 ns  cosine to ``1 + cos + sin^2`` (step 11)
+======================== ======= ========= ========================================
+
+The Stolt interpolator instantiates the same generator and rotator in each
+lane, so four more of each are part of ``rdg_stolt``.
+
 10. Saturation
 ==============
 

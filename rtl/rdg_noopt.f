@@ -41,8 +41,8 @@ rtl/fft/rdg_fft_ctrl.sv
 rtl/fft/rdg_fft_obuf.sv
 rtl/fft/rdg_fft_engine.sv
 rtl/fft/rdg_fft_align.sv
-rtl/common/rdg_en_delay.sv
-rtl/common/rdg_mac.sv
+rtl/steer/rdg_en_delay.sv
+rtl/steer/rdg_mac.sv
 rtl/steer/rdg_sincos_rom.sv
 rtl/steer/rdg_sincos.sv
 rtl/steer/rdg_rotator.sv

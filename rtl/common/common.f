@@ -4,5 +4,3 @@ rtl/common/rdg_ram_2p_macro.sv
 rtl/common/rdg_ram_1p.sv
 rtl/common/rdg_ram_2p.sv
 rtl/common/rdg_fifo.sv
-rtl/common/rdg_en_delay.sv
-rtl/common/rdg_mac.sv

@@ -1,5 +1,5 @@
 -f rtl/seq/seq.f
-rtl/common/rdg_mac.sv
+rtl/steer/rdg_mac.sv
 rtl/steer/rdg_sincos_rom.sv
 rtl/steer/rdg_sincos.sv
 rtl/acq/rdg_slot_table.sv

@@ -1,5 +1,5 @@
 rtl/stolt/rdg_stolt_pkg.sv
-rtl/common/rdg_mac.sv
+rtl/steer/rdg_mac.sv
 rtl/steer/rdg_sincos_rom.sv
 rtl/steer/rdg_sincos.sv
 dv/units/stolt/rdg_stolt_model_pkg.sv

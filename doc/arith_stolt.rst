@@ -603,7 +603,7 @@ rdg_steer, 4 lanes       91,779  +0.84 ns  half-grid select to a rotator product
 rdg_sincos, one          7,691             (9,877 with the 1,025-entry table)
 rdg_rotator, one         9,364
 rdg_nco                  15,482
-rdg_job_const            15,718  +0.27 ns  cosine to ``1 + cos + sin^2`` (step 11)
+rdg_job_const            15,821  +0.08 ns  SOUND_SPEED port to the reciprocal operand
 ======================== ======= ========= ========================================
 
 The Stolt interpolator instantiates the same generator and rotator in each

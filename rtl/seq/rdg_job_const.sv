@@ -44,6 +44,7 @@ module rdg_job_const
   localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(10);
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
+  localparam int U_W = TRIG_FRAC + 3;
   localparam logic [CNT_W-1:0] SINCOS_WAIT = CNT_W'(8);
 
   typedef logic signed [MUL_A_W-1:0] wide_t;
@@ -87,6 +88,7 @@ module rdg_job_const
   // Job size
   // ---------------------------------------------------------------------------
   logic [LOG2N_W-1:0] log2_n;
+  logic [LOG2N_W-1:0] log2_n_r;
 
   always_comb begin
     log2_n = LOG2N_W'(LOG2_N_MAX);
@@ -124,8 +126,8 @@ module rdg_job_const
   msb_t                      eg_r;
   msb_t                      er_r;
   logic signed [       16:0] gd;
-  logic signed [MUL_B_W-1:0] fb;
-  logic signed [MUL_B_W-1:0] bm;
+  logic signed [MUL_B_W-1:0] fb_r;
+  logic signed [MUL_B_W-1:0] bm_r;
   // The band width is a multiple of 32, so its low bits are not used
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [    LEN_W:0] band_width;
@@ -133,14 +135,26 @@ module rdg_job_const
   logic signed [MUL_B_W-1:0] xref;
   wide_t                     v_term;
   wide_t                     g_term;
+  logic        [    U_W-1:0] u_sum;
 
   assign gd = $signed({i_demod, 1'b0}) - 17'sd16384;
-  assign fb = (MUL_B_W'($signed({1'b0, i_demod})) <<< log2_n) + (MUL_B_W'(i_band_lo) <<< 13);
-  assign bm = MUL_B_W'(i_band_lo) - MUL_B_W'(i_band_hi);
+  // The descriptor fields are static for the job, so the values derived from
+  // them are registered freely and settle long before the steps read them
+  always_ff @(posedge i_clk) begin
+    log2_n_r <= log2_n;
+    fb_r     <= (MUL_B_W'($signed({1'b0, i_demod})) <<< log2_n_r) + (MUL_B_W'(i_band_lo) <<< 13);
+    bm_r     <= MUL_B_W'(i_band_lo) - MUL_B_W'(i_band_hi);
+  end
   assign band_width = (LEN_W + 1)'(i_band_hi) - (LEN_W + 1)'(i_band_lo) + (LEN_W + 1)'(1);
   assign xref = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
-  assign v_term = (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r);
-  assign g_term = (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
+  // The cosine is static once captured, so its sums are registered freely
+  always_ff @(posedge i_clk) begin
+    v_term <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r);
+    g_term <= (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
+  end
+
+  // 1 + cos + sin^2 is below 3 * 2^18, so its sum is taken on U_W bits
+  assign u_sum = U_W'(v_term) + U_W'(result_r);
 
   // ---------------------------------------------------------------------------
   // Step operands
@@ -182,23 +196,23 @@ module rdg_job_const
       end
       STEP_INC0: begin
         mul_a = d_r;
-        mul_b = fb;
-        shift = 7'(log2_n) + 7'(48 - PHASE_W);
+        mul_b = fb_r;
+        shift = 7'(log2_n_r) + 7'(48 - PHASE_W);
       end
       STEP_START0: begin
         mul_a = d0_r;
-        mul_b = fb;
-        shift = 7'(log2_n) + 7'(48 - PHASE_W);
+        mul_b = fb_r;
+        shift = 7'(log2_n_r) + 7'(48 - PHASE_W);
       end
       STEP_INC_JUMP: begin
         mul_a = d_r;
-        mul_b = bm;
-        shift = 7'(log2_n) + 7'(35 - PHASE_W);
+        mul_b = bm_r;
+        shift = 7'(log2_n_r) + 7'(35 - PHASE_W);
       end
       STEP_START_JUMP: begin
         mul_a = d0_r;
-        mul_b = bm;
-        shift = 7'(log2_n) + 7'(35 - PHASE_W);
+        mul_b = bm_r;
+        shift = 7'(log2_n_r) + 7'(35 - PHASE_W);
       end
       STEP_U: begin
         mul_a = wide_t'(sn_r);
@@ -239,7 +253,7 @@ module rdg_job_const
       STEP_B: begin
         mul_a = wide_t'(yu_r);
         mul_b = t2_r;
-        shift = 7'(2 * er_r) + 7'(eu_r) - 7'(2 * log2_n) - 7'd42;
+        shift = 7'(2 * er_r) + 7'(eu_r) - 7'(2 * log2_n_r) - 7'd42;
       end
       STEP_T3: begin
         mul_a = wide_t'(yr_r);
@@ -512,7 +526,7 @@ module rdg_job_const
         STEP_START0:     o_const.p2_start0 <= PHASE_W'(result_r);
         STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(result_r);
         STEP_START_JUMP: o_const.p2_start_jump <= PHASE_W'(result_r);
-        STEP_U:          u_r <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r) + wide_t'(result_r);
+        STEP_U:          u_r <= wide_t'(u_sum);
         STEP_T1:         t1_r <= MUL_B_W'(result_r);
         STEP_A:          o_const.a <= A_W'(result_r);
         STEP_T2:         t2_r <= MUL_B_W'(result_r);
@@ -548,15 +562,15 @@ module rdg_job_const
     end
 
     if (state_r == ST_FINISH) begin
-      o_const.p2_inc_step    <= PHASE_W'(d_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
-      o_const.p2_start_step  <= PHASE_W'(d0_r >>> (log2_n + LOG2N_W'(34 - PHASE_W)));
-      o_const.p1_inc         <= -(PHASE_W'(1) << (6'(PHASE_W - 1) - 6'(log2_n)));
+      o_const.p2_inc_step    <= PHASE_W'(d_r >>> (log2_n_r + LOG2N_W'(34 - PHASE_W)));
+      o_const.p2_start_step  <= PHASE_W'(d0_r >>> (log2_n_r + LOG2N_W'(34 - PHASE_W)));
+      o_const.p1_inc         <= -(PHASE_W'(1) << (6'(PHASE_W - 1) - 6'(log2_n_r)));
       o_const.p2_half_strips <= band_width[LEN_W:5];
-      o_const.f_base         <= FBASE_W'((wide_t'(gd) <<< log2_n) >>> 7);
-      o_const.row_lo         <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n - 1'b1));
-      o_const.row_hi         <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n - 1'b1));
-      o_const.rstep          <= RSTEP_W'(i_rec_len) << (LOG2N_W'(LOG2_N_MAX) - log2_n);
-      o_const.log2_n         <= log2_n;
+      o_const.f_base         <= FBASE_W'((wide_t'(gd) <<< log2_n_r) >>> 7);
+      o_const.row_lo         <= ROW_W'(i_band_lo) + ROW_W'(1 << (log2_n_r - 1'b1));
+      o_const.row_hi         <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n_r - 1'b1));
+      o_const.rstep          <= RSTEP_W'(i_rec_len) << (LOG2N_W'(LOG2_N_MAX) - log2_n_r);
+      o_const.log2_n         <= log2_n_r;
     end
   end
 

@@ -532,7 +532,8 @@ Step Operation                                                Meaning
      ``p2_start_step = D0 >> (n + 2) mod 2^32``
 23   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
      ``p2_half_strips = (BAND_HI - BAND_LO + 1) >> 5``
-24   ``f_base = (GD << n) >> 7`` with ``GD = 2 DEMOD - 16384`` exact
+24   ``GD = 2 DEMOD - 16384``,                                exact
+     ``f_base = (GD << n) >> 7``
 25   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
      ``row_hi = BAND_HI + 2^(n-1)``
 26   ``rstep = L << (10 - n)``                                exact
@@ -584,10 +585,10 @@ Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
 forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
 one further stage per chunk of about 20 bits. The sine and cosine generator
-uses one such multiply-add for each output. The square
-root and the reciprocal resolve one digit per stage. The NCO splits its
-32-bit sums into two halves, which the line queue and the free-running set-up
-registers allow. None of this changes the arithmetic of sections 4 to 8.
+uses one such multiply-add for each output. The square root and the
+reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
+two halves, which the line queue and the free-running set-up registers allow.
+None of this changes the arithmetic of sections 4 to 8.
 
 Synthesis at the slow corner gives the figures in the following table. Each
 unit was synthesized alone by ``make synth`` with ``SYNTH_TOP`` set to it,

@@ -153,9 +153,6 @@ module rdg_job_const
     g_term <= (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
   end
 
-  // 1 + cos + sin^2 is below 3 * 2^18, so its sum is taken on U_W bits
-  assign u_sum = U_W'(v_term) + U_W'(result_r);
-
   // ---------------------------------------------------------------------------
   // Step operands
   // ---------------------------------------------------------------------------
@@ -469,6 +466,9 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   logic mul_done;
   logic rcp_done;
+
+  // 1 + cos + sin^2 is below 3 * 2^18, so its sum is taken on U_W bits
+  assign u_sum = U_W'(v_term) + U_W'(result_r);
 
   assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
 

@@ -58,8 +58,8 @@ module rdg_steer
   logic                       active_r;
   logic    [SETUP_CYCLES-1:0] armed_r;
   logic                       axial_r;
-  logic                       steer_r;
   logic                       lateral_r;
+  logic                       inv_lateral_r;
   logic    [     STRIP_W-1:0] strips_m1_r;
   logic    [     STRIP_W-1:0] cross_strip;
   logic                       en;
@@ -84,15 +84,15 @@ module rdg_steer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      active_r    <= 1'b0;
-      axial_r     <= 1'b0;
-      steer_r     <= 1'b0;
-      lateral_r   <= 1'b0;
-      strips_m1_r <= '0;
+      active_r      <= 1'b0;
+      axial_r       <= 1'b0;
+      lateral_r     <= 1'b0;
+      inv_lateral_r <= 1'b0;
+      strips_m1_r   <= '0;
     end else if (i_start) begin
-      axial_r   <= (i_pass == PASS_AXIAL);
-      steer_r   <= (i_pass == PASS_LATERAL);
-      lateral_r <= (i_pass == PASS_INV_LAT);
+      axial_r <= (i_pass == PASS_AXIAL);
+      lateral_r <= (i_pass == PASS_LATERAL);
+      inv_lateral_r <= (i_pass == PASS_INV_LAT);
       unique case (i_pass)
         PASS_INV_LAT: strips_m1_r <= STRIP_W'((1 << (i_const.log2_n - LOG2N_W'(4))) - 1);
         PASS_LATERAL: strips_m1_r <= STRIP_W'({i_const.p2_half_strips, 1'b0} - 1'b1);
@@ -137,7 +137,7 @@ module rdg_steer
   logic                    cross_next;
 
   assign cross_strip = STRIP_W'(i_const.p2_half_strips - 1'b1);
-  assign cross_next  = steer_r && (i_strip == cross_strip) && (i_line == LINE_W'(LAST_SLOT_LINE));
+  assign cross_next  = lateral_r && (i_strip == cross_strip) && (i_line == LINE_W'(LAST_SLOT_LINE));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -155,7 +155,7 @@ module rdg_steer
       in_pos_r <= i_pos;
       in_last_r <= i_last;
       in_first_r <= (i_pos == '0);
-      in_before_jump_r <= lateral_r && (i_pos == POS_W'(LAT_SIZE / 2 - 1));
+      in_before_jump_r <= inv_lateral_r && (i_pos == POS_W'(LAT_SIZE / 2 - 1));
       in_unit_r <= axial_r && (i_strip < STRIP_W'(AXIAL_STRIPS / 2));
     end
   end
@@ -237,7 +237,7 @@ module rdg_steer
   logic                         unit_d;
 
   // Pass 2 keeps its elements at full scale, passes 1 and 4 halve them
-  assign half = !steer_r;
+  assign half = !lateral_r;
 
   // Half-grid 0 of pass 1 is rotated by exactly (2^18, 0)
   rdg_en_delay #(

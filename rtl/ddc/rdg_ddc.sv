@@ -60,19 +60,18 @@ module rdg_ddc
   side_t side_in;
   side_t side_r  [1:SIDE_STAGES];
 
-  always_comb begin
-    side_in         = '0;
-    side_in.valid   = i_slot_valid;
-    side_in.phase   = i_slot_phase;
-    side_in.step    = i_slot_step;
-    side_in.group   = i_slot_group;
-    side_in.ovr     = i_slot_valid ? i_slot_ovr : '0;
-    side_in.first   = i_acq_first;
-    side_in.len     = i_acq_len;
-    side_in.last    = i_acq_last;
-    side_in.aborted = i_acq_abort;
-    side_in.flags   = i_acq_flags;
-  end
+  assign side_in = slot_side(
+      i_slot_valid,
+      i_slot_phase,
+      i_slot_step,
+      i_slot_group,
+      i_slot_ovr,
+      i_acq_first,
+      i_acq_len,
+      i_acq_last,
+      i_acq_abort,
+      i_acq_flags
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -75,5 +75,24 @@ package rdg_ddc_pkg;
     acq_flags_t           flags;
   } side_t;
 
+  // Side band of one ingest slot, with the overrange bits of empty cycles cleared
+  function automatic side_t slot_side(
+      input logic valid, input logic [PHASE_W-1:0] phase, input logic [STEP_W-1:0] step,
+      input logic [GROUP_W-1:0] group, input logic [AFE_LANES-1:0] ovr, input logic first,
+      input logic [LEN_W-1:0] len, input logic last, input logic aborted, input acq_flags_t flags);
+    side_t side;
+    side.valid   = valid;
+    side.phase   = phase;
+    side.step    = step;
+    side.group   = group;
+    side.ovr     = valid ? ovr : '0;
+    side.first   = first;
+    side.len     = len;
+    side.last    = last;
+    side.aborted = aborted;
+    side.flags   = flags;
+    return side;
+  endfunction
+
 endpackage
 // verilator lint_on UNUSEDPARAM

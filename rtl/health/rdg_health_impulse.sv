@@ -6,6 +6,7 @@ module rdg_health_impulse
   import rdg_pkg::*;
   import rdg_afe_pkg::*;
   import rdg_ddc_pkg::side_t;
+  import rdg_ddc_pkg::slot_side;
   import rdg_health_pkg::*;
 (
     input logic i_clk,
@@ -63,19 +64,18 @@ module rdg_health_impulse
   sample_t [AFE_LANES-1:0] center_out;
   logic    [IMP_RUN_W-1:0] run_r;
 
-  always_comb begin
-    side_in         = '0;
-    side_in.valid   = i_slot_valid;
-    side_in.phase   = i_slot_phase;
-    side_in.step    = i_slot_step;
-    side_in.group   = i_slot_group;
-    side_in.ovr     = i_slot_valid ? i_slot_ovr : '0;
-    side_in.first   = i_acq_first;
-    side_in.len     = i_acq_len;
-    side_in.last    = i_acq_last;
-    side_in.aborted = i_acq_abort;
-    side_in.flags   = i_acq_flags;
-  end
+  assign side_in = slot_side(
+      i_slot_valid,
+      i_slot_phase,
+      i_slot_step,
+      i_slot_group,
+      i_slot_ovr,
+      i_acq_first,
+      i_acq_len,
+      i_acq_last,
+      i_acq_abort,
+      i_acq_flags
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

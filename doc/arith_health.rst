@@ -269,12 +269,15 @@ health_repair_cases   Edge channels, two adjacent masked channels, one good chan
                       no good channel, the widest gap, another pass left unchanged
 health_repair_random  Random masks, 50 % output ready
 health_repair_l2      Random masks with two lanes (interleave 8)
+health_pairing        Pairing with a clean, a marked and an unusable record, and with
+                      marks that leave two, one and no channels of ``CH_MASK``
+health_all            The impulse, median and repair testbenches in one run, which the
+                      mutants of the unit use
 acq_health            Writer with channel health: every header word and the slot marks
                       (``dv/units/acq``)
 ===================== ===================================================================
 
-The pairing rule of section 8 is not covered by a unit test. The seq
-testbench passes with it but drives no marks. The top-level tests that plant
+The top-level tests that plant
 dead, hot and impulsive channels need the health model of the top-level
 testbench, which is written separately from this document.
 

@@ -49,38 +49,47 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Squares
   // ---------------------------------------------------------------------------
+  // Beats are at least two cycles apart, so one squarer per lane takes the
+  // real part in the cycle after a beat and the imaginary part in the next.
   logic                                 beat_valid_r;
   logic                                 beat_first_r;
   logic    [  PHASE_W-1:0]              beat_phase_r;
   cplx16_t [AFE_LANES-1:0]              beat_data_r;
+  logic                                 imag_r;
   logic                                 square_valid_r;
-  logic                                 square_first_r;
+  logic                                 square_load_r;
   logic    [  PHASE_W-1:0]              square_phase_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0] square_re_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0] square_im_r;
+  logic    [AFE_LANES-1:0][POWER_W-1:0] square_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r   <= 1'b0;
+      imag_r         <= 1'b0;
       square_valid_r <= 1'b0;
     end else begin
       beat_valid_r   <= i_smp_valid;
-      square_valid_r <= beat_valid_r;
+      imag_r         <= beat_valid_r;
+      square_valid_r <= beat_valid_r || imag_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    beat_first_r <= (i_smp_index == '0);
-    beat_phase_r <= i_smp_phase;
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      beat_data_r[lane] <= i_smp_data[lane];
+    if (i_smp_valid) begin
+      beat_first_r <= (i_smp_index == '0);
+      beat_phase_r <= i_smp_phase;
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        beat_data_r[lane] <= i_smp_data[lane];
+      end
     end
+  end
 
-    square_first_r <= beat_first_r;
+  always_ff @(posedge i_clk) begin
+    logic signed [SAMPLE_W-1:0] part;
+    square_load_r  <= beat_valid_r && beat_first_r;
     square_phase_r <= beat_phase_r;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      square_re_r[lane] <= POWER_W'(beat_data_r[lane].re * beat_data_r[lane].re);
-      square_im_r[lane] <= POWER_W'(beat_data_r[lane].im * beat_data_r[lane].im);
+      part = imag_r ? beat_data_r[lane].im : beat_data_r[lane].re;
+      square_r[lane] <= POWER_W'(part * part);
     end
   end
 
@@ -94,9 +103,8 @@ module rdg_health_stats
   always_ff @(posedge i_clk) begin
     if (square_valid_r) begin
       for (int lane = 0; lane < AFE_LANES; lane++) begin
-        acc_r[lane][square_phase_r] <=
-            (square_first_r ? '0 : acc_r[lane][square_phase_r]) +
-            ENERGY_ACC_W'(square_re_r[lane]) + ENERGY_ACC_W'(square_im_r[lane]);
+        acc_r[lane][square_phase_r] <= (square_load_r ? '0 : acc_r[lane][square_phase_r]) +
+                                       ENERGY_ACC_W'(square_r[lane]);
       end
     end
   end

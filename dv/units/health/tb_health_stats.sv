@@ -192,9 +192,9 @@ module tb_health_stats #(
         @(negedge clk);
         smp_valid = 1'b0;
       end
-      idle(8);
+      if (m != len - 1) idle(8);
     end
-    @(negedge clk);
+    // The close follows the last beat as closely as the writer allows
     close = 1'b1;
     @(negedge clk);
     close = 1'b0;

@@ -159,12 +159,16 @@ module rdg_health_repair
   logic  [       POS_W-1:0] a_pos;
   logic  [    CH_POS_W-1:0] a_x;
   logic                     a_upper;
-  logic  [      NUM_CH-1:0] a_below;
-  logic  [      NUM_CH-1:0] a_above;
-  logic  [    CH_POS_W-1:0] a_left;
-  logic  [    CH_POS_W-1:0] a_right;
-  logic                     a_has_left;
-  logic                     a_has_right;
+  logic  [    CH_POS_W-1:0] enter_x;
+  logic  [      NUM_CH-1:0] enter_below;
+  logic  [      NUM_CH-1:0] enter_above;
+  logic  [    CH_POS_W-1:0] enter_left;
+  logic  [    CH_POS_W-1:0] enter_right;
+  logic  [    CH_POS_W-1:0] a_left_r;
+  logic  [    CH_POS_W-1:0] a_right_r;
+  logic                     a_has_left_r;
+  logic                     a_has_right_r;
+  logic                     a_good_r;
   kind_e                    a_kind;
   beat_t                    a_out;
   logic                     a_wr_en;
@@ -179,11 +183,37 @@ module rdg_health_repair
     end
   end
 
+  // Nearest good channels below and above the position, found before the
+  // stage so that the buffer address comes from registers
+  assign enter_x = drain_take ? drain_count_r[DRAIN_W-1:INTERLEAVE_W] : i_tag.pos[CH_POS_W-1:0];
+
+  always_comb begin
+    enter_below = i_good & ((NUM_CH'(1) << enter_x) - NUM_CH'(1));
+    enter_above = i_good & ~((NUM_CH'(2) << enter_x) - NUM_CH'(1));
+    enter_left  = '0;
+    enter_right = '0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (enter_below[c]) begin
+        enter_left = CH_POS_W'(c);
+      end
+    end
+    for (int c = NUM_CH - 1; c >= 0; c--) begin
+      if (enter_above[c]) begin
+        enter_right = CH_POS_W'(c);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (enter) begin
-      a_repair_r <= i_en;
-      a_drain_r  <= drain_take;
-      a_slot_r   <= drain_take ? drain_count_r[INTERLEAVE_W-1:0] : slot_r;
+      a_left_r      <= enter_left;
+      a_right_r     <= enter_right;
+      a_has_left_r  <= (enter_below != '0);
+      a_has_right_r <= (enter_above != '0);
+      a_good_r      <= i_good[enter_x];
+      a_repair_r    <= i_en;
+      a_drain_r     <= drain_take;
+      a_slot_r      <= drain_take ? drain_count_r[INTERLEAVE_W-1:0] : slot_r;
       if (drain_take) begin
         a_beat_r.data    <= '0;
         a_beat_r.tag     <= '0;
@@ -199,26 +229,6 @@ module rdg_health_repair
   assign a_x     = a_pos[CH_POS_W-1:0];
   assign a_upper = (a_pos >= POS_W'(NUM_CH));
 
-  // Nearest good channels below and above the position
-  always_comb begin
-    a_below     = i_good & ((NUM_CH'(1) << a_x) - NUM_CH'(1));
-    a_above     = i_good & ~((NUM_CH'(2) << a_x) - NUM_CH'(1));
-    a_has_left  = (a_below != '0);
-    a_has_right = (a_above != '0);
-    a_left      = '0;
-    a_right     = '0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      if (a_below[c]) begin
-        a_left = CH_POS_W'(c);
-      end
-    end
-    for (int c = NUM_CH - 1; c >= 0; c--) begin
-      if (a_above[c]) begin
-        a_right = CH_POS_W'(c);
-      end
-    end
-  end
-
   always_comb begin
     a_out = a_beat_r;
     if (!a_repair_r) begin
@@ -233,11 +243,11 @@ module rdg_health_repair
     end else begin
       a_out.tag.pos  = POS_W'(a_x);
       a_out.tag.last = 1'b0;
-      if (i_good[a_x]) begin
+      if (a_good_r) begin
         a_kind = KIND_GOOD;
-      end else if (a_has_right) begin
-        a_kind = a_has_left ? KIND_INTERP : KIND_COPY_B;
-      end else if (a_has_left) begin
+      end else if (a_has_right_r) begin
+        a_kind = a_has_left_r ? KIND_INTERP : KIND_COPY_B;
+      end else if (a_has_left_r) begin
         a_kind = KIND_COPY_A;
       end else begin
         a_kind = KIND_ZERO;
@@ -250,7 +260,7 @@ module rdg_health_repair
   assign a_wr_en = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
   assign a_rd_en   = a_valid_r && ((a_kind == KIND_GOOD) || (a_kind == KIND_COPY_B) ||
                                    (a_kind == KIND_INTERP));
-  assign a_rd_addr = {(a_kind == KIND_GOOD) ? a_x : a_right, a_slot_r};
+  assign a_rd_addr = {(a_kind == KIND_GOOD) ? a_x : a_right_r, a_slot_r};
 
   rdg_ram_2p #(
       .WIDTH($bits(lanes_t)),
@@ -289,8 +299,8 @@ module rdg_health_repair
     b_kind_r   <= a_kind;
     b_slot_r   <= a_slot_r;
     b_beat_r   <= a_out;
-    b_gap_r    <= a_right - a_left;
-    b_offset_r <= a_x - a_left;
+    b_gap_r    <= a_right_r - a_left_r;
+    b_offset_r <= a_x - a_left_r;
   end
 
   assign b_left = last_good_r[b_slot_r];

@@ -10,6 +10,7 @@ module tb_health_stats #(
 
   localparam longint WATCHDOG_CYCLES = 5_000_000;
   localparam int MARK_BOUND = 160;
+  localparam int MARK_CYCLES = 119;
 
   string test_name;
   bit    done = 1'b0;
@@ -212,6 +213,10 @@ module tb_health_stats #(
       errors++;
     end
     $display("%s: marks complete %0d cycles after the close", what, waited);
+    if (waited != MARK_CYCLES) begin
+      $error("%s: marks took %0d cycles, specified %0d", what, waited, MARK_CYCLES);
+      errors++;
+    end
     check_marks(what, floor_v, rd, rh, vl, t);
   endtask
 

@@ -301,11 +301,15 @@ with eight multipliers, and the accumulator of channel ``c`` takes
 ``s = 2`` and ``Im = Im + A`` for ``s = 3``, which completes output
 ``m = q``. This equals section 7.1 term by term.
 
-Every coefficient is split into four 4-bit digits, the top digit signed, so
-``A`` is the weighted sum of four digit sums, each of which is the sum of the
-eight products of a tap with one digit of its coefficient. The multiplication
-spans four register stages, listed in the following table with the cycle
-after the slot enters the lane.
+Every coefficient is recoded once for all lanes into eight radix-4 Booth
+digits (``-2 c[2k+1] + c[2k] + c[2k-1]``, with ``c[-1] = 0``), and each pair
+of Booth digits forms one digit of weight ``16^d``, so ``A`` is the weighted
+sum of four digit sums. A digit sum is the sum over taps of the tap times its
+two Booth digits, and each such term is a selection of 0, the tap or twice
+the tap, inverted for a negative digit, with the missing ones of the
+inversions added as one small term. The recoding is exact, so ``A`` is
+unchanged. The multiplication spans four register stages, listed in the
+following table with the cycle after the slot enters the lane.
 
 ====== ================================================================
 Cycle  Stage
@@ -437,15 +441,17 @@ estimated from fan-out.
 ==================== ============== ============== ============================
 Figure               rdg_afe_ingest rdg_ddc        Clock of 12.5 ns
 ==================== ============== ============== ============================
-Cells                20,941         222,003
-Registers            4,558          34,952
-Standard-cell area   0.376 mm2      3.466 mm2
-Worst slack          +1.56 ns       +0.54 ns       met before layout repair
-Layout estimate      +1.28 ns       +2.13 ns       met
+Cells                20,941         181,026
+Registers            4,558          35,016
+Standard-cell area   0.376 mm2      3.186 mm2
+Layout estimate      +1.28 ns       +2.44 ns       met
 ==================== ============== ============== ============================
 
-A lane of the DDC takes about 13,600 cells, of which 2,153 are registers.
-The delay line accounts for 1,568 of them. The 14 by 16-bit multipliers
-cannot be shared, because every lane forms eight products in every cycle.
-The longest DDC paths are the digit sums of cycle 2 in section 7.3, and the
-longest ingest path runs from ``i_acq_en`` to ``o_acq_begin``.
+The DDC had 222,007 cells and 3.466 mm2 with plain 4-bit digit products, run
+the same way on the same tree before the Booth recoding. A lane now takes
+about 11,100 cells, of which 2,153 are registers. The delay line accounts for
+1,568 of them. The products cannot be shared between lanes, because every
+lane forms eight of them in every cycle. The longest DDC paths are the digit
+sums of cycle 2 in section 7.3, and the longest ingest path runs from
+``i_acq_en`` to ``o_acq_begin``. The ingest figures are from the earlier run
+and were not repeated.

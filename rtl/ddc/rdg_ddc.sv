@@ -90,13 +90,14 @@ module rdg_ddc
   // Branch coefficients and tap enables
   // ---------------------------------------------------------------------------
   // Tap i of step s is h[4 i + 3 - s], and it is used only once the channel
-  // has a sample 4 i inputs back
-  logic [BRANCH_TAPS-1:0][COEF_W-1:0] coef_r;
-  logic [BRANCH_TAPS-1:0]             tap_en_r;
+  // has a sample 4 i inputs back. The Booth digits are formed once here for
+  // all lanes.
+  booth_coef_t [BRANCH_TAPS-1:0] coef_r;
+  logic        [BRANCH_TAPS-1:0] tap_en_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < BRANCH_TAPS; i++) begin
-      coef_r[i]   <= i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)];
+      coef_r[i]   <= booth_recode(i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)]);
       tap_en_r[i] <= (int'(i_slot_group) >= i);
     end
   end

@@ -12,9 +12,9 @@ module rdg_ddc_lane
     // Sample of the slot
     input logic [ADC_W-1:0] i_sample,
 
-    // Branch coefficients, one cycle after the sample
-    input logic [BRANCH_TAPS-1:0][COEF_W-1:0] i_coef,
-    input logic [BRANCH_TAPS-1:0]             i_tap_en,
+    // Booth digits of the branch coefficients, one cycle after the sample
+    input booth_coef_t [BRANCH_TAPS-1:0] i_coef,
+    input logic        [BRANCH_TAPS-1:0] i_tap_en,
 
     // Step of the branch three cycles after the sample, output control
     input  logic    [STEP_W-1:0] i_acc_step,
@@ -53,26 +53,38 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   // Digit sums
   // ---------------------------------------------------------------------------
-  // Each coefficient is split into four digits of 4 bits, the top one signed.
-  // Stage 1 sums the products of one digit with four taps, once for the lower
-  // and once for the upper half of the taps, so a product tree per digit and
-  // half is registered instead of 32 partial products.
+  // Each coefficient is taken as four digits of 4 bits, each digit as two
+  // radix-4 Booth digits, so every product term is a selection of 0, x or 2x
+  // and an inversion. Stage 1 sums the terms of one digit over four taps, once
+  // for the lower and once for the upper half of the taps. The carries of the
+  // inversions enter each sum as one small term.
   localparam int HALF_TAPS = BRANCH_TAPS / 2;
 
   logic signed [HSUM_W-1:0] hsum  [2][DIGITS];
   logic signed [HSUM_W-1:0] hsum_r[2][DIGITS];
 
+  function automatic logic signed [HSUM_W-1:0] booth_term(input logic signed [ADC_W-1:0] x,
+                                                          input booth_t digit);
+    logic signed [HSUM_W-1:0] magnitude;
+    magnitude = digit.two ? (HSUM_W'(x) <<< 1) : digit.one ? HSUM_W'(x) : '0;
+    return digit.neg ? ~magnitude : magnitude;
+  endfunction
+
   always_comb begin
+    booth_t              low;
+    booth_t              high;
+    logic   [HSUM_W-1:0] carries;
     for (int h = 0; h < 2; h++) begin
       for (int d = 0; d < DIGITS; d++) begin
         hsum[h][d] = '0;
+        carries    = '0;
         for (int i = h * HALF_TAPS; i < (h + 1) * HALF_TAPS; i++) begin
-          if (d == DIGITS - 1) begin
-            hsum[h][d] += HSUM_W'(tap[i] * $signed(i_coef[i][d*DIGIT_W+:DIGIT_W]));
-          end else begin
-            hsum[h][d] += HSUM_W'(tap[i] * $signed({1'b0, i_coef[i][d*DIGIT_W+:DIGIT_W]}));
-          end
+          low  = i_coef[i][BOOTH_PER_DIGIT*d];
+          high = i_coef[i][BOOTH_PER_DIGIT*d+1];
+          hsum[h][d] += booth_term(tap[i], low) + (booth_term(tap[i], high) <<< 2);
+          carries += HSUM_W'(low.neg) + (HSUM_W'(high.neg) << 2);
         end
+        hsum[h][d] += $signed(carries);
       end
     end
   end

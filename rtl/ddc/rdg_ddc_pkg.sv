@@ -21,6 +21,8 @@ package rdg_ddc_pkg;
   // ---------------------------------------------------------------------------
   localparam int DIGIT_W = 4;
   localparam int DIGITS = COEF_W / DIGIT_W;
+  localparam int BOOTH_DIGITS = COEF_W / 2;
+  localparam int BOOTH_PER_DIGIT = DIGIT_W / 2;
   localparam int PROD_W = ADC_W + COEF_W;
   localparam int HSUM_W = ADC_W + DIGIT_W + $clog2(BRANCH_TAPS / 2);
   localparam int PAIR_SUM_W = HSUM_W + 1 + DIGIT_W;
@@ -28,6 +30,32 @@ package rdg_ddc_pkg;
   localparam int DDC_ACC_W = BRANCH_W + 1;
   localparam int ACC_LOW_W = DDC_ACC_W / 2;
   localparam int ACC_HIGH_W = DDC_ACC_W - ACC_LOW_W;
+
+  // ---------------------------------------------------------------------------
+  // Radix-4 Booth digits of a coefficient
+  // ---------------------------------------------------------------------------
+  // Digit k is -2 c[2k+1] + c[2k] + c[2k-1] with c[-1] = 0, so the eight
+  // digits of a signed coefficient sum to it exactly with weights 4^k.
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } booth_t;
+
+  typedef booth_t [BOOTH_DIGITS-1:0] booth_coef_t;
+
+  function automatic booth_coef_t booth_recode(input logic [COEF_W-1:0] coef);
+    booth_coef_t digits;
+    logic [COEF_W:0] bits;
+    bits = {coef, 1'b0};
+    for (int k = 0; k < BOOTH_DIGITS; k++) begin
+      digits[k].neg = bits[2*k+2] && !(bits[2*k+1] && bits[2*k]);
+      digits[k].one = bits[2*k+1] ^ bits[2*k];
+      digits[k].two = (bits[2*k+2] && !bits[2*k+1] && !bits[2*k]) ||
+                      (!bits[2*k+2] && bits[2*k+1] && bits[2*k]);
+    end
+    return digits;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Output scaling

@@ -1,2 +1,3 @@
 -f rtl/health/health.f
+-f rtl/macros/macros.f
 dv/units/health/tb_health_impulse.sv

@@ -1,9 +1,4 @@
-rtl/rdg_pkg.sv
-rtl/common/rdg_common_pkg.sv
-rtl/engine/rdg_engine_pkg.sv
-rtl/health/rdg_health_pkg.sv
--f rtl/common/common.f
+-f rtl/health/health.f
 -f rtl/macros/macros.f
-rtl/health/rdg_health_repair.sv
 rtl/engine/rdg_ch_mask.sv
 dv/units/health/tb_health_repair.sv

@@ -301,5 +301,27 @@ The following points are known and accepted for this revision.
 * The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
   register stages and an eight-entry queue to the element stream of every
   pass.
-* None of the health units has been synthesized yet, so their area and
-  slack are not known.
+* The statistics unit meets the clock with only 0.03 ns to spare in the
+  estimate of section 12, on the accumulator update.
+* The top-level build has not been synthesized with the health units, so
+  their cost inside it is known only from the runs of section 12.
+
+12. Synthesis
+=============
+
+Each health module was synthesized alone at the slow corner with
+``make synth SYNTH_TOP=<module> SYNTH_LIST=rtl/health/health.f SYNTH_PARAMS=``.
+The following table gives the results. The slack is the estimate of the
+layout that synthesis reports, with a clock of 12.5 ns.
+
+=================== ======= ========= ======= ============== =========
+Module              Cells   Registers Macros  Area           Slack
+=================== ======= ========= ======= ============== =========
+rdg_health_impulse  9,721   4,433     0       0.266 mm2      +1.33 ns
+rdg_health_stats    40,502  6,683     0       0.636 mm2      +0.03 ns
+rdg_health_repair   22,479  3,213     4       0.722 mm2      +0.15 ns
+=================== ======= ========= ======= ============== =========
+
+The repair area includes its four two-port macros of 256 x 32 bits. In the
+statistics unit the 16 squarers and the 64 accumulators of 42 bits are the
+largest parts.

@@ -322,6 +322,4 @@ rdg_health_stats    40,502  6,683     0       0.636 mm2      +0.03 ns
 rdg_health_repair   22,479  3,213     4       0.722 mm2      +0.15 ns
 =================== ======= ========= ======= ============== =========
 
-The repair area includes its four two-port macros of 256 x 32 bits. In the
-statistics unit the 16 squarers and the 64 accumulators of 42 bits are the
-largest parts.
+The repair area includes its four two-port macros of 256 x 32 bits.

@@ -444,11 +444,12 @@ Figure               rdg_afe_ingest rdg_ddc        Clock of 12.5 ns
 Cells                20,941         181,026
 Registers            4,558          35,016
 Standard-cell area   0.376 mm2      3.186 mm2
+Worst slack          +1.56 ns       +0.33 ns       met before layout repair
 Layout estimate      +1.28 ns       +2.44 ns       met
 ==================== ============== ============== ============================
 
-The DDC had 222,007 cells and 3.466 mm2 with plain 4-bit digit products, run
-the same way on the same tree before the Booth recoding. A lane now takes
+The DDC had 222,007 cells, 3.466 mm2 and +0.54 ns with plain 4-bit digit
+products, run the same way on the same tree before the Booth recoding. A lane now takes
 about 11,100 cells, of which 2,153 are registers. The delay line accounts for
 1,568 of them. The products cannot be shared between lanes, because every
 lane forms eight of them in every cycle. The longest DDC paths are the digit

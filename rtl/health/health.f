@@ -1,7 +1,6 @@
 rtl/rdg_pkg.sv
 rtl/afe/rdg_afe_pkg.sv
 rtl/ddc/rdg_ddc_pkg.sv
-rtl/common/rdg_common_pkg.sv
 rtl/engine/rdg_engine_pkg.sv
 rtl/health/rdg_health_pkg.sv
 -f rtl/common/common.f

@@ -51,25 +51,22 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Beats are at least two cycles apart, so one squarer per lane takes the
   // real part in the cycle after a beat and the imaginary part in the next.
-  logic                                 beat_valid_r;
-  logic                                 beat_first_r;
-  logic    [  PHASE_W-1:0]              beat_phase_r;
-  cplx16_t [AFE_LANES-1:0]              beat_data_r;
-  logic                                 imag_r;
-  logic                                 square_valid_r;
-  logic                                 square_load_r;
-  logic    [  PHASE_W-1:0]              square_phase_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0] square_r;
+  logic                                    beat_valid_r;
+  logic                                    beat_first_r;
+  logic    [  PHASE_W-1:0]                 beat_phase_r;
+  cplx16_t [AFE_LANES-1:0]                 beat_data_r;
+  logic                                    imag_r;
+  logic    [AFE_LANES-1:0][AFE_PHASES-1:0] square_write_r;
+  logic    [AFE_LANES-1:0]                 square_load_r;
+  logic    [AFE_LANES-1:0][   POWER_W-1:0] square_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r   <= 1'b0;
-      imag_r         <= 1'b0;
-      square_valid_r <= 1'b0;
+      beat_valid_r <= 1'b0;
+      imag_r       <= 1'b0;
     end else begin
-      beat_valid_r   <= i_smp_valid;
-      imag_r         <= beat_valid_r;
-      square_valid_r <= beat_valid_r || imag_r;
+      beat_valid_r <= i_smp_valid;
+      imag_r       <= beat_valid_r;
     end
   end
 
@@ -83,13 +80,27 @@ module rdg_health_stats
     end
   end
 
+  // The write enables and the load flag are kept once per lane, because a
+  // single phase register would drive every accumulator bit of the unit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      square_write_r <= '0;
+    end else begin
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        for (int phase = 0; phase < AFE_PHASES; phase++) begin
+          square_write_r[lane][phase] <= (beat_valid_r || imag_r) &&
+                                         (beat_phase_r == PHASE_W'(phase));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic signed [SAMPLE_W-1:0] part;
-    square_load_r  <= beat_valid_r && beat_first_r;
-    square_phase_r <= beat_phase_r;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       part = imag_r ? beat_data_r[lane].im : beat_data_r[lane].re;
-      square_r[lane] <= POWER_W'(part * part);
+      square_r[lane]      <= POWER_W'(part * part);
+      square_load_r[lane] <= beat_valid_r && beat_first_r;
     end
   end
 
@@ -100,11 +111,26 @@ module rdg_health_stats
   // earlier record, complete or not, is carried over.
   acc_t acc_r[AFE_LANES][AFE_PHASES];
 
+  // One adder per lane, its operand picked by the one-hot write enables
+  acc_t [AFE_LANES-1:0] acc_sum;
+
+  always_comb begin
+    acc_t previous;
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      previous = '0;
+      for (int phase = 0; phase < AFE_PHASES; phase++) begin
+        previous |= acc_r[lane][phase] & {ENERGY_ACC_W{square_write_r[lane][phase]}};
+      end
+      acc_sum[lane] = (square_load_r[lane] ? '0 : previous) + ENERGY_ACC_W'(square_r[lane]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (square_valid_r) begin
-      for (int lane = 0; lane < AFE_LANES; lane++) begin
-        acc_r[lane][square_phase_r] <= (square_load_r ? '0 : acc_r[lane][square_phase_r]) +
-                                       ENERGY_ACC_W'(square_r[lane]);
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      for (int phase = 0; phase < AFE_PHASES; phase++) begin
+        if (square_write_r[lane][phase]) begin
+          acc_r[lane][phase] <= acc_sum[lane];
+        end
       end
     end
   end

@@ -301,8 +301,11 @@ The following points are known and accepted for this revision.
 * The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
   register stages and an eight-entry queue to the element stream of every
   pass.
-* The statistics unit meets the clock with only 0.03 ns to spare in the
-  estimate of section 12, on the accumulator update.
+* The statistics and repair units miss the clock before layout repair by
+  2.03 ns (accumulator update, from the per-lane write enables) and 1.28 ns
+  (weight times difference in the interpolation), and meet it with 0.005 ns
+  and 0.15 ns to spare in the layout estimate of section 12. Neither has been
+  through the router.
 * The top-level build has not been synthesized with the health units, so
   their cost inside it is known only from the runs of section 12.
 
@@ -311,15 +314,17 @@ The following points are known and accepted for this revision.
 
 Each health module was synthesized alone at the slow corner with
 ``make synth SYNTH_TOP=<module> SYNTH_LIST=rtl/health/health.f SYNTH_PARAMS=``.
-The following table gives the results. The slack is the estimate of the
-layout that synthesis reports, with a clock of 12.5 ns.
+The following table gives the results for a clock of 12.5 ns. The worst slack
+is the one that synthesis reports before any layout repair, with ideal clocks
+and wires estimated from fan-out, and the layout estimate is the figure that
+synthesis gives for the clock with wires, clock tree and port buffers.
 
-=================== ======= ========= ======= ============== =========
-Module              Cells   Registers Macros  Area           Slack
-=================== ======= ========= ======= ============== =========
-rdg_health_impulse  9,721   4,433     0       0.266 mm2      +1.33 ns
-rdg_health_stats    40,502  6,683     0       0.636 mm2      +0.03 ns
-rdg_health_repair   22,479  3,213     4       0.722 mm2      +0.15 ns
-=================== ======= ========= ======= ============== =========
+=================== ======= ========= ====== ========= =========== ===========
+Module              Cells   Registers Macros Area      Worst slack Layout
+=================== ======= ========= ====== ========= =========== ===========
+rdg_health_impulse  9,721   4,433     0      0.266 mm2 +0.39 ns    +1.33 ns
+rdg_health_stats    40,289  6,759     0      0.636 mm2 -2.03 ns    +0.005 ns
+rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
+=================== ======= ========= ====== ========= =========== ===========
 
 The repair area includes its four two-port macros of 256 x 32 bits.

@@ -311,12 +311,12 @@ module rdg_health_repair
     end
   end
 
-  logic                                                c_valid_r;
-  kind_e                                               c_kind_r;
-  beat_t                                               c_beat_r;
-  logic        [NUM_LANES-1:0][WEIGHT_W:0]             c_weight_r;
-  lanes_t                                              c_left_r;
-  logic signed [NUM_LANES-1:0][       1:0][DIFF_W-1:0] c_diff_r;
+  logic                                         c_valid_r;
+  kind_e                                        c_kind_r;
+  beat_t                                        c_beat_r;
+  logic        [   WEIGHT_W:0]                  c_weight_r;
+  lanes_t                                       c_left_r;
+  logic signed [NUM_LANES-1:0][1:0][DIFF_W-1:0] c_diff_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -327,14 +327,10 @@ module rdg_health_repair
   end
 
   always_ff @(posedge i_clk) begin
-    c_kind_r <= b_kind_r;
-    c_left_r <= b_left;
-    // One copy of the weight per lane keeps the fan-out of each copy to
-    // the two multipliers of its lane
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      c_weight_r[lane] <= (WEIGHT_W + 1)'(b_offset_r * RECIP[b_gap_r]);
-    end
-    c_beat_r <= b_beat_r;
+    c_kind_r   <= b_kind_r;
+    c_left_r   <= b_left;
+    c_weight_r <= (WEIGHT_W + 1)'(b_offset_r * RECIP[b_gap_r]);
+    c_beat_r   <= b_beat_r;
     unique case (b_kind_r)
       KIND_GOOD, KIND_COPY_B: c_beat_r.data <= b_buffer;
       KIND_COPY_A:            c_beat_r.data <= b_left;
@@ -371,7 +367,7 @@ module rdg_health_repair
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int part = 0; part < 2; part++) begin
         d_prod_r[lane][part] <=
-            PROD_W'($signed(c_diff_r[lane][part]) * $signed({1'b0, c_weight_r[lane]}));
+            PROD_W'($signed(c_diff_r[lane][part]) * $signed({1'b0, c_weight_r}));
       end
     end
   end

@@ -177,10 +177,10 @@ of every hot channel count one, whatever the later outcome of the slot.
 =========================
 
 Only a record that ends complete and gets a header (``doc/arith_acq.rst``
-section 2.7) is marked. The energies are copied into the marking registers at
-its end pulse, the accumulation of the next record starts afresh at its first
-sample, and the marks are complete 118 cycles after the end pulse at the
-writer input. The writer presents the header's first AW request only when the
+section 2.7) is marked. The energies are copied into the marking registers
+four cycles after its end pulse at the writer input, when the last squares
+have been added, the accumulation of the next record starts afresh at its
+first sample, and the marks are complete 120 cycles after the end pulse. The writer presents the header's first AW request only when the
 marks are complete. The marking registers are held until the header has been
 read out, which the snapshot rule of the writer already requires, so a record
 that ends while they are held gets no header and is damaged with the
@@ -295,7 +295,7 @@ The following points are known and accepted for this revision.
   400.
 * The detector keeps its own window of 17 slots (about 3,800 flip-flops)
   beside the DDC delay line, which holds the same samples.
-* The marks need 119 cycles after the end of a record, during which the
+* The marks need 120 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
 * The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four

@@ -41,7 +41,7 @@ module rdg_health_stats
 
   localparam int BIT_W = $clog2(ENERGY_W);
   localparam int REF_W = RATIO_PROD_W - RATIO_FRAC + 1;
-  localparam int DRAIN = 3;
+  localparam int DRAIN = 4;
 
   typedef logic [ENERGY_ACC_W-1:0] acc_t;
   typedef logic [ENERGY_W-1:0] energy_t;
@@ -108,29 +108,71 @@ module rdg_health_stats
   // Energy accumulators
   // ---------------------------------------------------------------------------
   // The first sample of a channel loads its accumulator, so nothing of an
-  // earlier record, complete or not, is carried over.
-  acc_t acc_r[AFE_LANES][AFE_PHASES];
+  // earlier record, complete or not, is carried over. Each accumulator adds
+  // its lower half in one cycle and its upper half with the carry in the
+  // next, so the two squares of a beat meet in different halves.
+  localparam int ACC_LOW_W = ENERGY_ACC_W / 2;
+  localparam int ACC_HIGH_W = ENERGY_ACC_W - ACC_LOW_W;
 
-  // One adder per lane, its operand picked by the one-hot write enables
-  acc_t [AFE_LANES-1:0] acc_sum;
+  typedef logic [ACC_LOW_W-1:0] acc_low_t;
+  typedef logic [ACC_HIGH_W-1:0] acc_high_t;
 
+  acc_low_t                                  acc_low_r     [AFE_LANES][AFE_PHASES];
+  acc_high_t                                 acc_high_r    [AFE_LANES][AFE_PHASES];
+  acc_t                                      acc_r         [AFE_LANES][AFE_PHASES];
+  logic      [AFE_LANES-1:0][AFE_PHASES-1:0] high_write_r;
+  logic      [AFE_LANES-1:0]                 high_load_r;
+  logic      [AFE_LANES-1:0]                 high_carry_r;
+  acc_high_t [AFE_LANES-1:0]                 high_square_r;
+  logic      [AFE_LANES-1:0][   ACC_LOW_W:0] low_sum;
+  acc_high_t [AFE_LANES-1:0]                 high_sum;
+
+  // One adder per half and lane, its operand picked by the one-hot enables
   always_comb begin
-    acc_t previous;
+    acc_low_t  low_previous;
+    acc_high_t high_previous;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      previous = '0;
+      low_previous  = '0;
+      high_previous = '0;
       for (int phase = 0; phase < AFE_PHASES; phase++) begin
-        previous |= acc_r[lane][phase] & {ENERGY_ACC_W{square_write_r[lane][phase]}};
+        low_previous |= acc_low_r[lane][phase] & {ACC_LOW_W{square_write_r[lane][phase]}};
+        high_previous |= acc_high_r[lane][phase] & {ACC_HIGH_W{high_write_r[lane][phase]}};
       end
-      acc_sum[lane] = (square_load_r[lane] ? '0 : previous) + ENERGY_ACC_W'(square_r[lane]);
+      low_sum[lane] = (ACC_LOW_W + 1)'(square_load_r[lane] ? '0 : low_previous) +
+                      (ACC_LOW_W + 1)'(square_r[lane][ACC_LOW_W-1:0]);
+      high_sum[lane] = (high_load_r[lane] ? '0 : high_previous) + high_square_r[lane] +
+                       ACC_HIGH_W'(high_carry_r[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      high_write_r <= '0;
+    end else begin
+      high_write_r <= square_write_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
+      high_load_r[lane]   <= square_load_r[lane];
+      high_carry_r[lane]  <= low_sum[lane][ACC_LOW_W];
+      high_square_r[lane] <= ACC_HIGH_W'(square_r[lane][POWER_W-1:ACC_LOW_W]);
       for (int phase = 0; phase < AFE_PHASES; phase++) begin
         if (square_write_r[lane][phase]) begin
-          acc_r[lane][phase] <= acc_sum[lane];
+          acc_low_r[lane][phase] <= low_sum[lane][ACC_LOW_W-1:0];
         end
+        if (high_write_r[lane][phase]) begin
+          acc_high_r[lane][phase] <= high_sum[lane];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      for (int phase = 0; phase < AFE_PHASES; phase++) begin
+        acc_r[lane][phase] = {acc_high_r[lane][phase], acc_low_r[lane][phase]};
       end
     end
   end

@@ -373,32 +373,52 @@ module rdg_health_stats
   // 256 E < M RD exactly when E < ceil(M RD / 256), and 256 E > M RH exactly
   // when E > floor(M RH / 256). A limit of 2^32 or more marks every channel
   // dead, or none hot.
-  logic [RATIO_PROD_W-1:0] prod_dead_r;
-  logic [RATIO_PROD_W-1:0] prod_hot_r;
+  // The products are formed from the least significant ratio bit, shifting
+  // the sum right, so each step needs an adder of only 33 bits.
+  localparam int PROD_HIGH_W = ENERGY_W + 1;
+
+  logic [ PROD_HIGH_W-1:0] prod_dead_high_r;
+  logic [     RATIO_W-1:0] prod_dead_low_r;
+  logic [ PROD_HIGH_W-1:0] prod_hot_high_r;
+  logic [     RATIO_W-1:0] prod_hot_low_r;
   logic [     RATIO_W-1:0] dead_ratio_r;
   logic [     RATIO_W-1:0] hot_ratio_r;
+  logic [   PROD_HIGH_W:0] dead_step;
+  logic [   PROD_HIGH_W:0] hot_step;
+  logic [RATIO_PROD_W-1:0] prod_dead;
+  logic [RATIO_PROD_W-1:0] prod_hot;
   logic [       REF_W-1:0] limit_dead;
   logic [       REF_W-1:0] limit_hot;
   logic                    all_dead_r;
   logic                    none_hot_r;
 
+  assign dead_step = (PROD_HIGH_W + 1)'(prod_dead_high_r) +
+                     (PROD_HIGH_W + 1)'(dead_ratio_r[0] ? median_r : '0);
+  assign hot_step  = (PROD_HIGH_W + 1)'(prod_hot_high_r) +
+                     (PROD_HIGH_W + 1)'(hot_ratio_r[0] ? median_r : '0);
+
   always_ff @(posedge i_clk) begin
     if (state_r == MARK_COUNT) begin
-      prod_dead_r  <= '0;
-      prod_hot_r   <= '0;
-      dead_ratio_r <= rec_dead_ratio_r;
-      hot_ratio_r  <= rec_hot_ratio_r;
+      prod_dead_high_r <= '0;
+      prod_hot_high_r  <= '0;
+      dead_ratio_r     <= rec_dead_ratio_r;
+      hot_ratio_r      <= rec_hot_ratio_r;
     end else if (state_r == MARK_PRODUCT) begin
-      prod_dead_r  <= (prod_dead_r << 1) + (dead_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
-      prod_hot_r   <= (prod_hot_r << 1) + (hot_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
-      dead_ratio_r <= dead_ratio_r << 1;
-      hot_ratio_r  <= hot_ratio_r << 1;
+      prod_dead_high_r <= PROD_HIGH_W'(dead_step >> 1);
+      prod_dead_low_r  <= {dead_step[0], prod_dead_low_r[RATIO_W-1:1]};
+      prod_hot_high_r  <= PROD_HIGH_W'(hot_step >> 1);
+      prod_hot_low_r   <= {hot_step[0], prod_hot_low_r[RATIO_W-1:1]};
+      dead_ratio_r     <= dead_ratio_r >> 1;
+      hot_ratio_r      <= hot_ratio_r >> 1;
     end
   end
 
-  assign limit_dead = REF_W'((RATIO_PROD_W + 1)'(prod_dead_r) + (RATIO_PROD_W + 1)'(2 ** RATIO_FRAC - 1)
-                             >> RATIO_FRAC);
-  assign limit_hot = REF_W'(prod_hot_r >> RATIO_FRAC);
+  assign prod_dead  = RATIO_PROD_W'({prod_dead_high_r, prod_dead_low_r});
+  assign prod_hot   = RATIO_PROD_W'({prod_hot_high_r, prod_hot_low_r});
+
+  // Rounding up is an increment when any of the dropped bits is set
+  assign limit_dead = REF_W'(prod_dead >> RATIO_FRAC) + REF_W'(prod_dead[RATIO_FRAC-1:0] != '0);
+  assign limit_hot  = REF_W'(prod_hot >> RATIO_FRAC);
 
   always_ff @(posedge i_clk) begin
     if (copy) begin

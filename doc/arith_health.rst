@@ -298,7 +298,7 @@ The following points are known and accepted for this revision.
 * The marks need 120 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
-* The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and five
+* The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
   register stages and an eight-entry queue to the element stream of every
   pass.
 * The statistics and repair units miss the clock before layout repair by

@@ -39,11 +39,7 @@ module rdg_health_repair
   localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
   localparam int FIFO_DEPTH = 8;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int STAGES = 5;
-  localparam int WEIGHT_LOW_W = (WEIGHT_W + 1) / 2;
-  localparam int WEIGHT_HIGH_W = WEIGHT_W + 1 - WEIGHT_LOW_W;
-  localparam int PROD_LOW_W = DIFF_W + WEIGHT_LOW_W + 1;
-  localparam int PROD_HIGH_W = DIFF_W + WEIGHT_HIGH_W + 1;
+  localparam int STAGES = 4;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
 
@@ -348,14 +344,13 @@ module rdg_health_repair
   end
 
   // ---------------------------------------------------------------------------
-  // Stage C: products of the difference with the two halves of the weight
+  // Stage C: products
   // ---------------------------------------------------------------------------
-  logic                                              d_valid_r;
-  kind_e                                             d_kind_r;
-  beat_t                                             d_beat_r;
-  lanes_t                                            d_left_r;
-  logic signed [NUM_LANES-1:0][1:0][ PROD_LOW_W-1:0] d_low_r;
-  logic signed [NUM_LANES-1:0][1:0][PROD_HIGH_W-1:0] d_high_r;
+  logic                                         d_valid_r;
+  kind_e                                        d_kind_r;
+  beat_t                                        d_beat_r;
+  lanes_t                                       d_left_r;
+  logic signed [NUM_LANES-1:0][1:0][PROD_W-1:0] d_prod_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -371,55 +366,18 @@ module rdg_health_repair
     d_left_r <= c_left_r;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        d_low_r[lane][part] <= PROD_LOW_W'($signed(
-            c_diff_r[lane][part]
-        ) * $signed(
-            {1'b0, c_weight_r[WEIGHT_LOW_W-1:0]}
-        ));
-        d_high_r[lane][part] <= PROD_HIGH_W'($signed(
-            c_diff_r[lane][part]
-        ) * $signed(
-            {1'b0, c_weight_r[WEIGHT_W:WEIGHT_LOW_W]}
-        ));
+        d_prod_r[lane][part] <=
+            PROD_W'($signed(c_diff_r[lane][part]) * $signed({1'b0, c_weight_r}));
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage D: whole product
-  // ---------------------------------------------------------------------------
-  logic                                         e_valid_r;
-  kind_e                                        e_kind_r;
-  beat_t                                        e_beat_r;
-  lanes_t                                       e_left_r;
-  logic signed [NUM_LANES-1:0][1:0][PROD_W-1:0] e_prod_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      e_valid_r <= 1'b0;
-    end else begin
-      e_valid_r <= d_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e_kind_r <= d_kind_r;
-    e_beat_r <= d_beat_r;
-    e_left_r <= d_left_r;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        e_prod_r[lane][part] <= (PROD_W'($signed(d_high_r[lane][part])) <<< WEIGHT_LOW_W) +
-            PROD_W'($signed(d_low_r[lane][part]));
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage E: interpolated value
+  // Stage D: interpolated value
   // ---------------------------------------------------------------------------
   localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (WEIGHT_W - 1));
 
-  beat_t e_out;
+  beat_t d_out;
 
   // The step lies within the difference, so its upper bits are not needed
   always_comb begin
@@ -427,18 +385,18 @@ module rdg_health_repair
     logic signed [PROD_W-1:0] rounded;
     /* verilator lint_on UNUSEDSIGNAL */
     rounded = '0;
-    e_out   = e_beat_r;
-    if (e_kind_r == KIND_INTERP) begin
+    d_out   = d_beat_r;
+    if (d_kind_r == KIND_INTERP) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        rounded = $signed(e_prod_r[lane][0]) + ROUND_HALF;
-        e_out.data[lane].re = e_left_r[lane].re + rounded[WEIGHT_W+:SAMPLE_W];
-        rounded = $signed(e_prod_r[lane][1]) + ROUND_HALF;
-        e_out.data[lane].im = e_left_r[lane].im + rounded[WEIGHT_W+:SAMPLE_W];
+        rounded = $signed(d_prod_r[lane][0]) + ROUND_HALF;
+        d_out.data[lane].re = d_left_r[lane].re + rounded[WEIGHT_W+:SAMPLE_W];
+        rounded = $signed(d_prod_r[lane][1]) + ROUND_HALF;
+        d_out.data[lane].im = d_left_r[lane].im + rounded[WEIGHT_W+:SAMPLE_W];
       end
     end
   end
 
-  assign stage_valid = {e_valid_r, d_valid_r, c_valid_r, b_valid_r, a_valid_r};
+  assign stage_valid = {d_valid_r, c_valid_r, b_valid_r, a_valid_r};
 
   // ---------------------------------------------------------------------------
   // Output queue
@@ -456,8 +414,8 @@ module rdg_health_repair
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (e_valid_r),
-      .i_wdata(e_out),
+      .i_push (d_valid_r),
+      .i_wdata(d_out),
       .o_full (fifo_full),
       .i_pop  (o_valid && i_ready),
       .o_rdata(fifo_head),
@@ -473,7 +431,7 @@ module rdg_health_repair
   // Assertions
   // ---------------------------------------------------------------------------
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) e_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) d_valid_r |-> !fifo_full)
   else $error("%m: output queue overflow");
 
   // Position of the last beat taken, for the check below only

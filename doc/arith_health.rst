@@ -302,10 +302,13 @@ The following points are known and accepted for this revision.
   register stages and an eight-entry queue to the element stream of every
   pass.
 * The statistics and repair units miss the clock before layout repair by
-  2.03 ns (accumulator update, from the per-lane write enables) and 1.28 ns
-  (weight times difference in the interpolation), and meet it with 0.005 ns
-  and 0.15 ns to spare in the layout estimate of section 12. Neither has been
-  through the router.
+  2.17 ns and 1.28 ns and meet it with 0.12 ns and 0.15 ns to spare in the
+  layout estimate of section 12. The worst paths start at registers with a
+  large fan-out (the real or imaginary select of the 16 squarers, and the
+  interpolation weight of the eight multipliers). Splitting the accumulators
+  and the ratio products and a two-stage interpolation product were tried
+  and moved the worst path without curing it. Neither unit has been through
+  the router.
 * The top-level build has not been synthesized with the health units, so
   their cost inside it is known only from the runs of section 12.
 
@@ -323,7 +326,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  9,721   4,433     0      0.266 mm2 +0.39 ns    +1.33 ns
-rdg_health_stats    40,289  6,759     0      0.636 mm2 -2.03 ns    +0.005 ns
+rdg_health_stats    41,019  6,987     0      0.650 mm2 -2.17 ns    +0.12 ns
 rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 

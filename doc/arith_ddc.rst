@@ -93,6 +93,7 @@ o_ovr_phase          out   2            Phase of ``o_ovr_lanes``
 o_ddc_sat_lanes      out   16           Output sample with at least one part saturated
 o_ddc_sat_phase      out   2            Phase of ``o_ddc_sat_lanes``
 o_ddc_sat_count      out   6            Saturated components in this cycle, 0 to 32
+o_history            out   16 x 14      Input sample of ``HISTORY_TAP + 2`` cycles ago per lane
 ==================== ===== ============ =========================================================
 
 3. Frame alignment

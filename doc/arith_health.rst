@@ -293,8 +293,11 @@ The following points are known and accepted for this revision.
   ``2 A / s^2``, so ``T`` must stay above that of the shortest echo expected.
   The test ``health_impulse_echo`` uses ``s`` of 10 to 17 samples and ``T`` of
   400.
-* The detector keeps its own window of 17 slots (about 3,800 flip-flops)
-  beside the DDC delay line, which holds the same samples.
+* The detector keeps a window of ten slots (positions 0 to 9, the later
+  neighbour to the replaced center) and reads the earlier neighbour from the
+  DDC delay line, seven cycles behind its output (``o_history`` of
+  ``rdg_ddc``), so the two units must stay together. The unit testbench uses
+  the DDC lane for that delay.
 * The marks need 120 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
@@ -325,9 +328,14 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  9,721   4,433     0      0.266 mm2 +0.39 ns    +1.33 ns
+rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
 rdg_health_stats    41,019  6,987     0      0.650 mm2 -2.17 ns    +0.12 ns
 rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 
-The repair area includes its four two-port macros of 256 x 32 bits.
+The repair area includes its four two-port macros of 256 x 32 bits. The
+worst path of the detector starts at its ``i_older`` port, which carries the
+input delay of 40 % of the clock that the constraints give every port. In the
+top level that port is driven straight from a DDC register. Before the
+earlier neighbours were taken from the DDC, the detector kept its own window
+of 17 slots and had 9,721 cells, 4,433 registers and +0.39 ns.

@@ -276,6 +276,11 @@ module rdg_top
   logic                                             fir_abort;
   acq_flags_t                                       fir_flags;
   logic       [              NUM_CH-1:0]            impulse;
+  // The DDC delay line holds the detector's earlier neighbours, unused
+  // without channel health
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [           AFE_LANES-1:0][ADC_W-1:0] fir_history;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   if (HEALTH_EN) begin : g_impulse
     rdg_health_impulse u_health_impulse (
@@ -294,6 +299,7 @@ module rdg_top
         .i_acq_last  (ingest_last),
         .i_acq_abort (ingest_abort),
         .i_acq_flags (ingest_flags),
+        .i_older     (fir_history),
         .o_slot_valid(fir_valid),
         .o_slot_phase(fir_phase),
         .o_slot_step (fir_step),
@@ -341,7 +347,9 @@ module rdg_top
   logic       [                     PHASE_W-1:0] ddc_sat_phase;
   logic       [rdg_ddc_pkg::DDC_SAT_COUNT_W-1:0] ddc_sat_count;
 
-  rdg_ddc u_ddc (
+  rdg_ddc #(
+      .HISTORY_TAP(rdg_health_pkg::IMP_OLDER_TAP)
+  ) u_ddc (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_slot_valid   (fir_valid),
@@ -370,7 +378,8 @@ module rdg_top
       .o_ovr_phase    (ovr_phase),
       .o_ddc_sat_lanes(ddc_sat_lanes),
       .o_ddc_sat_phase(ddc_sat_phase),
-      .o_ddc_sat_count(ddc_sat_count)
+      .o_ddc_sat_count(ddc_sat_count),
+      .o_history      (fir_history)
   );
 
   // ===========================================================================

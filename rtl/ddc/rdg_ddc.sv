@@ -6,7 +6,9 @@ module rdg_ddc
   import rdg_pkg::*;
   import rdg_afe_pkg::*;
   import rdg_ddc_pkg::*;
-(
+#(
+    parameter int HISTORY_TAP = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -43,7 +45,10 @@ module rdg_ddc
     output logic [        PHASE_W-1:0] o_ovr_phase,
     output logic [      AFE_LANES-1:0] o_ddc_sat_lanes,
     output logic [        PHASE_W-1:0] o_ddc_sat_phase,
-    output logic [DDC_SAT_COUNT_W-1:0] o_ddc_sat_count
+    output logic [DDC_SAT_COUNT_W-1:0] o_ddc_sat_count,
+
+    // Input sample of HISTORY_TAP + 2 cycles ago, for the impulse detector
+    output logic [AFE_LANES-1:0][ADC_W-1:0] o_history
 );
 
   // ---------------------------------------------------------------------------
@@ -112,7 +117,9 @@ module rdg_ddc
   assign out_en = side_r[STAGE_ROUND].valid && (side_r[STAGE_ROUND].step == STEP_ADD_IM);
 
   for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_lane
-    rdg_ddc_lane u_lane (
+    rdg_ddc_lane #(
+        .HISTORY_TAP(HISTORY_TAP)
+    ) u_lane (
         .i_clk     (i_clk),
         .i_sample  (i_slot_data[lane]),
         .i_coef    (coef_r),
@@ -121,7 +128,8 @@ module rdg_ddc
         .i_out_en  (out_en),
         .o_data    (o_smp_data[lane]),
         .o_sat_re  (sat_re[lane]),
-        .o_sat_im  (sat_im[lane])
+        .o_sat_im  (sat_im[lane]),
+        .o_history (o_history[lane])
     );
   end
 

@@ -6,7 +6,9 @@ module rdg_ddc_lane
   import rdg_pkg::*;
   import rdg_afe_pkg::*;
   import rdg_ddc_pkg::*;
-(
+#(
+    parameter int HISTORY_TAP = 0
+) (
     input logic i_clk,
 
     // Sample of the slot
@@ -21,7 +23,10 @@ module rdg_ddc_lane
     input  logic                 i_out_en,
     output cplx16_t              o_data,
     output logic                 o_sat_re,
-    output logic                 o_sat_im
+    output logic                 o_sat_im,
+
+    // Sample of HISTORY_TAP + 2 cycles ago
+    output logic [ADC_W-1:0] o_history
 );
 
   // ---------------------------------------------------------------------------
@@ -42,6 +47,8 @@ module rdg_ddc_lane
       delay_r[k] <= delay_r[k-1];
     end
   end
+
+  assign o_history = delay_r[HISTORY_TAP];
 
   always_comb begin
     tap[0] = $signed(sample_r);

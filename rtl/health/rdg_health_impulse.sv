@@ -29,6 +29,9 @@ module rdg_health_impulse
     input logic                                  i_acq_abort,
     input acq_flags_t                            i_acq_flags,
 
+    // Earlier neighbours, the output of seven cycles before from the DDC
+    input logic [AFE_LANES-1:0][ADC_W-1:0] i_older,
+
     // Slot stream to the DDC
     output logic                                  o_slot_valid,
     output logic       [  PHASE_W-1:0]            o_slot_phase,
@@ -47,7 +50,7 @@ module rdg_health_impulse
 );
 
   localparam int CENTER = IMP_SPAN;
-  localparam int OUT = CENTER + 1;
+  localparam int OUT = IMP_OUT;
 
   typedef logic signed [ADC_W-1:0] sample_t;
   typedef logic signed [IMP_DEV_W-1:0] dev_t;
@@ -57,10 +60,11 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // Position k holds the slot that entered k + 1 cycles ago. A channel's
   // samples are four slots apart, so the center has its later neighbour at
-  // position 0 and its earlier one, already replaced, at the last position.
+  // position 0. Its earlier one, already replaced, has left the window and
+  // is read back from the DDC delay line.
   side_t                   side_in;
-  side_t                   side_r     [     OUT+1];
-  sample_t [AFE_LANES-1:0] window_r   [IMP_WINDOW];
+  side_t                   side_r     [OUT+1];
+  sample_t [AFE_LANES-1:0] window_r   [OUT+1];
   sample_t [AFE_LANES-1:0] center_out;
   logic    [IMP_RUN_W-1:0] run_r;
 
@@ -92,9 +96,10 @@ module rdg_health_impulse
 
   always_ff @(posedge i_clk) begin
     window_r[0] <= i_slot_data;
-    for (int k = 1; k < IMP_WINDOW; k++) begin
-      window_r[k] <= (k == OUT) ? center_out : window_r[k-1];
+    for (int k = 1; k < OUT; k++) begin
+      window_r[k] <= window_r[k-1];
     end
+    window_r[OUT] <= center_out;
   end
 
   // Consecutive slots of one record up to position 0
@@ -153,7 +158,7 @@ module rdg_health_impulse
     logic signed [  ADC_W:0] pair;
     logic signed [ADC_W+1:0] mean;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      pair      = (ADC_W + 1)'(window_r[IMP_WINDOW-1][lane]) + (ADC_W + 1)'(window_r[0][lane]);
+      pair      = (ADC_W + 1)'($signed(i_older[lane])) + (ADC_W + 1)'(window_r[0][lane]);
       deviation = (dev_t'(window_r[CENTER][lane]) <<< 1) + dev_t'(pair);
       magnitude = deviation[IMP_DEV_W-1] ? -deviation : deviation;
       mean      = (-(ADC_W + 2)'(pair)) >>> 1;

@@ -17,6 +17,12 @@ package rdg_health_pkg;
   localparam int IMP_WINDOW = 2 * IMP_SPAN + 1;
   localparam int IMP_RUN_W = $clog2(IMP_WINDOW + 1);
   localparam int IMP_DEV_W = ADC_W + 3;
+  localparam int IMP_OUT = IMP_SPAN + 1;
+
+  // The earlier neighbour of the center left the detector seven cycles ago.
+  // The DDC keeps it in its delay line, behind its input register, at this
+  // position.
+  localparam int IMP_OLDER_TAP = IMP_WINDOW - IMP_OUT - 3;
 
   // ---------------------------------------------------------------------------
   // Energy and marks

@@ -64,6 +64,27 @@ module tb_health_impulse #(
   acq_flags_t                            out_flags;
   logic       [   NUM_CH-1:0]            impulse;
 
+  // The delay lines of the DDC lanes return the detector output of seven
+  // cycles before as the earlier neighbours, as in the top level
+  logic       [AFE_LANES-1:0][ADC_W-1:0] older;
+
+  for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_history
+    rdg_ddc_lane #(
+        .HISTORY_TAP(rdg_health_pkg::IMP_OLDER_TAP)
+    ) u_history (
+        .i_clk     (clk),
+        .i_sample  (out_data[lane]),
+        .i_coef    ('0),
+        .i_tap_en  ('0),
+        .i_acc_step('0),
+        .i_out_en  (1'b0),
+        .o_data    (),
+        .o_sat_re  (),
+        .o_sat_im  (),
+        .o_history (older[lane])
+    );
+  end
+
   rdg_health_impulse dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
@@ -80,6 +101,7 @@ module tb_health_impulse #(
       .i_acq_last  (in_last),
       .i_acq_abort (in_abort),
       .i_acq_flags (in_flags),
+      .i_older     (older),
       .o_slot_valid(out_valid),
       .o_slot_phase(out_phase),
       .o_slot_step (out_step),

@@ -266,7 +266,8 @@ health_median_cases   Median and marks against a sort: ties, all energies equal,
                       no channel above the floor
 health_median_random  Random energies, floors, ratios and overrange counts
 health_repair_cases   Edge channels, two adjacent masked channels, one good channel,
-                      no good channel, the widest gap, another pass left unchanged
+                      no good channel, the widest gap, another pass left unchanged, a
+                      flush in the middle of a pass and the pass after it
 health_repair_random  Random masks, 50 % output ready
 health_repair_l2      Random masks with two lanes (interleave 8)
 health_pairing        Pairing with a clean, a marked and an unusable record, and with

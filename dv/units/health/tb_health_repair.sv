@@ -153,8 +153,10 @@ module tb_health_repair #(
   int rep_re[][LINES_IN_FLIGHT][NUM_CH];
   int rep_im[][LINES_IN_FLIGHT][NUM_CH];
 
-  task automatic run_pass(string what, logic [NUM_CH-1:0] mask, int strips, bit repair_on);
+  task automatic run_pass(string what, logic [NUM_CH-1:0] mask, int strips, bit repair_on,
+                          int flush_at = -1);
     int start_count;
+    int beat;
     start_count = checked;
     val_re = new[strips];
     val_im = new[strips];
@@ -204,9 +206,11 @@ module tb_health_repair #(
     en    = repair_on;
     good  = mask;
     lines = LEN_W'(strips * LINES_IN_FLIGHT);
-    for (int s = 0; s < strips; s++) begin
-      for (int pos = 0; pos < LINE_LEN; pos++) begin
-        for (int j = 0; j < INTERLEAVE; j++) begin
+    beat  = 0;
+    for (int s = 0; s < strips && beat != flush_at; s++) begin
+      for (int pos = 0; pos < LINE_LEN && beat != flush_at; pos++) begin
+        for (int j = 0; j < INTERLEAVE && beat != flush_at; j++) begin
+          beat++;
           in_valid = ($urandom_range(9) != 0);
           while (!in_valid) begin
             @(negedge clk);
@@ -230,6 +234,18 @@ module tb_health_repair #(
       end
     end
     in_valid = 1'b0;
+    // An abort of the pass flushes whatever the unit holds
+    if (beat == flush_at) begin
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      expected.delete();
+      repeat (30) @(negedge clk);
+      if (out_valid) begin
+        $error("%s: output after the flush", what);
+        errors++;
+      end
+    end
     while (expected.size() != 0) @(negedge clk);
     repeat (20) @(negedge clk);
     en = 1'b0;
@@ -278,6 +294,8 @@ module tb_health_repair #(
       mask[63] = 1'b1;
       run_pass("widest gap", mask, 1, 1'b1);
       run_pass("other pass, unchanged", {$urandom, $urandom}, 2, 1'b0);
+      run_pass("flush in the second strip", mask, 3, 1'b1, 700);
+      run_pass("pass after the flush", {$urandom, $urandom}, 2, 1'b1);
     end else begin
       for (int k = 0; k < 6; k++) begin
         mask = {$urandom, $urandom} | {$urandom, $urandom};

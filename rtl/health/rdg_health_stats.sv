@@ -180,19 +180,32 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Thresholds of the record
   // ---------------------------------------------------------------------------
-  logic [    ENERGY_W-1:0] rec_floor_r;
-  logic [     RATIO_W-1:0] rec_dead_ratio_r;
-  logic [     RATIO_W-1:0] rec_hot_ratio_r;
-  logic [ OVR_LIMIT_W-1:0] rec_ovr_limit_r;
-  logic [IMP_THRESH_W-1:0] rec_threshold_r;
+  // A record takes the shadow at its start, and the marks take the record's
+  // values at its close, because the next record may start before they are
+  // used.
+  typedef struct packed {
+    logic [ENERGY_W-1:0]     floor_level;
+    logic [RATIO_W-1:0]      dead_ratio;
+    logic [RATIO_W-1:0]      hot_ratio;
+    logic [OVR_LIMIT_W-1:0]  ovr_limit;
+    logic [IMP_THRESH_W-1:0] threshold;
+  } limits_t;
+
+  limits_t rec_r;
+  limits_t mark_r;
 
   always_ff @(posedge i_clk) begin
     if (i_acq_start) begin
-      rec_floor_r      <= i_floor;
-      rec_dead_ratio_r <= i_dead_ratio;
-      rec_hot_ratio_r  <= i_hot_ratio;
-      rec_ovr_limit_r  <= i_ovr_limit;
-      rec_threshold_r  <= i_threshold;
+      rec_r <= '{
+          floor_level: i_floor,
+          dead_ratio: i_dead_ratio,
+          hot_ratio: i_hot_ratio,
+          ovr_limit: i_ovr_limit,
+          threshold: i_threshold
+      };
+    end
+    if (i_close) begin
+      mark_r <= rec_r;
     end
   end
 
@@ -278,7 +291,7 @@ module rdg_health_stats
     for (int c = 0; c < NUM_CH; c++) begin
       if (copy) begin
         energy_r[c]   <= acc_r[c/AFE_PHASES][c%AFE_PHASES][ENERGY_SHIFT+:ENERGY_W];
-        ovr_over_r[c] <= (i_ovr_count[c] > rec_ovr_limit_r);
+        ovr_over_r[c] <= (i_ovr_count[c] > mark_r.ovr_limit);
       end else if (rotate) begin
         energy_r[c] <= {energy_r[c][ENERGY_W-2:0], energy_r[c][ENERGY_W-1]};
       end
@@ -401,8 +414,8 @@ module rdg_health_stats
     if (state_r == MARK_COUNT) begin
       prod_dead_high_r <= '0;
       prod_hot_high_r  <= '0;
-      dead_ratio_r     <= rec_dead_ratio_r;
-      hot_ratio_r      <= rec_hot_ratio_r;
+      dead_ratio_r     <= mark_r.dead_ratio;
+      hot_ratio_r      <= mark_r.hot_ratio;
     end else if (state_r == MARK_PRODUCT) begin
       prod_dead_high_r <= PROD_HIGH_W'(dead_step >> 1);
       prod_dead_low_r  <= {dead_step[0], prod_dead_low_r[RATIO_W-1:1]};
@@ -422,12 +435,12 @@ module rdg_health_stats
 
   always_ff @(posedge i_clk) begin
     if (copy) begin
-      ref_a_r <= rec_floor_r;
+      ref_a_r <= mark_r.floor_level;
     end else if (ratio_load) begin
       ref_a_r    <= limit_dead[ENERGY_W-1:0];
       ref_b_r    <= limit_hot[ENERGY_W-1:0];
       all_dead_r <= (limit_dead[REF_W-1:ENERGY_W] != '0);
-      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (rec_hot_ratio_r == '0);
+      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (mark_r.hot_ratio == '0);
     end else if (compare) begin
       ref_a_r <= {ref_a_r[ENERGY_W-2:0], 1'b0};
       ref_b_r <= {ref_b_r[ENERGY_W-2:0], 1'b0};
@@ -470,7 +483,7 @@ module rdg_health_stats
       hot_r       <= hot;
       flagged_r   <= flagged;
       unusable_r  <= (flagged > CH_COUNT_W'(UNUSABLE_ABOVE));
-      threshold_r <= rec_threshold_r;
+      threshold_r <= mark_r.threshold;
     end
   end
 

@@ -199,6 +199,14 @@ module tb_health_stats #(
     close = 1'b1;
     @(negedge clk);
     close = 1'b0;
+    // The next record starts at once with other thresholds, which the marks
+    // of this one must not take
+    acq_start  = 1'b1;
+    floor_in   = $urandom;
+    dead_ratio = $urandom;
+    hot_ratio  = $urandom;
+    ovr_limit  = $urandom;
+    threshold  = $urandom;
     if (ready) begin
       $error("%s: ready right after the close", what);
       errors++;
@@ -206,6 +214,7 @@ module tb_health_stats #(
     waited = 1;
     while (!ready && waited < MARK_BOUND) begin
       @(negedge clk);
+      acq_start = 1'b0;
       waited++;
     end
     if (!ready) begin

@@ -306,13 +306,12 @@ The following points are known and accepted for this revision.
   register stages and an eight-entry queue to the element stream of every
   pass.
 * The statistics and repair units miss the clock before layout repair by
-  2.17 ns and 1.28 ns and meet it with 0.12 ns and 0.15 ns to spare in the
-  layout estimate of section 12. The worst paths start at registers with a
-  large fan-out (the real or imaginary select of the 16 squarers, and the
-  interpolation weight of the eight multipliers). Splitting the accumulators
-  and the ratio products and a two-stage interpolation product were tried
-  and moved the worst path without curing it. Neither unit has been through
-  the router.
+  2.34 ns and 1.28 ns and meet it with 0.07 ns and 0.15 ns to spare in the
+  layout estimate of section 12. Their worst paths have shifted between
+  registers of large fan-out (the real or imaginary select of the 16
+  squarers, the interpolation weight of the eight multipliers) and the
+  33-bit ratio products and limits as these were split up. Neither unit has
+  been through the router.
 * The top-level build has not been synthesized with the health units, so
   their cost inside it is known only from the runs of section 12.
 
@@ -330,7 +329,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
-rdg_health_stats    41,019  6,987     0      0.650 mm2 -2.17 ns    +0.12 ns
+rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
 rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 

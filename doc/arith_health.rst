@@ -177,10 +177,10 @@ of every hot channel count one, whatever the later outcome of the slot.
 =========================
 
 Only a record that ends complete and gets a header (``doc/arith_acq.rst``
-section 2.7) is marked. The energies are copied into the marking registers at
-its end pulse, the accumulation of the next record starts afresh at its first
-sample, and the marks are complete 118 cycles after the end pulse at the
-writer input. The writer presents the header's first AW request only when the
+section 2.7) is marked. The energies are copied into the marking registers
+four cycles after its end pulse at the writer input, when the last squares
+have been added, the accumulation of the next record starts afresh at its
+first sample, and the marks are complete 120 cycles after the end pulse. The writer presents the header's first AW request only when the
 marks are complete. The marking registers are held until the header has been
 read out, which the snapshot rule of the writer already requires, so a record
 that ends while they are held gets no header and is damaged with the
@@ -266,15 +266,19 @@ health_median_cases   Median and marks against a sort: ties, all energies equal,
                       no channel above the floor
 health_median_random  Random energies, floors, ratios and overrange counts
 health_repair_cases   Edge channels, two adjacent masked channels, one good channel,
-                      no good channel, the widest gap, another pass left unchanged
+                      no good channel, the widest gap, another pass left unchanged, a
+                      flush in the middle of a pass and the pass after it
 health_repair_random  Random masks, 50 % output ready
 health_repair_l2      Random masks with two lanes (interleave 8)
+health_pairing        Pairing with a clean, a marked and an unusable record, and with
+                      marks that leave two, one and no channels of ``CH_MASK``
+health_all            The impulse, median and repair testbenches in one run, which the
+                      mutants of the unit use
 acq_health            Writer with channel health: every header word and the slot marks
                       (``dv/units/acq``)
 ===================== ===================================================================
 
-The pairing rule of section 8 is not covered by a unit test. The seq
-testbench passes with it but drives no marks. The top-level tests that plant
+The top-level tests that plant
 dead, hot and impulsive channels need the health model of the top-level
 testbench, which is written separately from this document.
 
@@ -290,13 +294,48 @@ The following points are known and accepted for this revision.
   ``2 A / s^2``, so ``T`` must stay above that of the shortest echo expected.
   The test ``health_impulse_echo`` uses ``s`` of 10 to 17 samples and ``T`` of
   400.
-* The detector keeps its own window of 17 slots (about 3,800 flip-flops)
-  beside the DDC delay line, which holds the same samples.
-* The marks need 119 cycles after the end of a record, during which the
+* The detector keeps a window of ten slots (positions 0 to 9, the later
+  neighbour to the replaced center) and reads the earlier neighbour from the
+  DDC delay line, seven cycles behind its output (``o_history`` of
+  ``rdg_ddc``), so the two units must stay together. The unit testbench uses
+  the DDC lane for that delay.
+* The marks need 120 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
 * The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
   register stages and an eight-entry queue to the element stream of every
   pass.
-* None of the health units has been synthesized yet, so their area and
-  slack are not known.
+* The statistics and repair units miss the clock before layout repair by
+  2.34 ns and 1.28 ns and meet it with 0.07 ns and 0.15 ns to spare in the
+  layout estimate of section 12. Their worst paths have shifted between
+  registers of large fan-out (the real or imaginary select of the 16
+  squarers, the interpolation weight of the eight multipliers) and the
+  33-bit ratio products and limits as these were split up. Neither unit has
+  been through the router.
+* The top-level build has not been synthesized with the health units, so
+  their cost inside it is known only from the runs of section 12.
+
+12. Synthesis
+=============
+
+Each health module was synthesized alone at the slow corner with
+``make synth SYNTH_TOP=<module> SYNTH_LIST=rtl/health/health.f SYNTH_PARAMS=``.
+The following table gives the results for a clock of 12.5 ns. The worst slack
+is the one that synthesis reports before any layout repair, with ideal clocks
+and wires estimated from fan-out, and the layout estimate is the figure that
+synthesis gives for the clock with wires, clock tree and port buffers.
+
+=================== ======= ========= ====== ========= =========== ===========
+Module              Cells   Registers Macros Area      Worst slack Layout
+=================== ======= ========= ====== ========= =========== ===========
+rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
+rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
+rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
+=================== ======= ========= ====== ========= =========== ===========
+
+The repair area includes its four two-port macros of 256 x 32 bits. The
+worst path of the detector starts at its ``i_older`` port, which carries the
+input delay of 40 % of the clock that the constraints give every port. In the
+top level that port is driven straight from a DDC register. Before the
+earlier neighbours were taken from the DDC, the detector kept its own window
+of 17 slots and had 9,721 cells, 4,433 registers and +0.39 ns.

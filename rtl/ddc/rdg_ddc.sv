@@ -6,7 +6,9 @@ module rdg_ddc
   import rdg_pkg::*;
   import rdg_afe_pkg::*;
   import rdg_ddc_pkg::*;
-(
+#(
+    parameter int HISTORY_TAP = 0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -43,7 +45,10 @@ module rdg_ddc
     output logic [        PHASE_W-1:0] o_ovr_phase,
     output logic [      AFE_LANES-1:0] o_ddc_sat_lanes,
     output logic [        PHASE_W-1:0] o_ddc_sat_phase,
-    output logic [DDC_SAT_COUNT_W-1:0] o_ddc_sat_count
+    output logic [DDC_SAT_COUNT_W-1:0] o_ddc_sat_count,
+
+    // Input sample of HISTORY_TAP + 2 cycles ago, for the impulse detector
+    output logic [AFE_LANES-1:0][ADC_W-1:0] o_history
 );
 
   // ---------------------------------------------------------------------------
@@ -60,19 +65,18 @@ module rdg_ddc
   side_t side_in;
   side_t side_r  [1:SIDE_STAGES];
 
-  always_comb begin
-    side_in         = '0;
-    side_in.valid   = i_slot_valid;
-    side_in.phase   = i_slot_phase;
-    side_in.step    = i_slot_step;
-    side_in.group   = i_slot_group;
-    side_in.ovr     = i_slot_valid ? i_slot_ovr : '0;
-    side_in.first   = i_acq_first;
-    side_in.len     = i_acq_len;
-    side_in.last    = i_acq_last;
-    side_in.aborted = i_acq_abort;
-    side_in.flags   = i_acq_flags;
-  end
+  assign side_in = slot_side(
+      i_slot_valid,
+      i_slot_phase,
+      i_slot_step,
+      i_slot_group,
+      i_slot_ovr,
+      i_acq_first,
+      i_acq_len,
+      i_acq_last,
+      i_acq_abort,
+      i_acq_flags
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -91,13 +95,14 @@ module rdg_ddc
   // Branch coefficients and tap enables
   // ---------------------------------------------------------------------------
   // Tap i of step s is h[4 i + 3 - s], and it is used only once the channel
-  // has a sample 4 i inputs back
-  logic [BRANCH_TAPS-1:0][COEF_W-1:0] coef_r;
-  logic [BRANCH_TAPS-1:0]             tap_en_r;
+  // has a sample 4 i inputs back. The Booth digits are formed once here for
+  // all lanes.
+  booth_coef_t [BRANCH_TAPS-1:0] coef_r;
+  logic        [BRANCH_TAPS-1:0] tap_en_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < BRANCH_TAPS; i++) begin
-      coef_r[i]   <= i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)];
+      coef_r[i]   <= booth_recode(i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)]);
       tap_en_r[i] <= (int'(i_slot_group) >= i);
     end
   end
@@ -112,7 +117,9 @@ module rdg_ddc
   assign out_en = side_r[STAGE_ROUND].valid && (side_r[STAGE_ROUND].step == STEP_ADD_IM);
 
   for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_lane
-    rdg_ddc_lane u_lane (
+    rdg_ddc_lane #(
+        .HISTORY_TAP(HISTORY_TAP)
+    ) u_lane (
         .i_clk     (i_clk),
         .i_sample  (i_slot_data[lane]),
         .i_coef    (coef_r),
@@ -121,7 +128,8 @@ module rdg_ddc
         .i_out_en  (out_en),
         .o_data    (o_smp_data[lane]),
         .o_sat_re  (sat_re[lane]),
-        .o_sat_im  (sat_im[lane])
+        .o_sat_im  (sat_im[lane]),
+        .o_history (o_history[lane])
     );
   end
 

@@ -21,6 +21,8 @@ package rdg_ddc_pkg;
   // ---------------------------------------------------------------------------
   localparam int DIGIT_W = 4;
   localparam int DIGITS = COEF_W / DIGIT_W;
+  localparam int BOOTH_DIGITS = COEF_W / 2;
+  localparam int BOOTH_PER_DIGIT = DIGIT_W / 2;
   localparam int PROD_W = ADC_W + COEF_W;
   localparam int HSUM_W = ADC_W + DIGIT_W + $clog2(BRANCH_TAPS / 2);
   localparam int PAIR_SUM_W = HSUM_W + 1 + DIGIT_W;
@@ -28,6 +30,32 @@ package rdg_ddc_pkg;
   localparam int DDC_ACC_W = BRANCH_W + 1;
   localparam int ACC_LOW_W = DDC_ACC_W / 2;
   localparam int ACC_HIGH_W = DDC_ACC_W - ACC_LOW_W;
+
+  // ---------------------------------------------------------------------------
+  // Radix-4 Booth digits of a coefficient
+  // ---------------------------------------------------------------------------
+  // Digit k is -2 c[2k+1] + c[2k] + c[2k-1] with c[-1] = 0, so the eight
+  // digits of a signed coefficient sum to it exactly with weights 4^k.
+  typedef struct packed {
+    logic neg;
+    logic two;
+    logic one;
+  } booth_t;
+
+  typedef booth_t [BOOTH_DIGITS-1:0] booth_coef_t;
+
+  function automatic booth_coef_t booth_recode(input logic [COEF_W-1:0] coef);
+    booth_coef_t digits;
+    logic [COEF_W:0] bits;
+    bits = {coef, 1'b0};
+    for (int k = 0; k < BOOTH_DIGITS; k++) begin
+      digits[k].neg = bits[2*k+2] && !(bits[2*k+1] && bits[2*k]);
+      digits[k].one = bits[2*k+1] ^ bits[2*k];
+      digits[k].two = (bits[2*k+2] && !bits[2*k+1] && !bits[2*k]) ||
+                      (!bits[2*k+2] && bits[2*k+1] && bits[2*k]);
+    end
+    return digits;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Output scaling
@@ -74,6 +102,25 @@ package rdg_ddc_pkg;
     logic                 aborted;
     acq_flags_t           flags;
   } side_t;
+
+  // Side band of one ingest slot, with the overrange bits of empty cycles cleared
+  function automatic side_t slot_side(
+      input logic valid, input logic [PHASE_W-1:0] phase, input logic [STEP_W-1:0] step,
+      input logic [GROUP_W-1:0] group, input logic [AFE_LANES-1:0] ovr, input logic first,
+      input logic [LEN_W-1:0] len, input logic last, input logic aborted, input acq_flags_t flags);
+    side_t side;
+    side.valid   = valid;
+    side.phase   = phase;
+    side.step    = step;
+    side.group   = group;
+    side.ovr     = valid ? ovr : '0;
+    side.first   = first;
+    side.len     = len;
+    side.last    = last;
+    side.aborted = aborted;
+    side.flags   = flags;
+    return side;
+  endfunction
 
 endpackage
 // verilator lint_on UNUSEDPARAM

@@ -41,7 +41,7 @@ module rdg_health_stats
 
   localparam int BIT_W = $clog2(ENERGY_W);
   localparam int REF_W = RATIO_PROD_W - RATIO_FRAC + 1;
-  localparam int DRAIN = 3;
+  localparam int DRAIN = 4;
 
   typedef logic [ENERGY_ACC_W-1:0] acc_t;
   typedef logic [ENERGY_W-1:0] energy_t;
@@ -49,38 +49,58 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Squares
   // ---------------------------------------------------------------------------
-  logic                                 beat_valid_r;
-  logic                                 beat_first_r;
-  logic    [  PHASE_W-1:0]              beat_phase_r;
-  cplx16_t [AFE_LANES-1:0]              beat_data_r;
-  logic                                 square_valid_r;
-  logic                                 square_first_r;
-  logic    [  PHASE_W-1:0]              square_phase_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0] square_re_r;
-  logic    [AFE_LANES-1:0][POWER_W-1:0] square_im_r;
+  // Beats are at least two cycles apart, so one squarer per lane takes the
+  // real part in the cycle after a beat and the imaginary part in the next.
+  logic                                    beat_valid_r;
+  logic                                    beat_first_r;
+  logic    [  PHASE_W-1:0]                 beat_phase_r;
+  cplx16_t [AFE_LANES-1:0]                 beat_data_r;
+  logic                                    imag_r;
+  logic    [AFE_LANES-1:0][AFE_PHASES-1:0] square_write_r;
+  logic    [AFE_LANES-1:0]                 square_load_r;
+  logic    [AFE_LANES-1:0][   POWER_W-1:0] square_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r   <= 1'b0;
-      square_valid_r <= 1'b0;
+      beat_valid_r <= 1'b0;
+      imag_r       <= 1'b0;
     end else begin
-      beat_valid_r   <= i_smp_valid;
-      square_valid_r <= beat_valid_r;
+      beat_valid_r <= i_smp_valid;
+      imag_r       <= beat_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    beat_first_r <= (i_smp_index == '0);
-    beat_phase_r <= i_smp_phase;
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      beat_data_r[lane] <= i_smp_data[lane];
+    if (i_smp_valid) begin
+      beat_first_r <= (i_smp_index == '0);
+      beat_phase_r <= i_smp_phase;
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        beat_data_r[lane] <= i_smp_data[lane];
+      end
     end
+  end
 
-    square_first_r <= beat_first_r;
-    square_phase_r <= beat_phase_r;
+  // The write enables and the load flag are kept once per lane, because a
+  // single phase register would drive every accumulator bit of the unit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      square_write_r <= '0;
+    end else begin
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        for (int phase = 0; phase < AFE_PHASES; phase++) begin
+          square_write_r[lane][phase] <= (beat_valid_r || imag_r) &&
+                                         (beat_phase_r == PHASE_W'(phase));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic signed [SAMPLE_W-1:0] part;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      square_re_r[lane] <= POWER_W'(beat_data_r[lane].re * beat_data_r[lane].re);
-      square_im_r[lane] <= POWER_W'(beat_data_r[lane].im * beat_data_r[lane].im);
+      part = imag_r ? beat_data_r[lane].im : beat_data_r[lane].re;
+      square_r[lane]      <= POWER_W'(part * part);
+      square_load_r[lane] <= beat_valid_r && beat_first_r;
     end
   end
 
@@ -88,15 +108,71 @@ module rdg_health_stats
   // Energy accumulators
   // ---------------------------------------------------------------------------
   // The first sample of a channel loads its accumulator, so nothing of an
-  // earlier record, complete or not, is carried over.
-  acc_t acc_r[AFE_LANES][AFE_PHASES];
+  // earlier record, complete or not, is carried over. Each accumulator adds
+  // its lower half in one cycle and its upper half with the carry in the
+  // next, so the two squares of a beat meet in different halves.
+  localparam int ACC_LOW_W = ENERGY_ACC_W / 2;
+  localparam int ACC_HIGH_W = ENERGY_ACC_W - ACC_LOW_W;
+
+  typedef logic [ACC_LOW_W-1:0] acc_low_t;
+  typedef logic [ACC_HIGH_W-1:0] acc_high_t;
+
+  acc_low_t                                  acc_low_r     [AFE_LANES][AFE_PHASES];
+  acc_high_t                                 acc_high_r    [AFE_LANES][AFE_PHASES];
+  acc_t                                      acc_r         [AFE_LANES][AFE_PHASES];
+  logic      [AFE_LANES-1:0][AFE_PHASES-1:0] high_write_r;
+  logic      [AFE_LANES-1:0]                 high_load_r;
+  logic      [AFE_LANES-1:0]                 high_carry_r;
+  acc_high_t [AFE_LANES-1:0]                 high_square_r;
+  logic      [AFE_LANES-1:0][   ACC_LOW_W:0] low_sum;
+  acc_high_t [AFE_LANES-1:0]                 high_sum;
+
+  // One adder per half and lane, its operand picked by the one-hot enables
+  always_comb begin
+    acc_low_t  low_previous;
+    acc_high_t high_previous;
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      low_previous  = '0;
+      high_previous = '0;
+      for (int phase = 0; phase < AFE_PHASES; phase++) begin
+        low_previous |= acc_low_r[lane][phase] & {ACC_LOW_W{square_write_r[lane][phase]}};
+        high_previous |= acc_high_r[lane][phase] & {ACC_HIGH_W{high_write_r[lane][phase]}};
+      end
+      low_sum[lane] = (ACC_LOW_W + 1)'(square_load_r[lane] ? '0 : low_previous) +
+                      (ACC_LOW_W + 1)'(square_r[lane][ACC_LOW_W-1:0]);
+      high_sum[lane] = (high_load_r[lane] ? '0 : high_previous) + high_square_r[lane] +
+                       ACC_HIGH_W'(high_carry_r[lane]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (square_valid_r) begin
-      for (int lane = 0; lane < AFE_LANES; lane++) begin
-        acc_r[lane][square_phase_r] <=
-            (square_first_r ? '0 : acc_r[lane][square_phase_r]) +
-            ENERGY_ACC_W'(square_re_r[lane]) + ENERGY_ACC_W'(square_im_r[lane]);
+    if (!i_rst_n) begin
+      high_write_r <= '0;
+    end else begin
+      high_write_r <= square_write_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      high_load_r[lane]   <= square_load_r[lane];
+      high_carry_r[lane]  <= low_sum[lane][ACC_LOW_W];
+      high_square_r[lane] <= ACC_HIGH_W'(square_r[lane][POWER_W-1:ACC_LOW_W]);
+      for (int phase = 0; phase < AFE_PHASES; phase++) begin
+        if (square_write_r[lane][phase]) begin
+          acc_low_r[lane][phase] <= low_sum[lane][ACC_LOW_W-1:0];
+        end
+        if (high_write_r[lane][phase]) begin
+          acc_high_r[lane][phase] <= high_sum[lane];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      for (int phase = 0; phase < AFE_PHASES; phase++) begin
+        acc_r[lane][phase] = {acc_high_r[lane][phase], acc_low_r[lane][phase]};
       end
     end
   end
@@ -104,19 +180,32 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Thresholds of the record
   // ---------------------------------------------------------------------------
-  logic [    ENERGY_W-1:0] rec_floor_r;
-  logic [     RATIO_W-1:0] rec_dead_ratio_r;
-  logic [     RATIO_W-1:0] rec_hot_ratio_r;
-  logic [ OVR_LIMIT_W-1:0] rec_ovr_limit_r;
-  logic [IMP_THRESH_W-1:0] rec_threshold_r;
+  // A record takes the shadow at its start, and the marks take the record's
+  // values at its close, because the next record may start before they are
+  // used.
+  typedef struct packed {
+    logic [ENERGY_W-1:0]     floor_level;
+    logic [RATIO_W-1:0]      dead_ratio;
+    logic [RATIO_W-1:0]      hot_ratio;
+    logic [OVR_LIMIT_W-1:0]  ovr_limit;
+    logic [IMP_THRESH_W-1:0] threshold;
+  } limits_t;
+
+  limits_t rec_r;
+  limits_t mark_r;
 
   always_ff @(posedge i_clk) begin
     if (i_acq_start) begin
-      rec_floor_r      <= i_floor;
-      rec_dead_ratio_r <= i_dead_ratio;
-      rec_hot_ratio_r  <= i_hot_ratio;
-      rec_ovr_limit_r  <= i_ovr_limit;
-      rec_threshold_r  <= i_threshold;
+      rec_r <= '{
+          floor_level: i_floor,
+          dead_ratio: i_dead_ratio,
+          hot_ratio: i_hot_ratio,
+          ovr_limit: i_ovr_limit,
+          threshold: i_threshold
+      };
+    end
+    if (i_close) begin
+      mark_r <= rec_r;
     end
   end
 
@@ -202,7 +291,7 @@ module rdg_health_stats
     for (int c = 0; c < NUM_CH; c++) begin
       if (copy) begin
         energy_r[c]   <= acc_r[c/AFE_PHASES][c%AFE_PHASES][ENERGY_SHIFT+:ENERGY_W];
-        ovr_over_r[c] <= (i_ovr_count[c] > rec_ovr_limit_r);
+        ovr_over_r[c] <= (i_ovr_count[c] > mark_r.ovr_limit);
       end else if (rotate) begin
         energy_r[c] <= {energy_r[c][ENERGY_W-2:0], energy_r[c][ENERGY_W-1]};
       end
@@ -297,41 +386,61 @@ module rdg_health_stats
   // 256 E < M RD exactly when E < ceil(M RD / 256), and 256 E > M RH exactly
   // when E > floor(M RH / 256). A limit of 2^32 or more marks every channel
   // dead, or none hot.
-  logic [RATIO_PROD_W-1:0] prod_dead_r;
-  logic [RATIO_PROD_W-1:0] prod_hot_r;
+  // The products are formed from the least significant ratio bit, shifting
+  // the sum right, so each step needs an adder of only 33 bits.
+  localparam int PROD_HIGH_W = ENERGY_W + 1;
+
+  logic [ PROD_HIGH_W-1:0] prod_dead_high_r;
+  logic [     RATIO_W-1:0] prod_dead_low_r;
+  logic [ PROD_HIGH_W-1:0] prod_hot_high_r;
+  logic [     RATIO_W-1:0] prod_hot_low_r;
   logic [     RATIO_W-1:0] dead_ratio_r;
   logic [     RATIO_W-1:0] hot_ratio_r;
+  logic [   PROD_HIGH_W:0] dead_step;
+  logic [   PROD_HIGH_W:0] hot_step;
+  logic [RATIO_PROD_W-1:0] prod_dead;
+  logic [RATIO_PROD_W-1:0] prod_hot;
   logic [       REF_W-1:0] limit_dead;
   logic [       REF_W-1:0] limit_hot;
   logic                    all_dead_r;
   logic                    none_hot_r;
 
+  assign dead_step = (PROD_HIGH_W + 1)'(prod_dead_high_r) +
+                     (PROD_HIGH_W + 1)'(dead_ratio_r[0] ? median_r : '0);
+  assign hot_step  = (PROD_HIGH_W + 1)'(prod_hot_high_r) +
+                     (PROD_HIGH_W + 1)'(hot_ratio_r[0] ? median_r : '0);
+
   always_ff @(posedge i_clk) begin
     if (state_r == MARK_COUNT) begin
-      prod_dead_r  <= '0;
-      prod_hot_r   <= '0;
-      dead_ratio_r <= rec_dead_ratio_r;
-      hot_ratio_r  <= rec_hot_ratio_r;
+      prod_dead_high_r <= '0;
+      prod_hot_high_r  <= '0;
+      dead_ratio_r     <= mark_r.dead_ratio;
+      hot_ratio_r      <= mark_r.hot_ratio;
     end else if (state_r == MARK_PRODUCT) begin
-      prod_dead_r  <= (prod_dead_r << 1) + (dead_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
-      prod_hot_r   <= (prod_hot_r << 1) + (hot_ratio_r[RATIO_W-1] ? RATIO_PROD_W'(median_r) : '0);
-      dead_ratio_r <= dead_ratio_r << 1;
-      hot_ratio_r  <= hot_ratio_r << 1;
+      prod_dead_high_r <= PROD_HIGH_W'(dead_step >> 1);
+      prod_dead_low_r  <= {dead_step[0], prod_dead_low_r[RATIO_W-1:1]};
+      prod_hot_high_r  <= PROD_HIGH_W'(hot_step >> 1);
+      prod_hot_low_r   <= {hot_step[0], prod_hot_low_r[RATIO_W-1:1]};
+      dead_ratio_r     <= dead_ratio_r >> 1;
+      hot_ratio_r      <= hot_ratio_r >> 1;
     end
   end
 
-  assign limit_dead = REF_W'((RATIO_PROD_W + 1)'(prod_dead_r) + (RATIO_PROD_W + 1)'(2 ** RATIO_FRAC - 1)
-                             >> RATIO_FRAC);
-  assign limit_hot = REF_W'(prod_hot_r >> RATIO_FRAC);
+  assign prod_dead  = RATIO_PROD_W'({prod_dead_high_r, prod_dead_low_r});
+  assign prod_hot   = RATIO_PROD_W'({prod_hot_high_r, prod_hot_low_r});
+
+  // Rounding up is an increment when any of the dropped bits is set
+  assign limit_dead = REF_W'(prod_dead >> RATIO_FRAC) + REF_W'(prod_dead[RATIO_FRAC-1:0] != '0);
+  assign limit_hot  = REF_W'(prod_hot >> RATIO_FRAC);
 
   always_ff @(posedge i_clk) begin
     if (copy) begin
-      ref_a_r <= rec_floor_r;
+      ref_a_r <= mark_r.floor_level;
     end else if (ratio_load) begin
       ref_a_r    <= limit_dead[ENERGY_W-1:0];
       ref_b_r    <= limit_hot[ENERGY_W-1:0];
       all_dead_r <= (limit_dead[REF_W-1:ENERGY_W] != '0);
-      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (rec_hot_ratio_r == '0);
+      none_hot_r <= (limit_hot[REF_W-1:ENERGY_W] != '0) || (mark_r.hot_ratio == '0);
     end else if (compare) begin
       ref_a_r <= {ref_a_r[ENERGY_W-2:0], 1'b0};
       ref_b_r <= {ref_b_r[ENERGY_W-2:0], 1'b0};
@@ -374,7 +483,7 @@ module rdg_health_stats
       hot_r       <= hot;
       flagged_r   <= flagged;
       unusable_r  <= (flagged > CH_COUNT_W'(UNUSABLE_ABOVE));
-      threshold_r <= rec_threshold_r;
+      threshold_r <= mark_r.threshold;
     end
   end
 

@@ -10,6 +10,7 @@ module tb_health_stats #(
 
   localparam longint WATCHDOG_CYCLES = 5_000_000;
   localparam int MARK_BOUND = 160;
+  localparam int MARK_CYCLES = 120;
 
   string test_name;
   bit    done = 1'b0;
@@ -192,12 +193,20 @@ module tb_health_stats #(
         @(negedge clk);
         smp_valid = 1'b0;
       end
-      idle(8);
+      if (m != len - 1) idle(8);
     end
-    @(negedge clk);
+    // The close follows the last beat as closely as the writer allows
     close = 1'b1;
     @(negedge clk);
     close = 1'b0;
+    // The next record starts at once with other thresholds, which the marks
+    // of this one must not take
+    acq_start  = 1'b1;
+    floor_in   = $urandom;
+    dead_ratio = $urandom;
+    hot_ratio  = $urandom;
+    ovr_limit  = $urandom;
+    threshold  = $urandom;
     if (ready) begin
       $error("%s: ready right after the close", what);
       errors++;
@@ -205,6 +214,7 @@ module tb_health_stats #(
     waited = 1;
     while (!ready && waited < MARK_BOUND) begin
       @(negedge clk);
+      acq_start = 1'b0;
       waited++;
     end
     if (!ready) begin
@@ -212,6 +222,10 @@ module tb_health_stats #(
       errors++;
     end
     $display("%s: marks complete %0d cycles after the close", what, waited);
+    if (waited != MARK_CYCLES) begin
+      $error("%s: marks took %0d cycles, specified %0d", what, waited, MARK_CYCLES);
+      errors++;
+    end
     check_marks(what, floor_v, rd, rh, vl, t);
   endtask
 

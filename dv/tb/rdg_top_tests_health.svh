@@ -72,6 +72,12 @@ function automatic void smooth_scene(int len, int amplitude);
   end
 endfunction
 
+// Scene sample as the ADC delivers it
+function automatic logic signed [ADC_W-1:0] scene_sample(int n, int c);
+  int value = health_scene[n][c];
+  return ADC_W'((value > 8191) ? 8191 : ((value < -8192) ? -8192 : value));
+endfunction
+
 // The scene behind a start pulse, with optional overrange bits on every
 // channel in ovr_mask
 function automatic void queue_scene(bit [63:0] ovr_mask = '0);
@@ -81,8 +87,7 @@ function automatic void queue_scene(bit [63:0] ovr_mask = '0);
   foreach (health_scene[n]) begin
     instant = rdg_afe_drv::quiet();
     foreach (instant.sample[c]) begin
-      int value = health_scene[n][c];
-      instant.sample[c] = ADC_W'((value > 8191) ? 8191 : ((value < -8192) ? -8192 : value));
+      instant.sample[c] = scene_sample(n, c);
       instant.ovr[c]    = ovr_mask[c];
     end
     env.afe.push(instant);
@@ -128,7 +133,7 @@ function automatic rdg_acq_model::acq_result_t trial_record(rdg_health_model::pa
   stream.push_back(instant);
   foreach (health_scene[n]) begin
     instant = rdg_afe_drv::quiet();
-    foreach (instant.sample[c]) instant.sample[c] = ADC_W'(health_scene[n][c]);
+    foreach (instant.sample[c]) instant.sample[c] = scene_sample(n, c);
     stream.push_back(instant);
   end
   repeat (4) stream.push_back(rdg_afe_drv::quiet());
@@ -255,7 +260,8 @@ task automatic test_health_planted();
 endtask
 
 // Masked channels at both edges and two adjacent ones, from CH_MASK and from
-// the record's marks together, then the record's marks alone
+// the record's marks together, then the record's marks alone, then a CH_MASK
+// of two channels of which one is dead (ERR_UNUSABLE)
 task automatic test_health_edges();
   bit [63:0] dead = (64'd1 << 1) | (64'd1 << 31) | (64'd1 << 62);
   bit [63:0] mask = ~((64'd1 << 0) | (64'd1 << 30) | (64'd1 << 63));
@@ -267,8 +273,7 @@ task automatic test_health_edges();
   trial = trial_marks(health_params(0, 0, 0, 0));
   write_health(health_params(0, trial.median / 64, 0, 0));
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
-  queue_scene();
-  queue_scene();
+  repeat (3) queue_scene();
   predict();
   check_marks(0, dead, '0, "edges");
   env.afe.drain();
@@ -279,6 +284,9 @@ task automatic test_health_edges();
   desc.ch_mask = mask;
   add_health_job(desc);
   add_health_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  desc = job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  desc.ch_mask = (64'd1 << 1) | (64'd1 << 2);
+  add_health_job(desc);
   start_jobs();
   wait_jobs(120_000);
   check_jobs();

@@ -309,8 +309,7 @@ beside it. With ``+MODEL_ONLY`` the test leaves the block idle and measures
 the model alone. The figures in the following table were printed that way,
 by the simulator run by hand on the lines of ``dv/tests/top.list`` and
 ``dv/tests/long/top_long.list``. The same lines under ``make test`` and
-``make test-long`` print the same model figure before the block runs, and
-have not yet run against the health RTL.
+``make test-long`` print the same model figure before the block runs.
 
 ====================================== ====== =========== ========= ===============
 Test                                   Target Worst pixel RMS error List run by
@@ -321,16 +320,19 @@ health_robust_points_long (64 x 512)   35 dB  26.2 dB     51.8 dB   ``make test-
 health_robust_speckle_long (64 x 512)  35 dB  16.9 dB     33.0 dB   ``make test-long``
 ====================================== ====== =========== ========= ===============
 
-Every frame misses the target. The miss comes from the repair itself and
-not from the fixed-point arithmetic. Linear interpolation of the complex
-baseband between the neighbours of a channel is exact only for a wavefront
-that reaches the array at normal incidence. At 5 MHz the element pitch is
-about one wavelength, so an echo arriving at 10 degrees turns by about 65
-degrees from one element to the next, and the interpolated channel keeps
-less than half of its amplitude. A float64 check of the same frames outside
-the testbench, with the six channels interpolated from the clean data and
-nothing else changed, gave 19.7 dB (points, L = 64), 12.4 dB (speckle,
-L = 64) and 23.0 dB (points, L = 512) at the worst pixel.
+Against the health RTL the block was bit-exact on both frames at 64 x 64
+(record, header, counters, M1 to M3 and the images), so these tests fail on
+the figure alone. Every frame misses the target. The miss comes from the
+repair itself and not from the fixed-point arithmetic. Linear interpolation
+of the complex baseband between the neighbours of a channel is exact only
+for a wavefront that reaches the array at normal incidence. At 5 MHz the
+element pitch is about one wavelength, so an echo arriving at 10 degrees
+turns by about 61 degrees from one element to the next, and the channel
+interpolated between its two neighbours keeps less than half of its
+amplitude. A float64 check of the same frames outside the testbench, with
+the six channels interpolated from the clean data and nothing else changed,
+gave 19.7 dB (points, L = 64), 12.4 dB (speckle, L = 64) and 23.0 dB
+(points, L = 512) at the worst pixel.
 
 4. Assertions and cover points
 ==============================
@@ -428,8 +430,14 @@ health_planted,          The statistics unit and the channel repair are not in
 health_edges,            the RTL
 health_overranged,
 health_blanking,
-health_shadow,
 health_unusable
+health_shadow            As above. With the health RTL, a record that ends 8
+                         cycles before the next acquisition starts is marked
+                         with the health registers of that next start: header
+                         word 6 holds the new threshold (0, expected 3,100),
+                         the hot channel is not marked and its ``CH_HOT``
+                         reads 1, expected 2. With 400 cycles between the
+                         records the test passes.
 health_robust_*          Repaired image below the 35 dB target (section 3.2)
 ======================== =============================================================
 

@@ -227,7 +227,9 @@ health_overranged       Every channel overranged after 16 blanked samples: with
                         ERR_UNUSABLE, then a record with the limit off migrates exactly
 health_blanking         Spikes on 10% of the samples up to three past a blanking of 40,
                         1% after it: nothing counted or replaced inside the blanking or
-                        on its first two samples
+                        on its first two samples. A second record is dropped on a
+                        one-slot ring: its spikes count in ``CH_IMPULSE``, its hot
+                        channel not in ``CH_HOT``
 health_shadow           The five health registers rewritten half way through a record:
                         that record keeps the values of its start (threshold word,
                         marks by energy) and the next one takes the new values (marks

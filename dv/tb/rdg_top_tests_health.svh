@@ -330,20 +330,29 @@ task automatic test_health_overranged();
 endtask
 
 // Spikes inside the blanking and on its last samples: none is counted or
-// replaced there, and the first tested samples use the blanked zeros
+// replaced there, and the first tested samples use the blanked zeros. A
+// second record is dropped on the one-slot ring: its spikes are counted, its
+// hot channel is not.
 task automatic test_health_blanking();
-  int blank = 40;
-  health_ring(64, 4);
+  int        blank = 40;
+  bit [63:0] hot = 64'd1 << $urandom_range(NUM_CH - 1, 0);
+  rdg_health_model::marks_t trial;
+  health_ring(64, 1);
   acq.acq_blank = blank;
   env.apb.write(REG_ACQ_BLANK, 32'(blank));
   smooth_scene(64, 1500);
+  plant_hot(hot, 6000);
+  trial = trial_marks(health_params(0, 0, 0, 0));
   void'(plant_impulses(100, 5000, 0, blank + 3));
   void'(plant_impulses(10, 5000, blank + 4));
-  write_health(health_params(3100, 0, 0, 0));
+  write_health(health_params(3100, 0, 0, 1024));
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
-  queue_scene();
+  repeat (2) queue_scene();
   predict();
   $display("HEALTH blanking: %0d replaced after %0d blanked samples", total_impulses(0), blank);
+  check_marks(0, '0, hot, "blanking");
+  if (result_slot.size() != 2 || result_slot[1] != -1 || total_impulses(1) == 0)
+    fail("model: the second record should be dropped with replaced samples");
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);

@@ -238,6 +238,10 @@ health_unusable         One AFE (channels 0 to 31) and channel 40 silent: 33 cha
                         below the floor, 31 above it, no live channel hot, the job ends
                         with ERR_UNUSABLE, and the next record migrates
 health_robust_*         The robustness target (section 3.2)
+noopt_health_edges      ``health_edges`` without channel health: channels outside
+                        ``CH_MASK`` are zeroed, the health words and counters are 0
+layout_health_*         ``health_planted`` and ``health_edges`` on the layout build, whose
+                        repair interleaves eight lines per lane
 noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
                         ``job_frame_3``, in which every angle writes its own complex image
                         and no accumulator is touched
@@ -432,7 +436,9 @@ health_planted,          The statistics unit and the channel repair are not in
 health_edges,            the RTL
 health_overranged,
 health_blanking,
-health_unusable
+health_unusable,
+layout_health_*,
+noopt_health_edges
 health_shadow            As above. With the health RTL, a record that ends 8
                          cycles before the next acquisition starts is marked
                          with the health registers of that next start: header

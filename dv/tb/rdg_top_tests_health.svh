@@ -177,6 +177,7 @@ endtask
 // The marks must name exactly the planted channels, or the case is not reached
 task automatic check_marks(int index, bit [63:0] dead, bit [63:0] hot, string what);
   rdg_health_model::marks_t marks;
+  if (!BUILD_HEALTH_EN) return;
   if (index >= results.size() || !results[index].marks.valid) begin
     fail($sformatf("%s: acquisition %0d has no marks in the model", what, index));
     return;

@@ -327,8 +327,9 @@ health_robust_speckle_long (64 x 512)  35 dB  16.9 dB     33.0 dB   ``make test-
 ====================================== ====== =========== ========= ===============
 
 Against the health RTL the block was bit-exact on both frames at 64 x 64
-(record, header, counters, M1 to M3 and the images), so these tests fail on
-the figure alone. Every frame misses the target. The miss comes from the
+and at 64 x 512 (record, header, counters, M1 to M3 and the images), and the
+tests printed the figures of the table again, so they fail on the figure
+alone. Every frame misses the target. The miss comes from the
 repair itself and not from the fixed-point arithmetic. Linear interpolation
 of the complex baseband between the neighbours of a channel is exact only
 for a wavefront that reaches the array at normal incidence. At 5 MHz the

@@ -237,6 +237,10 @@ health_shadow           The five health registers rewritten half way through a r
 health_unusable         One AFE (channels 0 to 31) and channel 40 silent: 33 channels
                         below the floor, 31 above it, no live channel hot, the job ends
                         with ERR_UNUSABLE, and the next record migrates
+health_random           Three records with random dead, hot and overranged channels,
+                        spikes and blanking, each under random health registers written
+                        before its start, then a job each with a random ``CH_MASK``,
+                        two seeds
 health_robust_*         The robustness target (section 3.2)
 noopt_health_edges      ``health_edges`` without channel health: channels outside
                         ``CH_MASK`` are zeroed, the health words and counters are 0
@@ -438,6 +442,7 @@ health_edges,            the RTL
 health_overranged,
 health_blanking,
 health_unusable,
+health_random*,
 layout_health_*,
 noopt_health_edges
 health_shadow            As above. With the health RTL, a record that ends 8

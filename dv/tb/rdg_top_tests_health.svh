@@ -427,6 +427,71 @@ task automatic test_health_unusable();
   check_health_counters();
 endtask
 
+// Random channel mask with a few channels cleared, never fewer than two left
+function automatic bit [63:0] random_mask();
+  bit [63:0] mask = '1;
+  repeat ($urandom_range(4, 0)) mask[$urandom_range(NUM_CH - 1, 0)] = 1'b0;
+  return mask;
+endfunction
+
+// Records with random faults and health registers, each written before its
+// own start, then one job each
+task automatic test_health_random();
+  int records = 3;
+  int blank = $urandom_range(1, 0) != 0 ? 0 : $urandom_range(60, 1);
+  health_ring(64, 4);
+  acq.acq_blank = blank;
+  env.apb.write(REG_ACQ_BLANK, 32'(blank));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  for (int r = 0; r < records; r++) begin
+    bit [63:0] dead = '0;
+    bit [63:0] hot = '0;
+    bit [63:0] overrange = '0;
+    rdg_health_model::marks_t trial;
+    rdg_health_model::params_t params;
+    repeat ($urandom_range(4, 0)) dead[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+    repeat ($urandom_range(3, 0)) hot[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+    repeat ($urandom_range(3, 0)) overrange[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+    smooth_scene(64, $urandom_range(4000, 500));
+    plant_dead(dead);
+    plant_hot(hot & ~dead, $urandom_range(8000, 2000));
+    void'(plant_impulses($urandom_range(20, 0), $urandom_range(6000, 1000)));
+    trial = trial_marks(health_params(0, 0, 0, 0));
+    params = health_params($urandom_range(1, 0) != 0 ? 0 : $urandom_range(4000, 500),
+                           $urandom_range(1, 0) != 0 ? 0 : trial.median / $urandom_range(256, 2),
+                           $urandom_range(200, 0), $urandom_range(1, 0) != 0 ? 0 : $urandom_range(2000, 300),
+                           $urandom_range(1, 0) != 0 ? 16'hFFFF : $urandom_range(300, 0));
+    write_health(params);
+    acq.health_of[r] = params;
+    queue_scene(overrange);
+    predict();
+    void'(check_marks_quiet(r));
+    env.afe.drain();
+    settle_acquisitions();
+  end
+  env.wait_cycles(64);
+  check_acq_registers();
+
+  setup_jobs(32);
+  for (int r = 0; r < records; r++) begin
+    rdg_job_model::desc_t desc = job_desc(r, 16'(r), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+    desc.ch_mask = random_mask();
+    add_health_job(desc);
+  end
+  start_jobs();
+  wait_jobs(150_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+// Prints the marks of a record
+function automatic int check_marks_quiet(int index);
+  rdg_health_model::marks_t marks = results[index].marks;
+  $display("HEALTH random %0d: dead %h hot %h, %0d above the floor, median %0d, unusable %0b, %0d impulses", index,
+           marks.dead, marks.hot, marks.above, marks.median, marks.unusable, total_impulses(index));
+  return marks.flagged;
+endfunction
+
 // -----------------------------------------------------------------------------
 // Model cases from the arithmetic document, without the block
 // -----------------------------------------------------------------------------
@@ -653,6 +718,7 @@ task automatic run_health_test(string name);
     "health_blanking":        test_health_blanking();
     "health_shadow":          test_health_shadow();
     "health_unusable":        test_health_unusable();
+    "health_random":          test_health_random();
     "health_robust_points":   test_health_robust("points", len);
     "health_robust_speckle":  test_health_robust("speckle", len);
     default:                  test_not_modelled(name);

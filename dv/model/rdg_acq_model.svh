@@ -418,7 +418,7 @@ class rdg_acq_model;
       int offset = 4 * (72 + w);
       sb.expect_word(base + addr_t'(offset), {high, low});
     end
-    if (num < marks_of.size() && marks_of[num].valid) rdg_health_model::expect_words(sb, base, marks_of[num]);
+    if (int'(num) < marks_of.size() && marks_of[num].valid) rdg_health_model::expect_words(sb, base, marks_of[num]);
   endfunction
 
   function void expect_record(rdg_scoreboard sb, int slot, cplx16_t record[NUM_CH][$]);

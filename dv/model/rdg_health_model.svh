@@ -41,7 +41,7 @@ class rdg_health_model;
 
   static function params_t reset_params();
     params_t params;
-    params.ovr_limit  = 16'hFFFF;
+    params.ovr_limit  = 32'hFFFF;
     params.dead_ratio = 0;
     params.hot_ratio  = 0;
     params.threshold  = 0;
@@ -124,7 +124,7 @@ class rdg_health_model;
     sb.expect_word(base + 20, marks.hot[63:32]);
     sb.expect_word(base + 24, marks.threshold);
     sb.expect_word(base + 28, {15'd0, marks.unusable, 1'b0, 7'(marks.flagged), 1'b0, 7'(marks.above)});
-    for (int c = 0; c < NUM_CH; c++) sb.expect_word(base + addr_t'(4 * (8 + c)), marks.energy[c]);
+    for (int c = 0; c < NUM_CH; c++) sb.expect_word(base + addr_t'(32 + 4 * c), marks.energy[c]);
     sb.expect_word(base + addr_t'(4 * MEDIAN_WORD), marks.median);
   endfunction
 

@@ -18,7 +18,7 @@ localparam real       ROBUST_TARGET_DB   = 35.0;
 // -----------------------------------------------------------------------------
 function automatic rdg_health_model::params_t health_params(int unsigned threshold, int unsigned floor,
                                                             int unsigned dead_ratio, int unsigned hot_ratio,
-                                                            int unsigned ovr_limit = 16'hFFFF);
+                                                            int unsigned ovr_limit = 32'hFFFF);
   rdg_health_model::params_t params;
   params.threshold  = threshold;
   params.floor      = floor;
@@ -197,10 +197,11 @@ endfunction
 
 // A job on a marked record: repaired migration, or ERR_UNUSABLE
 task automatic add_health_job(rdg_job_model::desc_t desc);
-  rdg_health_model::marks_t marks = results[int'(desc.acq_num)].marks;
+  rdg_health_model::marks_t marks;
   int    slot;
   int    code;
   addr_t status_addr = status_addr_of(jobs_queued);
+  marks = results[desc.acq_num].marks;
   if (!BUILD_HEALTH_EN || rdg_health_model::usable(marks, desc.ch_mask)) begin
     mig.flagged = BUILD_HEALTH_EN ? (marks.dead | marks.hot) : '0;
     add_job(desc);
@@ -337,13 +338,11 @@ endtask
 task automatic test_health_blanking();
   int        blank = 40;
   bit [63:0] hot = 64'd1 << $urandom_range(NUM_CH - 1, 0);
-  rdg_health_model::marks_t trial;
   health_ring(64, 1);
   acq.acq_blank = blank;
   env.apb.write(REG_ACQ_BLANK, 32'(blank));
   smooth_scene(64, 1500);
   plant_hot(hot, 6000);
-  trial = trial_marks(health_params(0, 0, 0, 0));
   void'(plant_impulses(100, 5000, 0, blank + 3));
   void'(plant_impulses(10, 5000, blank + 4));
   write_health(health_params(3100, 0, 0, 1024));
@@ -373,7 +372,7 @@ task automatic test_health_shadow();
   plant_hot(hot, 6000);
   void'(plant_impulses(10, 5000));
   trial = trial_marks(health_params(0, 0, 0, 0));
-  first  = health_params(3100, trial.median / 64, 64, 1024, 16'hFFFF);
+  first  = health_params(3100, trial.median / 64, 64, 1024, 32'hFFFF);
   second = health_params(0, 0, 0, 0, 20);
   write_health(first);
   acq.health_of[0] = first;
@@ -460,12 +459,12 @@ task automatic test_health_random();
     params = health_params($urandom_range(1, 0) != 0 ? 0 : $urandom_range(4000, 500),
                            $urandom_range(1, 0) != 0 ? 0 : trial.median / $urandom_range(256, 2),
                            $urandom_range(200, 0), $urandom_range(1, 0) != 0 ? 0 : $urandom_range(2000, 300),
-                           $urandom_range(1, 0) != 0 ? 16'hFFFF : $urandom_range(300, 0));
+                           $urandom_range(1, 0) != 0 ? 32'hFFFF : $urandom_range(300, 0));
     write_health(params);
     acq.health_of[r] = params;
     queue_scene(overrange);
     predict();
-    void'(check_marks_quiet(r));
+    print_marks(r);
     env.afe.drain();
     settle_acquisitions();
   end
@@ -484,12 +483,10 @@ task automatic test_health_random();
   check_health_counters();
 endtask
 
-// Prints the marks of a record
-function automatic int check_marks_quiet(int index);
+function automatic void print_marks(int index);
   rdg_health_model::marks_t marks = results[index].marks;
   $display("HEALTH random %0d: dead %h hot %h, %0d above the floor, median %0d, unusable %0b, %0d impulses", index,
            marks.dead, marks.hot, marks.above, marks.median, marks.unusable, total_impulses(index));
-  return marks.flagged;
 endfunction
 
 // -----------------------------------------------------------------------------
@@ -606,8 +603,8 @@ endfunction
 // Point or speckle frame with four dead, two hot and 1% impulsive samples,
 // generated into build/ at run time. +MODEL_ONLY leaves the block idle and
 // measures the model alone.
-task automatic test_health_robust(string scene, int len);
-  string     name = $sformatf("health_%s_%0d", scene, len);
+task automatic test_health_robust(string kind, int len);
+  string     name = $sformatf("health_%s_%0d", kind, len);
   string     path = {"build/cases/", name};
   int        file;
   int        angle;
@@ -628,7 +625,7 @@ task automatic test_health_robust(string scene, int len);
   int samples = AFE_PHASES * len * NUM_CH;
 
   if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --out build/cases",
-                        name, scene, len)) != 0) begin
+                        name, kind, len)) != 0) begin
     fail({"the stimulus generator failed for ", name});
     return;
   end

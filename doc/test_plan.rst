@@ -450,8 +450,9 @@ health_shadow            As above. With the health RTL, a record that ends 8
                          with the health registers of that next start: header
                          word 6 holds the new threshold (0, expected 3,100),
                          the hot channel is not marked and its ``CH_HOT``
-                         reads 1, expected 2. With 400 cycles between the
-                         records the test passes.
+                         reads 1, expected 2. The test fails with 80 cycles
+                         between the records and passes with 120, about the
+                         time the marks take after the end of a record.
 health_robust_*          Repaired image below the 35 dB target (section 3.2)
 ======================== =============================================================
 

@@ -218,7 +218,8 @@ health_model            The health model against cases of ``doc/arith_health.rst
 health_planted          Three dead and two hot channels and 1% spikes on a smooth fs/4
                         echo with unit-gain taps: the marks name exactly the planted
                         channels, record, header and all 64 ``CH_IMPULSE``, ``CH_DEAD``
-                        and ``CH_HOT`` counters exact, then the repaired job exact
+                        and ``CH_HOT`` counters exact, then the repaired job exact, and
+                        ``CTRL.CNT_CLEAR`` empties the counters
 health_edges            Channels 0, 30 and 63 outside ``CH_MASK`` and 1, 31 and 62 dead,
                         so both edges take a neighbour two channels in and 30 and 31 are
                         interpolated across three, then the dead channels alone

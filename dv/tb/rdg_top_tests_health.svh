@@ -259,6 +259,16 @@ task automatic test_health_planted();
   start_jobs();
   wait_jobs(60_000);
   check_jobs();
+
+  // CNT_CLEAR empties the window
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_CNT_CLEAR);
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (!dead[c] && !hot[c] && acq.ch_impulse[c] == 0) continue;
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_IMPULSE, 32'h0, '1, 1'b0, $sformatf("CH_IMPULSE %0d after CNT_CLEAR", c));
+    env.apb.read_check(REG_CH_DEAD, 32'h0, '1, 1'b0, $sformatf("CH_DEAD %0d after CNT_CLEAR", c));
+    env.apb.read_check(REG_CH_HOT, 32'h0, '1, 1'b0, $sformatf("CH_HOT %0d after CNT_CLEAR", c));
+  end
 endtask
 
 // Masked channels at both edges and two adjacent ones, from CH_MASK and from

@@ -235,6 +235,9 @@ health_shadow           The five health registers rewritten half way through a r
                         that record keeps the values of its start (threshold word,
                         marks by energy) and the next one takes the new values (marks
                         by overrange count, nothing replaced)
+health_abort            Lost sync part way through a record with 5% spikes: replacements
+                        counted up to the last sample whose later neighbour arrived, no
+                        marks, the next record marked as usual
 health_unusable         One AFE (channels 0 to 31) and channel 40 silent: 33 channels
                         below the floor, 31 above it, no live channel hot, the job ends
                         with ERR_UNUSABLE, and the next record migrates
@@ -442,6 +445,7 @@ health_planted,          The statistics unit and the channel repair are not in
 health_edges,            the RTL
 health_overranged,
 health_blanking,
+health_abort,
 health_unusable,
 health_random*,
 layout_health_*,

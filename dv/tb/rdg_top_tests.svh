@@ -1601,6 +1601,7 @@ task automatic run_test(string name);
     "job_discard":       test_job_discard();
     "job_bfp_step":      test_job_bfp_step();
     "health_model", "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
+        "health_abort",
         "health_unusable", "health_random", "health_robust_points", "health_robust_speckle":
       run_health_test(name);
     default:             test_not_modelled(name);

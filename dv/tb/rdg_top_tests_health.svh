@@ -79,8 +79,8 @@ function automatic logic signed [ADC_W-1:0] scene_sample(int n, int c);
 endfunction
 
 // The scene behind a start pulse, with optional overrange bits on every
-// channel in ovr_mask
-function automatic void queue_scene(bit [63:0] ovr_mask = '0);
+// channel in ovr_mask and a missing frame strobe at instant lost_at
+function automatic void queue_scene(bit [63:0] ovr_mask = '0, int lost_at = -1);
   afe_instant_t instant = rdg_afe_drv::quiet();
   instant.start_phase = 0;
   env.afe.push(instant);
@@ -90,6 +90,7 @@ function automatic void queue_scene(bit [63:0] ovr_mask = '0);
       instant.sample[c] = scene_sample(n, c);
       instant.ovr[c]    = ovr_mask[c];
     end
+    instant.strobe = (n != lost_at);
     env.afe.push(instant);
   end
   repeat (2) env.afe.push(rdg_afe_drv::quiet());
@@ -363,6 +364,28 @@ task automatic test_health_blanking();
   check_marks(0, '0, hot, "blanking");
   if (result_slot.size() != 2 || result_slot[1] != -1 || total_impulses(1) == 0)
     fail("model: the second record should be dropped with replaced samples");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  check_health_counters();
+endtask
+
+// Lost sync part way through a record full of spikes: the aborted record
+// counts its replacements up to the last sample whose later neighbour
+// arrived, gets no marks, and the next record is marked as usual
+task automatic test_health_abort();
+  health_ring(64, 4);
+  smooth_scene(64, 1500);
+  void'(plant_impulses(50, 5000));
+  write_health(health_params(3100, 0, 0, 1024));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_scene('0, $urandom_range(AFE_PHASES * 64 - 8, 40));
+  queue_scene();
+  predict();
+  if (results.size() != 2 || results[0].complete || results[0].marks.valid || !results[1].marks.valid)
+    fail("model: the first record should be aborted without marks");
+  $display("HEALTH abort: %0d and %0d replaced", total_impulses(0), total_impulses(1));
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);
@@ -724,6 +747,7 @@ task automatic run_health_test(string name);
     "health_overranged":      test_health_overranged();
     "health_blanking":        test_health_blanking();
     "health_shadow":          test_health_shadow();
+    "health_abort":           test_health_abort();
     "health_unusable":        test_health_unusable();
     "health_random":          test_health_random();
     "health_robust_points":   test_health_robust("points", len);

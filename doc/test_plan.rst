@@ -414,6 +414,10 @@ The following gaps remain in this plan.
 * A record that gets an error response on its data bursts has no header and
   no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
   tested.
+* The health counters are not driven to saturation, and ``HEALTH_FLOOR`` is
+  set only to values below 2^24.
+* The robustness tests run at 0 degrees only, and the float reference of
+  ``dv/py/stolt_float.py`` must change with the migration arithmetic.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
 * ``JOB_END_BOUND`` is measured at the top level only by ``job_strobe_stop``,

@@ -334,6 +334,28 @@ health_robust_points_long (64 x 512)   35 dB  26.2 dB     51.8 dB   ``make test-
 health_robust_speckle_long (64 x 512)  35 dB  16.9 dB     33.0 dB   ``make test-long``
 ====================================== ====== =========== ========= ===============
 
+The option ``+PLANT`` of the test plants only the faulty channels, only the
+spikes, or nothing. The following table gives the worst pixel error of the
+model at 64 x 64 for each, measured the same way. Without faults the chain
+from the ADC to the image is within 61 dB of the float image, so the figures
+above measure the faults and their repair.
+
+============ ========= ============= =========== =========
+Frame        No fault  Channels only Spikes only All
+============ ========= ============= =========== =========
+Points       63.9 dB   19.1 dB       20.6 dB     19.0 dB
+Speckle      61.2 dB   11.8 dB       10.5 dB     9.4 dB
+============ ========= ============= =========== =========
+
+The spikes leave two kinds of residue. A spike in the first or last two
+samples of a record is never tested, and a float64 rerun of the speckle
+frame with those four samples of every channel restored gave 16.2 dB
+instead of 10.5 dB. A spike on a strong echo also moves the branch sample
+two before it, because the echo adds its own departure to ``D``, so the
+earlier sample is replaced by about half the spike and the spike itself
+only in part. In the points frame this left +7,408 and -7,619 LSB on
+samples 131 and 129 of channel 62.
+
 Against the health RTL the block was bit-exact on both frames at 64 x 64
 and at 64 x 512 (record, header, counters, M1 to M3 and the images), and the
 tests printed the figures of the table again, so they fail on the figure

@@ -635,10 +635,12 @@ endfunction
 
 // Point or speckle frame with four dead, two hot and 1% impulsive samples,
 // generated into build/ at run time. +MODEL_ONLY leaves the block idle and
-// measures the model alone.
+// measures the model alone. +PLANT=channels, impulses or none plants only
+// those faults.
 task automatic test_health_robust(string kind, int len);
-  string     name = $sformatf("health_%s_%0d", kind, len);
-  string     path = {"build/cases/", name};
+  string     plant = "all";
+  string     name;
+  string     path;
   int        file;
   int        angle;
   int        file_len;
@@ -657,8 +659,11 @@ task automatic test_health_robust(string kind, int len);
   real       rms_db;
   int samples = AFE_PHASES * len * NUM_CH;
 
-  if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --out build/cases",
-                        name, kind, len)) != 0) begin
+  void'($value$plusargs("PLANT=%s", plant));
+  name = $sformatf("health_%s_%0d_%s", kind, len, plant);
+  path = {"build/cases/", name};
+  if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --plant %s --out build/cases",
+                        name, kind, len, plant)) != 0) begin
     fail({"the stimulus generator failed for ", name});
     return;
   end

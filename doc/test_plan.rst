@@ -347,14 +347,15 @@ Points       63.9 dB   19.1 dB       20.6 dB     19.0 dB
 Speckle      61.2 dB   11.8 dB       10.5 dB     9.4 dB
 ============ ========= ============= =========== =========
 
-The spikes leave two kinds of residue. A spike in the first or last two
-samples of a record is never tested, and a float64 rerun of the speckle
-frame with those four samples of every channel restored gave 16.2 dB
-instead of 10.5 dB. A spike on a strong echo also moves the branch sample
-two before it, because the echo adds its own departure to ``D``, so the
-earlier sample is replaced by about half the spike and the spike itself
-only in part. In the points frame this left +7,408 and -7,619 LSB on
-samples 131 and 129 of channel 62.
+A float64 rerun of the impulse rule on the same frames, written apart from
+the model, gave the same two figures and shows three kinds of residue. A
+spike in the first or last two samples of a record is never tested. Two
+spikes on one branch two samples apart hide each other: in channel 62 of
+the points frame, -7,619 and +7,408 LSB on samples 129 and 131 give ``D``
+of -7,830 and 7,197, inside ``2 T`` = 8,192, so both stay. A spike next to
+such a pair is replaced by a mean that contains a spike. Restoring the
+first and last two samples of every channel raised the speckle figure from
+10.5 to 16.2 dB.
 
 Against the health RTL the block was bit-exact on both frames at 64 x 64
 and at 64 x 512 (record, header, counters, M1 to M3 and the images), and the

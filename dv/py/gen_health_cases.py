@@ -125,9 +125,9 @@ def write_case(name, kind, length, degrees, seed, out_dir, kinds=("channels", "i
         for x in range(sf.LAT):
             value = image[x, z]
             lines.append(f"{value.real:.9e} {value.imag:.9e}\n")
-    tmp = out_dir / f"{name}_clean.txt.tmp"
+    tmp = out_dir / f"{name}_image.txt.tmp"
     tmp.write_text("".join(lines))
-    tmp.replace(out_dir / f"{name}_clean.txt")
+    tmp.replace(out_dir / f"{name}_image.txt")
     return threshold, count
 
 

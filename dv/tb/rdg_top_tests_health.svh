@@ -668,7 +668,7 @@ task automatic test_health_robust(string kind, int len);
     return;
   end
   $readmemh({path, "_afe.hex"}, robust_stream, 0, samples + FIR_TAPS - 1);
-  file = $fopen({path, "_clean.txt"}, "r");
+  file = $fopen({path, "_image.txt"}, "r");
   if (file == 0 || $isunknown(robust_stream[samples+FIR_TAPS-1]) || $fgets(line, file) == 0 ||
       $fscanf(file, "%d %d %d %d %d %d %d", angle, file_len, size, threshold, spikes, dead_count, hot_count) != 7 ||
       file_len != len) begin

@@ -218,7 +218,8 @@ health_model            The health model against cases of ``doc/arith_health.rst
 health_planted          Three dead and two hot channels and 1% spikes on a smooth fs/4
                         echo with unit-gain taps: the marks name exactly the planted
                         channels, record, header and all 64 ``CH_IMPULSE``, ``CH_DEAD``
-                        and ``CH_HOT`` counters exact, then the repaired job exact
+                        and ``CH_HOT`` counters exact, then the repaired job exact, and
+                        ``CTRL.CNT_CLEAR`` empties the counters
 health_edges            Channels 0, 30 and 63 outside ``CH_MASK`` and 1, 31 and 62 dead,
                         so both edges take a neighbour two channels in and 30 and 31 are
                         interpolated across three, then the dead channels alone
@@ -227,15 +228,28 @@ health_overranged       Every channel overranged after 16 blanked samples: with
                         ERR_UNUSABLE, then a record with the limit off migrates exactly
 health_blanking         Spikes on 10% of the samples up to three past a blanking of 40,
                         1% after it: nothing counted or replaced inside the blanking or
-                        on its first two samples
+                        on its first two samples. A second record is dropped on a
+                        one-slot ring: its spikes count in ``CH_IMPULSE``, its hot
+                        channel not in ``CH_HOT``
 health_shadow           The five health registers rewritten half way through a record:
                         that record keeps the values of its start (threshold word,
                         marks by energy) and the next one takes the new values (marks
                         by overrange count, nothing replaced)
+health_abort            Lost sync part way through a record with 5% spikes: replacements
+                        counted up to the last sample whose later neighbour arrived, no
+                        marks, the next record marked as usual
 health_unusable         One AFE (channels 0 to 31) and channel 40 silent: 33 channels
                         below the floor, 31 above it, no live channel hot, the job ends
                         with ERR_UNUSABLE, and the next record migrates
+health_random           Three records with random dead, hot and overranged channels,
+                        spikes and blanking, each under random health registers written
+                        before its start, then a job each with a random ``CH_MASK``,
+                        two seeds
 health_robust_*         The robustness target (section 3.2)
+noopt_health_edges      ``health_edges`` without channel health: channels outside
+                        ``CH_MASK`` are zeroed, the health words and counters are 0
+layout_health_*         ``health_planted`` and ``health_edges`` on the layout build, whose
+                        repair interleaves eight lines per lane
 noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
                         ``job_frame_3``, in which every angle writes its own complex image
                         and no accumulator is touched
@@ -309,8 +323,7 @@ beside it. With ``+MODEL_ONLY`` the test leaves the block idle and measures
 the model alone. The figures in the following table were printed that way,
 by the simulator run by hand on the lines of ``dv/tests/top.list`` and
 ``dv/tests/long/top_long.list``. The same lines under ``make test`` and
-``make test-long`` print the same model figure before the block runs, and
-have not yet run against the health RTL.
+``make test-long`` print the same model figure before the block runs.
 
 ====================================== ====== =========== ========= ===============
 Test                                   Target Worst pixel RMS error List run by
@@ -321,16 +334,43 @@ health_robust_points_long (64 x 512)   35 dB  26.2 dB     51.8 dB   ``make test-
 health_robust_speckle_long (64 x 512)  35 dB  16.9 dB     33.0 dB   ``make test-long``
 ====================================== ====== =========== ========= ===============
 
-Every frame misses the target. The miss comes from the repair itself and
-not from the fixed-point arithmetic. Linear interpolation of the complex
-baseband between the neighbours of a channel is exact only for a wavefront
-that reaches the array at normal incidence. At 5 MHz the element pitch is
-about one wavelength, so an echo arriving at 10 degrees turns by about 65
-degrees from one element to the next, and the interpolated channel keeps
-less than half of its amplitude. A float64 check of the same frames outside
-the testbench, with the six channels interpolated from the clean data and
-nothing else changed, gave 19.7 dB (points, L = 64), 12.4 dB (speckle,
-L = 64) and 23.0 dB (points, L = 512) at the worst pixel.
+The option ``+PLANT`` of the test plants only the faulty channels, only the
+spikes, or nothing. The following table gives the worst pixel error of the
+model at 64 x 64 for each, measured the same way. Without faults the chain
+from the ADC to the image is within 61 dB of the float image, so the figures
+above measure the faults and their repair.
+
+============ ========= ============= =========== =========
+Frame        No fault  Channels only Spikes only All
+============ ========= ============= =========== =========
+Points       63.9 dB   19.1 dB       20.6 dB     19.0 dB
+Speckle      61.2 dB   11.8 dB       10.5 dB     9.4 dB
+============ ========= ============= =========== =========
+
+A float64 rerun of the impulse rule on the same frames, written apart from
+the model, gave the same two figures and shows three kinds of residue. A
+spike in the first or last two samples of a record is never tested. Two
+spikes on one branch two samples apart hide each other: in channel 62 of
+the points frame, -7,619 and +7,408 LSB on samples 129 and 131 give ``D``
+of -7,830 and 7,197, inside ``2 T`` = 8,192, so both stay. A spike next to
+such a pair is replaced by a mean that contains a spike. Restoring the
+first and last two samples of every channel raised the speckle figure from
+10.5 to 16.2 dB.
+
+Against the health RTL the block was bit-exact on both frames at 64 x 64
+and at 64 x 512 (record, header, counters, M1 to M3 and the images), and the
+tests printed the figures of the table again, so they fail on the figure
+alone. Every frame misses the target. The miss comes from the
+repair itself and not from the fixed-point arithmetic. Linear interpolation
+of the complex baseband between the neighbours of a channel is exact only
+for a wavefront that reaches the array at normal incidence. At 5 MHz the
+element pitch is about one wavelength, so an echo arriving at 10 degrees
+turns by about 61 degrees from one element to the next, and the channel
+interpolated between its two neighbours keeps less than half of its
+amplitude. A float64 check of the same frames outside the testbench, with
+the six channels interpolated from the clean data and nothing else changed,
+gave 19.7 dB (points, L = 64), 12.4 dB (speckle, L = 64) and 23.0 dB
+(points, L = 512) at the worst pixel.
 
 4. Assertions and cover points
 ==============================
@@ -397,6 +437,10 @@ The following gaps remain in this plan.
 * A record that gets an error response on its data bursts has no header and
   no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
   tested.
+* The health counters are not driven to saturation, and ``HEALTH_FLOOR`` is
+  set only to values below 2^24.
+* The robustness tests run at 0 degrees only, and the float reference of
+  ``dv/py/stolt_float.py`` must change with the migration arithmetic.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
 * ``JOB_END_BOUND`` is measured at the top level only by ``job_strobe_stop``,
@@ -428,8 +472,19 @@ health_planted,          The statistics unit and the channel repair are not in
 health_edges,            the RTL
 health_overranged,
 health_blanking,
-health_shadow,
-health_unusable
+health_abort,
+health_unusable,
+health_random*,
+layout_health_*,
+noopt_health_edges
+health_shadow            As above. With the health RTL, a record that ends 8
+                         cycles before the next acquisition starts is marked
+                         with the health registers of that next start: header
+                         word 6 holds the new threshold (0, expected 3,100),
+                         the hot channel is not marked and its ``CH_HOT``
+                         reads 1, expected 2. The test fails with 80 cycles
+                         between the records and passes with 120, about the
+                         time the marks take after the end of a record.
 health_robust_*          Repaired image below the 35 dB target (section 3.2)
 ======================== =============================================================
 

@@ -1597,7 +1597,9 @@ task automatic run_test(string name);
     "job_bfp_step":      test_job_bfp_step();
     "random":            test_random();
     "health_model", "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
-        "health_unusable", "health_robust_points", "health_robust_speckle": run_health_test(name);
+        "health_abort",
+        "health_unusable", "health_random", "health_robust_points", "health_robust_speckle":
+      run_health_test(name);
     default:             run_grid_test(name);
   endcase
 endtask

@@ -18,7 +18,7 @@ localparam real       ROBUST_TARGET_DB   = 35.0;
 // -----------------------------------------------------------------------------
 function automatic rdg_health_model::params_t health_params(int unsigned threshold, int unsigned floor,
                                                             int unsigned dead_ratio, int unsigned hot_ratio,
-                                                            int unsigned ovr_limit = 16'hFFFF);
+                                                            int unsigned ovr_limit = 32'hFFFF);
   rdg_health_model::params_t params;
   params.threshold  = threshold;
   params.floor      = floor;
@@ -72,19 +72,25 @@ function automatic void smooth_scene(int len, int amplitude);
   end
 endfunction
 
+// Scene sample as the ADC delivers it
+function automatic logic signed [ADC_W-1:0] scene_sample(int n, int c);
+  int value = health_scene[n][c];
+  return ADC_W'((value > 8191) ? 8191 : ((value < -8192) ? -8192 : value));
+endfunction
+
 // The scene behind a start pulse, with optional overrange bits on every
-// channel in ovr_mask
-function automatic void queue_health_scene(bit [63:0] ovr_mask = '0);
+// channel in ovr_mask and a missing frame strobe at instant lost_at
+function automatic void queue_health_scene(bit [63:0] ovr_mask = '0, int lost_at = -1);
   afe_instant_t instant = rdg_afe_drv::quiet();
   instant.start_phase = 0;
   env.afe.push(instant);
   foreach (health_scene[n]) begin
     instant = rdg_afe_drv::quiet();
     foreach (instant.sample[c]) begin
-      int value = health_scene[n][c];
-      instant.sample[c] = ADC_W'((value > 8191) ? 8191 : ((value < -8192) ? -8192 : value));
+      instant.sample[c] = scene_sample(n, c);
       instant.ovr[c]    = ovr_mask[c];
     end
+    instant.strobe = (n != lost_at);
     env.afe.push(instant);
   end
   repeat (2) env.afe.push(rdg_afe_drv::quiet());
@@ -128,7 +134,7 @@ function automatic rdg_acq_model::acq_result_t trial_record(rdg_health_model::pa
   stream.push_back(instant);
   foreach (health_scene[n]) begin
     instant = rdg_afe_drv::quiet();
-    foreach (instant.sample[c]) instant.sample[c] = ADC_W'(health_scene[n][c]);
+    foreach (instant.sample[c]) instant.sample[c] = scene_sample(n, c);
     stream.push_back(instant);
   end
   repeat (4) stream.push_back(rdg_afe_drv::quiet());
@@ -172,6 +178,7 @@ endtask
 // The marks must name exactly the planted channels, or the case is not reached
 task automatic check_marks(int index, bit [63:0] dead, bit [63:0] hot, string what);
   rdg_health_model::marks_t marks;
+  if (!BUILD_HEALTH_EN) return;
   if (index >= results.size() || !results[index].marks.valid) begin
     fail($sformatf("%s: acquisition %0d has no marks in the model", what, index));
     return;
@@ -191,10 +198,11 @@ endfunction
 
 // A job on a marked record: repaired migration, or ERR_UNUSABLE
 task automatic add_health_job(rdg_job_model::desc_t desc);
-  rdg_health_model::marks_t marks = results[int'(desc.acq_num)].marks;
+  rdg_health_model::marks_t marks;
   int    slot;
   int    code;
   addr_t status_addr = status_addr_of(jobs_queued);
+  marks = results[desc.acq_num].marks;
   if (!BUILD_HEALTH_EN || rdg_health_model::usable(marks, desc.ch_mask)) begin
     mig.flagged = BUILD_HEALTH_EN ? (marks.dead | marks.hot) : '0;
     add_job(desc);
@@ -252,10 +260,21 @@ task automatic test_health_planted();
   start_jobs();
   wait_jobs(60_000);
   check_jobs();
+
+  // CNT_CLEAR empties the window
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_CNT_CLEAR);
+  for (int c = 0; c < NUM_CH; c++) begin
+    if (!dead[c] && !hot[c] && acq.ch_impulse[c] == 0) continue;
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_IMPULSE, 32'h0, '1, 1'b0, $sformatf("CH_IMPULSE %0d after CNT_CLEAR", c));
+    env.apb.read_check(REG_CH_DEAD, 32'h0, '1, 1'b0, $sformatf("CH_DEAD %0d after CNT_CLEAR", c));
+    env.apb.read_check(REG_CH_HOT, 32'h0, '1, 1'b0, $sformatf("CH_HOT %0d after CNT_CLEAR", c));
+  end
 endtask
 
 // Masked channels at both edges and two adjacent ones, from CH_MASK and from
-// the record's marks together, then the record's marks alone
+// the record's marks together, then the record's marks alone, then a CH_MASK
+// of two channels of which one is dead (ERR_UNUSABLE)
 task automatic test_health_edges();
   bit [63:0] dead = (64'd1 << 1) | (64'd1 << 31) | (64'd1 << 62);
   bit [63:0] mask = ~((64'd1 << 0) | (64'd1 << 30) | (64'd1 << 63));
@@ -267,8 +286,7 @@ task automatic test_health_edges();
   trial = trial_marks(health_params(0, 0, 0, 0));
   write_health(health_params(0, trial.median / 64, 0, 0));
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
-  queue_health_scene();
-  queue_health_scene();
+  repeat (3) queue_health_scene();
   predict();
   check_marks(0, dead, '0, "edges");
   env.afe.drain();
@@ -279,6 +297,9 @@ task automatic test_health_edges();
   desc.ch_mask = mask;
   add_health_job(desc);
   add_health_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  desc = job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  desc.ch_mask = (64'd1 << 1) | (64'd1 << 2);
+  add_health_job(desc);
   start_jobs();
   wait_jobs(120_000);
   check_jobs();
@@ -322,20 +343,49 @@ task automatic test_health_overranged();
 endtask
 
 // Spikes inside the blanking and on its last samples: none is counted or
-// replaced there, and the first tested samples use the blanked zeros
+// replaced there, and the first tested samples use the blanked zeros. A
+// second record is dropped on the one-slot ring: its spikes are counted, its
+// hot channel is not.
 task automatic test_health_blanking();
-  int blank = 40;
-  health_ring(64, 4);
+  int        blank = 40;
+  bit [63:0] hot = 64'd1 << $urandom_range(NUM_CH - 1, 0);
+  health_ring(64, 1);
   acq.acq_blank = blank;
   env.apb.write(REG_ACQ_BLANK, 32'(blank));
   smooth_scene(64, 1500);
+  plant_hot(hot, 6000);
   void'(plant_impulses(100, 5000, 0, blank + 3));
   void'(plant_impulses(10, 5000, blank + 4));
-  write_health(health_params(3100, 0, 0, 0));
+  write_health(health_params(3100, 0, 0, 1024));
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
-  queue_health_scene();
+  repeat (2) queue_health_scene();
   predict();
   $display("HEALTH blanking: %0d replaced after %0d blanked samples", total_impulses(0), blank);
+  check_marks(0, '0, hot, "blanking");
+  if (result_slot.size() != 2 || result_slot[1] != -1 || total_impulses(1) == 0)
+    fail("model: the second record should be dropped with replaced samples");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  check_health_counters();
+endtask
+
+// Lost sync part way through a record full of spikes: the aborted record
+// counts its replacements up to the last sample whose later neighbour
+// arrived, gets no marks, and the next record is marked as usual
+task automatic test_health_abort();
+  health_ring(64, 4);
+  smooth_scene(64, 1500);
+  void'(plant_impulses(50, 5000));
+  write_health(health_params(3100, 0, 0, 1024));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_health_scene('0, $urandom_range(AFE_PHASES * 64 - 8, 40));
+  queue_health_scene();
+  predict();
+  if (results.size() != 2 || results[0].complete || results[0].marks.valid || !results[1].marks.valid)
+    fail("model: the first record should be aborted without marks");
+  $display("HEALTH abort: %0d and %0d replaced", total_impulses(0), total_impulses(1));
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);
@@ -355,7 +405,7 @@ task automatic test_health_shadow();
   plant_hot(hot, 6000);
   void'(plant_impulses(10, 5000));
   trial = trial_marks(health_params(0, 0, 0, 0));
-  first  = health_params(3100, trial.median / 64, 64, 1024, 16'hFFFF);
+  first  = health_params(3100, trial.median / 64, 64, 1024, 32'hFFFF);
   second = health_params(0, 0, 0, 0, 20);
   write_health(first);
   acq.health_of[0] = first;
@@ -408,6 +458,69 @@ task automatic test_health_unusable();
   check_jobs();
   check_health_counters();
 endtask
+
+// Random channel mask with a few channels cleared, never fewer than two left
+function automatic bit [63:0] random_mask();
+  bit [63:0] mask = '1;
+  repeat ($urandom_range(4, 0)) mask[$urandom_range(NUM_CH - 1, 0)] = 1'b0;
+  return mask;
+endfunction
+
+// Records with random faults and health registers, each written before its
+// own start, then one job each
+task automatic test_health_random();
+  int records = 3;
+  int blank = $urandom_range(1, 0) != 0 ? 0 : $urandom_range(60, 1);
+  health_ring(64, 4);
+  acq.acq_blank = blank;
+  env.apb.write(REG_ACQ_BLANK, 32'(blank));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  for (int r = 0; r < records; r++) begin
+    bit [63:0] dead = '0;
+    bit [63:0] hot = '0;
+    bit [63:0] overrange = '0;
+    rdg_health_model::marks_t trial;
+    rdg_health_model::params_t params;
+    repeat ($urandom_range(4, 0)) dead[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+    repeat ($urandom_range(3, 0)) hot[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+    repeat ($urandom_range(3, 0)) overrange[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+    smooth_scene(64, $urandom_range(4000, 500));
+    plant_dead(dead);
+    plant_hot(hot & ~dead, $urandom_range(8000, 2000));
+    void'(plant_impulses($urandom_range(20, 0), $urandom_range(6000, 1000)));
+    trial = trial_marks(health_params(0, 0, 0, 0));
+    params = health_params($urandom_range(1, 0) != 0 ? 0 : $urandom_range(4000, 500),
+                           $urandom_range(1, 0) != 0 ? 0 : trial.median / $urandom_range(256, 2),
+                           $urandom_range(200, 0), $urandom_range(1, 0) != 0 ? 0 : $urandom_range(2000, 300),
+                           $urandom_range(1, 0) != 0 ? 32'hFFFF : $urandom_range(300, 0));
+    write_health(params);
+    acq.health_of[r] = params;
+    queue_health_scene(overrange);
+    predict();
+    print_marks(r);
+    env.afe.drain();
+    settle_acquisitions();
+  end
+  env.wait_cycles(64);
+  check_acq_registers();
+
+  setup_jobs(32);
+  for (int r = 0; r < records; r++) begin
+    rdg_job_model::desc_t desc = job_desc(r, 16'(r), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+    desc.ch_mask = random_mask();
+    add_health_job(desc);
+  end
+  start_jobs();
+  wait_jobs(150_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+function automatic void print_marks(int index);
+  rdg_health_model::marks_t marks = results[index].marks;
+  $display("HEALTH random %0d: dead %h hot %h, %0d above the floor, median %0d, unusable %0b, %0d impulses", index,
+           marks.dead, marks.hot, marks.above, marks.median, marks.unusable, total_impulses(index));
+endfunction
 
 // -----------------------------------------------------------------------------
 // Model cases from the arithmetic document, without the block
@@ -522,10 +635,12 @@ endfunction
 
 // Point or speckle frame with four dead, two hot and 1% impulsive samples,
 // generated into build/ at run time. +MODEL_ONLY leaves the block idle and
-// measures the model alone.
-task automatic test_health_robust(string scene, int len);
-  string     name = $sformatf("health_%s_%0d", scene, len);
-  string     path = {"build/cases/", name};
+// measures the model alone. +PLANT=channels, impulses or none plants only
+// those faults.
+task automatic test_health_robust(string kind, int len);
+  string     plant = "all";
+  string     name;
+  string     path;
   int        file;
   int        angle;
   int        file_len;
@@ -544,13 +659,16 @@ task automatic test_health_robust(string scene, int len);
   real       rms_db;
   int samples = AFE_PHASES * len * NUM_CH;
 
-  if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --out build/cases",
-                        name, scene, len)) != 0) begin
+  void'($value$plusargs("PLANT=%s", plant));
+  name = $sformatf("health_%s_%0d_%s", kind, len, plant);
+  path = {"build/cases/", name};
+  if ($system($sformatf("python3 dv/py/gen_health_cases.py %s --scene %s --length %0d --plant %s --out build/cases",
+                        name, kind, len, plant)) != 0) begin
     fail({"the stimulus generator failed for ", name});
     return;
   end
   $readmemh({path, "_afe.hex"}, robust_stream, 0, samples + FIR_TAPS - 1);
-  file = $fopen({path, "_clean.txt"}, "r");
+  file = $fopen({path, "_image.txt"}, "r");
   if (file == 0 || $isunknown(robust_stream[samples+FIR_TAPS-1]) || $fgets(line, file) == 0 ||
       $fscanf(file, "%d %d %d %d %d %d %d", angle, file_len, size, threshold, spikes, dead_count, hot_count) != 7 ||
       file_len != len) begin
@@ -634,7 +752,9 @@ task automatic run_health_test(string name);
     "health_overranged":      test_health_overranged();
     "health_blanking":        test_health_blanking();
     "health_shadow":          test_health_shadow();
+    "health_abort":           test_health_abort();
     "health_unusable":        test_health_unusable();
+    "health_random":          test_health_random();
     "health_robust_points":   test_health_robust("points", len);
     "health_robust_speckle":  test_health_robust("speckle", len);
     default:                  test_not_modelled(name);

@@ -367,7 +367,10 @@ and an odd bank of ``I N_max`` 32-bit words. Each bank is split by row bit 1
 into two quarter banks, so that row ``r`` of slot ``s`` sits in quarter bank
 ``r mod 4`` at address ``s N_max / 2 + (r >> 2)``. Every quarter bank is a
 two-port RAM that takes one load write and one interpolation read per cycle,
-and any four consecutive rows sit in four different quarter banks. An input
+and any four consecutive rows sit in four different quarter banks. A quarter
+bank holds ``I N_max / 2`` words, 2,048 in both the default and the layout
+build, and maps to two 1024 x 32 two-port macros, so the default build uses 32
+macros and the layout build 16. An input
 beat at position ``i`` writes row ``2 i`` from ``data[lane][0]`` and row ``2 i
 + 1`` from ``data[lane][1]``. The beats of a strip arrive position-major and
 slot-minor, positions ``0`` to ``B/2 - 1``.

@@ -69,14 +69,14 @@ module rdg_stolt_lane
   localparam int ST_FS = ST_RD - 2;
   localparam int ST_TAP = ST_RD + 3;
   localparam int TAP_LAT = 4;
-  localparam int ST_S = ST_TAP + TAP_LAT + 1;
+  localparam int ST_S = ST_TAP + TAP_LAT + 2;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
   localparam int WPROD_LAT = 4;
   localparam int ST_W = ST_Y + WPROD_LAT + 1;
   localparam int U_LAT = 5;
   localparam int ST_U = ST_W + U_LAT;
   localparam int PPROD_LAT = 3;
-  localparam int ST_SC = ST_RD + PPROD_LAT + 1 + SINCOS_LAT;
+  localparam int ST_FS_ROT = ST_U - SINCOS_LAT - 1 - PPROD_LAT;
   localparam int ROT_LAT = 5;
   localparam int ST_OUT = ST_U + ROT_LAT;
   localparam int FO_W = 20;
@@ -315,8 +315,10 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   logic signed [PAIR_W-1:0] pair_re[PAIRS];
   logic signed [PAIR_W-1:0] pair_im[PAIRS];
-  logic signed [   S_W-1:0] s_re;
-  logic signed [   S_W-1:0] s_im;
+  logic signed [   S_W-1:0] low_re_r;
+  logic signed [   S_W-1:0] low_im_r;
+  logic signed [   S_W-1:0] high_re_r;
+  logic signed [   S_W-1:0] high_im_r;
   logic signed [   S_W-1:0] s_re_r;
   logic signed [   S_W-1:0] s_im_r;
 
@@ -358,19 +360,23 @@ module rdg_stolt_lane
     );
   end
 
-  always_comb begin
-    s_re = '0;
-    s_im = '0;
-    for (int pp = 0; pp < PAIRS; pp++) begin
-      s_re = s_re + pair_re[pp];
-      s_im = s_im + pair_im[pp];
-    end
-  end
-
+  // Two adders in series, one per stage
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
-      s_re_r <= s_re;
-      s_im_r <= s_im;
+      if (PAIRS > 1) begin
+        low_re_r  <= pair_re[0] + pair_re[PAIRS/2];
+        low_im_r  <= pair_im[0] + pair_im[PAIRS/2];
+        high_re_r <= pair_re[PAIRS-1];
+        high_im_r <= pair_im[PAIRS-1];
+      end else begin
+        low_re_r  <= pair_re[0];
+        low_im_r  <= pair_im[0];
+        high_re_r <= '0;
+        high_im_r <= '0;
+      end
+
+      s_re_r <= low_re_r + high_re_r;
+      s_im_r <= low_im_r + high_im_r;
     end
   end
 
@@ -507,16 +513,27 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Only the fraction of a turn is kept from the centring product. The phase
   // is registered ahead of the sine table index, which would otherwise follow
-  // the negation in the same cycle.
+  // the negation in the same cycle. The source frequency waits for the weight
+  // instead of the wider sine and cosine.
+  logic        [ ROOT_W-1:0] fs_rot;
   logic signed [PPROD_W-1:0] pprod;
   phase_t                    restore_phase_r;
-  trig_t                     sc_cos;
-  trig_t                     sc_sin;
   trig_t                     rot_cos;
   trig_t                     rot_sin;
   cplx16_t                   rot_data;
   logic        [        1:0] rot_sat;
   logic                      bin_valid_out;
+
+  rdg_en_delay #(
+      .WIDTH(ROOT_W),
+      .DEPTH(ST_FS_ROT - ST_RD)
+  ) u_fs_rot_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_down),
+      .i_data (fs_rd_r),
+      .o_data (fs_rot)
+  );
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
@@ -528,7 +545,7 @@ module rdg_stolt_lane
       .i_clk(i_clk),
       .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_rd_r})),
+      .i_b  ($signed({1'b0, fs_rot})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),
@@ -545,19 +562,8 @@ module rdg_stolt_lane
       .i_clk  (i_clk),
       .i_en   (i_en_down),
       .i_phase(restore_phase_r),
-      .o_cos  (sc_cos),
-      .o_sin  (sc_sin)
-  );
-
-  rdg_en_delay #(
-      .WIDTH(2 * TRIG_W),
-      .DEPTH(ST_U - ST_SC)
-  ) u_trig_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data ({sc_cos, sc_sin}),
-      .o_data ({rot_cos, rot_sin})
+      .o_cos  (rot_cos),
+      .o_sin  (rot_sin)
   );
 
   rdg_rotator u_rotator (

@@ -51,6 +51,7 @@ rtl/steer/rdg_steer.sv
 rtl/stolt/rdg_sqrt.sv
 rtl/stolt/rdg_recip.sv
 rtl/stolt/rdg_sinc_rom.sv
+rtl/stolt/rdg_stolt_add.sv
 rtl/stolt/rdg_stolt_window.sv
 rtl/stolt/rdg_stolt_lane.sv
 rtl/stolt/rdg_stolt.sv

@@ -65,11 +65,13 @@ module rdg_stolt_lane
   localparam int WIN = SINC_EN ? 6 : 2;
   localparam int PAIRS = WIN / 2;
   localparam int ST_Q = 10;
+  localparam int KX_SQ_LAT = 3;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
   localparam int ST_FS = ST_RD - 2;
   localparam int ST_TAP = ST_RD + 3;
   localparam int TAP_LAT = 4;
-  localparam int ST_S = ST_TAP + TAP_LAT + 2;
+  localparam int ADD_LAT = 2;
+  localparam int ST_S = ST_TAP + TAP_LAT + 2 * ADD_LAT;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
   localparam int WPROD_LAT = 4;
   localparam int ST_W = ST_Y + WPROD_LAT + 1;
@@ -98,29 +100,41 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   logic        [           6:0] line1;
   logic signed [           7:0] kx1;
-  logic        [          12:0] kx_sq;
-  logic        [          12:0] kx_sq_r;
+  // The sign bit of the square is always 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [          13:0] kx_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [          12:0] kx_sq_q;
   logic signed [RADICAND_W-1:0] radicand;
 
   assign line1 = {i_strip1, 4'((32'(i_slot1) * NUM_LANES) + LANE)};
   assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
-  assign kx_sq = 13'(kx1 * kx1);
 
-  always_ff @(posedge i_clk) begin
-    if (i_en_up) begin
-      kx_sq_r <= kx_sq;
-    end
-  end
+  rdg_mac #(
+      .A_W  (8),
+      .B_W  (8),
+      .OUT_W(14),
+      .SLICE(5),
+      .CHUNK(14)
+  ) u_kx_sq (
+      .i_clk(i_clk),
+      .i_en (i_en_up),
+      .i_a  (kx1),
+      .i_b  (kx1),
+      .i_a1 ('0),
+      .i_b1 ('0),
+      .i_c  ('0),
+      .o_sum(kx_sq)
+  );
 
   rdg_en_delay #(
       .WIDTH(13),
-      .DEPTH(ST_Q - 2)
+      .DEPTH(ST_Q - 1 - KX_SQ_LAT)
   ) u_kx_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_up),
-      .i_data (kx_sq_r),
+      .i_data (13'(kx_sq)),
       .o_data (kx_sq_q)
   );
 
@@ -311,76 +325,6 @@ module rdg_stolt_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Weighted sum of the taps
-  // ---------------------------------------------------------------------------
-  logic signed [PAIR_W-1:0] pair_re[PAIRS];
-  logic signed [PAIR_W-1:0] pair_im[PAIRS];
-  logic signed [   S_W-1:0] low_re_r;
-  logic signed [   S_W-1:0] low_im_r;
-  logic signed [   S_W-1:0] high_re_r;
-  logic signed [   S_W-1:0] high_im_r;
-  logic signed [   S_W-1:0] s_re_r;
-  logic signed [   S_W-1:0] s_im_r;
-
-  for (genvar pp = 0; pp < PAIRS; pp++) begin : g_pair
-    rdg_mac #(
-        .A_W     (SAMPLE_W),
-        .B_W     (WEIGHT_W),
-        .OUT_W   (PAIR_W),
-        .SLICE   (8),
-        .CHUNK   (16),
-        .PRODUCTS(2)
-    ) u_pair_re (
-        .i_clk(i_clk),
-        .i_en (i_en_down),
-        .i_a  (taps[2*pp].re),
-        .i_b  ($signed(weight_r[2*pp])),
-        .i_a1 (taps[2*pp+1].re),
-        .i_b1 ($signed(weight_r[2*pp+1])),
-        .i_c  ('0),
-        .o_sum(pair_re[pp])
-    );
-
-    rdg_mac #(
-        .A_W     (SAMPLE_W),
-        .B_W     (WEIGHT_W),
-        .OUT_W   (PAIR_W),
-        .SLICE   (8),
-        .CHUNK   (16),
-        .PRODUCTS(2)
-    ) u_pair_im (
-        .i_clk(i_clk),
-        .i_en (i_en_down),
-        .i_a  (taps[2*pp].im),
-        .i_b  ($signed(weight_r[2*pp])),
-        .i_a1 (taps[2*pp+1].im),
-        .i_b1 ($signed(weight_r[2*pp+1])),
-        .i_c  ('0),
-        .o_sum(pair_im[pp])
-    );
-  end
-
-  // Two adders in series, one per stage
-  always_ff @(posedge i_clk) begin
-    if (i_en_down) begin
-      if (PAIRS > 1) begin
-        low_re_r  <= pair_re[0] + pair_re[PAIRS/2];
-        low_im_r  <= pair_im[0] + pair_im[PAIRS/2];
-        high_re_r <= pair_re[PAIRS-1];
-        high_im_r <= pair_im[PAIRS-1];
-      end else begin
-        low_re_r  <= pair_re[0];
-        low_im_r  <= pair_im[0];
-        high_re_r <= '0;
-        high_im_r <= '0;
-      end
-
-      s_re_r <= low_re_r + high_re_r;
-      s_im_r <= low_im_r + high_im_r;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Obliquity weight
   // ---------------------------------------------------------------------------
   logic        [ MANT_W-1:0] recip_mant;
@@ -451,62 +395,115 @@ module rdg_stolt_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Weighted sample
+  // Weighted sum of the taps and weighted sample, per component
   // ---------------------------------------------------------------------------
-  logic signed [    S_W-1:0] s_re_w;
-  logic signed [    S_W-1:0] s_im_w;
-  logic signed [UPROD_W-1:0] uprod_re;
-  logic signed [UPROD_W-1:0] uprod_im;
-  cplx16_t                   u_data;
+  cplx16_t u_data;
 
-  rdg_en_delay #(
-      .WIDTH(2 * S_W),
-      .DEPTH(ST_W - ST_S)
-  ) u_s_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data ({s_re_r, s_im_r}),
-      .o_data ({s_re_w, s_im_w})
-  );
+  for (genvar c = 0; c < 2; c++) begin : g_part
+    logic signed [ PAIR_W-1:0] pair    [PAIRS];
+    logic signed [    S_W-1:0] sum_r;
+    logic signed [    S_W-1:0] sum_w;
+    logic signed [UPROD_W-1:0] uprod;
 
-  // The rounding constant of the halved output enters as the addend
-  rdg_mac #(
-      .A_W  (WGT_W + 1),
-      .B_W  (S_W),
-      .OUT_W(UPROD_W),
-      .SLICE(10),
-      .CHUNK(18)
-  ) u_uprod_re (
-      .i_clk(i_clk),
-      .i_en (i_en_down),
-      .i_a  ($signed({1'b0, weight_w_r})),
-      .i_b  (s_re_w),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (UPROD_W'(1) <<< 31),
-      .o_sum(uprod_re)
-  );
+    for (genvar pp = 0; pp < PAIRS; pp++) begin : g_pair
+      rdg_mac #(
+          .A_W     (SAMPLE_W),
+          .B_W     (WEIGHT_W),
+          .OUT_W   (PAIR_W),
+          .SLICE   (8),
+          .CHUNK   (16),
+          .PRODUCTS(2)
+      ) u_pair (
+          .i_clk(i_clk),
+          .i_en (i_en_down),
+          .i_a  ($signed(taps[2*pp][c*SAMPLE_W+:SAMPLE_W])),
+          .i_b  ($signed(weight_r[2*pp])),
+          .i_a1 ($signed(taps[2*pp+1][c*SAMPLE_W+:SAMPLE_W])),
+          .i_b1 ($signed(weight_r[2*pp+1])),
+          .i_c  ('0),
+          .o_sum(pair[pp])
+      );
+    end
 
-  rdg_mac #(
-      .A_W  (WGT_W + 1),
-      .B_W  (S_W),
-      .OUT_W(UPROD_W),
-      .SLICE(10),
-      .CHUNK(18)
-  ) u_uprod_im (
-      .i_clk(i_clk),
-      .i_en (i_en_down),
-      .i_a  ($signed({1'b0, weight_w_r})),
-      .i_b  (s_im_w),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (UPROD_W'(1) <<< 31),
-      .o_sum(uprod_im)
-  );
+    // The pair sums are added two at a time, each over two stages
+    if (PAIRS > 1) begin : g_add
+      logic signed [S_W-1:0] low;
+      logic signed [S_W-1:0] high;
 
-  assign u_data.re = SAMPLE_W'(uprod_re >>> 32);
-  assign u_data.im = SAMPLE_W'(uprod_im >>> 32);
+      rdg_stolt_add #(
+          .WIDTH(S_W)
+      ) u_low_add (
+          .i_clk(i_clk),
+          .i_en (i_en_down),
+          .i_a  (pair[0]),
+          .i_b  (pair[1]),
+          .o_sum(low)
+      );
+
+      rdg_en_delay #(
+          .WIDTH(S_W),
+          .DEPTH(ADD_LAT)
+      ) u_high_delay (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en_down),
+          .i_data (pair[PAIRS-1]),
+          .o_data (high)
+      );
+
+      rdg_stolt_add #(
+          .WIDTH(S_W)
+      ) u_sum_add (
+          .i_clk(i_clk),
+          .i_en (i_en_down),
+          .i_a  (low),
+          .i_b  (high),
+          .o_sum(sum_r)
+      );
+    end else begin : g_single
+      rdg_en_delay #(
+          .WIDTH(S_W),
+          .DEPTH(2 * ADD_LAT)
+      ) u_pair_delay (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en_down),
+          .i_data (pair[0]),
+          .o_data (sum_r)
+      );
+    end
+
+    rdg_en_delay #(
+        .WIDTH(S_W),
+        .DEPTH(ST_W - ST_S)
+    ) u_sum_delay (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_en_down),
+        .i_data (sum_r),
+        .o_data (sum_w)
+    );
+
+    // The rounding constant of the halved output enters as the addend
+    rdg_mac #(
+        .A_W  (WGT_W + 1),
+        .B_W  (S_W),
+        .OUT_W(UPROD_W),
+        .SLICE(10),
+        .CHUNK(18)
+    ) u_uprod (
+        .i_clk(i_clk),
+        .i_en (i_en_down),
+        .i_a  ($signed({1'b0, weight_w_r})),
+        .i_b  (sum_w),
+        .i_a1 ('0),
+        .i_b1 ('0),
+        .i_c  (UPROD_W'(1) <<< 31),
+        .o_sum(uprod)
+    );
+
+    assign u_data[c*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(uprod >>> 32);
+  end
 
   // ---------------------------------------------------------------------------
   // Centring phase and rotation

@@ -489,7 +489,7 @@ module rdg_stolt_lane
         .A_W  (WGT_W + 1),
         .B_W  (S_W),
         .OUT_W(UPROD_W),
-        .SLICE(10),
+        .SLICE(8),
         .CHUNK(18)
     ) u_uprod (
         .i_clk(i_clk),

@@ -95,6 +95,11 @@ module rdg_stolt_lane
   localparam int SINC_INDEX_W = 6;
   localparam logic [WEIGHT_W-1:0] UNIT_WEIGHT = WEIGHT_W'(1 << 14);
 
+  // The top level times its control pipeline by the package's stage count
+  if (ST_OUT != stolt_out_stage(ITER_PER_STAGE)) begin : g_bad_stages
+    $error("rdg_stolt_lane: output stage %0d differs from the package", ST_OUT);
+  end
+
   // ---------------------------------------------------------------------------
   // Column term m^2 B
   // ---------------------------------------------------------------------------

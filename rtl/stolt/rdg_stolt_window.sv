@@ -273,12 +273,15 @@ module rdg_stolt_window
 
   always_comb begin
     for (int p = 0; p < WIN; p++) begin
+      window_nxt[p] = '0;
       if (tok2_write_r[p]) begin
         window_nxt[p] = tok2_in_band_r[p] ? word_r[2'(tok2_base_r+2'(p))] : '0;
-      end else if (p + int'(tok2_shift_r) < WIN) begin
-        window_nxt[p] = window_r[tok2_slot_r][p+int'(tok2_shift_r)];
       end else begin
-        window_nxt[p] = '0;
+        for (int k = 0; k < WIN; k++) begin
+          if ((p + k < WIN) && (tok2_shift_r == 3'(k))) begin
+            window_nxt[p] = window_r[tok2_slot_r][(p+k < WIN) ? p + k : WIN - 1];
+          end
+        end
       end
     end
   end

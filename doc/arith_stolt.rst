@@ -411,7 +411,9 @@ later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
 grid (``B = 2048``) takes 33,388 cycles with linear interpolation and 33,740
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
-``stolt_sinc_full_size`` of ``make test``).
+``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
+at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
+beats (test ``stolt_budget_pass``).
 
 7.6 Ports
 ---------

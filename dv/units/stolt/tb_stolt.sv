@@ -317,6 +317,12 @@ module tb_stolt #(
     join
     $display("pass of %0d output beats took %0d cycles", LAT_SIZE * n_points / NUM_LANES,
              cycles - pass_start);
+    // The pass must stay bound by its outputs, with one strip's load ahead
+    if (test_case == "budget" && cycles - pass_start > LAT_SIZE * n_points / NUM_LANES + 1024)
+    begin
+      errors++;
+      $error("the pass is not bound by its outputs");
+    end
     done_seen = 0;
     repeat (4) begin
       if (done) done_seen++;
@@ -380,6 +386,7 @@ module tb_stolt #(
       "lowdemod": set_case(10.0, 0.974, 4096, -n_points, n_points - 1, n_points);
       "dead": set_case(0.0, 0.974, 4096, -n_points, -n_points + 31, n_points);
       "smooth": set_case(10.0, 0.974, 16384, -n_points, n_points - 1, n_points);
+      "budget": set_case(20.0, 0.974, 16384, -3 * n_points / 4, 3 * n_points / 4 - 1, n_points);
       default: $fatal(1, "unknown case %s", test_case);
     endcase
     set_sinc($test$plusargs("sinc"));

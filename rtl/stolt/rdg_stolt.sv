@@ -236,7 +236,7 @@ module rdg_stolt
       .A_W  (FBASE_W),
       .B_W  (FBASE_W),
       .OUT_W(SQ_W + 2),
-      .SLICE(11),
+      .SLICE(8),
       .CHUNK(21)
   ) u_fo_sq (
       .i_clk(i_clk),

@@ -358,35 +358,64 @@ module rdg_stolt
   logic [LINE_SLOT_W-1:0] slot_rd;
   logic                   last_strip_rd;
   // The pass end travels to the output FIFO and is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [            2:0] strip_pre;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                   last_strip_pre;
   logic                   last_pass_pre;
   logic                   last_pass_rd;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [  NUM_LANES-1:0] lane_valid_pre;
+  logic [      POS_W-1:0] lane_need_pre[NUM_LANES];
   logic [  NUM_LANES-1:0] lane_valid_rd;
   logic [  NUM_LANES-1:0] lane_reload_rd;
   logic [      POS_W-1:0] lane_need_pos[NUM_LANES];
   logic                   prefetch_done_r;
+  logic                   wait_load_r;
 
   assign {strip_pre, pos_pre, slot_pre, last_strip_pre, last_pass_pre} = meta_pre;
   assign {strip_rd, pos_rd, slot_rd, last_strip_rd, last_pass_rd} = meta_rd_r;
 
+  // The load wait is decided a cycle ahead for the token that will sit in the
+  // read stage, from load counters that can only have advanced since, so the
+  // read enables and the upstream enable start at registers.
+  logic                   next_v;
+  logic [            2:0] next_strip;
+  logic [LINE_SLOT_W-1:0] next_slot;
+  logic                   wait_load_nxt;
+
+  assign next_v     = en_up ? v_pre : v_rd_r;
+  assign next_strip = en_up ? strip_pre : strip_rd;
+  assign next_slot  = en_up ? slot_pre : slot_rd;
+
   always_comb begin
-    wait_load = 1'b0;
+    wait_load_nxt = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (v_rd_r && lane_valid_rd[l]) begin
-        if (ld_strip_r == {1'b0, strip_rd}) begin
-          if ((ld_pos_r < lane_need_pos[l])
-              || ((ld_pos_r == lane_need_pos[l]) && (ld_slot_r <= slot_rd))) begin
-            wait_load = 1'b1;
+      logic             next_valid;
+      logic [POS_W-1:0] next_need;
+      next_valid = en_up ? lane_valid_pre[l] : lane_valid_rd[l];
+      next_need  = en_up ? lane_need_pre[l] : lane_need_pos[l];
+      if (next_v && next_valid) begin
+        if (ld_strip_r == {1'b0, next_strip}) begin
+          if ((ld_pos_r < next_need)
+              || ((ld_pos_r == next_need) && (ld_slot_r <= next_slot))) begin
+            wait_load_nxt = 1'b1;
           end
-        end else if (ld_strip_r < {1'b0, strip_rd}) begin
-          wait_load = 1'b1;
+        end else if (ld_strip_r < {1'b0, next_strip}) begin
+          wait_load_nxt = 1'b1;
         end
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wait_load_r <= 1'b0;
+    end else begin
+      wait_load_r <= wait_load_nxt;
+    end
+  end
+
+  assign wait_load = wait_load_r;
 
   assign reload_wait = v_rd_r && (|lane_reload_rd) && !prefetch_done_r;
 
@@ -469,6 +498,8 @@ module rdg_stolt
         .i_v_rd      (v_rd_r),
         .i_pos_rd    (pos_rd),
         .i_prefetch  (prefetch),
+        .o_valid_pre (lane_valid_pre[l]),
+        .o_need_pos_pre(lane_need_pre[l]),
         .o_valid_rd  (lane_valid_rd[l]),
         .o_reload_rd (lane_reload_rd[l]),
         .o_need_pos  (lane_need_pos[l]),

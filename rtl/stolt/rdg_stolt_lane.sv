@@ -42,6 +42,8 @@ module rdg_stolt_lane
     input  logic        [      POS_W-1:0] i_pos_rd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_prefetch,
+    output logic                          o_valid_pre,
+    output logic        [      POS_W-1:0] o_need_pos_pre,
     output logic                          o_valid_rd,
     output logic                          o_reload_rd,
     output logic        [      POS_W-1:0] o_need_pos,
@@ -227,6 +229,7 @@ module rdg_stolt_lane
   logic        [BAND_W-1:0] top_pre;
 
   assign r0_pre    = R0_W'(js_m1_r >>> MU_W);
+  assign o_valid_pre = valid_pre;
   assign valid_pre = prop_m1_r && (r0_pre >= 0) && (r0_pre <= $signed(R0_W'(i_band_last)));
   assign top_pre   = BAND_W'(r0_pre) + (i_sinc ? BAND_W'(3) : BAND_W'(1));
 
@@ -268,6 +271,7 @@ module rdg_stolt_lane
       .i_top_pre  (top_pre),
       .i_v_rd     (i_v_rd),
       .i_prefetch (i_prefetch),
+      .o_need_pos_pre(o_need_pos_pre),
       .o_valid_rd (o_valid_rd),
       .o_reload_rd(o_reload_rd),
       .o_need_pos (o_need_pos),

@@ -26,6 +26,7 @@ module rdg_stolt_window
     // Read stage
     input  logic                             i_v_rd,
     input  logic                             i_prefetch,
+    output logic          [       POS_W-1:0] o_need_pos_pre,
     output logic                             o_valid_rd,
     output logic                             o_reload_rd,
     output logic          [       POS_W-1:0] o_need_pos,
@@ -77,6 +78,7 @@ module rdg_stolt_window
   end
 
   assign need_row_pre = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
+  assign o_need_pos_pre = POS_W'(need_row_pre >> 1);
 
   logic [LINE_SLOT_W-1:0] slot_rd_r;
   logic                   valid_rd_r;
@@ -101,7 +103,7 @@ module rdg_stolt_window
       reload_rd_r   <= reload_pre;
       count_rd_r    <= count_pre;
       top_rd_r      <= i_top_pre;
-      need_pos_rd_r <= POS_W'(need_row_pre >> 1);
+      need_pos_rd_r <= o_need_pos_pre;
     end
   end
 

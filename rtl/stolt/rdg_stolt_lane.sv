@@ -80,7 +80,7 @@ module rdg_stolt_lane
   localparam int U_LAT = 5;
   localparam int ST_U = ST_W + U_LAT;
   localparam int PPROD_LAT = 3;
-  localparam int ST_FS_ROT = ST_U - SINCOS_LAT - 1 - PPROD_LAT;
+  localparam int ST_FS_ROT = ST_U - 1 - SINCOS_LAT - 1 - PPROD_LAT;
   localparam int ROT_LAT = 5;
   localparam int ST_OUT = ST_U + ROT_LAT;
   localparam int FO_W = 20;
@@ -524,8 +524,10 @@ module rdg_stolt_lane
   logic        [ ROOT_W-1:0] fs_rot;
   logic signed [PPROD_W-1:0] pprod;
   phase_t                    restore_phase_r;
-  trig_t                     rot_cos;
-  trig_t                     rot_sin;
+  trig_t                     sc_cos;
+  trig_t                     sc_sin;
+  trig_t                     rot_cos_r;
+  trig_t                     rot_sin_r;
   cplx16_t                   rot_data;
   logic        [        1:0] rot_sat;
   logic                      bin_valid_out;
@@ -568,16 +570,24 @@ module rdg_stolt_lane
       .i_clk  (i_clk),
       .i_en   (i_en_down),
       .i_phase(restore_phase_r),
-      .o_cos  (rot_cos),
-      .o_sin  (rot_sin)
+      .o_cos  (sc_cos),
+      .o_sin  (sc_sin)
   );
+
+  // Registered again, so the rotator's products start at a local register
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      rot_cos_r <= sc_cos;
+      rot_sin_r <= sc_sin;
+    end
+  end
 
   rdg_rotator u_rotator (
       .i_clk      (i_clk),
       .i_en       (i_en_down),
       .i_data     (u_data),
-      .i_cos      (rot_cos),
-      .i_sin      (rot_sin),
+      .i_cos      (rot_cos_r),
+      .i_sin      (rot_sin_r),
       .i_half     (1'b0),
       .o_data     (rot_data),
       .o_sat_count(rot_sat)

@@ -438,7 +438,10 @@ and an odd bank of ``I N_max`` 32-bit words. Each bank is split by row bit 1
 into two quarter banks, so that row ``r`` of slot ``s`` sits in quarter bank
 ``r mod 4`` at address ``s N_max / 2 + (r >> 2)``. Every quarter bank is a
 two-port RAM that takes one load write and one interpolation read per cycle,
-and any four consecutive rows sit in four different quarter banks. An input
+and any four consecutive rows sit in four different quarter banks. A quarter
+bank holds ``I N_max / 2`` words, 2,048 in both the default and the layout
+build, and maps to two 1024 x 32 two-port macros, so the default build uses 32
+macros and the layout build 16. An input
 beat at position ``i`` writes row ``2 i`` from ``data[lane][0]`` and row ``2 i
 + 1`` from ``data[lane][1]``. The beats of a strip arrive position-major and
 slot-minor, positions ``0`` to ``B/2 - 1``.
@@ -479,7 +482,9 @@ later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
 grid (``B = 2048``) takes 33,388 cycles with linear interpolation and 33,740
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
-``stolt_sinc_full_size`` of ``make test``).
+``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
+at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
+beats (test ``stolt_budget_pass``).
 
 7.6 Ports
 ---------

@@ -42,6 +42,8 @@ module rdg_stolt_lane
     input  logic        [      POS_W-1:0] i_pos_rd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          i_prefetch,
+    output logic                          o_valid_pre,
+    output logic        [      POS_W-1:0] o_need_pos_pre,
     output logic                          o_valid_rd,
     output logic                          o_reload_rd,
     output logic        [      POS_W-1:0] o_need_pos,
@@ -65,18 +67,20 @@ module rdg_stolt_lane
   localparam int WIN = SINC_EN ? 6 : 2;
   localparam int PAIRS = WIN / 2;
   localparam int ST_Q = 10;
+  localparam int KX_SQ_LAT = 3;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
   localparam int ST_FS = ST_RD - 2;
   localparam int ST_TAP = ST_RD + 3;
   localparam int TAP_LAT = 4;
-  localparam int ST_S = ST_TAP + TAP_LAT + 1;
+  localparam int ADD_LAT = 2;
+  localparam int ST_S = ST_TAP + TAP_LAT + 2 * ADD_LAT;
   localparam int ST_Y = ST_RD + RECIP_STAGES;
   localparam int WPROD_LAT = 4;
   localparam int ST_W = ST_Y + WPROD_LAT + 1;
   localparam int U_LAT = 5;
   localparam int ST_U = ST_W + U_LAT;
   localparam int PPROD_LAT = 3;
-  localparam int ST_SC = ST_RD + PPROD_LAT + 1 + SINCOS_LAT;
+  localparam int ST_FS_ROT = ST_U - 1 - SINCOS_LAT - 1 - PPROD_LAT;
   localparam int ROT_LAT = 5;
   localparam int ST_OUT = ST_U + ROT_LAT;
   localparam int FO_W = 20;
@@ -93,34 +97,51 @@ module rdg_stolt_lane
   localparam int SINC_INDEX_W = 6;
   localparam logic [WEIGHT_W-1:0] UNIT_WEIGHT = WEIGHT_W'(1 << 14);
 
+  // The top level times its control pipeline by the package's stage count
+  if (ST_OUT != stolt_out_stage(ITER_PER_STAGE)) begin : g_bad_stages
+    $error("rdg_stolt_lane: output stage %0d differs from the package", ST_OUT);
+  end
+
   // ---------------------------------------------------------------------------
   // Column term m^2 B
   // ---------------------------------------------------------------------------
   logic        [           6:0] line1;
   logic signed [           7:0] kx1;
-  logic        [          12:0] kx_sq;
-  logic        [          12:0] kx_sq_r;
+  // The sign bit of the square is always 0
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [          13:0] kx_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [          12:0] kx_sq_q;
   logic signed [RADICAND_W-1:0] radicand;
 
   assign line1 = {i_strip1, 4'((32'(i_slot1) * NUM_LANES) + LANE)};
   assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
-  assign kx_sq = 13'(kx1 * kx1);
 
-  always_ff @(posedge i_clk) begin
-    if (i_en_up) begin
-      kx_sq_r <= kx_sq;
-    end
-  end
+  rdg_mac #(
+      .A_W  (8),
+      .B_W  (8),
+      .OUT_W(14),
+      .SLICE(5),
+      .CHUNK(14)
+  ) u_kx_sq (
+      .i_clk(i_clk),
+      .i_en (i_en_up),
+      .i_a  (kx1),
+      .i_b  (kx1),
+      .i_a1 ('0),
+      .i_b1 ('0),
+      .i_c  ('0),
+      .o_sum(kx_sq)
+  );
 
   rdg_en_delay #(
       .WIDTH(13),
-      .DEPTH(ST_Q - 2)
+      .DEPTH(ST_Q - 1 - KX_SQ_LAT)
   ) u_kx_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_up),
-      .i_data (kx_sq_r),
+      .i_data (13'(kx_sq)),
       .o_data (kx_sq_q)
   );
 
@@ -208,6 +229,7 @@ module rdg_stolt_lane
   logic        [BAND_W-1:0] top_pre;
 
   assign r0_pre    = R0_W'(js_m1_r >>> MU_W);
+  assign o_valid_pre = valid_pre;
   assign valid_pre = prop_m1_r && (r0_pre >= 0) && (r0_pre <= $signed(R0_W'(i_band_last)));
   assign top_pre   = BAND_W'(r0_pre) + (i_sinc ? BAND_W'(3) : BAND_W'(1));
 
@@ -249,6 +271,7 @@ module rdg_stolt_lane
       .i_top_pre  (top_pre),
       .i_v_rd     (i_v_rd),
       .i_prefetch (i_prefetch),
+      .o_need_pos_pre(o_need_pos_pre),
       .o_valid_rd (o_valid_rd),
       .o_reload_rd(o_reload_rd),
       .o_need_pos (o_need_pos),
@@ -307,70 +330,6 @@ module rdg_stolt_lane
           weight_r[p] <= '0;
         end
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Weighted sum of the taps
-  // ---------------------------------------------------------------------------
-  logic signed [PAIR_W-1:0] pair_re[PAIRS];
-  logic signed [PAIR_W-1:0] pair_im[PAIRS];
-  logic signed [   S_W-1:0] s_re;
-  logic signed [   S_W-1:0] s_im;
-  logic signed [   S_W-1:0] s_re_r;
-  logic signed [   S_W-1:0] s_im_r;
-
-  for (genvar pp = 0; pp < PAIRS; pp++) begin : g_pair
-    rdg_mac #(
-        .A_W     (SAMPLE_W),
-        .B_W     (WEIGHT_W),
-        .OUT_W   (PAIR_W),
-        .SLICE   (8),
-        .CHUNK   (16),
-        .PRODUCTS(2)
-    ) u_pair_re (
-        .i_clk(i_clk),
-        .i_en (i_en_down),
-        .i_a  (taps[2*pp].re),
-        .i_b  ($signed(weight_r[2*pp])),
-        .i_a1 (taps[2*pp+1].re),
-        .i_b1 ($signed(weight_r[2*pp+1])),
-        .i_c  ('0),
-        .o_sum(pair_re[pp])
-    );
-
-    rdg_mac #(
-        .A_W     (SAMPLE_W),
-        .B_W     (WEIGHT_W),
-        .OUT_W   (PAIR_W),
-        .SLICE   (8),
-        .CHUNK   (16),
-        .PRODUCTS(2)
-    ) u_pair_im (
-        .i_clk(i_clk),
-        .i_en (i_en_down),
-        .i_a  (taps[2*pp].im),
-        .i_b  ($signed(weight_r[2*pp])),
-        .i_a1 (taps[2*pp+1].im),
-        .i_b1 ($signed(weight_r[2*pp+1])),
-        .i_c  ('0),
-        .o_sum(pair_im[pp])
-    );
-  end
-
-  always_comb begin
-    s_re = '0;
-    s_im = '0;
-    for (int pp = 0; pp < PAIRS; pp++) begin
-      s_re = s_re + pair_re[pp];
-      s_im = s_im + pair_im[pp];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_en_down) begin
-      s_re_r <= s_re;
-      s_im_r <= s_im;
     end
   end
 
@@ -445,78 +404,144 @@ module rdg_stolt_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Weighted sample
+  // Weighted sum of the taps and weighted sample, per component
   // ---------------------------------------------------------------------------
-  logic signed [    S_W-1:0] s_re_w;
-  logic signed [    S_W-1:0] s_im_w;
-  logic signed [UPROD_W-1:0] uprod_re;
-  logic signed [UPROD_W-1:0] uprod_im;
-  cplx16_t                   u_data;
+  cplx16_t u_data;
 
-  rdg_en_delay #(
-      .WIDTH(2 * S_W),
-      .DEPTH(ST_W - ST_S)
-  ) u_s_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data ({s_re_r, s_im_r}),
-      .o_data ({s_re_w, s_im_w})
-  );
+  for (genvar c = 0; c < 2; c++) begin : g_part
+    logic signed [ PAIR_W-1:0] pair    [PAIRS];
+    logic signed [    S_W-1:0] sum_r;
+    logic signed [    S_W-1:0] sum_w;
+    logic signed [UPROD_W-1:0] uprod;
 
-  // The rounding constant of the halved output enters as the addend
-  rdg_mac #(
-      .A_W  (WGT_W + 1),
-      .B_W  (S_W),
-      .OUT_W(UPROD_W),
-      .SLICE(10),
-      .CHUNK(18)
-  ) u_uprod_re (
-      .i_clk(i_clk),
-      .i_en (i_en_down),
-      .i_a  ($signed({1'b0, weight_w_r})),
-      .i_b  (s_re_w),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (UPROD_W'(1) <<< 31),
-      .o_sum(uprod_re)
-  );
+    for (genvar pp = 0; pp < PAIRS; pp++) begin : g_pair
+      rdg_mac #(
+          .A_W     (SAMPLE_W),
+          .B_W     (WEIGHT_W),
+          .OUT_W   (PAIR_W),
+          .SLICE   (8),
+          .CHUNK   (16),
+          .PRODUCTS(2)
+      ) u_pair (
+          .i_clk(i_clk),
+          .i_en (i_en_down),
+          .i_a  ($signed(taps[2*pp][c*SAMPLE_W+:SAMPLE_W])),
+          .i_b  ($signed(weight_r[2*pp])),
+          .i_a1 ($signed(taps[2*pp+1][c*SAMPLE_W+:SAMPLE_W])),
+          .i_b1 ($signed(weight_r[2*pp+1])),
+          .i_c  ('0),
+          .o_sum(pair[pp])
+      );
+    end
 
-  rdg_mac #(
-      .A_W  (WGT_W + 1),
-      .B_W  (S_W),
-      .OUT_W(UPROD_W),
-      .SLICE(10),
-      .CHUNK(18)
-  ) u_uprod_im (
-      .i_clk(i_clk),
-      .i_en (i_en_down),
-      .i_a  ($signed({1'b0, weight_w_r})),
-      .i_b  (s_im_w),
-      .i_a1 ('0),
-      .i_b1 ('0),
-      .i_c  (UPROD_W'(1) <<< 31),
-      .o_sum(uprod_im)
-  );
+    // The pair sums are added two at a time, each over two stages
+    if (PAIRS > 1) begin : g_add
+      logic signed [S_W-1:0] low;
+      logic signed [S_W-1:0] high;
 
-  assign u_data.re = SAMPLE_W'(uprod_re >>> 32);
-  assign u_data.im = SAMPLE_W'(uprod_im >>> 32);
+      rdg_stolt_add #(
+          .WIDTH(S_W)
+      ) u_low_add (
+          .i_clk(i_clk),
+          .i_en (i_en_down),
+          .i_a  (pair[0]),
+          .i_b  (pair[1]),
+          .o_sum(low)
+      );
+
+      rdg_en_delay #(
+          .WIDTH(S_W),
+          .DEPTH(ADD_LAT)
+      ) u_high_delay (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en_down),
+          .i_data (pair[PAIRS-1]),
+          .o_data (high)
+      );
+
+      rdg_stolt_add #(
+          .WIDTH(S_W)
+      ) u_sum_add (
+          .i_clk(i_clk),
+          .i_en (i_en_down),
+          .i_a  (low),
+          .i_b  (high),
+          .o_sum(sum_r)
+      );
+    end else begin : g_single
+      rdg_en_delay #(
+          .WIDTH(S_W),
+          .DEPTH(2 * ADD_LAT)
+      ) u_pair_delay (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en   (i_en_down),
+          .i_data (pair[0]),
+          .o_data (sum_r)
+      );
+    end
+
+    rdg_en_delay #(
+        .WIDTH(S_W),
+        .DEPTH(ST_W - ST_S)
+    ) u_sum_delay (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en   (i_en_down),
+        .i_data (sum_r),
+        .o_data (sum_w)
+    );
+
+    // The rounding constant of the halved output enters as the addend
+    rdg_mac #(
+        .A_W  (WGT_W + 1),
+        .B_W  (S_W),
+        .OUT_W(UPROD_W),
+        .SLICE(8),
+        .CHUNK(18)
+    ) u_uprod (
+        .i_clk(i_clk),
+        .i_en (i_en_down),
+        .i_a  ($signed({1'b0, weight_w_r})),
+        .i_b  (sum_w),
+        .i_a1 ('0),
+        .i_b1 ('0),
+        .i_c  (UPROD_W'(1) <<< 31),
+        .o_sum(uprod)
+    );
+
+    assign u_data[c*SAMPLE_W+:SAMPLE_W] = SAMPLE_W'(uprod >>> 32);
+  end
 
   // ---------------------------------------------------------------------------
   // Centring phase and rotation
   // ---------------------------------------------------------------------------
   // Only the fraction of a turn is kept from the centring product. The phase
   // is registered ahead of the sine table index, which would otherwise follow
-  // the negation in the same cycle.
+  // the negation in the same cycle. The source frequency waits for the weight
+  // instead of the wider sine and cosine.
+  logic        [ ROOT_W-1:0] fs_rot;
   logic signed [PPROD_W-1:0] pprod;
   phase_t                    restore_phase_r;
   trig_t                     sc_cos;
   trig_t                     sc_sin;
-  trig_t                     rot_cos;
-  trig_t                     rot_sin;
+  trig_t                     rot_cos_r;
+  trig_t                     rot_sin_r;
   cplx16_t                   rot_data;
   logic        [        1:0] rot_sat;
   logic                      bin_valid_out;
+
+  rdg_en_delay #(
+      .WIDTH(ROOT_W),
+      .DEPTH(ST_FS_ROT - ST_RD)
+  ) u_fs_rot_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_down),
+      .i_data (fs_rd_r),
+      .o_data (fs_rot)
+  );
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
@@ -528,7 +553,7 @@ module rdg_stolt_lane
       .i_clk(i_clk),
       .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_rd_r})),
+      .i_b  ($signed({1'b0, fs_rot})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),
@@ -549,23 +574,20 @@ module rdg_stolt_lane
       .o_sin  (sc_sin)
   );
 
-  rdg_en_delay #(
-      .WIDTH(2 * TRIG_W),
-      .DEPTH(ST_U - ST_SC)
-  ) u_trig_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data ({sc_cos, sc_sin}),
-      .o_data ({rot_cos, rot_sin})
-  );
+  // Registered again, so the rotator's products start at a local register
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      rot_cos_r <= sc_cos;
+      rot_sin_r <= sc_sin;
+    end
+  end
 
   rdg_rotator u_rotator (
       .i_clk      (i_clk),
       .i_en       (i_en_down),
       .i_data     (u_data),
-      .i_cos      (rot_cos),
-      .i_sin      (rot_sin),
+      .i_cos      (rot_cos_r),
+      .i_sin      (rot_sin_r),
       .i_half     (1'b0),
       .o_data     (rot_data),
       .o_sat_count(rot_sat)

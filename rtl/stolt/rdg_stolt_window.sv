@@ -26,6 +26,7 @@ module rdg_stolt_window
     // Read stage
     input  logic                             i_v_rd,
     input  logic                             i_prefetch,
+    output logic          [       POS_W-1:0] o_need_pos_pre,
     output logic                             o_valid_rd,
     output logic                             o_reload_rd,
     output logic          [       POS_W-1:0] o_need_pos,
@@ -77,6 +78,7 @@ module rdg_stolt_window
   end
 
   assign need_row_pre = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
+  assign o_need_pos_pre = POS_W'(need_row_pre >> 1);
 
   logic [LINE_SLOT_W-1:0] slot_rd_r;
   logic                   valid_rd_r;
@@ -101,7 +103,7 @@ module rdg_stolt_window
       reload_rd_r   <= reload_pre;
       count_rd_r    <= count_pre;
       top_rd_r      <= i_top_pre;
-      need_pos_rd_r <= POS_W'(need_row_pre >> 1);
+      need_pos_rd_r <= o_need_pos_pre;
     end
   end
 
@@ -273,12 +275,15 @@ module rdg_stolt_window
 
   always_comb begin
     for (int p = 0; p < WIN; p++) begin
+      window_nxt[p] = '0;
       if (tok2_write_r[p]) begin
         window_nxt[p] = tok2_in_band_r[p] ? word_r[2'(tok2_base_r+2'(p))] : '0;
-      end else if (p + int'(tok2_shift_r) < WIN) begin
-        window_nxt[p] = window_r[tok2_slot_r][p+int'(tok2_shift_r)];
       end else begin
-        window_nxt[p] = '0;
+        for (int k = 0; k < WIN; k++) begin
+          if ((p + k < WIN) && (tok2_shift_r == 3'(k))) begin
+            window_nxt[p] = window_r[tok2_slot_r][(p+k < WIN) ? p + k : WIN - 1];
+          end
+        end
       end
     end
   end

@@ -655,7 +655,8 @@ module rdg_top
   rdg_engine #(
       .NUM_LANES   (NUM_LANES),
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
-      .HEALTH_EN   (HEALTH_EN)
+      .HEALTH_EN   (HEALTH_EN),
+      .SINC_EN     (SINC_EN)
   ) u_engine (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

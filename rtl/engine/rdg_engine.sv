@@ -9,6 +9,7 @@ module rdg_engine
     parameter  int NUM_LANES    = 4,
     parameter  int FFT_MAX_LOG2 = 10,
     parameter  bit HEALTH_EN    = 1'b0,
+    parameter  bit SINC_EN      = 1'b0,
     localparam int MANT_W       = rdg_stolt_pkg::MANT_W,
     localparam int RECIP_W      = rdg_stolt_pkg::RECIP_W
 ) (
@@ -334,7 +335,8 @@ module rdg_engine
 
   rdg_stolt #(
       .NUM_LANES   (NUM_LANES),
-      .FFT_MAX_LOG2(FFT_MAX_LOG2)
+      .FFT_MAX_LOG2(FFT_MAX_LOG2),
+      .SINC_EN     (SINC_EN)
   ) u_stolt (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -438,7 +438,10 @@ and an odd bank of ``I N_max`` 32-bit words. Each bank is split by row bit 1
 into two quarter banks, so that row ``r`` of slot ``s`` sits in quarter bank
 ``r mod 4`` at address ``s N_max / 2 + (r >> 2)``. Every quarter bank is a
 two-port RAM that takes one load write and one interpolation read per cycle,
-and any four consecutive rows sit in four different quarter banks. An input
+and any four consecutive rows sit in four different quarter banks. A quarter
+bank holds ``I N_max / 2`` words, 2,048 in both the default and the layout
+build, and maps to two 1024 x 32 two-port macros, so the default build uses 32
+macros and the layout build 16. An input
 beat at position ``i`` writes row ``2 i`` from ``data[lane][0]`` and row ``2 i
 + 1`` from ``data[lane][1]``. The beats of a strip arrive position-major and
 slot-minor, positions ``0`` to ``B/2 - 1``.
@@ -479,7 +482,9 @@ later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
 grid (``B = 2048``) takes 33,388 cycles with linear interpolation and 33,740
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
-``stolt_sinc_full_size`` of ``make test``).
+``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
+at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
+beats (test ``stolt_budget_pass``).
 
 7.6 Ports
 ---------
@@ -593,7 +598,8 @@ Step Operation                                                Meaning
      ``p2_start_step = D0 >> (n + 2) mod 2^32``
 23   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
      ``p2_half_strips = (BAND_HI - BAND_LO + 1) >> 5``
-24   ``f_base = (GD << n) >> 7`` with ``GD = 2 DEMOD - 16384`` exact
+24   ``GD = 2 DEMOD - 16384``,                                exact
+     ``f_base = (GD << n) >> 7``
 25   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
      ``row_hi = BAND_HI + 2^(n-1)``
 26   ``rstep = L << (10 - n)``                                exact
@@ -645,10 +651,30 @@ Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
 forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
 one further stage per chunk of about 20 bits. The sine and cosine generator
-uses one such multiply-add for each output. The square
-root and the reciprocal resolve one digit per stage. The NCO splits its
-32-bit sums into two halves, which the line queue and the free-running set-up
-registers allow. None of this changes the arithmetic of sections 4 to 8.
+uses one such multiply-add for each output. The square root and the
+reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
+two halves, which the line queue and the free-running set-up registers allow.
+None of this changes the arithmetic of sections 4 to 8.
+
+Synthesis at the slow corner gives the figures in the following table. Each
+unit was synthesized alone by ``make synth`` with ``SYNTH_TOP`` set to it,
+empty ``SYNTH_PARAMS`` and a file list of the common, macro and unit lists
+(the Stolt list for the constants). Slack is the layout estimate of
+synthesis at 12.5 ns. The generator and rotator rows are the instances inside
+``rdg_steer``, each with its multiply-adds.
+
+======================== ======= ========= ========================================
+Module                   Cells   Slack     Worst path
+======================== ======= ========= ========================================
+rdg_steer, 4 lanes       91,779  +0.84 ns  half-grid select to a rotator product
+rdg_sincos, one          7,691             (9,877 with the 1,025-entry table)
+rdg_rotator, one         9,364
+rdg_nco                  15,482
+rdg_job_const            15,821  +0.08 ns  SOUND_SPEED port to the reciprocal operand
+======================== ======= ========= ========================================
+
+The Stolt interpolator instantiates the same generator and rotator in each
+lane, so four more of each are part of ``rdg_stolt``.
 
 10. Saturation
 ==============

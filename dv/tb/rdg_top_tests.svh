@@ -50,9 +50,11 @@ function automatic void build_reg_table();
   add_reg("SLOT_STATE",      12'h060, 32'h0,         32'h0,         1'b1);
   add_reg("ARRAY_PITCH",     12'h064, 32'd5033,      32'h0000_FFFF, 1'b0);
   add_reg("ADC_RATE",        12'h068, 32'd19531,     32'h0000_FFFF, 1'b0);
+  add_reg("HEALTH_OVR",      12'h06C, 32'h0000_FFFF, 32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_DEAD",     12'h070, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_HOT",      12'h074, 32'h0,         32'h0000_FFFF, 1'b0);
   add_reg("HEALTH_IMPULSE",  12'h078, 32'h0,         32'h0000_FFFF, 1'b0);
+  add_reg("HEALTH_FLOOR",    12'h07C, 32'h0,         32'hFFFF_FFFF, 1'b0);
   add_reg("DET_GAIN",        12'h080, 32'h0000_FAF7, 32'h0000_FFFF, 1'b0);
   add_reg("DET_RANGE",       12'h084, 32'h0000_1996, 32'h0000_FFFF, 1'b0);
   add_reg("CPLX_SHIFT",      12'h088, 32'h0,         32'h0000_001F, 1'b0);
@@ -1595,7 +1597,9 @@ task automatic run_test(string name);
     "job_bfp_step":      test_job_bfp_step();
     "random":            test_random();
     "health_model", "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
-        "health_unusable", "health_robust_points", "health_robust_speckle": run_health_test(name);
+        "health_abort",
+        "health_unusable", "health_random", "health_robust_points", "health_robust_speckle":
+      run_health_test(name);
     default:             run_grid_test(name);
   endcase
 endtask

@@ -9,7 +9,7 @@ module rdg_engine
     parameter  int NUM_LANES    = 4,
     parameter  int FFT_MAX_LOG2 = 10,
     parameter  bit HEALTH_EN    = 1'b0,
-    parameter  bit SINC_EN      = 1'b1,
+    parameter  bit SINC_EN      = 1'b0,
     localparam int MANT_W       = rdg_stolt_pkg::MANT_W,
     localparam int RECIP_W      = rdg_stolt_pkg::RECIP_W
 ) (

@@ -108,8 +108,9 @@ class rdg_mig_model;
       twiddle_cos[k] = longint'($floor(65536.0 * $cos(two_pi * k / 1024.0) + 0.5));
       twiddle_sin[k] = longint'($floor(65536.0 * $sin(two_pi * k / 1024.0) + 0.5));
     end
+    real gain = 1.0 - (two_pi / 2048.0) * (two_pi / 2048.0) / 4.0;
     for (int i = 0; i < 256; i++)
-      sine_table[i] = longint'($floor(1048576.0 * $sin(two_pi * (i + 0.5) / 1024.0) + 0.5));
+      sine_table[i] = longint'($floor(1048576.0 * gain * $sin(two_pi * (i + 0.5) / 1024.0) + 0.5));
     tables_ready = 1'b1;
   endfunction
 
@@ -194,16 +195,14 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   // Sine and cosine of a 32-bit phase
   // ---------------------------------------------------------------------------
-  // Second-order expansion about the midpoint of one of 256 segments a quadrant
+  // First-order expansion about the midpoint of one of 256 segments a quadrant
   static function void sincos(phase_t phase, output longint cos_out, output longint sin_out);
     int     quadrant = int'(phase[31:30]);
     int     i = int'(phase[29:22]);
     longint r = longint'(phase[21:6]) - 32768;
-    longint rh = r >>> 6;
     longint c0;
     longint s0;
     longint e;
-    longint q;
     case (quadrant)
       0: begin
         c0 = sine_table[255-i];
@@ -223,9 +222,8 @@ class rdg_mig_model;
       end
     endcase
     e       = rnd(r * 25736, 14);
-    q       = rnd(rh * rh * 316, 20);
-    sin_out = rnd((s0 <<< 24) + e * c0 - q * s0, 26);
-    cos_out = rnd((c0 <<< 24) - e * s0 - q * c0, 26);
+    sin_out = rnd((s0 <<< 24) + e * c0, 26);
+    cos_out = rnd((c0 <<< 24) - e * s0, 26);
   endfunction
 
   static function cint_t rotate(cint_t x, phase_t phase, int half, ref int count);
@@ -598,7 +596,12 @@ class rdg_mig_model;
       for (int q = 0; q < size; q++) begin
         line[q].re = (q < rec_len) ? longint'(record[x][q].re) : 0;
         line[q].im = (q < rec_len) ? longint'(record[x][q].im) : 0;
-        line[q] = rotate(line[q], pass1_phase(l, q), 1, steer_sat);
+        if (h == 1) begin
+          line[q] = rotate(line[q], pass1_phase(l, q), 1, steer_sat);
+        end else begin
+          line[q].re = rnd(line[q].re, 1);
+          line[q].im = rnd(line[q].im, 1);
+        end
       end
       fft(line, n, 1'b0, sched[0], fft_sat);
 

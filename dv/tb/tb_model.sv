@@ -82,6 +82,21 @@ module tb_model;
     if (sat_count != 0) fail($sformatf("fft n=%0d saturated under the default schedule", n));
   endtask
 
+  // A model with the per-job constants of one job
+  function automatic rdg_mig_model job_model(int angle, int speed, int len, int demod, int band_lo, int band_hi,
+                                             int time_offset);
+    rdg_mig_model model = new();
+    model.angle       = angle;
+    model.sound_speed = speed;
+    model.rec_len     = len;
+    model.demod       = demod;
+    model.band_lo     = band_lo;
+    model.band_hi     = band_hi;
+    model.time_offset = time_offset;
+    model.job_constants();
+    return model;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Sine and cosine against the stated 1.27 LSB bound
   // ---------------------------------------------------------------------------
@@ -168,7 +183,7 @@ module tb_model;
   // stage bound grown by sqrt(N) over 2^E2, and half a unit for each
   // rotation, in units of the result.
   task automatic check_round_trip(int n, int len, int half);
-    rdg_mig_model model = new();
+    rdg_mig_model model = job_model(0, 1540, len, 16384, -64, 63, 0);
     int    size = 1 << n;
     cint_t line[];
     cint_t source[];
@@ -178,8 +193,6 @@ module tb_model;
     real   gain;
     real   error = 0.0;
     real   bound;
-    model.rec_len = len;
-    model.job_constants();
     line = new[size];
     foreach (line[q]) begin
       line[q].re = (q < len) ? longint'($urandom_range(40000, 0)) - 20000 : 0;
@@ -220,17 +233,11 @@ module tb_model;
   // columns with no valid bin, which the corner-case jobs must produce
   task automatic check_monotonic(int angle, int len, int demod, int band_lo, int band_hi, int min_off_band = 0,
                                  int min_dead = 0);
-    rdg_mig_model model = new();
+    rdg_mig_model model = job_model(angle, 1540, len, demod, band_lo, band_hi, 0);
     int steps = 0;
     int largest = 0;
     int off_band = 0;
     int dead = 0;
-    model.angle   = angle;
-    model.rec_len = len;
-    model.demod   = demod;
-    model.band_lo = band_lo;
-    model.band_hi = band_hi;
-    model.job_constants();
     for (int q = 0; q < LAT_SIZE; q++) begin
       int     m = (q < LAT_SIZE / 2) ? q : q - LAT_SIZE;
       longint last = -1;
@@ -262,7 +269,7 @@ module tb_model;
   // Per-job constants against their float definitions
   // ---------------------------------------------------------------------------
   task automatic check_constants(int angle, int speed, int len, int demod, int time_offset);
-    rdg_mig_model model = new();
+    rdg_mig_model model = job_model(angle, speed, len, demod, -64, 63, time_offset);
     real theta = 2.0 * PI * angle / 65536.0;
     real cs = $cos(theta);
     real sn = $sin(theta);
@@ -280,14 +287,6 @@ module tb_model;
     real rs;
     real rd;
     real worst = 0.0;
-    model.angle       = angle;
-    model.sound_speed = speed;
-    model.rec_len     = len;
-    model.demod       = demod;
-    model.time_offset = time_offset;
-    model.band_lo     = -64;
-    model.band_hi     = 63;
-    model.job_constants();
     pitch  = model.pitch / (2.0 ** 24);
     rate   = model.rate * 1024.0;
     rho    = pitch * rate / 4.0 / speed;

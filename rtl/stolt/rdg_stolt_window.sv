@@ -273,12 +273,14 @@ module rdg_stolt_window
   cplx16_t [WIN-1:0] window_nxt;
   cplx16_t [WIN-1:0] taps_r;
 
+  // Linear interpolation holds the positions below its two rows at zero, so
+  // that their zero weights never meet a sample that was not loaded.
   always_comb begin
     for (int p = 0; p < WIN; p++) begin
       window_nxt[p] = '0;
       if (tok2_write_r[p]) begin
         window_nxt[p] = tok2_in_band_r[p] ? word_r[2'(tok2_base_r+2'(p))] : '0;
-      end else begin
+      end else if (i_sinc || (p >= WIN - LINEAR_ROWS)) begin
         for (int k = 0; k < WIN; k++) begin
           if ((p + k < WIN) && (tok2_shift_r == 3'(k))) begin
             window_nxt[p] = window_r[tok2_slot_r][(p+k < WIN) ? p + k : WIN - 1];

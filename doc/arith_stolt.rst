@@ -610,7 +610,8 @@ Step Operation                                                Meaning
 ``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
 of section 1. A ``mod 2^32`` takes the low 32 bits of the two's complement
 result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
-19, ``eG = 18`` and ``eR`` is 30 to 33, so every shift count is positive.
+19, ``eG`` is 17 (where ``CS`` is 262145, at angles near 0) or 18, and ``eR``
+is 30 to 33, so every shift count is positive.
 
 8.3 Ports
 ---------

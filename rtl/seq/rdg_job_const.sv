@@ -44,17 +44,27 @@ module rdg_job_const
   localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(10);
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
-  localparam int U_W = TRIG_FRAC + 3;
-  localparam logic [CNT_W-1:0] SINCOS_WAIT = CNT_W'(8);
+  localparam int ANGLE_FRAC = 26;
+  localparam int U_W = ANGLE_FRAC + 3;
 
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic [MSB_W-1:0] msb_t;
 
+  // Taylor coefficients of cos and sin in w = ANGLE^2, 2pi/65536 folded in
+  localparam wide_t COS_C1 = 48'sd43406979202188;
+  localparam wide_t COS_C2 = 48'sd35700809414326;
+  localparam wide_t COS_C3 = 48'sd23490191047872;
+  localparam wide_t COS_C4 = 48'sd33119841849787;
+  localparam wide_t SIN_T0 = 48'sd27633741218861;
+  localparam wide_t SIN_T1 = 48'sd22727841162686;
+  localparam wide_t SIN_T2 = 48'sd22431480116651;
+  localparam wide_t SIN_T3 = 48'sd21084746179262;
+  localparam wide_t SIN_T4 = 48'sd23122011520744;
+
   typedef enum logic [2:0] {
     ST_IDLE,
-    ST_SINCOS,
-    ST_SINCOS_WAIT,
+    ST_SETUP,
     ST_ISSUE,
     ST_MUL_WAIT,
     ST_RCP_WAIT,
@@ -62,6 +72,16 @@ module rdg_job_const
   } state_e;
 
   typedef enum logic [4:0] {
+    STEP_SQ,
+    STEP_COS3,
+    STEP_COS2,
+    STEP_COS1,
+    STEP_COS0,
+    STEP_SIN3,
+    STEP_SIN2,
+    STEP_SIN1,
+    STEP_SIN0,
+    STEP_SIN,
     STEP_PR,
     STEP_RCP_C,
     STEP_RHO,
@@ -105,8 +125,10 @@ module rdg_job_const
   state_e                    state_r;
   step_e                     step_r;
   logic        [  CNT_W-1:0] mul_cnt_r;
-  trig_t                     cs_r;
-  trig_t                     sn_r;
+  logic signed [MUL_B_W-1:0] w_r;
+  wide_t                     horner_r;
+  logic signed [MUL_B_W-1:0] cs_r;
+  logic signed [MUL_B_W-1:0] sn_r;
   wide_t                     pr_r;
   wide_t                     rho_r;
   wide_t                     d_r;
@@ -149,8 +171,8 @@ module rdg_job_const
   assign xref = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
   // The cosine is static once captured, so its sums are registered freely
   always_ff @(posedge i_clk) begin
-    v_term <= (wide_t'(1) <<< TRIG_FRAC) + wide_t'(cs_r);
-    g_term <= (wide_t'(1) <<< (TRIG_FRAC + 1)) - wide_t'(cs_r);
+    v_term <= (wide_t'(1) <<< ANGLE_FRAC) + wide_t'(cs_r);
+    g_term <= (wide_t'(1) <<< (ANGLE_FRAC + 1)) - wide_t'(cs_r);
   end
 
   // ---------------------------------------------------------------------------
@@ -169,6 +191,55 @@ module rdg_job_const
     rcp_x       = '0;
     shift       = '0;
     unique case (step_r)
+      STEP_SQ: begin
+        mul_a = wide_t'(i_angle);
+        mul_b = MUL_B_W'(i_angle);
+      end
+      STEP_COS3: begin
+        mul_a = COS_C4;
+        mul_b = w_r;
+        shift = 7'd33;
+      end
+      STEP_COS2: begin
+        mul_a = horner_r;
+        mul_b = w_r;
+        shift = 7'd31;
+      end
+      STEP_COS1: begin
+        mul_a = horner_r;
+        mul_b = w_r;
+        shift = 7'd30;
+      end
+      STEP_COS0: begin
+        mul_a = horner_r;
+        mul_b = w_r;
+        shift = 7'd47;
+      end
+      STEP_SIN3: begin
+        mul_a = SIN_T4;
+        mul_b = w_r;
+        shift = 7'd33;
+      end
+      STEP_SIN2: begin
+        mul_a = horner_r;
+        mul_b = w_r;
+        shift = 7'd32;
+      end
+      STEP_SIN1: begin
+        mul_a = horner_r;
+        mul_b = w_r;
+        shift = 7'd31;
+      end
+      STEP_SIN0: begin
+        mul_a = horner_r;
+        mul_b = w_r;
+        shift = 7'd29;
+      end
+      STEP_SIN: begin
+        mul_a = horner_r;
+        mul_b = MUL_B_W'(i_angle);
+        shift = 7'd32;
+      end
       STEP_PR: begin
         mul_a = wide_t'(i_pitch);
         mul_b = MUL_B_W'(i_rate);
@@ -184,8 +255,8 @@ module rdg_job_const
       end
       STEP_D: begin
         mul_a = rho_r;
-        mul_b = MUL_B_W'(sn_r);
-        shift = 7'd16;
+        mul_b = sn_r;
+        shift = 7'(ANGLE_FRAC - 2);
       end
       STEP_D0: begin
         mul_a = d_r;
@@ -213,8 +284,8 @@ module rdg_job_const
       end
       STEP_U: begin
         mul_a = wide_t'(sn_r);
-        mul_b = MUL_B_W'(sn_r);
-        shift = 7'(TRIG_FRAC);
+        mul_b = sn_r;
+        shift = 7'(ANGLE_FRAC);
       end
       STEP_RCP_U: begin
         step_is_rcp = 1'b1;
@@ -240,7 +311,7 @@ module rdg_job_const
       STEP_A: begin
         mul_a = g_term;
         mul_b = t1_r;
-        shift = 7'(2 * ev_r) - 7'd18;
+        shift = 7'(2 * ev_r) - 7'(ANGLE_FRAC);
       end
       STEP_T2: begin
         mul_a = wide_t'(yr_r);
@@ -250,7 +321,7 @@ module rdg_job_const
       STEP_B: begin
         mul_a = wide_t'(yu_r);
         mul_b = t2_r;
-        shift = 7'(2 * er_r) + 7'(eu_r) - 7'(2 * log2_n_r) - 7'd42;
+        shift = 7'(2 * er_r) + 7'(eu_r) - 7'(2 * log2_n_r) - 7'(ANGLE_FRAC + 24);
       end
       STEP_T3: begin
         mul_a = wide_t'(yr_r);
@@ -259,7 +330,7 @@ module rdg_job_const
       end
       default: begin
         mul_a = t3_r;
-        mul_b = MUL_B_W'(sn_r);
+        mul_b = sn_r;
         shift = 7'(er_r) + 7'(eg_r) - 7'(PHASE_W - 1);
       end
     endcase
@@ -394,7 +465,7 @@ module rdg_job_const
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r   <= ST_IDLE;
-      step_r    <= STEP_PR;
+      step_r    <= STEP_SQ;
       mul_cnt_r <= '0;
       o_done    <= 1'b0;
     end else begin
@@ -402,20 +473,13 @@ module rdg_job_const
       unique case (state_r)
         ST_IDLE: begin
           if (i_start) begin
-            state_r <= ST_SINCOS;
-            step_r  <= STEP_PR;
+            state_r <= ST_SETUP;
+            step_r  <= STEP_SQ;
           end
         end
-        ST_SINCOS: begin
+        ST_SETUP: begin
           mul_cnt_r <= '0;
-          state_r   <= ST_SINCOS_WAIT;
-        end
-        ST_SINCOS_WAIT: begin
-          if (mul_cnt_r == SINCOS_WAIT) begin
-            state_r <= ST_ISSUE;
-          end else begin
-            mul_cnt_r <= mul_cnt_r + CNT_W'(1);
-          end
+          state_r   <= ST_ISSUE;
         end
         ST_ISSUE: begin
           mul_cnt_r <= '0;
@@ -446,28 +510,12 @@ module rdg_job_const
   assign o_busy = (state_r != ST_IDLE);
 
   // ---------------------------------------------------------------------------
-  // Sine and cosine of the angle
-  // ---------------------------------------------------------------------------
-  // The angle is static for the job, so the free-running generator holds its
-  // result once its latency has passed.
-  trig_t angle_cos;
-  trig_t angle_sin;
-
-  rdg_sincos u_sincos (
-      .i_clk  (i_clk),
-      .i_en   (1'b1),
-      .i_phase(PHASE_W'({i_angle, (PHASE_W - 16)'(0)})),
-      .o_cos  (angle_cos),
-      .o_sin  (angle_sin)
-  );
-
-  // ---------------------------------------------------------------------------
   // Results of the steps
   // ---------------------------------------------------------------------------
   logic mul_done;
   logic rcp_done;
 
-  // 1 + cos + sin^2 is below 3 * 2^18, so its sum is taken on U_W bits
+  // 1 + cos + sin^2 is below 3 * 2^26, so its sum is taken on U_W bits
   assign u_sum = U_W'(v_term) + U_W'(result_r);
 
   assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
@@ -485,7 +533,7 @@ module rdg_job_const
   assign d0_minuend = d0_base_r;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_SINCOS) begin
+    if (state_r == ST_SETUP) begin
       d0_base_r <= MUL_A_W'((wide_t'(i_rec_len) <<< 33) + (wide_t'(i_time_offset) <<< 28));
     end
   end
@@ -507,13 +555,18 @@ module rdg_job_const
   assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
 
   always_ff @(posedge i_clk) begin
-    if ((state_r == ST_SINCOS_WAIT) && (mul_cnt_r == SINCOS_WAIT)) begin
-      cs_r <= angle_cos;
-      sn_r <= angle_sin;
-    end
-
     if (mul_done) begin
       unique case (step_r)
+        STEP_SQ:         w_r <= MUL_B_W'(result_r);
+        STEP_COS3:       horner_r <= COS_C3 - wide_t'(result_r);
+        STEP_COS2:       horner_r <= COS_C2 - wide_t'(result_r);
+        STEP_COS1:       horner_r <= COS_C1 - wide_t'(result_r);
+        STEP_COS0:       cs_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(result_r));
+        STEP_SIN3:       horner_r <= SIN_T3 - wide_t'(result_r);
+        STEP_SIN2:       horner_r <= SIN_T2 - wide_t'(result_r);
+        STEP_SIN1:       horner_r <= SIN_T1 - wide_t'(result_r);
+        STEP_SIN0:       horner_r <= SIN_T0 - wide_t'(result_r);
+        STEP_SIN:        sn_r <= MUL_B_W'(result_r);
         STEP_PR:         pr_r <= wide_t'(result_r);
         STEP_RHO:        rho_r <= wide_t'(result_r);
         STEP_D:          d_r <= wide_t'(result_r);

@@ -116,20 +116,35 @@ module tb_job_const;
     return longint'(value >>> shift);
   endfunction
 
-  int model_sn;
+  longint model_sn;
+
+  // Cosine and sine of the angle, 26 fractional bits, by the Taylor steps
+  function automatic void angle_trig(output longint cs, output longint sn);
+    longint w, h;
+    w  = longint'(angle) * longint'(angle);
+    h  = 48'sd23490191047872 - shr(wide_t'(w) * 48'sd33119841849787, 33);
+    h  = 48'sd35700809414326 - shr(wide_t'(w) * h, 31);
+    h  = 48'sd43406979202188 - shr(wide_t'(w) * h, 30);
+    cs = (64'sd1 <<< 26) - shr(wide_t'(w) * h, 47);
+    h  = 48'sd21084746179262 - shr(wide_t'(w) * 48'sd23122011520744, 33);
+    h  = 48'sd22431480116651 - shr(wide_t'(w) * h, 32);
+    h  = 48'sd22727841162686 - shr(wide_t'(w) * h, 31);
+    h  = 48'sd27633741218861 - shr(wide_t'(w) * h, 29);
+    sn = shr(wide_t'(h) * angle, 32);
+  endfunction
 
   function automatic job_const_t model();
     job_const_t k;
-    int cs, sn, n, ec, eu, ev, eg, er, xr;
-    longint pr, yc, rho, d, d0, gd, fb, bm, u, yu, v, yv, g, yg, yr, t1, t2, t3;
+    int n, ec, eu, ev, eg, er, xr;
+    longint cs, sn, pr, yc, rho, d, d0, gd, fb, bm, u, yu, v, yv, g, yg, yr, t1, t2, t3;
     n = 6;
     while ((1 << n) < rec_len) n++;
-    sincos(longint'(angle) << 16 & MASK32, cs, sn);
+    angle_trig(cs, sn);
     model_sn = sn;
     pr = longint'(pitch) * longint'(rate);
     rcp(longint'(speed), yc, ec);
     rho = shr(wide_t'(pr) * yc, 9 + ec);
-    d = shr(wide_t'(rho) * sn, 16);
+    d = shr(wide_t'(rho) * sn, 24);
     xr = (angle < 0) ? 63 : 0;
     d0 = (longint'(rec_len) <<< 33) + (longint'(time_offset) <<< 28) - xr * d;
     gd = 2 * longint'(demod) - 16384;
@@ -144,17 +159,17 @@ module tb_job_const;
     k.p2_inc_jump = PHASE_W'(shr(wide_t'(bm) * d, n + 3));
     k.p2_start_jump = PHASE_W'(shr(wide_t'(bm) * d0, n + 3));
     k.p2_half_strips = HALF_STRIPS_W'((band_hi - band_lo + 1) / 32);
-    u = (1 << 18) + cs + shr(wide_t'(sn) * sn, 18);
+    u = (64'sd1 << 26) + cs + shr(wide_t'(sn) * sn, 26);
     rcp(u, yu, eu);
-    v = (1 << 18) + cs;
+    v = (64'sd1 << 26) + cs;
     rcp(v, yv, ev);
-    g = (1 << 19) - cs;
+    g = (64'sd1 << 27) - cs;
     rcp(g, yg, eg);
     rcp(rho, yr, er);
     t1 = shr(wide_t'(yv) * yv, 24);
-    k.a = A_W'(shr(wide_t'(g) * t1, 2 * ev - 18));
+    k.a = A_W'(shr(wide_t'(g) * t1, 2 * ev - 26));
     t2 = shr(wide_t'(yr) * yr, 25);
-    k.b_factor = B_W'(shr(wide_t'(yu) * t2, 2 * er + eu - 2 * n - 42));
+    k.b_factor = B_W'(shr(wide_t'(yu) * t2, 2 * er + eu - 2 * n - 50));
     t3 = shr(wide_t'(yr) * yg, 25);
     k.p4_slope = PHASE_W'(shr(wide_t'(sn) * t3, er + eg - 31));
     k.f_base = FBASE_W'((gd <<< n) >>> 7);
@@ -166,8 +181,8 @@ module tb_job_const;
   endfunction
 
   // Float values of the geometry, to catch a step table that is wrong itself.
-  // The sine terms are compared as absolute errors of sin(theta), because the
-  // table resolves the sine to about 2^-18 whatever the angle.
+  // The slope is compared as an absolute error of sin(theta), because the
+  // steps resolve the sine to 2^-26 whatever the angle.
   function automatic real rel_err(input real got, input real want);
     real den;
     den = (want < 0) ? -want : want;
@@ -214,11 +229,11 @@ module tb_job_const;
     slope_got = real'($signed(k.p4_slope)) / (2.0 ** 32);
     if (rel_err(
             real'(k.a) / (2.0 ** 24), a_f
-        ) > 1e-5 || rel_err(
+        ) > 5e-7 || rel_err(
             real'(k.b_factor) / (2.0 ** 24), b_f
         ) > 1e-5 || abs_err(
             slope_got, s_f, 1.0 / (256.0 * rho * (2.0 - cs))
-        ) > 2e-5) begin
+        ) > 5e-7) begin
       errors++;
       $error("angle %0d: float check a %f/%f b %f/%f slope %g/%g", angle, real'(k.a) / (2.0 ** 24),
              a_f, real'(k.b_factor) / (2.0 ** 24), b_f, slope_got, s_f);
@@ -226,8 +241,8 @@ module tb_job_const;
 
     // The pass-2 ramp against the phase of the steering delay, the centring and
     // the time offset at the absolute frequency of each line's bin. With the
-    // generator's own sine only the truncation of the constants remains, with
-    // the true sine the generator's error adds about 2e-3 turn at most.
+    // steps' own sine only the truncation of the constants remains, and
+    // against the true sine the ramp stays within 5e-5 turn.
     b_bins = int'(band_hi) - int'(band_lo) + 1;
     lines  = '{0, b_bins / 2 - 1, b_bins / 2, b_bins - 1};
     foreach (lines[i]) begin
@@ -243,14 +258,14 @@ module tb_job_const;
         xrel = real'(x) - ((angle < 0) ? 63.0 : 0.0);
         got = ramp_phase(k, c, x);
         exact_sine = f2 * (real'(rec_len) / 2.0 + real'(time_offset) / 64.0 +
-                           xrel * rho * real'(model_sn) / (2.0 ** 18)) / (2.0 * n_pts);
+                           xrel * rho * real'(model_sn) / (2.0 ** 26)) / (2.0 * n_pts);
         true_sine = f2 * (real'(rec_len) / 2.0 + real'(time_offset) / 64.0 + xrel * rho * sn) /
             (2.0 * n_pts);
         if (abs_err(
                 turn_diff(got, exact_sine), 0.0, 1.0
             ) > 2e-4 || abs_err(
                 turn_diff(got, true_sine), 0.0, 1.0
-            ) > 2e-3) begin
+            ) > 5e-5) begin
           errors++;
           $error("angle %0d line %0d channel %0d: ramp %f, float %f (true sine %f)", angle, c, x,
                  got, exact_sine - $floor(exact_sine), true_sine - $floor(true_sine));

@@ -87,7 +87,7 @@ module rdg_stolt_lane
   localparam int WGT_W = 19;
   localparam int UPROD_W = S_W + WGT_W + 1;
   localparam int WPROD_W = FO_W + RECIP_W + 2;
-  localparam int PPROD_W = PHASE_W - 9;
+  localparam int PPROD_W = PHASE_W - 8;
   localparam int J_W = ROOT_W + 3;
   localparam int R0_W = J_W - MU_W;
   localparam int SINC_INDEX_W = 6;
@@ -180,7 +180,9 @@ module rdg_stolt_lane
   logic        [   ROOT_W-1:0] fs_m1_r;
   logic        [     FO_W-1:0] fo_m1_r;
 
-  assign js = $signed({2'b0, fs_src, 1'b0}) - (J_W'(i_f_base) <<< 5)
+  // The source frequency is taken half a root unit above the truncated root
+  // here and in the centring phase, which removes the bias of the truncation.
+  assign js = $signed({2'b0, fs_src, 1'b1}) - (J_W'(i_f_base) <<< 5)
       - J_W'({i_band_start, MU_W'(0)});
 
   always_comb begin
@@ -520,7 +522,7 @@ module rdg_stolt_lane
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
-      .B_W  (ROOT_W + 1),
+      .B_W  (ROOT_W + 2),
       .OUT_W(PPROD_W),
       .SLICE(9),
       .CHUNK(PPROD_W)
@@ -528,7 +530,7 @@ module rdg_stolt_lane
       .i_clk(i_clk),
       .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_rd_r})),
+      .i_b  ($signed({1'b0, fs_rd_r, 1'b1})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),

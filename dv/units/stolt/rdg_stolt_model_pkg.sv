@@ -233,7 +233,7 @@ package rdg_stolt_model_pkg;
     a_term       = (wide_t'(k.a) * (wide_t'(fo) * wide_t'(fo))) >>> 16;
     radicand     = longint'(a_term) + longint'(kx * kx) * k.b_factor;
     fs           = isqrt(radicand);
-    js           = 2 * longint'(fs) - 32 * k.f_base - 4096 * longint'(k.band_start);
+    js           = 2 * longint'(fs) + 1 - 32 * k.f_base - 4096 * longint'(k.band_start);
     result.r0    = int'(js >>> 12);
     mu           = int'(js & 4095);
     result.mu    = mu;
@@ -272,7 +272,7 @@ package rdg_stolt_model_pkg;
     result.u.re = int'(rnd(wide_t'(s_re) * longint'(obliquity), 32));
     result.u.im = int'(rnd(wide_t'(s_im) * longint'(obliquity), 32));
 
-    phase  = (-((fs * k.rstep) << 9)) & 64'hFFFF_FFFF;
+    phase  = (-(((2 * fs + 1) * k.rstep) << 8)) & 64'hFFFF_FFFF;
     sincos(phase, cos_v, sin_v);
     result.y = rotate(result.u, cos_v, sin_v, 0, sat_count);
     return result;

@@ -174,18 +174,40 @@ from the first stage that the transform uses, so the same value applies to
 every size. Bits ``n`` and above are ignored. ``S`` is the number of set
 bits among bits ``0 .. n-1``.
 
-The default of every pass is ``0x3FE`` (every stage shifts except the first).
-This is the largest gain that cannot overflow for any 16-bit input. An input
-element has a magnitude of at most ``32768 * √2 = 46341``. The unshifted
-first stage can at most double it, to 92682. Every later stage halves the sum
-of two such elements, and a twiddle factor has a magnitude within
-``1 + 2^-16`` of 1, so each step adds at most about one unit of rounding.
-After ten stages the magnitude, and so every component, stays below 92,700,
-well inside the 18-bit range of 131,071. A second unshifted stage allows
-185,364, which can saturate.
+Every right shift that a signal does not need adds rounding noise at a larger
+fraction of that signal, and an echo line rarely adds in phase over its whole
+length. The defaults therefore leave as many leading stages unshifted as the
+signals of each pass allow, as the following table lists.
 
-Saturation does not wrap under any schedule (section 7), so a schedule with
-fewer shifts trades headroom for precision on signals that are not full scale.
+====== ========== ================= ==========================================
+Pass   Default    Unshifted stages  Headroom
+====== ========== ================= ==========================================
+1      ``0x3E0``  5                 Echo records, saturation counted
+2      ``0x3F8``  3                 Any input, at most 92,682
+3      ``0x3F0``  4                 Echo frames, saturation counted
+4      ``0x3FC``  2                 Any input, at most 92,682
+====== ========== ================= ==========================================
+
+An input element of every pass has a magnitude of at most
+``32768 * √2 / 2 = 23,170``. In passes 1 and 4 the steering rotation halves
+it, in pass 2 the lines of M1 are filled to 15 bits, and in pass 3 the Stolt
+interpolator halves it. An unshifted stage can at most double the largest
+magnitude, every shifted stage halves the sum of two elements, and a twiddle
+factor has a magnitude within ``1 + 2^-16`` of 1, so each step adds at most
+about one unit of rounding. Two unshifted stages therefore keep every
+component below 92,700, well inside the 18-bit range of 131,071, which covers
+pass 4. In pass 2 only the 64 channel positions of a 128-point line are
+nonzero, so the first stage adds a zero to every element and three unshifted
+stages reach the same bound.
+
+Passes 1 and 3 trade this bound for precision. A line of ``N`` inputs that
+all add in phase at full scale can saturate in them, which a record does for a
+strong tone that lasts the whole record. A pass-3 column takes its largest
+values for an isolated point target, whose spectrum adds in phase across the
+band. Saturation does not wrap under any schedule (section 7)
+and is counted in ``CNT_FFT_SAT``, so software that sees the count rise can
+program ``0x3FC`` into ``FFT_SCHED_P1`` and ``FFT_SCHED_P3``, which cannot
+overflow for any input, at the cost of accuracy.
 
 6. Output buffer
 ================

@@ -235,25 +235,25 @@
 
 /* FFT_SCHED_P1 */
 #define RDG_FFT_SCHED_P1_OFFSET                  0x090u
-#define RDG_FFT_SCHED_P1_RESET                   0x000003FEu
+#define RDG_FFT_SCHED_P1_RESET                   0x000003E0u
 #define RDG_FFT_SCHED_P1_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P1_SCHED_MASK              0x000003FFu
 
 /* FFT_SCHED_P2 */
 #define RDG_FFT_SCHED_P2_OFFSET                  0x094u
-#define RDG_FFT_SCHED_P2_RESET                   0x000003FEu
+#define RDG_FFT_SCHED_P2_RESET                   0x000003F8u
 #define RDG_FFT_SCHED_P2_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P2_SCHED_MASK              0x000003FFu
 
 /* FFT_SCHED_P3 */
 #define RDG_FFT_SCHED_P3_OFFSET                  0x098u
-#define RDG_FFT_SCHED_P3_RESET                   0x000003FEu
+#define RDG_FFT_SCHED_P3_RESET                   0x000003F0u
 #define RDG_FFT_SCHED_P3_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P3_SCHED_MASK              0x000003FFu
 
 /* FFT_SCHED_P4 */
 #define RDG_FFT_SCHED_P4_OFFSET                  0x09Cu
-#define RDG_FFT_SCHED_P4_RESET                   0x000003FEu
+#define RDG_FFT_SCHED_P4_RESET                   0x000003FCu
 #define RDG_FFT_SCHED_P4_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P4_SCHED_MASK              0x000003FFu
 

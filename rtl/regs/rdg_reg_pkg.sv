@@ -156,7 +156,10 @@ package rdg_reg_pkg;
   localparam logic [FLOOR_W-1:0] RST_HEALTH_FLOOR = '0;
   localparam logic [DET_W-1:0] RST_DET_GAIN = 16'hFAF7;
   localparam logic [DET_W-1:0] RST_DET_RANGE = 16'h1996;
-  localparam logic [SCHED_W-1:0] RST_FFT_SCHED = 10'h3FE;
+  localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P1 = 10'h3E0;
+  localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P2 = 10'h3F8;
+  localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P3 = 10'h3F0;
+  localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P4 = 10'h3FC;
 
   // ---------------------------------------------------------------------------
   // Configuration outputs
@@ -227,7 +230,9 @@ package rdg_reg_pkg;
 
   localparam geom_cfg_t GEOM_CFG_RESET = '{pitch: RST_ARRAY_PITCH, adc_rate: RST_ADC_RATE};
 
-  localparam fft_sched_t FFT_SCHED_RESET = {NUM_PASSES{RST_FFT_SCHED}};
+  localparam fft_sched_t FFT_SCHED_RESET = {
+    RST_FFT_SCHED_P4, RST_FFT_SCHED_P3, RST_FFT_SCHED_P2, RST_FFT_SCHED_P1
+  };
 
   // ---------------------------------------------------------------------------
   // Event and status inputs

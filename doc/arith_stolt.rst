@@ -17,7 +17,8 @@ column to its source frequency, interpolates the column, weights the result by
 the obliquity factor and removes the centring phase (section 2.4). The sign
 stage ``rdg_stolt_sign`` follows the FFT output buffer in pass 3. The per-job
 constant datapath ``rdg_job_const`` derives every constant of these units at
-job start. It has its own sine and cosine generator and borrows the reciprocal
+job start. It evaluates the cosine and sine of the angle on its own
+multiplier and borrows the reciprocal
 of Stolt lane 0, which is idle at that time.
 
 Every value in this document is a two's complement or unsigned integer. A
@@ -362,8 +363,10 @@ of section 8:
 3. ``Fs = floor(sqrt(R))`` (12 fractional bits, 25 bits), the exact integer
    square root computed by ``rdg_sqrt``. ``Fs`` is the absolute source
    frequency in units of ``fb / N``.
-4. ``js = 2 Fs - 32 F_BASE - 4096 D``, the source position in rows with 12
-   fractional bits, ``r0 = js >> 12`` and ``mu = js mod 4096``.
+4. ``js = 2 Fs + 1 - 32 F_BASE - 4096 D``, the source position in rows with
+   12 fractional bits, ``r0 = js >> 12`` and ``mu = js mod 4096``. The added
+   unit places the source half a unit of ``Fs`` above the truncated root, so
+   the truncation of step 3 leaves no bias in the source frequency.
 5. The bin is propagating when ``Fo > 0`` and valid when it is propagating and
    ``0 <= r0 <= B - 1``. A bin with ``Fo <= 0`` has no propagating source and
    is evanescent. An invalid bin is output as 0 and counts no saturation.
@@ -421,10 +424,11 @@ For a valid bin, per component:
    with linear interpolation and ``|u| <= 24078`` with the sinc. With linear
    interpolation ``u`` equals ``rnd((4096 x(r0) + (x(r0 + 1) - x(r0)) mu) W,
    30)``.
-3. The centring phase is ``Pr = -(Fs * RSTEP) * 2^9 mod 2^32`` with ``RSTEP
-   = L / (2N)`` in 11 fractional bits (section 8). It is the phase of the
-   advance of ``L / 2`` samples at the absolute source frequency ``Fs``, the
-   frequency at which pass 2 applied it.
+3. The centring phase is ``Pr = -((2 Fs + 1) * RSTEP) * 2^8 mod 2^32`` with
+   ``RSTEP = L / (2N)`` in 11 fractional bits (section 8). It is the phase of
+   the advance of ``L / 2`` samples at the absolute source frequency
+   ``Fs + 2^-13`` of step 4 of section 7.1, the frequency at which pass 2
+   applied it.
 4. The output is the rotation of ``u`` by ``sincos(Pr)`` with ``h = 0``
    (section 5), which saturates and counts. Linear interpolation never
    saturates. The sinc can, for a column near full scale whose samples
@@ -557,55 +561,91 @@ of section 6.3, to the truncation of each constant to 32 bits.
 8.2 Steps
 ---------
 
-The datapath has one signed 48 x 28-bit multiplier, an adder, its own sine
-and cosine generator (section 4.2) and the shared reciprocal (section 7.2).
-The helper ``rcp(x)`` normalizes an unsigned ``x > 0`` with leading one at bit
-``e``: ``M = x << (24 - e)`` for ``e <= 24`` and ``M = x >> (e - 24)``
-otherwise, and returns ``Y = floor(2^49 / M)`` and ``e``, so that ``1/x`` is
-about ``Y 2^-(25+e)``. The steps run in the order of the following table,
-one at a time. ``N = 2^n`` with ``n = max(6, ceil(log2(L)))``.
+The datapath has one signed 48 x 28-bit multiplier, an adder and the shared
+reciprocal (section 7.2). The helper ``rcp(x)`` normalizes an unsigned
+``x > 0`` with leading one at bit ``e``: ``M = x << (24 - e)`` for
+``e <= 24`` and ``M = x >> (e - 24)`` otherwise, and returns
+``Y = floor(2^49 / M)`` and ``e``, so that ``1/x`` is about ``Y 2^-(25+e)``.
+The steps run in the order of the following table, one at a time.
+``N = 2^n`` with ``n = max(6, ceil(log2(L)))``.
 
 ==== ======================================================== =========================
 Step Operation                                                Meaning
 ==== ======================================================== =========================
-1    ``(CS, SN) = sincos(ANGLE << 16)``                       cos, sin, 18 frac bits
-2    ``PR = ARRAY_PITCH * ADC_RATE``                          unsigned, 32 bits
-3    ``(YC, eC) = rcp(SOUND_SPEED)``                          ``1/c``
-4    ``RHO = (PR * YC) >> (9 + eC)``                          ``rho``, 32 frac bits
-5    ``D = (RHO * SN) >> 16``                                 ``d``, 34 frac bits
-6    ``D0 = L 2^33 + TIME_OFFSET 2^28 - XREF * D``            ``D0``, 34 frac bits
-7    ``p2_inc0 = (FB * D) >> (n + 16) mod 2^32``
-8    ``p2_start0 = (FB * D0) >> (n + 16) mod 2^32``
-9    ``p2_inc_jump = (BM * D) >> (n + 3) mod 2^32``
-10   ``p2_start_jump = (BM * D0) >> (n + 3) mod 2^32``
-11   ``U = 2^18 + CS + ((SN * SN) >> 18)``                    ``1 + cos + sin^2``
-12   ``(YU, eU) = rcp(U)``
-13   ``V = 2^18 + CS``, ``(YV, eV) = rcp(V)``                 ``1 + cos``
-14   ``G = 2^19 - CS``, ``(YG, eG) = rcp(G)``                 ``2 - cos``
-15   ``(YR, eR) = rcp(RHO)``                                  ``1 / rho``
-16   ``T1 = (YV * YV) >> 24``
-17   ``a = (G * T1) >> (2 eV - 18)``
-18   ``T2 = (YR * YR) >> 25``
-19   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 42)``
-20   ``T3 = (YR * YG) >> 25``
-21   ``p4_slope = (SN * T3) >> (eR + eG - 31) mod 2^32``
-22   ``p2_inc_step = D >> (n + 2) mod 2^32``,                 exact
+1    ``W = ANGLE * ANGLE``                                    exact
+2    ``H = C3 - ((W * C4) >> 33)``
+3    ``H = C2 - ((W * H) >> 31)``
+4    ``H = C1 - ((W * H) >> 30)``
+5    ``CS = 2^26 - ((W * H) >> 47)``                          cos, 26 frac bits
+6    ``H = T3 - ((W * T4) >> 33)``
+7    ``H = T2 - ((W * H) >> 32)``
+8    ``H = T1 - ((W * H) >> 31)``
+9    ``H = T0 - ((W * H) >> 29)``
+10   ``SN = (H * ANGLE) >> 32``                               sin, 26 frac bits
+11   ``PR = ARRAY_PITCH * ADC_RATE``                          unsigned, 32 bits
+12   ``(YC, eC) = rcp(SOUND_SPEED)``                          ``1/c``
+13   ``RHO = (PR * YC) >> (9 + eC)``                          ``rho``, 32 frac bits
+14   ``D = (RHO * SN) >> 24``                                 ``d``, 34 frac bits
+15   ``D0 = L 2^33 + TIME_OFFSET 2^28 - XREF * D``            ``D0``, 34 frac bits
+16   ``p2_inc0 = (FB * D) >> (n + 16) mod 2^32``
+17   ``p2_start0 = (FB * D0) >> (n + 16) mod 2^32``
+18   ``p2_inc_jump = (BM * D) >> (n + 3) mod 2^32``
+19   ``p2_start_jump = (BM * D0) >> (n + 3) mod 2^32``
+20   ``U = 2^26 + CS + ((SN * SN) >> 26)``                    ``1 + cos + sin^2``
+21   ``(YU, eU) = rcp(U)``
+22   ``V = 2^26 + CS``, ``(YV, eV) = rcp(V)``                 ``1 + cos``
+23   ``G = 2^27 - CS``, ``(YG, eG) = rcp(G)``                 ``2 - cos``
+24   ``(YR, eR) = rcp(RHO)``                                  ``1 / rho``
+25   ``T1 = (YV * YV) >> 24``
+26   ``a = (G * T1) >> (2 eV - 26)``
+27   ``T2 = (YR * YR) >> 25``
+28   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 50)``
+29   ``T3 = (YR * YG) >> 25``
+30   ``p4_slope = (SN * T3) >> (eR + eG - 31) mod 2^32``
+31   ``p2_inc_step = D >> (n + 2) mod 2^32``,                 exact
      ``p2_start_step = D0 >> (n + 2) mod 2^32``
-23   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
+32   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
      ``p2_half_strips = (BAND_HI - BAND_LO + 1) >> 5``
-24   ``GD = 2 DEMOD - 16384``,                                exact
+33   ``GD = 2 DEMOD - 16384``,                                exact
      ``f_base = (GD << n) >> 7``
-25   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
+34   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
      ``row_hi = BAND_HI + 2^(n-1)``
-26   ``rstep = L << (10 - n)``                                exact
+35   ``rstep = L << (10 - n)``                                exact
 ==== ======================================================== =========================
+
+Steps 1 to 10 evaluate the Taylor series of ``cos(theta)`` to the term in
+``theta^8`` and of ``sin(theta)`` to the term in ``theta^9`` by Horner's rule in
+``W``, with ``theta = kappa ANGLE`` and ``kappa = 2 pi / 65536``. The
+coefficients are the constants of the following table, each rounded to the
+nearest integer. Within the angle limit of 30 degrees the omitted terms are
+below ``2^-31``, and the truncations keep ``CS`` and ``SN`` within 2 LSB of
+``2^26 cos(theta)`` and ``2^26 sin(theta)``.
+
+========== ============================================= ===================
+Constant   Definition                                    Value
+========== ============================================= ===================
+``C1``     ``kappa^2 / 2 * 2^73``                        43,406,979,202,188
+``C2``     ``kappa^4 / 24 * 2^103``                      35,700,809,414,326
+``C3``     ``kappa^6 / 720 * 2^134``                     23,490,191,047,872
+``C4``     ``kappa^8 / 40320 * 2^167``                   33,119,841,849,787
+``T0``     ``kappa * 2^58``                              27,633,741,218,861
+``T1``     ``kappa^3 / 6 * 2^87``                        22,727,841,162,686
+``T2``     ``kappa^5 / 120 * 2^118``                     22,431,480,116,651
+``T3``     ``kappa^7 / 5040 * 2^150``                    21,084,746,179,262
+``T4``     ``kappa^9 / 362880 * 2^183``                  23,122,011,520,744
+========== ============================================= ===================
 
 ``FB = (DEMOD << n) + (BAND_LO << 13)`` is ``2^13 F2(BAND_LO)`` and
 ``BM = BAND_LO - BAND_HI`` is ``1 - B``, both exact and within 28 bits.
 ``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
 of section 1. A ``mod 2^32`` takes the low 32 bits of the two's complement
-result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
-19, ``eG = 18`` and ``eR`` is 30 to 33, so every shift count is positive.
+result. In the stated ranges ``eC`` is 9 or 10, ``eU = 27``, ``eV`` is 26 or
+27, ``eG = 26`` and ``eR`` is 30 to 33, so every shift count is positive.
+
+The constant ``a`` sets the depth scale of the image, and a small error in
+it turns the phase of the deepest echoes of a long record. The cosine and
+sine of the angle are therefore resolved to ``2^-26`` here, where the
+generator of section 4.2 that the rotators use gives ``2^-18``.
 
 8.3 Ports
 ---------
@@ -636,7 +676,7 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 337 cycles, the longest that test
+The computation takes 448 cycles, the longest that test
 ``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
 
 9. Implementation
@@ -710,7 +750,3 @@ sine and cosine and one rotation per lane in the Stolt interpolator.
   wraps onto the far side of the image.
 * The exploding-reflector model is exact at 0 degrees only. Its error grows
   with the angle and the aperture, which the float model measures.
-* The sine is resolved to about ``2^-18``. At small angles this is the main
-  error of ``sin(theta)`` and of the steering ramp, and the per-job constant
-  test compares the steering terms against the float values as absolute
-  errors of the sine for that reason.

@@ -3,19 +3,19 @@
 # gen_sinc_table.py : six-tap windowed-sinc weight table generator
 # =============================================================================
 """Writes rtl/stolt/rdg_sinc_rom.sv, the weights of the Stolt interpolator's
-six-tap Kaiser-windowed sinc. Row p (0..63) holds the taps t = 0..5 for the
-fractional source position f = (p + 1/2) / 128, at distances d = t - 2 - f
+six-tap Kaiser-windowed sinc. Row p (0..127) holds the taps t = 0..5 for the
+fractional source position f = (p + 1/2) / 256, at distances d = t - 2 - f
 from it: h = sinc(d) I0(beta sqrt(1 - (d/3)^2)) / I0(beta) with beta = 5,
 scaled so that the row sums to one, rounded to 14 fractional bits, and the
 tap of largest magnitude takes the rounding remainder so that every row sums
-to exactly 2^14. Rows 64..127 follow by symmetry and are not stored."""
+to exactly 2^14. Rows 128..255 follow by symmetry and are not stored."""
 
 import math
 import pathlib
 import sys
 
-ROWS = 64
-PHASES = 128
+ROWS = 128
+PHASES = 256
 TAPS = 6
 BETA = 5.0
 FRAC = 14
@@ -65,7 +65,7 @@ def main():
         f"// Largest sum of weight magnitudes in a row: {worst}",
         "",
         "module rdg_sinc_rom (",
-        "    input  logic [5:0]       i_index,",
+        "    input  logic [6:0]       i_index,",
         f"    output logic [5:0][{WIDTH - 1}:0] o_weight",
         ");",
         "",
@@ -74,7 +74,7 @@ def main():
     ]
     for p, row in enumerate(rows):
         words = ", ".join(f"16'h{v & 0xFFFF:04x}" for v in reversed(row))
-        lines.append(f"      6'd{p:<2d}: o_weight = {{{words}}};")
+        lines.append(f"      7'd{p:<3d}: o_weight = {{{words}}};")
     lines += [
         f"      default: o_weight = '0;",
         "    endcase",

@@ -90,7 +90,7 @@ module rdg_stolt_lane
   localparam int PPROD_W = PHASE_W - 8;
   localparam int J_W = ROOT_W + 3;
   localparam int R0_W = J_W - MU_W;
-  localparam int SINC_INDEX_W = 6;
+  localparam int SINC_INDEX_W = 7;
   localparam logic [WEIGHT_W-1:0] UNIT_WEIGHT = WEIGHT_W'(1 << 14);
 
   // ---------------------------------------------------------------------------

@@ -124,7 +124,7 @@ package rdg_stolt_model_pkg;
   // ---------------------------------------------------------------------------
   // Six-tap windowed-sinc weights, from their definition
   // ---------------------------------------------------------------------------
-  localparam int SINC_ROWS = 64;
+  localparam int SINC_ROWS = 128;
   localparam int SINC_TAPS = 6;
 
   typedef int sinc_table_t[SINC_ROWS][SINC_TAPS];
@@ -165,7 +165,7 @@ package rdg_stolt_model_pkg;
       total = 0.0;
       big = 0;
       for (int t = 0; t < SINC_TAPS; t++) begin
-        h[t] = sinc_kernel(t - 2 - (p + 0.5) / 128.0);
+        h[t] = sinc_kernel(t - 2 - (p + 0.5) / 256.0);
         total = total + h[t];
         if ($abs(h[t]) > $abs(h[big])) big = t;
       end
@@ -216,7 +216,7 @@ package rdg_stolt_model_pkg;
     longint unsigned fs;
     longint js;
     int mu;
-    int p7;
+    int p8;
     int weight[SINC_TAPS];
     longint s_re;
     longint s_im;
@@ -247,9 +247,9 @@ package rdg_stolt_model_pkg;
     // Weights of rows r0 - 2 + t
     for (int t = 0; t < SINC_TAPS; t++) weight[t] = 0;
     if (k.sinc) begin
-      p7 = mu >> 5;
+      p8 = mu >> 4;
       for (int t = 0; t < SINC_TAPS; t++) begin
-        weight[t] = (p7 < 64) ? rows[p7][t] : rows[127-p7][5-t];
+        weight[t] = (p8 < 128) ? rows[p8][t] : rows[255-p8][5-t];
       end
     end else begin
       weight[2] = 4 * (4096 - mu);

@@ -705,7 +705,8 @@ rdg_steer, 4 lanes       91,779  +0.84 ns  half-grid select to a rotator product
 rdg_sincos, one          7,691             (9,877 with the 1,025-entry table)
 rdg_rotator, one         9,364
 rdg_nco                  15,482
-rdg_job_const            15,821  +0.08 ns  SOUND_SPEED port to the reciprocal operand
+rdg_job_const            9,920   +0.30 ns  step register, through the result select, to
+                                           the Horner register
 ======================== ======= ========= ========================================
 
 The Stolt interpolator instantiates the same generator and rotator in each

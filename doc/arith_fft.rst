@@ -184,30 +184,35 @@ Pass   Default    Unshifted stages  Headroom
 ====== ========== ================= ==========================================
 1      ``0x3E0``  5                 Echo records, saturation counted
 2      ``0x3F8``  3                 Any input, at most 92,682
-3      ``0x3F0``  4                 Echo frames, saturation counted
+3      ``0x3F8``  3                 Echo frames, saturation counted
 4      ``0x3FC``  2                 Any input, at most 92,682
 ====== ========== ================= ==========================================
 
-An input element of every pass has a magnitude of at most
+An input element of passes 1, 2 and 4 has a magnitude of at most
 ``32768 * √2 / 2 = 23,170``. In passes 1 and 4 the steering rotation halves
-it, in pass 2 the lines of M1 are filled to 15 bits, and in pass 3 the Stolt
-interpolator halves it. An unshifted stage can at most double the largest
-magnitude, every shifted stage halves the sum of two elements, and a twiddle
-factor has a magnitude within ``1 + 2^-16`` of 1, so each step adds at most
-about one unit of rounding. Two unshifted stages therefore keep every
-component below 92,700, well inside the 18-bit range of 131,071, which covers
-pass 4. In pass 2 only the 64 channel positions of a 128-point line are
-nonzero, so the first stage adds a zero to every element and three unshifted
-stages reach the same bound.
+it, and in pass 2 the lines of M1 are filled to 15 bits. An unshifted stage
+can at most double the largest magnitude, every shifted stage halves the sum
+of two elements, and a twiddle factor has a magnitude within ``1 + 2^-16`` of
+1, so each step adds at most about one unit of rounding. Two unshifted stages
+therefore keep every component below 92,700, well inside the 18-bit range of
+131,071, which covers pass 4. In pass 2 only the 64 channel positions of a
+128-point line are nonzero, so the first stage adds a zero to every element
+and three unshifted stages reach the same bound.
 
 Passes 1 and 3 trade this bound for precision. A line of ``N`` inputs that
-all add in phase at full scale can saturate in them, which a record does for a
-strong tone that lasts the whole record. A pass-3 column takes its largest
+all add in phase at full scale can saturate in them, which a record does for
+a strong tone that lasts the whole record. Because the schedule counts stages
+from the first stage of the transform, a short transform keeps fewer shifts,
+and in pass 1 a speckle record of 64 samples near full scale can also
+saturate. The Stolt interpolator halves the input of pass 3 (Steering, Stolt
+and per-job constants, section 7.4), and a pass-3 column takes its largest
 values for an isolated point target, whose spectrum adds in phase across the
-band. Saturation does not wrap under any schedule (section 7)
-and is counted in ``CNT_FFT_SAT``, so software that sees the count rise can
-program ``0x3FC`` into ``FFT_SCHED_P1`` and ``FFT_SCHED_P3``, which cannot
-overflow for any input, at the cost of accuracy.
+band.
+Saturation does not wrap under any schedule (section 7) and is counted in
+``CNT_FFT_SAT``, so software that sees the count rise can program ``0x3FC``
+into ``FFT_SCHED_P1`` and ``FFT_SCHED_P3`` at the cost of accuracy. With
+``0x3FC`` neither pass can overflow for a record or for linear
+interpolation.
 
 6. Output buffer
 ================

@@ -272,7 +272,7 @@ CPLX_SHIFT       0x088 RW frm  0            [4:0] complex image right shift
 OUT_EXP          0x08C RW frm  0            [7:0] signed output exponent of pass 4
 FFT_SCHED_P1     0x090 RW      0x3E0        [9:0] stage shifts of pass 1
 FFT_SCHED_P2     0x094 RW      0x3F8        [9:0] stage shifts of pass 2
-FFT_SCHED_P3     0x098 RW      0x3F0        [9:0] stage shifts of pass 3
+FFT_SCHED_P3     0x098 RW      0x3F8        [9:0] stage shifts of pass 3
 FFT_SCHED_P4     0x09C RW      0x3FC        [9:0] stage shifts of pass 4
 JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job, from the
                                             job becoming the running job to its status

@@ -247,7 +247,7 @@
 
 /* FFT_SCHED_P3 */
 #define RDG_FFT_SCHED_P3_OFFSET                  0x098u
-#define RDG_FFT_SCHED_P3_RESET                   0x000003F0u
+#define RDG_FFT_SCHED_P3_RESET                   0x000003F8u
 #define RDG_FFT_SCHED_P3_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P3_SCHED_MASK              0x000003FFu
 

@@ -158,7 +158,7 @@ package rdg_reg_pkg;
   localparam logic [DET_W-1:0] RST_DET_RANGE = 16'h1996;
   localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P1 = 10'h3E0;
   localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P2 = 10'h3F8;
-  localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P3 = 10'h3F0;
+  localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P3 = 10'h3F8;
   localparam logic [SCHED_W-1:0] RST_FFT_SCHED_P4 = 10'h3FC;
 
   // ---------------------------------------------------------------------------

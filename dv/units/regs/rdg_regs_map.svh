@@ -379,7 +379,7 @@ localparam int unsigned RDG_WORD_RESET[RDG_NUM_WORDS] = '{
     32'h00000000,
     32'h000003E0,
     32'h000003F8,
-    32'h000003F0,
+    32'h000003F8,
     32'h000003FC,
     32'h00000000,
     32'h00000000,

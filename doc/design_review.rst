@@ -8,7 +8,9 @@ Design review record
 The architecture plan was reviewed before any design work by reviewers who had
 no part in it and who had only the requirements and the plan. They worked
 concrete cases through the plan step by step and reported only faults that they
-could show with a failing case. A second review of the plan added five cases.
+could show with a failing case. A second review of the plan added five cases,
+and the review of the changed plan (2N source grid, rotations on the lane
+inputs, impulse detection before the FIR, area budgets) added rows 17 to 21.
 Each finding below gives the case, its severity, the change made and the test
 or run that covers it. Where no test exists yet, the row says so. The tests named are those of
 ``make test`` (unit tests in ``dv/units``, top-level tests in ``dv/tests``)
@@ -70,15 +72,16 @@ The following table holds the findings of both reviews.
 11 The SRAM figure counted bits, not macro          Low      Both figures are budgeted. The RAM wrapper maps  make synth reports the macros used. The
    capacity. 36-bit words waste most of a 64-bit             each array and the specification lists the       RAM table of the specification is not
    row, so the full build needs about 2.7 Mbit.              macros.                                          written yet.
-12 With L = N = 512 an echo at sample 384 turns its High     Open. The design interpolates between adjacent   None. Listed as a known issue.
-   spectrum by -270 degrees per bin, which                   bins of an N-point spectrum (Stolt arithmetic
-   interpolation cannot tell from +90 degrees, so            describes the limit). The planned fix is a
-   points below mid-depth defocus. Padding to 2N             2N-bin source spectrum from two N-point FFTs,
-   breaks the cycle budget.                                  the second rotated by half a bin.
-13 Impulses clipped after the decimation filter     High     Impulse detection and replacement move to the    None. Channel health is not built.
-   look like echoes: 1% spikes reach 27% of the              ADC samples before DC tracking and the FIR,
-   output windows, and the spike energy hides a              comparing each sample with its neighbours in
-   dead channel.                                             time. Channel energy is accumulated after it.
+12 With L = N = 512 an echo at sample 384 turns its High     The source spectrum is sampled on a 2N grid.     top: grid_512 and layout_grid_512 (L = N
+   spectrum by -270 degrees per bin, which                   Pass 1 transforms every channel twice, the       = 512, bit-exact); make test-long: the
+   interpolation cannot tell from +90 degrees, so            second time with its input rotated by half a     model_acc_points cases at 512 samples
+   points below mid-depth defocus. Padding to 2N             bin, and keeps only the band window (interface   (peaks and image error against float64).
+   breaks the cycle budget.                                  6.3). The time origin is the record centre.
+13 Impulses clipped after the decimation filter     High     Impulses are detected and replaced after DC      unit: health_impulse_echo,
+   look like echoes: 1% spikes reach 27% of the              tracking and the fs/4 mixing, before the FIR     health_impulse_random, health_all; top:
+   output windows, and the spike energy hides a              (health arithmetic). Channel energy is           health_planted.
+   dead channel.                                             accumulated on the DDC output of the repaired
+                                                             samples.
 14 A job hangs when the frame strobe stops during   High     Lost sync ends the acquisition in progress at    unit: afe_ingest; top: acq_lost_sync,
    its acquisition: the slot stays FILLING and the           once and its slot becomes DAMAGED. A start pulse job_strobe_stop (job ends ERR_DAMAGED
    job waits without bound.                                  during an acquisition ends it the same way.      within the bound).
@@ -89,4 +92,25 @@ The following table holds the findings of both reviews.
    still filling. The writer later sets it FILLED            discard flag. The writer frees the slot after    job_discard.
    behind the ring, and a later acquisition is               its last response, and it never becomes FILLED.
    dropped with no record queued.
+17 Impulses compared with adjacent ADC samples      High     Each I or Q sample is compared with the mean of  unit: health_impulse_echo (full-scale
+   cannot be told from echoes. A 5 MHz echo at 20            its two same-branch neighbours two ADC samples   fs/4 echo, nothing replaced; impulses
+   MS/s reads 3000, 0, -3000, 0, so every echo               away and replaced by that mean (health           inside and outside echoes replaced); top:
+   sample departs from the mean of its neighbours            arithmetic).                                     health_robust_points,
+   by its full value.                                                                                         health_robust_speckle.
+18 The line-exponent tables hold 1,024 entries, but High     Both tables hold 2 N_max entries (FFT            unit: the fft tests of 2,048-line passes;
+   pass 2 of N = 1,024 with B = 1,536 has 1,536              arithmetic).                                     make test-long: grid_1024_long (N =
+   lines, so later lines lose their exponents.                                                                1,024, B = 1,536, bit-exact).
+19 With the 2N grid the budget met 90,000 cycles    High     Pass 3 loads the column buffers at one beat (two unit: stolt_budget_pass (N = 512, B =
+   only for narrow band windows: at N = 512 and B =          elements per lane) per cycle from paired tiles   768); make test-long:
+   736 passes 2 and 3 take 23,552 cycles each.               (DMA and Stolt arithmetic).                      throughput_single_long and
+                                                                                                              throughput_middle_long.
+20 The time origin ignores the DDC's group delay,   Medium   TIME_OFFSET in the descriptor advances every     top: grid_time_offset (bit-exact);
+   so a point at 20.0 mm is imaged at 20.6 mm, four          echo in the pass-2 ramp, which also carries the  model_acc_time_offset and
+   pixels deep.                                              centring (steering arithmetic).                  model_acc_time_offset_long (peaks within
+                                                                                                              one pixel of their true depth).
+21 With one AFE silent and one more element dead,   High     An absolute energy floor marks channels dead,    unit: health_median_cases,
+   the median is a noise-floor energy, so all 31             the median is taken over the channels above it,  health_pairing; top: health_unusable (33
+   live channels are marked hot, the dead ones are           and a record with more than half of its channels silent channels), health_overranged
+   not, and the job reports done.                            flagged is unusable, which ends its job with     (every channel overranged past blanking).
+                                                             ERR_UNUSABLE (health arithmetic, interface 6.1).
 == ================================================ ======== ================================================ =========================================

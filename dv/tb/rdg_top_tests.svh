@@ -1215,6 +1215,16 @@ task automatic test_job_overranged();
   check_jobs();
 endtask
 
+// Band window of the throughput jobs, 768 bins of the 2N grid unless +BAND
+// gives another width
+function automatic rdg_job_model::desc_t throughput_band(rdg_job_model::desc_t desc);
+  int band = 768;
+  void'($value$plusargs("BAND=%d", band));
+  desc.band_lo = 11'(-band / 2);
+  desc.band_hi = 11'(band / 2 - 1);
+  return desc;
+endfunction
+
 // A middle angle of a three-angle frame at 64 x 512 with an acquisition
 // running during it, in the throughput mode of the memory
 task automatic test_throughput_middle();
@@ -1225,7 +1235,7 @@ task automatic test_throughput_middle();
   record_acquisitions(512, 3, 4);
   setup_jobs(32);
   for (int a = 0; a < 3; a++) begin
-    rdg_job_model::desc_t desc = job_desc(a, 16'(a), random_angle(), a == 0, a == 2, a == 2, 1'b0);
+    rdg_job_model::desc_t desc = throughput_band(job_desc(a, 16'(a), random_angle(), a == 0, a == 2, a == 2, 1'b0));
     desc.buf_addr[2] = 64'(buffer_base(0, 2));
     add_job(desc);
   end
@@ -1260,12 +1270,13 @@ task automatic test_throughput_single();
   env.mem.set_throughput_mode();
   record_acquisitions(512, 1, 2);
   setup_jobs(32);
-  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  add_job(throughput_band(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0)));
   start_jobs();
   wait_jobs(250_000);
   check_jobs();
   env.apb.read(REG_JOB_CYCLES, cycles);
-  $display("THROUGHPUT single angle 64 x 512: %0d cycles, target 90000", cycles);
+  $display("THROUGHPUT single angle 64 x 512, band of %0d bins: %0d cycles, target 90000",
+           throughput_band(job_desc(0, 0, 16'd0, 1'b1, 1'b1, 1'b1, 1'b0)).band_hi * 2 + 2, cycles);
   if (cycles == 0 || cycles > 90_000) fail($sformatf("one angle took %0d cycles, target 90,000", cycles));
 endtask
 

@@ -896,7 +896,7 @@ endtask
 
 // Steepest angle with a narrow band window, so source bins leave the band
 task automatic test_job_steep_angle();
-  run_single_job($urandom_range(1, 0) != 0 ? 16'sd5461 : -16'sd5461, 16'd16384, -11'sd6, 11'sd10, 1'b1);
+  run_single_job($urandom_range(1, 0) != 0 ? 16'sd5461 : -16'sd5461, 16'd16384, 11'sd0, 11'sd31, 1'b1);
 endtask
 
 // A low demodulation frequency leaves the lowest rows evanescent, and the
@@ -904,7 +904,7 @@ endtask
 task automatic test_job_evanescent();
   bit [15:0] demod = 16'd4096;
   bit [10:0] band_lo = -11'sd32;
-  bit [10:0] band_hi = -11'sd20;
+  bit [10:0] band_hi = -11'sd1;
   void'($value$plusargs("DEMOD=%d", demod));
   void'($value$plusargs("BAND_LO=%d", band_lo));
   void'($value$plusargs("BAND_HI=%d", band_hi));

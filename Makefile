@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long elab formal synth mutants mutant-units clean
+.PHONY: all lint test test-long test-random-long test-verilator elab formal synth mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -67,6 +67,16 @@ test:
 # Long runs (throughput at 64 x 512), outside CI
 test-long:
 	TEST_OUT=$(OUT)/test-long $(TEST_RUN) dv/tests/long/top_long.list
+
+# More seeds of the random top-level test, outside CI
+test-random-long:
+	TEST_OUT=$(OUT)/test-random-long $(TEST_RUN) dv/tests/long/random_long.list
+
+# The same test lists under Verilator, for line and branch coverage
+VERILATOR_LISTS = $(if $(UNIT),dv/units/$(UNIT)/tests.list,$(wildcard dv/units/*/tests.list) $(wildcard dv/tests/*.list))
+
+test-verilator:
+	TEST_OUT=$(OUT)/verilator scripts/run_verilator.sh $(VERILATOR_LISTS)
 
 # -----------------------------------------------------------------------------
 # Elaboration check

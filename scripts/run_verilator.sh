@@ -60,14 +60,15 @@ done
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# The top-level testbench builds only without Verilator's own optimization
-# passes, which take tens of minutes and several GB on the full design.
+# The top-level testbench is built without optimization, in Verilator and
+# in the C++ compiler, because its class code alone takes over half an hour
+# to compile optimized.
 for key in "${!builds[@]}"; do
   read -r top filelist <<< "${builds[$key]}"
   dir=$out/obj/$key
-  opt=-O3
-  [ "$top" = tb_top ] && opt=-O0
-  flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "$opt"
+  opt=(-O3)
+  [ "$top" = tb_top ] && opt=(-O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
+  flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${opt[@]}"
          --x-assign unique --x-initial unique --top-module "$top" -f "$filelist"
          -Mdir "$dir" -j "$jobs")
   [ "$coverage" = 1 ] && flags+=(--coverage-line --coverage-user)

@@ -19,6 +19,8 @@ class rdg_afe_drv;
   afe_instant_t      played [$];
   bit                keep_log = 1'b1;
   bit                idle_noise = 1'b0;
+  // A start pulse in the next driven cycle, whatever the phase
+  bit                force_start;
   longint            cycle;
   longint            instants;
 
@@ -67,7 +69,8 @@ class rdg_afe_drv;
         vif.ovr[lane]  <= instant.ovr[AFE_PHASES*lane+phase];
       end
       vif.frame     <= (phase == 0) && instant.strobe;
-      vif.acq_start <= (phase == instant.start_phase);
+      vif.acq_start <= (phase == instant.start_phase) || force_start;
+      force_start = 1'b0;
       @(posedge vif.i_clk);
       cycle++;
     end

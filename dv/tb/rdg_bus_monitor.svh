@@ -82,15 +82,15 @@ class rdg_bus_monitor;
     if (cycle + delay > last_event) last_event = cycle + delay;
   endfunction
 
-  function void on_status_aw();
+  function void on_status_aw(addr_t addr);
     longint from = (last_response > last_event) ? last_response : last_event;
     longint gap = cycle - from;
     status_writes++;
     status_cycles.push_back(cycle);
     if (gap > worst_gap) worst_gap = gap;
     if (block_rules && gap > longint'(JOB_END_BOUND))
-      fail($sformatf("status write presented %0d cycles after the last response or event, bound %0d", gap,
-                     JOB_END_BOUND));
+      fail($sformatf("status write to %h presented at cycle %0d, %0d cycles after the last response or event, bound %0d",
+                     addr, cycle, gap, JOB_END_BOUND));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -128,7 +128,7 @@ class rdg_bus_monitor;
       end
       if (vif.awvalid && !aw_seen) begin
         check_aw(int'(vif.awid), addr_t'(vif.awaddr), int'(vif.awlen));
-        if (vif.awid == WR_ID_STATUS) on_status_aw();
+        if (vif.awid == WR_ID_STATUS) on_status_aw(addr_t'(vif.awaddr));
       end
       aw_seen = vif.awvalid && !vif.awready;
       if (vif.awvalid && vif.awready) begin

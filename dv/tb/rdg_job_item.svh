@@ -48,6 +48,7 @@ class rdg_job_item;
   bit      new_fields;
   bit      allow_top;
   bit      junk_unused;
+  bit      allow_no_output;
   bit      first;
   bit      last;
   addr_t   region_base;
@@ -180,9 +181,14 @@ class rdg_job_item;
     }
   }
 
+  // A job that writes nothing in pass 4 is left out unless allowed
   constraint c_options {
     bmode_en dist {1 := 7, 0 := 3};
     cplx_en dist {1 := 5, 0 := 5};
+    if (!allow_no_output) {
+      compound_en && last -> bmode_en || cplx_en;
+      !compound_en -> cplx_en;
+    }
   }
 
   constraint c_place {

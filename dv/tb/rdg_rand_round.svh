@@ -61,7 +61,7 @@ class rdg_scene;
   }
 
   constraint c_fault {
-    fault dist {AFE_CLEAN := 75, AFE_SHORT_FRAME := 5, AFE_LOST_SYNC := 5, AFE_STROBE_STOP := 5,
+    fault dist {AFE_CLEAN := 85, AFE_SHORT_FRAME := 5, AFE_LOST_SYNC := 5, AFE_STROBE_STOP := 5,
                 AFE_RESTART := 5, AFE_OVERRANGE := 5};
     start_phase inside {[0 : AFE_PHASES - 1]};
     fault_at inside {[40 : instants - 8]};
@@ -137,6 +137,7 @@ class rdg_round;
 
   rand int          acquisitions;
   rand int          jobs;
+  rand int          extra_jobs;
   rand bit          overlap;
   rand bit          full_ring;
   rand control_e    control;
@@ -162,9 +163,9 @@ class rdg_round;
       acquisitions dist {0 := 1, [1 : 4] :/ 9};
       acquisitions <= free_slots;
     }
+    extra_jobs dist {0 := 8, -1 := 1, 1 := 1};
     jobs inside {[0 : max_jobs]};
-    jobs >= acquisitions - 1;
-    jobs <= acquisitions + 2;
+    jobs == acquisitions + extra_jobs;
     overlap dist {0 := 4, 1 := 6};
     stale_jobs dist {0 := 8, 1 := 2};
     stale_jobs <= jobs;

@@ -49,10 +49,12 @@ class rdg_tb_env;
     ctl.rst_n <= 1'b0;
   endfunction
 
-  task release_reset(int cycles);
+  // With start_pulse the AFE start input is high in the first normal cycle
+  task release_reset(int cycles, bit start_pulse = 1'b0);
     repeat (cycles) @(posedge ctl.i_clk);
     @(negedge ctl.i_clk);
     ctl.rst_n <= 1'b1;
+    afe.force_start = start_pulse;
     @(posedge ctl.i_clk);
     release_cycle = ctl.cycle;
     resets++;

@@ -12,7 +12,8 @@
 // Plusargs: +ROUNDS=n, +GRID_2N (band rule of the 2N grid), +NEW_FIELDS (SINC
 // and TIME_OFFSET), +GEOMETRY_CHECK (ERR_GEOMETRY), +TOP_OF_MEMORY (buffers
 // that end at 2^40), +JUNK_UNUSED (any address in unused buffers),
-// +MAX_LOG2=n (largest record length drawn).
+// +NO_OUTPUT (last angles with neither image), +MAX_LOG2=n (largest record
+// length drawn).
 
 // -----------------------------------------------------------------------------
 // Test state
@@ -29,6 +30,7 @@ bit            rand_new_fields;
 bit            rand_geometry_check;
 bit            rand_top_of_memory;
 bit            rand_junk_unused;
+bit            rand_no_output;
 int            rand_desc_count;
 addr_t         rand_ring_base;
 addr_t         rand_ring_stride;
@@ -41,6 +43,11 @@ int            gen_frame_left;
 addr_t         gen_accum_addr;
 bit [31:0]     gen_accum_size;
 int            gen_accum_region;
+
+// Geometry registers, and whether they fail the geometry check
+int            geo_pitch = 5033;
+int            geo_rate  = 19531;
+bit            geo_bad;
 
 // Round bookkeeping
 int            round_first_job;
@@ -104,6 +111,9 @@ task automatic rand_configure();
   jobs.desc_base = desc_base;
   env.apb.write(REG_DESC_BASE_LO, desc_base[31:0]);
   env.apb.write(REG_DESC_BASE_HI, 32'(desc_base[39:32]));
+  geo_pitch = 5033;
+  geo_rate  = 19531;
+  geo_bad   = 1'b0;
   gen_frame_open   = 1'b0;
   gen_accum_region = 0;
   foreach (acq_count_base[i]) acq_count_base[i] = 0;
@@ -242,6 +252,7 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   item.new_fields   = rand_new_fields;
   item.allow_top    = rand_top_of_memory;
   item.junk_unused  = rand_junk_unused;
+  item.allow_no_output = rand_no_output;
   item.first        = first;
   item.last         = last;
   item.region_base  = addr_t'(region) * REGION_BYTES;
@@ -269,7 +280,10 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   entry.desc       = item_desc(item, 16'(number));
   entry.item_fault = int'(item.fault);
   entry.placement  = int'(item.placement);
-  add_job(entry.desc, 1'b1, exact);
+  if (geo_bad && jobs.check(entry.desc) inside {ST_DONE, ST_ERR_DEMOD, ST_ERR_BAND, ST_ERR_MASK, ST_ERR_ALIGN,
+                                                  ST_ERR_SMALL, ST_ERR_OVERLAP})
+    add_geometry_job(entry.desc);
+  else add_job(entry.desc, 1'b1, exact);
   entry.code     = int'(last_low_exp[7:0]);
   entry.exact    = exact;
   entry.migrated = (entry.code == int'(ST_DONE));
@@ -293,6 +307,51 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   end
   if ($test$plusargs("VERBOSE"))
     $display("RANDOM: job %0d number %0d code %02h: %s", jobs_queued - 1, number, entry.code, item.describe());
+endtask
+
+// A job that fails the geometry check, which comes after the speed check
+task automatic add_geometry_job(rdg_job_model::desc_t desc);
+  addr_t status_addr = status_addr_of(jobs_queued);
+  jobs.write_desc(env.mem, desc_entry(jobs_queued), desc);
+  jobs.end_job(desc, ST_ERR_GEOMETRY);
+  last_low_exp = rdg_job_model::status_low(ST_ERR_GEOMETRY, 3'd0, 1'b0, desc.acq_num);
+  env.sb.expect_word_later(status_addr, last_low_exp);
+  env.sb.allow(status_addr + 4, status_addr + 8, "status cycle count");
+  jobs_err_exp++;
+  jobs_queued++;
+endtask
+
+// Geometry registers between rounds: in range, or with +GEOMETRY_CHECK now
+// and then out of range for every sound speed
+task automatic draw_geometry();
+  int low;
+  int high;
+  randcase
+    80: return;
+    15: begin
+      geo_rate = $urandom_range(40000, 8000);
+      low  = ((1 << 14) * 2000 + geo_rate - 1) / geo_rate;
+      high = ((1 << 18) * 1000 - 1) / geo_rate;
+      geo_pitch = $urandom_range(high > 65535 ? 65535 : high, low);
+      geo_bad   = 1'b0;
+    end
+    5: begin
+      if (!rand_geometry_check) return;
+      if ($urandom_range(1, 0)) begin
+        geo_rate  = $urandom_range(65535, 1);
+        geo_pitch = $urandom_range(((1 << 14) * 1000 - 1) / geo_rate, 1);
+      end else begin
+        geo_rate  = $urandom_range(65535, 8001);
+        geo_pitch = ((1 << 18) * 2000 + geo_rate - 1) / geo_rate;
+      end
+      geo_bad   = 1'b1;
+    end
+  endcase
+  $display("RANDOM: ARRAY_PITCH %0d, ADC_RATE %0d%s", geo_pitch, geo_rate, geo_bad ? ", out of range" : "");
+  env.apb.write(12'h064, 32'(geo_pitch));
+  env.apb.write(12'h068, 32'(geo_rate));
+  mig.pitch = geo_pitch;
+  mig.rate  = geo_rate;
 endtask
 
 // Number that no slot holds and that the counter has passed
@@ -412,6 +471,7 @@ task automatic rand_round(int round);
   env.mem.clear_errors();
   env.sb.clear_windows();
   env.mon.clear();
+  draw_geometry();
   env.mon.allow(int'(WR_ID_ACQ), acq.ring_base, acq.ring_base + acq.ring_stride * addr_t'(acq.ring_slots), "ring");
   if (gen_frame_open && gen_accum_region != 0) region_used = '{gen_accum_region};
   else region_used.delete();
@@ -691,17 +751,12 @@ endtask
 // Reset in mid-traffic: an APB read and an AFE start pulse in the first
 // cycle after it, then the whole set-up again
 task automatic rand_reset();
-  afe_instant_t instant;
   env.assert_reset();
   env.afe.pending.delete();
-  instant = rdg_afe_drv::quiet();
-  instant.start_phase = 0;
-  env.afe.push(instant);
-  env.release_reset($urandom_range(8, 1));
+  env.release_reset($urandom_range(8, 1), 1'b1);
   env.apb.read_check(REG_STATUS, 32'h0, '1, 1'b0, "STATUS in the first cycle after reset");
-  env.afe.drain();
   env.wait_cycles(16);
-  env.apb.read_check(REG_ACQ_NEXT_NUM, 32'h0, '1, 1'b0, "ACQ_NEXT_NUM after reset");
+  env.apb.read_check(REG_ACQ_NEXT_NUM, 32'h0, '1, 1'b0, "ACQ_NEXT_NUM after a start pulse refused by ACQ_EN");
   env.apb.read_check(REG_IRQ_STATUS, 32'h0, '1, 1'b0, "IRQ_STATUS after reset");
   acq.reset();
   forget_predictions();
@@ -709,6 +764,7 @@ task automatic rand_reset();
   env.sb.clear_windows();
   env.sb.forget('0, '1);
   env.mem.clear_errors();
+  round_jobs.delete();
   rand_configure();
 endtask
 
@@ -725,10 +781,14 @@ task automatic test_random();
   rand_geometry_check = $test$plusargs("GEOMETRY_CHECK");
   rand_top_of_memory  = $test$plusargs("TOP_OF_MEMORY");
   rand_junk_unused    = $test$plusargs("JUNK_UNUSED");
+  rand_no_output      = $test$plusargs("NO_OUTPUT");
   cov  = new();
   item = new();
   env.mon.windows_on = 1'b1;
   rand_configure();
   for (int round = 0; round < rand_rounds; round++) rand_round(round);
+  round_jobs.delete();
+  round_inexact = 1'b1;
+  check_round();
   $display("RANDOM: %0d jobs, %0d done and %0d with an error", jobs_queued, jobs_done_exp, jobs_err_exp);
 endtask

@@ -6,10 +6,11 @@ class rdg_bus_monitor;
 
   typedef bit [AXI_ADDR_W-1:0] addr_t;
 
+  // Limits have one more bit, so a window can end at 2^40
   typedef struct {
-    addr_t base;
-    addr_t limit;
-    string name;
+    addr_t             base;
+    bit [AXI_ADDR_W:0] limit;
+    string             name;
   } window_t;
 
   // Abort takes effect up to this many cycles late, after the per-job constants
@@ -42,7 +43,7 @@ class rdg_bus_monitor;
   // ---------------------------------------------------------------------------
   // Windows of each write ID
   // ---------------------------------------------------------------------------
-  function void allow(int id, addr_t base, addr_t limit, string name);
+  function void allow(int id, addr_t base, bit [AXI_ADDR_W:0] limit, string name);
     window_t window;
     window.base  = base;
     window.limit = limit;
@@ -64,7 +65,7 @@ class rdg_bus_monitor;
     if (!windows_on) return;
     last = addr + addr_t'((len + 1) * AXI_BEAT_BYTES) - 1;
     for (int i = 0; i < windows[id].size(); i++)
-      if (addr >= windows[id][i].base && last < windows[id][i].limit) return;
+      if (addr >= windows[id][i].base && {1'b0, last} < windows[id][i].limit) return;
     fail($sformatf("write ID %0d burst at %h, %0d beats, outside the declared buffers", id, addr, len + 1));
   endfunction
 

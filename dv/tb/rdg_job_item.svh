@@ -181,18 +181,13 @@ class rdg_job_item;
     }
   }
 
-  // A job that writes nothing in pass 4 is left out unless allowed
   constraint c_options {
     bmode_en dist {1 := 7, 0 := 3};
     cplx_en dist {1 := 5, 0 := 5};
-    if (!allow_no_output) {
-      compound_en && last -> bmode_en || cplx_en;
-      !compound_en -> cplx_en;
-    }
   }
 
   constraint c_place {
-    placement dist {PLACE_APART := 60, PLACE_ADJACENT := 40, PLACE_TOP := allow_top ? 10 : 0};
+    placement dist {PLACE_APART := 60, PLACE_ADJACENT := 40, PLACE_TOP := (allow_top ? 40 : 0)};
     foreach (gap[b]) gap[b] inside {[0 : 64]};
     foreach (slack[b]) slack[b] dist {0 := 5, [1 : 8191] :/ 5};
   }
@@ -300,7 +295,16 @@ class rdg_job_item;
     endcase
   endfunction
 
+  // A job that writes nothing in pass 4 is left out unless allowed. This is
+  // not a constraint, because Verilator fixes the bucket of every dist before
+  // it solves and a dist then conflicts with it.
   function void post_randomize();
+    if (!allow_no_output && compound_en && last && !bmode_en && !cplx_en) bmode_en = 1'b1;
+    if (allow_no_output && pick % 2 == 0) begin
+      bmode_en = 1'b0;
+      cplx_en  = 1'b0;
+    end
+    if (!allow_no_output && !compound_en) cplx_en = 1'b1;
     make_mask();
     place_buffers();
   endfunction

@@ -30,6 +30,8 @@ class rdg_scene;
 
   // Context
   int               instants = 256;
+  bit               no_restart;
+  bit               clean_only;
 
   rand kind_e       kind;
   rand fault_e      fault;
@@ -67,6 +69,8 @@ class rdg_scene;
     fault_at inside {[40 : instants - 8]};
     fault_length inside {[2 : 64]};
     fault_phase inside {[1 : AFE_PHASES - 1]};
+    no_restart -> fault != AFE_RESTART;
+    clean_only -> fault inside {AFE_CLEAN, AFE_OVERRANGE};
   }
 
   function void post_randomize();
@@ -134,6 +138,9 @@ class rdg_round;
   // Context
   int               free_slots;
   int               max_jobs = 6;
+  bit               pass4_faults;
+  int               force_mem = -1;
+  int               force_control = -1;
 
   rand int          acquisitions;
   rand int          jobs;
@@ -189,6 +196,9 @@ class rdg_round;
   constraint c_faults {
     control dist {CTRL_NONE := 60, CTRL_ABORT := 10, CTRL_RESET := 5, CTRL_ACQ_WRITES := 15, CTRL_FRAME_WRITES := 10};
     mem_fault dist {MEM_NONE := 70, [MEM_ACQ_DATA : MEM_FETCH] :/ 30};
+    !pass4_faults -> !(mem_fault inside {MEM_COMP_READ, MEM_COMP_WRITE, MEM_IMAGE_WRITE});
+    force_mem >= 0 -> int'(mem_fault) == force_mem;
+    force_control >= 0 -> int'(control) == force_control;
     control_delay inside {[0 : 20000]};
     control == CTRL_ACQ_WRITES -> overlap == 1'b1 && acquisitions > 0;
     control == CTRL_ABORT -> overlap == 1'b0;

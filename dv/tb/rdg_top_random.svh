@@ -12,8 +12,10 @@
 // Plusargs: +ROUNDS=n, +GRID_2N (band rule of the 2N grid), +NEW_FIELDS (SINC
 // and TIME_OFFSET), +GEOMETRY_CHECK (ERR_GEOMETRY), +TOP_OF_MEMORY (buffers
 // that end at 2^40), +JUNK_UNUSED (any address in unused buffers),
-// +NO_OUTPUT (last angles with neither image), +MAX_LOG2=n (largest record
-// length drawn).
+// +NO_OUTPUT (last angles with neither image), +PASS4_FAULTS (error
+// responses on the compounder's reads and writes), +MAX_LOG2=n (largest record
+// length drawn), +FORCE_MEM=n and +FORCE_CONTROL=n (the memory fault and
+// control action of every round, by their position in rdg_round).
 
 // -----------------------------------------------------------------------------
 // Test state
@@ -31,6 +33,9 @@ bit            rand_geometry_check;
 bit            rand_top_of_memory;
 bit            rand_junk_unused;
 bit            rand_no_output;
+bit            rand_pass4_faults;
+int            force_mem = -1;
+int            force_control = -1;
 int            rand_desc_count;
 addr_t         rand_ring_base;
 addr_t         rand_ring_stride;
@@ -234,6 +239,15 @@ function automatic void next_frame_position(output bit first, output bit last);
   if (last) gen_frame_open = 1'b0;
 endfunction
 
+// Under Verilator the bucket of every dist is fixed before the solver runs,
+// so a draw whose buckets conflict fails and is repeated
+localparam int DRAW_TRIES = 50;
+
+function automatic bit draw_item();
+  for (int i = 0; i < DRAW_TRIES; i++) if (item.randomize()) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Draws, models and writes one job
 task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   rand_job_t entry;
@@ -260,7 +274,7 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   item.desc_bytes   = addr_t'(DESC_BYTES * jobs.desc_count);
   item.ring_base    = acq.ring_base;
   item.ring_bytes   = acq.ring_stride * addr_t'(acq.ring_slots);
-  if (!item.randomize()) begin
+  if (!draw_item()) begin
     fail("the job item could not be randomized");
     return;
   end
@@ -300,10 +314,9 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   status_line = desc_entry(jobs_queued - 1) + addr_t'(DESC_STATUS_OFS - 16);
   env.mon.allow(int'(WR_ID_STATUS), status_line, status_line + 32, "status");
   for (int b = 0; b < 5; b++) begin
-    addr_t base = addr_t'(entry.desc.buf_addr[b]);
-    addr_t limit = base + addr_t'(entry.desc.buf_size[b]);
     if (!item.used[b]) continue;
-    env.mon.allow(b < 2 ? int'(WR_ID_DMA) : int'(WR_ID_COMP), base, limit, $sformatf("buffer %0d", b));
+    env.mon.allow(b < 2 ? int'(WR_ID_DMA) : int'(WR_ID_COMP), addr_t'(entry.desc.buf_addr[b]),
+                  41'(entry.desc.buf_addr[b][AXI_ADDR_W-1:0]) + 41'(entry.desc.buf_size[b]), $sformatf("buffer %0d", b));
   end
   if ($test$plusargs("VERBOSE"))
     $display("RANDOM: job %0d number %0d code %02h: %s", jobs_queued - 1, number, entry.code, item.describe());
@@ -326,33 +339,35 @@ endtask
 task automatic draw_geometry();
   int low;
   int high;
-  randcase
-    80: return;
-    15: begin
-      geo_rate = $urandom_range(40000, 8000);
-      low  = ((1 << 14) * 2000 + geo_rate - 1) / geo_rate;
-      high = ((1 << 18) * 1000 - 1) / geo_rate;
-      geo_pitch = $urandom_range(high > 65535 ? 65535 : high, low);
-      geo_bad   = 1'b0;
-    end
-    5: begin
-      if (!rand_geometry_check) return;
-      if ($urandom_range(1, 0)) begin
-        geo_rate  = $urandom_range(65535, 1);
-        geo_pitch = $urandom_range(((1 << 14) * 1000 - 1) / geo_rate, 1);
-      end else begin
-        geo_rate  = $urandom_range(65535, 8001);
-        geo_pitch = ((1 << 18) * 2000 + geo_rate - 1) / geo_rate;
-      end
-      geo_bad   = 1'b1;
-    end
-  endcase
+  int pick = $urandom_range(99, 0);
+  if (pick < (rand_geometry_check ? 60 : 80)) return;
+  if (pick < (rand_geometry_check ? 75 : 100)) begin
+    geo_rate  = $urandom_range(40000, 8000);
+    low       = ((1 << 14) * 2000 + geo_rate - 1) / geo_rate;
+    high      = ((1 << 18) * 1000 - 1) / geo_rate;
+    geo_pitch = $urandom_range(high > 65535 ? 65535 : high, low);
+    geo_bad   = 1'b0;
+  end else if ($urandom_range(1, 0)) begin
+    geo_rate  = $urandom_range(65535, 1);
+    geo_pitch = $urandom_range(((1 << 14) * 1000 - 1) / geo_rate, 1);
+    geo_bad   = 1'b1;
+  end else begin
+    geo_rate  = $urandom_range(65535, 8001);
+    geo_pitch = ((1 << 18) * 2000 + geo_rate - 1) / geo_rate;
+    geo_bad   = 1'b1;
+  end
   $display("RANDOM: ARRAY_PITCH %0d, ADC_RATE %0d%s", geo_pitch, geo_rate, geo_bad ? ", out of range" : "");
   env.apb.write(12'h064, 32'(geo_pitch));
   env.apb.write(12'h068, 32'(geo_rate));
   mig.pitch = geo_pitch;
   mig.rate  = geo_rate;
 endtask
+
+// End of a buffer for the scoreboard, whose addresses stop at 2^40 - 1
+function automatic addr_t buffer_limit(rdg_job_model::desc_t desc, int b);
+  bit [AXI_ADDR_W:0] limit = 41'(desc.buf_addr[b][AXI_ADDR_W-1:0]) + 41'(desc.buf_size[b]);
+  return limit[AXI_ADDR_W] ? '1 : addr_t'(limit);
+endfunction
 
 // Number that no slot holds and that the counter has passed
 function automatic int junk_number();
@@ -445,10 +460,19 @@ task automatic rand_round(int round);
   bit [1:0]     resp;
   int           wait_budget;
   bit [31:0]    value;
+  longint       push_cycle;
+  int           spare_slots;
+  bit           drawn;
 
   cfg.free_slots = acq.ring_slots - acq.used;
   cfg.max_jobs   = jobs.desc_count - 1 < 6 ? jobs.desc_count - 1 : 6;
-  if (!cfg.randomize()) begin
+  cfg.pass4_faults = rand_pass4_faults;
+  cfg.force_mem    = force_mem;
+  cfg.force_control = force_control;
+  drawn = 1'b0;
+  for (int i = 0; i < DRAW_TRIES && !drawn; i++)
+    drawn = cfg.randomize();
+  if (!drawn) begin
     fail("the round could not be randomized");
     return;
   end
@@ -490,14 +514,24 @@ task automatic rand_round(int round);
     bus_error[slot] = 1'b1;
     cov.sample_mem(int'(cfg.mem_fault), int'(resp));
   end
+  // A restart takes a second slot, which must be free when acquisitions and
+  // jobs overlap, or the drop would depend on when the jobs release slots
+  push_cycle = ctl.cycle;
+  spare_slots = cfg.free_slots - cfg.acquisitions;
   for (int a = 0; a < cfg.acquisitions; a++) begin
     scene = new();
-    scene.instants = AFE_PHASES * acq.acq_len;
-    if (!scene.randomize() with { (cfg.control == rdg_round::CTRL_ACQ_WRITES && a == 0) -> fault inside {AFE_CLEAN, AFE_OVERRANGE}; }) begin
+    scene.instants   = AFE_PHASES * acq.acq_len;
+    scene.no_restart = cfg.overlap && spare_slots <= 0;
+    scene.clean_only = cfg.control == rdg_round::CTRL_ACQ_WRITES && a == 0;
+    drawn = 1'b0;
+    for (int i = 0; i < DRAW_TRIES && !drawn; i++)
+      drawn = scene.randomize();
+    if (!drawn) begin
       fail("the scene could not be randomized");
       return;
     end
     cov.sample_afe(int'(scene.fault), scene.start_phase, int'(scene.kind));
+    if (scene.fault == rdg_scene::AFE_RESTART) spare_slots--;
     if ($test$plusargs("VERBOSE"))
       $display("RANDOM: scene %s, %s at instant %0d, start phase %0d", scene.kind.name(), scene.fault.name(),
                scene.fault_at, scene.start_phase);
@@ -557,7 +591,6 @@ task automatic rand_round(int round);
   end else if (cfg.mem_fault > rdg_round::MEM_ACQ_HEADER && round_jobs[$].migrated) begin
     fault_job  = round_jobs.size() - 1;
     fault_pass = job_mem_fault(cfg, round_jobs[fault_job], fault_base, fault_read);
-    env.mem.add_error(fault_base, fault_base + 1024, resp, fault_read, !fault_read);
     cov.sample_mem(fault_pass == 2 ? int'(rdg_round::MEM_DMA_WRITE) : int'(cfg.mem_fault), int'(resp));
     prepare_cut_job(fault_job, fault_pass, resp);
   end
@@ -578,7 +611,9 @@ task automatic rand_round(int round);
         waited += 4;
         env.apb.read(REG_STATUS, value);
       end while (!value[2] && waited < 20_000);
-      shadow_writes(1'b1);
+
+      // Only while the first record is well inside its window
+      if (ctl.cycle - push_cycle < longint'(AFE_PHASES * AFE_PHASES * acq.acq_len / 2)) shadow_writes(1'b1);
     end
     rdg_round::CTRL_FRAME_WRITES: begin
       int target = -1;
@@ -598,6 +633,13 @@ task automatic rand_round(int round);
     end
     default: ;
   endcase
+
+  // The error range is set once the job runs, because the angles before it
+  // share its accumulator
+  if (fault_pass > 0) begin
+    wait_running(fault_job, wait_budget);
+    env.mem.add_error(fault_base, fault_base + 1024, resp, fault_read, !fault_read);
+  end
 
   // Fatal errors stop the sequencer until a restart
   if (round_fatal) begin
@@ -646,8 +688,7 @@ function automatic void prepare_cut_job(int index, int pass, bit [1:0] resp);
   round_jobs[index].exact = 1'b0;
   round_inexact = 1'b1;
   for (int b = 0; b < 5; b++)
-    env.sb.allow(addr_t'(job.desc.buf_addr[b]), addr_t'(job.desc.buf_addr[b]) + addr_t'(job.desc.buf_size[b]),
-                 "buffers of the cut job");
+    env.sb.allow(addr_t'(job.desc.buf_addr[b]), buffer_limit(job.desc, b), "buffers of the cut job");
 endfunction
 
 task automatic finish_cut_job(int index, int pass);
@@ -671,7 +712,7 @@ task automatic finish_cut_job(int index, int pass);
   if (last[31:16] != job.desc.acq_num) fail($sformatf("status %h of the cut job names another record", last));
   last_low_exp = last;
   if (round_jobs[index].code != int'(ST_DONE)) begin
-    for (int b = 0; b < 5; b++) env.sb.forget(addr_t'(job.desc.buf_addr[b]), addr_t'(job.desc.buf_addr[b]) + addr_t'(job.desc.buf_size[b]));
+    for (int b = 0; b < 5; b++) env.sb.forget(addr_t'(job.desc.buf_addr[b]), buffer_limit(job.desc, b));
     if (!job.desc.last) jobs.frame_failed = 1'b1;
   end
 endtask
@@ -720,6 +761,14 @@ task automatic check_round();
   env.apb.read_check(REG_CNT_LOST, 32'(acq.cnt_lost_sync), '1, 1'b0, "CNT_LOST_SYNC");
   env.apb.read_check(REG_CNT_DC_SAT, 32'(acq.cnt_dc_sat), '1, 1'b0, "CNT_DC_SAT");
   env.apb.read_check(REG_CNT_DDC_SAT, 32'(acq.cnt_ddc_sat), '1, 1'b0, "CNT_DDC_SAT");
+  for (int n = 0; n < 4; n++) begin
+    int ch = $urandom_range(NUM_CH - 1, 0);
+    env.apb.write(REG_CH_SEL, 32'(ch));
+    env.apb.read_check(REG_CH_OVR, 32'(acq.ch_ovr[ch] > 65535 ? 65535 : acq.ch_ovr[ch]), '1, 1'b0,
+                       $sformatf("CH_OVR %0d", ch));
+    env.apb.read_check(REG_CH_DDC_SAT, 32'(acq.ch_ddc_sat[ch]), '1, 1'b0, $sformatf("CH_DDC_SAT %0d", ch));
+    env.apb.read_check(REG_CH_DC_SAT, 32'(acq.ch_dc_sat[ch]), '1, 1'b0, $sformatf("CH_DC_SAT %0d", ch));
+  end
 
   // Interrupt sources raised in this round
   irq_exp[IRQ_JOB_DONE]    = round_done > 0;
@@ -766,6 +815,9 @@ task automatic rand_reset();
   env.mem.clear_errors();
   round_jobs.delete();
   rand_configure();
+
+  // The front-end counters of the model start again from the new stream
+  predict();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -782,6 +834,9 @@ task automatic test_random();
   rand_top_of_memory  = $test$plusargs("TOP_OF_MEMORY");
   rand_junk_unused    = $test$plusargs("JUNK_UNUSED");
   rand_no_output      = $test$plusargs("NO_OUTPUT");
+  rand_pass4_faults   = $test$plusargs("PASS4_FAULTS");
+  void'($value$plusargs("FORCE_MEM=%d", force_mem));
+  void'($value$plusargs("FORCE_CONTROL=%d", force_control));
   cov  = new();
   item = new();
   env.mon.windows_on = 1'b1;
@@ -789,6 +844,7 @@ task automatic test_random();
   for (int round = 0; round < rand_rounds; round++) rand_round(round);
   round_jobs.delete();
   round_inexact = 1'b1;
+  round_fatal   = 1'b0;
   check_round();
   $display("RANDOM: %0d jobs, %0d done and %0d with an error", jobs_queued, jobs_done_exp, jobs_err_exp);
 endtask

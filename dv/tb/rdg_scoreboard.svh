@@ -44,16 +44,20 @@ class rdg_scoreboard;
     end
   endfunction
 
+  // Keys are collected before any is deleted, because Verilator's next()
+  // finds nothing after the key it starts from has been deleted
   function void forget(addr_t base, addr_t limit);
     addr_t addr;
+    addr_t doomed[$];
     if (exp_mem.first(addr) != 0) begin
       do begin
-        if (addr >= base && addr < limit) begin
-          exp_mem.delete(addr);
-          exp_seen.delete(addr);
-          exp_next.delete(addr);
-        end
+        if (addr >= base && addr < limit) doomed.push_back(addr);
       end while (exp_mem.next(addr) != 0);
+    end
+    foreach (doomed[i]) begin
+      exp_mem.delete(doomed[i]);
+      exp_seen.delete(doomed[i]);
+      exp_next.delete(doomed[i]);
     end
   endfunction
 

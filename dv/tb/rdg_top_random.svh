@@ -847,4 +847,9 @@ task automatic test_random();
   round_fatal   = 1'b0;
   check_round();
   $display("RANDOM: %0d jobs, %0d done and %0d with an error", jobs_queued, jobs_done_exp, jobs_err_exp);
+
+  // Verilator returns 0 here, and its coverage is read from its data file
+  $display("COVERAGE: jobs %0.1f%%, AFE %0.1f%%, memory faults %0.1f%%, rounds %0.1f%%",
+           cov.cg_job.get_coverage(), cov.cg_afe.get_coverage(), cov.cg_mem.get_coverage(),
+           cov.cg_round.get_coverage());
 endtask

@@ -193,8 +193,11 @@ module tb_selftest;
       $error("self-test: no read in flight when reset was applied");
     end
     // The queues are cleared inside reset, because the requester may present
-    // a queued request in the first cycle after the release
+    // a queued request in the first cycle after the release. They are
+    // cleared one edge into reset, so that a response taken at the edge
+    // before it still finds its request in whichever order the processes run.
     env.assert_reset();
+    env.wait_cycles(1);
     req.clear();
     env.release_reset(4);
     env.wait_cycles(200);

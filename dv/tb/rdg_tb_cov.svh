@@ -19,6 +19,13 @@ class rdg_tb_cov;
   int resp;
   int control;
   int round_kind;
+  bit aw_wait;
+  bit w_wait;
+  bit rd_full;
+  bit wr_full;
+  bit access_at_release;
+  bit setup_at_release;
+  bit slave_error;
 
   // ---------------------------------------------------------------------------
   // Jobs
@@ -141,11 +148,37 @@ class rdg_tb_cov;
     x_control_kind : cross cp_control, cp_kind;
   endgroup
 
+  // ---------------------------------------------------------------------------
+  // Port events of the test plan, sampled every cycle
+  // ---------------------------------------------------------------------------
+  covergroup cg_ports;
+    c_aw_wait           : coverpoint aw_wait {bins hit = {1};}
+    c_w_wait            : coverpoint w_wait {bins hit = {1};}
+    c_rd_full           : coverpoint rd_full {bins hit = {1};}
+    c_wr_full           : coverpoint wr_full {bins hit = {1};}
+    c_access_at_release : coverpoint access_at_release {bins hit = {1};}
+    c_setup_at_release  : coverpoint setup_at_release {bins hit = {1};}
+    c_slave_error       : coverpoint slave_error {bins hit = {1};}
+  endgroup
+
   function new();
+    cg_ports = new();
     cg_job   = new();
     cg_afe   = new();
     cg_mem   = new();
     cg_round = new();
+  endfunction
+
+  function void sample_ports(bit aw_held, bit w_held, bit reads_full, bit writes_full, bit access_first,
+                            bit setup_first, bit pslverr);
+    aw_wait           = aw_held;
+    w_wait            = w_held;
+    rd_full           = reads_full;
+    wr_full           = writes_full;
+    access_at_release = access_first;
+    setup_at_release  = setup_first;
+    slave_error       = pslverr;
+    cg_ports.sample();
   endfunction
 
   function void sample_job(int status_code, int n, bit first, bit last, int place, bit bmode_en, bit cplx_en,

@@ -837,7 +837,6 @@ task automatic test_random();
   rand_pass4_faults   = $test$plusargs("PASS4_FAULTS");
   void'($value$plusargs("FORCE_MEM=%d", force_mem));
   void'($value$plusargs("FORCE_CONTROL=%d", force_control));
-  cov  = new();
   item = new();
   env.mon.windows_on = 1'b1;
   rand_configure();
@@ -848,8 +847,8 @@ task automatic test_random();
   check_round();
   $display("RANDOM: %0d jobs, %0d done and %0d with an error", jobs_queued, jobs_done_exp, jobs_err_exp);
 
-  // Verilator returns 0 here, and its coverage is read from its data file
-  $display("COVERAGE: jobs %0.1f%%, AFE %0.1f%%, memory faults %0.1f%%, rounds %0.1f%%",
+  // Under Verilator get_coverage() returns 0, and coverage is read from its data file
+  $display("COVERAGE: jobs %0.1f%%, AFE %0.1f%%, memory faults %0.1f%%, rounds %0.1f%%, ports %0.1f%%",
            cov.cg_job.get_coverage(), cov.cg_afe.get_coverage(), cov.cg_mem.get_coverage(),
-           cov.cg_round.get_coverage());
+           cov.cg_round.get_coverage(), cov.cg_ports.get_coverage());
 endtask

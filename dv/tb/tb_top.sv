@@ -224,8 +224,22 @@ module tb_top;
   `include "rdg_top_tests.svh"
   `include "rdg_top_random.svh"
 
+  // Port cover points, sampled in every test
+  logic rst_n_prev;
+  always @(posedge clk) begin
+    if (cov != null)
+      cov.sample_ports(ctl.rst_n && axi.awvalid && !axi.awready, ctl.rst_n && axi.wvalid && !axi.wready,
+                       int'(u_axi_checker.rd_outstanding_r) == MAX_OUTSTANDING,
+                       int'(u_axi_checker.wr_outstanding_r) == MAX_OUTSTANDING,
+                       ctl.rst_n && !rst_n_prev && apb.psel && apb.penable,
+                       ctl.rst_n && !rst_n_prev && apb.psel && !apb.penable,
+                       apb.psel && apb.penable && apb.pready && apb.pslverr);
+    rst_n_prev <= ctl.rst_n;
+  end
+
   initial begin
     ctl.rst_n = 1'b0;
+    cov = new();
     env = new(ctl, axi, apb, afe);
     acq = new();
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";

@@ -187,7 +187,7 @@ class rdg_job_item;
   }
 
   constraint c_place {
-    placement dist {PLACE_APART := 60, PLACE_ADJACENT := 40, PLACE_TOP := (allow_top ? 40 : 0)};
+    placement dist {PLACE_APART := 60, PLACE_ADJACENT := 40, PLACE_TOP := (allow_top ? 100 : 0)};
     foreach (gap[b]) gap[b] inside {[0 : 64]};
     foreach (slack[b]) slack[b] dist {0 := 5, [1 : 8191] :/ 5};
   }

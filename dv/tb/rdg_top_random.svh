@@ -384,32 +384,35 @@ endfunction
 // pass that sees the error, or 0 when the job does not use that client
 function automatic int job_mem_fault(rdg_round cfg, rand_job_t job, output addr_t base, output bit on_read);
   rdg_job_model::desc_t desc = job.desc;
-  bit accum_read  = BUILD_COMPOUND_EN && !desc.first;
-  bit accum_write = BUILD_COMPOUND_EN && !desc.last;
-  bit image       = (BUILD_COMPOUND_EN && desc.last && desc.bmode_en) || (desc.cplx_en && (desc.last || !BUILD_COMPOUND_EN));
+  bit bmode = BUILD_COMPOUND_EN && desc.last && desc.bmode_en;
+  bit cplx  = desc.cplx_en && (desc.last || !BUILD_COMPOUND_EN);
+  bit use[rdg_round::MEM_IMAGE_WRITE+1];
+  use[rdg_round::MEM_COMP_READ]   = BUILD_COMPOUND_EN && !desc.first;
+  use[rdg_round::MEM_COMP_WRITE]  = BUILD_COMPOUND_EN && !desc.last;
+  use[rdg_round::MEM_IMAGE_WRITE] = bmode || cplx;
   on_read = 1'b0;
-  case (cfg.mem_fault)
-    rdg_round::MEM_DMA_READ: begin
-      base = addr_t'(desc.buf_addr[1]);
-      on_read = 1'b1;
-      return 3;
-    end
-    rdg_round::MEM_COMP_READ: if (accum_read) begin
-      base = addr_t'(desc.buf_addr[2]);
-      on_read = 1'b1;
-      return 4;
-    end
-    rdg_round::MEM_COMP_WRITE: if (accum_write) begin
-      base = addr_t'(desc.buf_addr[2]);
-      return 4;
-    end
-    rdg_round::MEM_IMAGE_WRITE: if (image) begin
-      base = addr_t'((BUILD_COMPOUND_EN && desc.last && desc.bmode_en) ? desc.buf_addr[3] : desc.buf_addr[4]);
-      return 4;
-    end
-    default: ;
-  endcase
-  base = addr_t'(desc.buf_addr[1]);
+  base    = addr_t'(desc.buf_addr[1]);
+  if (cfg.mem_fault == rdg_round::MEM_DMA_READ) begin
+    on_read = 1'b1;
+    return 3;
+  end
+  if (!(cfg.mem_fault inside {rdg_round::MEM_COMP_READ, rdg_round::MEM_COMP_WRITE, rdg_round::MEM_IMAGE_WRITE}))
+    return 2;
+
+  // A pass-4 client that the job does not use gives way to one that it does
+  for (int k = 0; k < 3; k++) begin
+    int client = int'(rdg_round::MEM_COMP_READ) + (int'(cfg.mem_fault) - int'(rdg_round::MEM_COMP_READ) + k) % 3;
+    if (!use[client]) continue;
+    case (client)
+      rdg_round::MEM_COMP_READ: begin
+        base    = addr_t'(desc.buf_addr[2]);
+        on_read = 1'b1;
+      end
+      rdg_round::MEM_COMP_WRITE: base = addr_t'(desc.buf_addr[2]);
+      default: base = addr_t'(bmode ? desc.buf_addr[3] : desc.buf_addr[4]);
+    endcase
+    return 4;
+  end
   return 2;
 endfunction
 

@@ -386,10 +386,10 @@ function automatic int job_mem_fault(rdg_round cfg, rand_job_t job, output addr_
   rdg_job_model::desc_t desc = job.desc;
   bit bmode = BUILD_COMPOUND_EN && desc.last && desc.bmode_en;
   bit cplx  = desc.cplx_en && (desc.last || !BUILD_COMPOUND_EN);
-  bit use[rdg_round::MEM_IMAGE_WRITE+1];
-  use[rdg_round::MEM_COMP_READ]   = BUILD_COMPOUND_EN && !desc.first;
-  use[rdg_round::MEM_COMP_WRITE]  = BUILD_COMPOUND_EN && !desc.last;
-  use[rdg_round::MEM_IMAGE_WRITE] = bmode || cplx;
+  bit client_used[rdg_round::MEM_IMAGE_WRITE+1];
+  client_used[rdg_round::MEM_COMP_READ]   = BUILD_COMPOUND_EN && !desc.first;
+  client_used[rdg_round::MEM_COMP_WRITE]  = BUILD_COMPOUND_EN && !desc.last;
+  client_used[rdg_round::MEM_IMAGE_WRITE] = bmode || cplx;
   on_read = 1'b0;
   base    = addr_t'(desc.buf_addr[1]);
   if (cfg.mem_fault == rdg_round::MEM_DMA_READ) begin
@@ -402,7 +402,7 @@ function automatic int job_mem_fault(rdg_round cfg, rand_job_t job, output addr_
   // A pass-4 client that the job does not use gives way to one that it does
   for (int k = 0; k < 3; k++) begin
     int client = int'(rdg_round::MEM_COMP_READ) + (int'(cfg.mem_fault) - int'(rdg_round::MEM_COMP_READ) + k) % 3;
-    if (!use[client]) continue;
+    if (!client_used[client]) continue;
     case (client)
       rdg_round::MEM_COMP_READ: begin
         base    = addr_t'(desc.buf_addr[2]);

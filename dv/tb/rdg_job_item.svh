@@ -240,9 +240,10 @@ class rdg_job_item;
       cursor = align_up(cursor + addr_t'(buf_size[b]));
     end
 
-    // The top placement ends the last buffer exactly at 2^40
+    // The top placement ends the used buffer of the highest number, an
+    // image or accumulator where there is one, exactly at 2^40
     if (placement == PLACE_TOP) begin
-      int b = order[count-1];
+      int b = order.max()[0];
       buf_size[b] = 32'(buffer_need(b));
       buf_addr[b] = (64'd1 << AXI_ADDR_W) - 64'(align_up(addr_t'(buf_size[b])));
       buf_size[b] = 32'(align_up(addr_t'(buf_size[b])));

@@ -48,6 +48,7 @@ class rdg_job_item;
   bit      new_fields;
   bit      allow_top;
   bit      junk_unused;
+  bit      allow_no_output;
   bit      first;
   bit      last;
   addr_t   region_base;
@@ -186,7 +187,7 @@ class rdg_job_item;
   }
 
   constraint c_place {
-    placement dist {PLACE_APART := 60, PLACE_ADJACENT := 40, PLACE_TOP := allow_top ? 10 : 0};
+    placement dist {PLACE_APART := 60, PLACE_ADJACENT := 40, PLACE_TOP := (allow_top ? 100 : 0)};
     foreach (gap[b]) gap[b] inside {[0 : 64]};
     foreach (slack[b]) slack[b] dist {0 := 5, [1 : 8191] :/ 5};
   }
@@ -239,9 +240,10 @@ class rdg_job_item;
       cursor = align_up(cursor + addr_t'(buf_size[b]));
     end
 
-    // The top placement ends the last buffer exactly at 2^40
+    // The top placement ends the used buffer of the highest number, an
+    // image or accumulator where there is one, exactly at 2^40
     if (placement == PLACE_TOP) begin
-      int b = order[count-1];
+      int b = order.max()[0];
       buf_size[b] = 32'(buffer_need(b));
       buf_addr[b] = (64'd1 << AXI_ADDR_W) - 64'(align_up(addr_t'(buf_size[b])));
       buf_size[b] = 32'(align_up(addr_t'(buf_size[b])));
@@ -294,7 +296,16 @@ class rdg_job_item;
     endcase
   endfunction
 
+  // A job that writes nothing in pass 4 is left out unless allowed. This is
+  // not a constraint, because Verilator fixes the bucket of every dist before
+  // it solves and a dist then conflicts with it.
   function void post_randomize();
+    if (!allow_no_output && compound_en && last && !bmode_en && !cplx_en) bmode_en = 1'b1;
+    if (allow_no_output && pick % 2 == 0) begin
+      bmode_en = 1'b0;
+      cplx_en  = 1'b0;
+    end
+    if (!allow_no_output && !compound_en) cplx_en = 1'b1;
     make_mask();
     place_buffers();
   endfunction

@@ -12,7 +12,10 @@
 // Plusargs: +ROUNDS=n, +GRID_2N (band rule of the 2N grid), +NEW_FIELDS (SINC
 // and TIME_OFFSET), +GEOMETRY_CHECK (ERR_GEOMETRY), +TOP_OF_MEMORY (buffers
 // that end at 2^40), +JUNK_UNUSED (any address in unused buffers),
-// +MAX_LOG2=n (largest record length drawn).
+// +NO_OUTPUT (last angles with neither image), +PASS4_FAULTS (error
+// responses on the compounder's reads and writes), +MAX_LOG2=n (largest record
+// length drawn), +FORCE_MEM=n and +FORCE_CONTROL=n (the memory fault and
+// control action of every round, by their position in rdg_round).
 
 // -----------------------------------------------------------------------------
 // Test state
@@ -29,6 +32,10 @@ bit            rand_new_fields;
 bit            rand_geometry_check;
 bit            rand_top_of_memory;
 bit            rand_junk_unused;
+bit            rand_no_output;
+bit            rand_pass4_faults;
+int            force_mem = -1;
+int            force_control = -1;
 int            rand_desc_count;
 addr_t         rand_ring_base;
 addr_t         rand_ring_stride;
@@ -41,6 +48,11 @@ int            gen_frame_left;
 addr_t         gen_accum_addr;
 bit [31:0]     gen_accum_size;
 int            gen_accum_region;
+
+// Geometry registers, and whether they fail the geometry check
+int            geo_pitch = 5033;
+int            geo_rate  = 19531;
+bit            geo_bad;
 
 // Round bookkeeping
 int            round_first_job;
@@ -104,6 +116,9 @@ task automatic rand_configure();
   jobs.desc_base = desc_base;
   env.apb.write(REG_DESC_BASE_LO, desc_base[31:0]);
   env.apb.write(REG_DESC_BASE_HI, 32'(desc_base[39:32]));
+  geo_pitch = 5033;
+  geo_rate  = 19531;
+  geo_bad   = 1'b0;
   gen_frame_open   = 1'b0;
   gen_accum_region = 0;
   foreach (acq_count_base[i]) acq_count_base[i] = 0;
@@ -224,6 +239,15 @@ function automatic void next_frame_position(output bit first, output bit last);
   if (last) gen_frame_open = 1'b0;
 endfunction
 
+// Under Verilator the bucket of every dist is fixed before the solver runs,
+// so a draw whose buckets conflict fails and is repeated
+localparam int DRAW_TRIES = 50;
+
+function automatic bit draw_item();
+  for (int i = 0; i < DRAW_TRIES; i++) if (item.randomize()) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Draws, models and writes one job
 task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   rand_job_t entry;
@@ -242,6 +266,7 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   item.new_fields   = rand_new_fields;
   item.allow_top    = rand_top_of_memory;
   item.junk_unused  = rand_junk_unused;
+  item.allow_no_output = rand_no_output;
   item.first        = first;
   item.last         = last;
   item.region_base  = addr_t'(region) * REGION_BYTES;
@@ -249,7 +274,7 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   item.desc_bytes   = addr_t'(DESC_BYTES * jobs.desc_count);
   item.ring_base    = acq.ring_base;
   item.ring_bytes   = acq.ring_stride * addr_t'(acq.ring_slots);
-  if (!item.randomize()) begin
+  if (!draw_item()) begin
     fail("the job item could not be randomized");
     return;
   end
@@ -269,7 +294,10 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   entry.desc       = item_desc(item, 16'(number));
   entry.item_fault = int'(item.fault);
   entry.placement  = int'(item.placement);
-  add_job(entry.desc, 1'b1, exact);
+  if (geo_bad && jobs.check(entry.desc) inside {ST_DONE, ST_ERR_DEMOD, ST_ERR_BAND, ST_ERR_MASK, ST_ERR_ALIGN,
+                                                  ST_ERR_SMALL, ST_ERR_OVERLAP})
+    add_geometry_job(entry.desc);
+  else add_job(entry.desc, 1'b1, exact);
   entry.code     = int'(last_low_exp[7:0]);
   entry.exact    = exact;
   entry.migrated = (entry.code == int'(ST_DONE));
@@ -286,14 +314,60 @@ task automatic rand_add_job(int number, bit legal_only, bit exact = 1'b1);
   status_line = desc_entry(jobs_queued - 1) + addr_t'(DESC_STATUS_OFS - 16);
   env.mon.allow(int'(WR_ID_STATUS), status_line, status_line + 32, "status");
   for (int b = 0; b < 5; b++) begin
-    addr_t base = addr_t'(entry.desc.buf_addr[b]);
-    addr_t limit = base + addr_t'(entry.desc.buf_size[b]);
     if (!item.used[b]) continue;
-    env.mon.allow(b < 2 ? int'(WR_ID_DMA) : int'(WR_ID_COMP), base, limit, $sformatf("buffer %0d", b));
+    env.mon.allow(b < 2 ? int'(WR_ID_DMA) : int'(WR_ID_COMP), addr_t'(entry.desc.buf_addr[b]),
+                  41'(entry.desc.buf_addr[b][AXI_ADDR_W-1:0]) + 41'(entry.desc.buf_size[b]), $sformatf("buffer %0d", b));
   end
   if ($test$plusargs("VERBOSE"))
     $display("RANDOM: job %0d number %0d code %02h: %s", jobs_queued - 1, number, entry.code, item.describe());
 endtask
+
+// A job that fails the geometry check, which comes after the speed check
+task automatic add_geometry_job(rdg_job_model::desc_t desc);
+  addr_t status_addr = status_addr_of(jobs_queued);
+  jobs.write_desc(env.mem, desc_entry(jobs_queued), desc);
+  jobs.end_job(desc, ST_ERR_GEOMETRY);
+  last_low_exp = rdg_job_model::status_low(ST_ERR_GEOMETRY, 3'd0, 1'b0, desc.acq_num);
+  env.sb.expect_word_later(status_addr, last_low_exp);
+  env.sb.allow(status_addr + 4, status_addr + 8, "status cycle count");
+  jobs_err_exp++;
+  jobs_queued++;
+endtask
+
+// Geometry registers between rounds: in range, or with +GEOMETRY_CHECK now
+// and then out of range for every sound speed
+task automatic draw_geometry();
+  int low;
+  int high;
+  int pick = $urandom_range(99, 0);
+  if (pick < (rand_geometry_check ? 60 : 80)) return;
+  if (pick < (rand_geometry_check ? 75 : 100)) begin
+    geo_rate  = $urandom_range(40000, 8000);
+    low       = ((1 << 14) * 2000 + geo_rate - 1) / geo_rate;
+    high      = ((1 << 18) * 1000 - 1) / geo_rate;
+    geo_pitch = $urandom_range(high > 65535 ? 65535 : high, low);
+    geo_bad   = 1'b0;
+  end else if ($urandom_range(1, 0)) begin
+    geo_rate  = $urandom_range(65535, 1);
+    geo_pitch = $urandom_range(((1 << 14) * 1000 - 1) / geo_rate, 1);
+    geo_bad   = 1'b1;
+  end else begin
+    geo_rate  = $urandom_range(65535, 8001);
+    geo_pitch = ((1 << 18) * 2000 + geo_rate - 1) / geo_rate;
+    geo_bad   = 1'b1;
+  end
+  $display("RANDOM: ARRAY_PITCH %0d, ADC_RATE %0d%s", geo_pitch, geo_rate, geo_bad ? ", out of range" : "");
+  env.apb.write(12'h064, 32'(geo_pitch));
+  env.apb.write(12'h068, 32'(geo_rate));
+  mig.pitch = geo_pitch;
+  mig.rate  = geo_rate;
+endtask
+
+// End of a buffer for the scoreboard, whose addresses stop at 2^40 - 1
+function automatic addr_t buffer_limit(rdg_job_model::desc_t desc, int b);
+  bit [AXI_ADDR_W:0] limit = 41'(desc.buf_addr[b][AXI_ADDR_W-1:0]) + 41'(desc.buf_size[b]);
+  return limit[AXI_ADDR_W] ? '1 : addr_t'(limit);
+endfunction
 
 // Number that no slot holds and that the counter has passed
 function automatic int junk_number();
@@ -310,32 +384,35 @@ endfunction
 // pass that sees the error, or 0 when the job does not use that client
 function automatic int job_mem_fault(rdg_round cfg, rand_job_t job, output addr_t base, output bit on_read);
   rdg_job_model::desc_t desc = job.desc;
-  bit accum_read  = BUILD_COMPOUND_EN && !desc.first;
-  bit accum_write = BUILD_COMPOUND_EN && !desc.last;
-  bit image       = (BUILD_COMPOUND_EN && desc.last && desc.bmode_en) || (desc.cplx_en && (desc.last || !BUILD_COMPOUND_EN));
+  bit bmode = BUILD_COMPOUND_EN && desc.last && desc.bmode_en;
+  bit cplx  = desc.cplx_en && (desc.last || !BUILD_COMPOUND_EN);
+  bit client_used[rdg_round::MEM_IMAGE_WRITE+1];
+  client_used[rdg_round::MEM_COMP_READ]   = BUILD_COMPOUND_EN && !desc.first;
+  client_used[rdg_round::MEM_COMP_WRITE]  = BUILD_COMPOUND_EN && !desc.last;
+  client_used[rdg_round::MEM_IMAGE_WRITE] = bmode || cplx;
   on_read = 1'b0;
-  case (cfg.mem_fault)
-    rdg_round::MEM_DMA_READ: begin
-      base = addr_t'(desc.buf_addr[1]);
-      on_read = 1'b1;
-      return 3;
-    end
-    rdg_round::MEM_COMP_READ: if (accum_read) begin
-      base = addr_t'(desc.buf_addr[2]);
-      on_read = 1'b1;
-      return 4;
-    end
-    rdg_round::MEM_COMP_WRITE: if (accum_write) begin
-      base = addr_t'(desc.buf_addr[2]);
-      return 4;
-    end
-    rdg_round::MEM_IMAGE_WRITE: if (image) begin
-      base = addr_t'((BUILD_COMPOUND_EN && desc.last && desc.bmode_en) ? desc.buf_addr[3] : desc.buf_addr[4]);
-      return 4;
-    end
-    default: ;
-  endcase
-  base = addr_t'(desc.buf_addr[1]);
+  base    = addr_t'(desc.buf_addr[1]);
+  if (cfg.mem_fault == rdg_round::MEM_DMA_READ) begin
+    on_read = 1'b1;
+    return 3;
+  end
+  if (!(cfg.mem_fault inside {rdg_round::MEM_COMP_READ, rdg_round::MEM_COMP_WRITE, rdg_round::MEM_IMAGE_WRITE}))
+    return 2;
+
+  // A pass-4 client that the job does not use gives way to one that it does
+  for (int k = 0; k < 3; k++) begin
+    int client = int'(rdg_round::MEM_COMP_READ) + (int'(cfg.mem_fault) - int'(rdg_round::MEM_COMP_READ) + k) % 3;
+    if (!client_used[client]) continue;
+    case (client)
+      rdg_round::MEM_COMP_READ: begin
+        base    = addr_t'(desc.buf_addr[2]);
+        on_read = 1'b1;
+      end
+      rdg_round::MEM_COMP_WRITE: base = addr_t'(desc.buf_addr[2]);
+      default: base = addr_t'(bmode ? desc.buf_addr[3] : desc.buf_addr[4]);
+    endcase
+    return 4;
+  end
   return 2;
 endfunction
 
@@ -386,10 +463,19 @@ task automatic rand_round(int round);
   bit [1:0]     resp;
   int           wait_budget;
   bit [31:0]    value;
+  longint       push_cycle;
+  int           spare_slots;
+  bit           drawn;
 
   cfg.free_slots = acq.ring_slots - acq.used;
   cfg.max_jobs   = jobs.desc_count - 1 < 6 ? jobs.desc_count - 1 : 6;
-  if (!cfg.randomize()) begin
+  cfg.pass4_faults = rand_pass4_faults;
+  cfg.force_mem    = force_mem;
+  cfg.force_control = force_control;
+  drawn = 1'b0;
+  for (int i = 0; i < DRAW_TRIES && !drawn; i++)
+    drawn = cfg.randomize();
+  if (!drawn) begin
     fail("the round could not be randomized");
     return;
   end
@@ -412,6 +498,7 @@ task automatic rand_round(int round);
   env.mem.clear_errors();
   env.sb.clear_windows();
   env.mon.clear();
+  draw_geometry();
   env.mon.allow(int'(WR_ID_ACQ), acq.ring_base, acq.ring_base + acq.ring_stride * addr_t'(acq.ring_slots), "ring");
   if (gen_frame_open && gen_accum_region != 0) region_used = '{gen_accum_region};
   else region_used.delete();
@@ -430,14 +517,24 @@ task automatic rand_round(int round);
     bus_error[slot] = 1'b1;
     cov.sample_mem(int'(cfg.mem_fault), int'(resp));
   end
+  // A restart takes a second slot, which must be free when acquisitions and
+  // jobs overlap, or the drop would depend on when the jobs release slots
+  push_cycle = ctl.cycle;
+  spare_slots = cfg.free_slots - cfg.acquisitions;
   for (int a = 0; a < cfg.acquisitions; a++) begin
     scene = new();
-    scene.instants = AFE_PHASES * acq.acq_len;
-    if (!scene.randomize() with { (cfg.control == rdg_round::CTRL_ACQ_WRITES && a == 0) -> fault inside {AFE_CLEAN, AFE_OVERRANGE}; }) begin
+    scene.instants   = AFE_PHASES * acq.acq_len;
+    scene.no_restart = cfg.overlap && spare_slots <= 0;
+    scene.clean_only = cfg.control == rdg_round::CTRL_ACQ_WRITES && a == 0;
+    drawn = 1'b0;
+    for (int i = 0; i < DRAW_TRIES && !drawn; i++)
+      drawn = scene.randomize();
+    if (!drawn) begin
       fail("the scene could not be randomized");
       return;
     end
     cov.sample_afe(int'(scene.fault), scene.start_phase, int'(scene.kind));
+    if (scene.fault == rdg_scene::AFE_RESTART) spare_slots--;
     if ($test$plusargs("VERBOSE"))
       $display("RANDOM: scene %s, %s at instant %0d, start phase %0d", scene.kind.name(), scene.fault.name(),
                scene.fault_at, scene.start_phase);
@@ -497,7 +594,6 @@ task automatic rand_round(int round);
   end else if (cfg.mem_fault > rdg_round::MEM_ACQ_HEADER && round_jobs[$].migrated) begin
     fault_job  = round_jobs.size() - 1;
     fault_pass = job_mem_fault(cfg, round_jobs[fault_job], fault_base, fault_read);
-    env.mem.add_error(fault_base, fault_base + 1024, resp, fault_read, !fault_read);
     cov.sample_mem(fault_pass == 2 ? int'(rdg_round::MEM_DMA_WRITE) : int'(cfg.mem_fault), int'(resp));
     prepare_cut_job(fault_job, fault_pass, resp);
   end
@@ -518,7 +614,9 @@ task automatic rand_round(int round);
         waited += 4;
         env.apb.read(REG_STATUS, value);
       end while (!value[2] && waited < 20_000);
-      shadow_writes(1'b1);
+
+      // Only while the first record is well inside its window
+      if (ctl.cycle - push_cycle < longint'(AFE_PHASES * AFE_PHASES * acq.acq_len / 2)) shadow_writes(1'b1);
     end
     rdg_round::CTRL_FRAME_WRITES: begin
       int target = -1;
@@ -538,6 +636,13 @@ task automatic rand_round(int round);
     end
     default: ;
   endcase
+
+  // The error range is set once the job runs, because the angles before it
+  // share its accumulator
+  if (fault_pass > 0) begin
+    wait_running(fault_job, wait_budget);
+    env.mem.add_error(fault_base, fault_base + 1024, resp, fault_read, !fault_read);
+  end
 
   // Fatal errors stop the sequencer until a restart
   if (round_fatal) begin
@@ -586,8 +691,7 @@ function automatic void prepare_cut_job(int index, int pass, bit [1:0] resp);
   round_jobs[index].exact = 1'b0;
   round_inexact = 1'b1;
   for (int b = 0; b < 5; b++)
-    env.sb.allow(addr_t'(job.desc.buf_addr[b]), addr_t'(job.desc.buf_addr[b]) + addr_t'(job.desc.buf_size[b]),
-                 "buffers of the cut job");
+    env.sb.allow(addr_t'(job.desc.buf_addr[b]), buffer_limit(job.desc, b), "buffers of the cut job");
 endfunction
 
 task automatic finish_cut_job(int index, int pass);
@@ -611,7 +715,7 @@ task automatic finish_cut_job(int index, int pass);
   if (last[31:16] != job.desc.acq_num) fail($sformatf("status %h of the cut job names another record", last));
   last_low_exp = last;
   if (round_jobs[index].code != int'(ST_DONE)) begin
-    for (int b = 0; b < 5; b++) env.sb.forget(addr_t'(job.desc.buf_addr[b]), addr_t'(job.desc.buf_addr[b]) + addr_t'(job.desc.buf_size[b]));
+    for (int b = 0; b < 5; b++) env.sb.forget(addr_t'(job.desc.buf_addr[b]), buffer_limit(job.desc, b));
     if (!job.desc.last) jobs.frame_failed = 1'b1;
   end
 endtask
@@ -660,6 +764,14 @@ task automatic check_round();
   env.apb.read_check(REG_CNT_LOST, 32'(acq.cnt_lost_sync), '1, 1'b0, "CNT_LOST_SYNC");
   env.apb.read_check(REG_CNT_DC_SAT, 32'(acq.cnt_dc_sat), '1, 1'b0, "CNT_DC_SAT");
   env.apb.read_check(REG_CNT_DDC_SAT, 32'(acq.cnt_ddc_sat), '1, 1'b0, "CNT_DDC_SAT");
+  for (int n = 0; n < 4; n++) begin
+    int ch = $urandom_range(NUM_CH - 1, 0);
+    env.apb.write(REG_CH_SEL, 32'(ch));
+    env.apb.read_check(REG_CH_OVR, 32'(acq.ch_ovr[ch] > 65535 ? 65535 : acq.ch_ovr[ch]), '1, 1'b0,
+                       $sformatf("CH_OVR %0d", ch));
+    env.apb.read_check(REG_CH_DDC_SAT, 32'(acq.ch_ddc_sat[ch]), '1, 1'b0, $sformatf("CH_DDC_SAT %0d", ch));
+    env.apb.read_check(REG_CH_DC_SAT, 32'(acq.ch_dc_sat[ch]), '1, 1'b0, $sformatf("CH_DC_SAT %0d", ch));
+  end
 
   // Interrupt sources raised in this round
   irq_exp[IRQ_JOB_DONE]    = round_done > 0;
@@ -691,17 +803,12 @@ endtask
 // Reset in mid-traffic: an APB read and an AFE start pulse in the first
 // cycle after it, then the whole set-up again
 task automatic rand_reset();
-  afe_instant_t instant;
   env.assert_reset();
   env.afe.pending.delete();
-  instant = rdg_afe_drv::quiet();
-  instant.start_phase = 0;
-  env.afe.push(instant);
-  env.release_reset($urandom_range(8, 1));
+  env.release_reset($urandom_range(8, 1), 1'b1);
   env.apb.read_check(REG_STATUS, 32'h0, '1, 1'b0, "STATUS in the first cycle after reset");
-  env.afe.drain();
   env.wait_cycles(16);
-  env.apb.read_check(REG_ACQ_NEXT_NUM, 32'h0, '1, 1'b0, "ACQ_NEXT_NUM after reset");
+  env.apb.read_check(REG_ACQ_NEXT_NUM, 32'h0, '1, 1'b0, "ACQ_NEXT_NUM after a start pulse refused by ACQ_EN");
   env.apb.read_check(REG_IRQ_STATUS, 32'h0, '1, 1'b0, "IRQ_STATUS after reset");
   acq.reset();
   forget_predictions();
@@ -709,7 +816,11 @@ task automatic rand_reset();
   env.sb.clear_windows();
   env.sb.forget('0, '1);
   env.mem.clear_errors();
+  round_jobs.delete();
   rand_configure();
+
+  // The front-end counters of the model start again from the new stream
+  predict();
 endtask
 
 // -----------------------------------------------------------------------------
@@ -725,10 +836,22 @@ task automatic test_random();
   rand_geometry_check = $test$plusargs("GEOMETRY_CHECK");
   rand_top_of_memory  = $test$plusargs("TOP_OF_MEMORY");
   rand_junk_unused    = $test$plusargs("JUNK_UNUSED");
-  cov  = new();
+  rand_no_output      = $test$plusargs("NO_OUTPUT");
+  rand_pass4_faults   = $test$plusargs("PASS4_FAULTS");
+  void'($value$plusargs("FORCE_MEM=%d", force_mem));
+  void'($value$plusargs("FORCE_CONTROL=%d", force_control));
   item = new();
   env.mon.windows_on = 1'b1;
   rand_configure();
   for (int round = 0; round < rand_rounds; round++) rand_round(round);
+  round_jobs.delete();
+  round_inexact = 1'b1;
+  round_fatal   = 1'b0;
+  check_round();
   $display("RANDOM: %0d jobs, %0d done and %0d with an error", jobs_queued, jobs_done_exp, jobs_err_exp);
+
+  // Under Verilator get_coverage() returns 0, and coverage is read from its data file
+  $display("COVERAGE: jobs %0.1f%%, AFE %0.1f%%, memory faults %0.1f%%, rounds %0.1f%%, ports %0.1f%%",
+           cov.cg_job.get_coverage(), cov.cg_afe.get_coverage(), cov.cg_mem.get_coverage(),
+           cov.cg_round.get_coverage(), cov.cg_ports.get_coverage());
 endtask

@@ -573,7 +573,8 @@ one at a time. ``N = 2^n`` with ``n = max(6, ceil(log2(L)))``.
 ==== ======================================================== =========================
 Step Operation                                                Meaning
 ==== ======================================================== =========================
-1    ``(CS, SN) = sincos(ANGLE << 16)``                       cos, sin, 18 frac bits
+1    ``(CS, SN) = sincos(ANGLE << 16)``,                      cos, sin, 18 frac bits
+     ``CS = min(CS, 2^18)``
 2    ``PR = ARRAY_PITCH * ADC_RATE``                          unsigned, 32 bits
 3    ``(YC, eC) = rcp(SOUND_SPEED)``                          ``1/c``
 4    ``RHO = (PR * YC) >> (9 + eC)``                          ``rho``, 32 frac bits
@@ -607,11 +608,12 @@ Step Operation                                                Meaning
 
 ``FB = (DEMOD << n) + (BAND_LO << 13)`` is ``2^13 F2(BAND_LO)`` and
 ``BM = BAND_LO - BAND_HI`` is ``1 - B``, both exact and within 28 bits.
-``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
-of section 1. A ``mod 2^32`` takes the low 32 bits of the two's complement
-result. In the stated ranges ``eC`` is 9 or 10, ``eU = 19``, ``eV`` is 18 or
-19, ``eG`` is 17 (where ``CS`` is 262145, at angles near 0) or 18, and ``eR``
-is 30 to 33, so every shift count is positive.
+``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. The cosine of an angle
+near 0 can be 262145, and its clamp keeps ``a >= 1`` and ``W <= 2^17``
+(section 2.3). Every shift is the floor of section 1. A ``mod 2^32`` takes
+the low 32 bits of the two's complement result. In the stated ranges ``eC``
+is 9 or 10, ``eU = 19``, ``eV`` is 18 or 19, ``eG = 18`` and ``eR`` is 30 to
+33, so every shift count is positive.
 
 8.3 Ports
 ---------

@@ -46,6 +46,7 @@ module rdg_job_const
   localparam int NORM_POS = MANT_W - 1;
   localparam int U_W = TRIG_FRAC + 3;
   localparam logic [CNT_W-1:0] SINCOS_WAIT = CNT_W'(8);
+  localparam trig_t UNIT_COS = trig_t'(1 << TRIG_FRAC);
 
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -506,9 +507,11 @@ module rdg_job_const
   end
   assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
 
+  // The cosine of an angle near 0 can reach 2^18 + 1. It is clamped to 2^18,
+  // so that a is at least 1 and the obliquity weight at most 1.
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_SINCOS_WAIT) && (mul_cnt_r == SINCOS_WAIT)) begin
-      cs_r <= angle_cos;
+      cs_r <= (angle_cos > UNIT_COS) ? UNIT_COS : angle_cos;
       sn_r <= angle_sin;
     end
 

@@ -125,6 +125,7 @@ module tb_job_const;
     n = 6;
     while ((1 << n) < rec_len) n++;
     sincos(longint'(angle) << 16 & MASK32, cs, sn);
+    if (cs > (1 << 18)) cs = 1 << 18;
     model_sn = sn;
     pr = longint'(pitch) * longint'(rate);
     rcp(longint'(speed), yc, ec);

@@ -85,4 +85,7 @@ synthesize
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt
+report_estimate -path_count 4 > $out_dir/synth_estimate.txt
+report_checks -path_count 40 -format end > $out_dir/timing_ends.rpt
+report_checks -path_count 4 > $out_dir/timing_paths.rpt
 report_results

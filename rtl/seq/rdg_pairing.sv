@@ -34,52 +34,58 @@ module rdg_pairing
     PAIR_DECIDE
   } pair_state_e;
 
-  pair_state_e                  state_r;
-  pair_state_e                  state_nxt;
-  slot_state_e                  entry_state_r;
-  logic         [ACQ_NUM_W-1:0] entry_num_r;
-  logic         [    LEN_W-1:0] entry_len_r;
-  logic                         entry_unusable_r;
-  logic         [   NUM_CH-1:0] entry_flagged_r;
-  logic         [   NUM_CH-1:0] good;
-  logic                         few_good;
-  logic         [   NUM_CH-1:0] flagged_r;
-  logic         [   SLOT_W-1:0] oldest_r;
-  logic                         ring_empty_r;
-  logic         [ACQ_NUM_W-1:0] next_num_r;
-  logic                         release_nxt;
-  logic                         stale_nxt;
-  logic                         done_nxt;
-  status_code_e                 code_nxt;
-  logic                         done_r;
-  status_code_e                 code_r;
-  logic         [   SLOT_W-1:0] slot_r;
+  pair_state_e               state_r;
+  pair_state_e               state_nxt;
+  slot_state_e               entry_state_r;
+  logic                      entry_older_r;
+  logic                      entry_match_r;
+  logic                      entry_len_bad_r;
+  logic                      entry_unusable_r;
+  logic         [NUM_CH-1:0] entry_flagged_r;
+  logic         [NUM_CH-1:0] good;
+  logic                      few_good_r;
+  logic         [NUM_CH-1:0] flagged_r;
+  logic         [SLOT_W-1:0] oldest_r;
+  logic                      ring_empty_r;
+  logic                      job_older_r;
+  logic                      release_nxt;
+  logic                      stale_nxt;
+  logic                      done_nxt;
+  status_code_e              code_nxt;
+  logic                      done_r;
+  status_code_e              code_r;
+  logic         [SLOT_W-1:0] slot_r;
 
   // ---------------------------------------------------------------------------
   // Snapshot of the oldest slot
   // ---------------------------------------------------------------------------
   // The slot table registers a release at the end of the cycle, so a snapshot
-  // taken in the next cycle already shows the slot that follows.
+  // taken in the next cycle already shows the slot that follows. The compares
+  // with the job are made here, because the release they decide goes on to
+  // the slot table in the same cycle.
+
+  // Channel health leaves the job fewer than two good channels when at most
+  // one bit of the mask survives its flags
+  assign good = i_ch_mask & ~i_slots[i_oldest].flagged;
+
   always_ff @(posedge i_clk) begin
     if (state_r == PAIR_LOOK) begin
       entry_state_r    <= i_slots[i_oldest].state;
-      entry_num_r      <= i_slots[i_oldest].acq_num;
-      entry_len_r      <= i_slots[i_oldest].rec_len;
+      entry_older_r    <= acq_older(i_slots[i_oldest].acq_num, i_acq_num);
+      entry_match_r    <= (i_slots[i_oldest].acq_num == i_acq_num);
+      entry_len_bad_r  <= (i_slots[i_oldest].rec_len != i_rec_len);
       entry_unusable_r <= i_slots[i_oldest].unusable;
       entry_flagged_r  <= i_slots[i_oldest].flagged;
+      few_good_r       <= ((good & (good - NUM_CH'(1))) == '0);
       oldest_r         <= i_oldest;
       ring_empty_r     <= (i_used_count == '0);
-      next_num_r       <= i_next_num;
+      job_older_r      <= acq_older(i_acq_num, i_next_num);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Pairing rules
   // ---------------------------------------------------------------------------
-  // Channel health leaves the job fewer than two good channels when at most
-  // one bit of the mask survives its flags
-  assign good     = i_ch_mask & ~entry_flagged_r;
-  assign few_good = ((good & (good - NUM_CH'(1))) == '0);
 
   always_comb begin
     state_nxt   = state_r;
@@ -101,14 +107,14 @@ module rdg_pairing
         state_nxt = PAIR_LOOK;
         if (ring_empty_r) begin
           // Taken and dropped numbers both advance the counter
-          if (acq_older(i_acq_num, next_num_r)) begin
+          if (job_older_r) begin
             done_nxt = 1'b1;
             code_nxt = ST_ERR_NO_RECORD;
           end
-        end else if (acq_older(entry_num_r, i_acq_num)) begin
+        end else if (entry_older_r) begin
           release_nxt = 1'b1;
           stale_nxt   = 1'b1;
-        end else if (entry_num_r == i_acq_num) begin
+        end else if (entry_match_r) begin
           unique case (entry_state_r)
             SLOT_DAMAGED: begin
               release_nxt = 1'b1;
@@ -117,10 +123,10 @@ module rdg_pairing
             end
             SLOT_FILLED: begin
               done_nxt = 1'b1;
-              if (entry_len_r != i_rec_len) begin
+              if (entry_len_bad_r) begin
                 release_nxt = 1'b1;
                 code_nxt    = ST_ERR_REC_LEN;
-              end else if (entry_unusable_r || few_good) begin
+              end else if (entry_unusable_r || few_good_r) begin
                 release_nxt = 1'b1;
                 code_nxt    = ST_ERR_UNUSABLE;
               end

@@ -180,7 +180,7 @@ Only a record that ends complete and gets a header (``doc/arith_acq.rst``
 section 2.7) is marked. The energies are copied into the marking registers
 four cycles after its end pulse at the writer input, when the last squares
 have been added, the accumulation of the next record starts afresh at its
-first sample, and the marks are complete 120 cycles after the end pulse. The writer presents the header's first AW request only when the
+first sample, and the marks are complete 121 cycles after the end pulse. The writer presents the header's first AW request only when the
 marks are complete. The marking registers are held until the header has been
 read out, which the snapshot rule of the writer already requires, so a record
 that ends while they are held gets no header and is damaged with the
@@ -299,7 +299,7 @@ The following points are known and accepted for this revision.
   DDC delay line, seven cycles behind its output (``o_history`` of
   ``rdg_ddc``), so the two units must stay together. The unit testbench uses
   the DDC lane for that delay.
-* The marks need 120 cycles after the end of a record, during which the
+* The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
 * The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four

@@ -235,6 +235,7 @@ module rdg_health_stats
     unique case (state_r)
       MARK_DRAIN:                          step_end = (step_r == BIT_W'(DRAIN - 1));
       MARK_PRODUCT:                        step_end = (step_r == BIT_W'(RATIO_W - 1));
+      MARK_LIMIT:                          step_end = (step_r == BIT_W'(1));
       MARK_FLOOR, MARK_SELECT, MARK_RATIO: step_end = (step_r == BIT_W'(ENERGY_W - 1));
       default:                             step_end = 1'b1;
     endcase
@@ -249,7 +250,7 @@ module rdg_health_stats
       MARK_COUNT:   state_nxt = MARK_SELECT;
       MARK_SELECT:  if (step_end) state_nxt = MARK_PRODUCT;
       MARK_PRODUCT: if (step_end) state_nxt = MARK_LIMIT;
-      MARK_LIMIT:   state_nxt = MARK_RATIO;
+      MARK_LIMIT:   if (step_end) state_nxt = MARK_RATIO;
       MARK_RATIO:   if (step_end) state_nxt = MARK_DONE;
       MARK_DONE:    state_nxt = MARK_IDLE;
       default:      state_nxt = MARK_IDLE;
@@ -257,7 +258,7 @@ module rdg_health_stats
   end
 
   assign copy       = (state_r == MARK_DRAIN) && step_end;
-  assign ratio_load = (state_r == MARK_LIMIT);
+  assign ratio_load = (state_r == MARK_LIMIT) && step_end;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,51 +388,95 @@ module rdg_health_stats
   // when E > floor(M RH / 256). A limit of 2^32 or more marks every channel
   // dead, or none hot.
   // The products are formed from the least significant ratio bit, shifting
-  // the sum right, so each step needs an adder of only 33 bits.
+  // the sum right. The upper part stays in carry-save form, so a step has no
+  // carry chain, and the first cycle of MARK_LIMIT adds the lower bits of the
+  // limits, the second the upper bits.
   localparam int PROD_HIGH_W = ENERGY_W + 1;
+  localparam int LIMIT_LOW_W = REF_W / 2;
+  localparam int LIMIT_HIGH_W = REF_W - LIMIT_LOW_W;
 
-  logic [ PROD_HIGH_W-1:0] prod_dead_high_r;
-  logic [     RATIO_W-1:0] prod_dead_low_r;
-  logic [ PROD_HIGH_W-1:0] prod_hot_high_r;
-  logic [     RATIO_W-1:0] prod_hot_low_r;
-  logic [     RATIO_W-1:0] dead_ratio_r;
-  logic [     RATIO_W-1:0] hot_ratio_r;
-  logic [   PROD_HIGH_W:0] dead_step;
-  logic [   PROD_HIGH_W:0] hot_step;
-  logic [RATIO_PROD_W-1:0] prod_dead;
-  logic [RATIO_PROD_W-1:0] prod_hot;
-  logic [       REF_W-1:0] limit_dead;
-  logic [       REF_W-1:0] limit_hot;
-  logic                    all_dead_r;
-  logic                    none_hot_r;
+  typedef logic [PROD_HIGH_W-1:0] prod_high_t;
 
-  assign dead_step = (PROD_HIGH_W + 1)'(prod_dead_high_r) +
-                     (PROD_HIGH_W + 1)'(dead_ratio_r[0] ? median_r : '0);
-  assign hot_step  = (PROD_HIGH_W + 1)'(prod_hot_high_r) +
-                     (PROD_HIGH_W + 1)'(hot_ratio_r[0] ? median_r : '0);
+  typedef struct packed {
+    prod_high_t         sum;
+    prod_high_t         carry;
+    logic [RATIO_W-1:0] low;
+  } prod_t;
+
+  prod_t                    prod_dead_r;
+  prod_t                    prod_hot_r;
+  logic  [     RATIO_W-1:0] dead_ratio_r;
+  logic  [     RATIO_W-1:0] hot_ratio_r;
+  logic  [       REF_W-1:0] dead_sum;
+  logic  [       REF_W-1:0] dead_carry;
+  logic  [       REF_W-1:0] hot_sum;
+  logic  [       REF_W-1:0] hot_carry;
+  logic                     dead_round;
+  logic  [   LIMIT_LOW_W:0] dead_low;
+  logic  [   LIMIT_LOW_W:0] hot_low;
+  logic  [   LIMIT_LOW_W:0] dead_low_r;
+  logic  [   LIMIT_LOW_W:0] hot_low_r;
+  logic  [LIMIT_HIGH_W-1:0] dead_high;
+  logic  [LIMIT_HIGH_W-1:0] hot_high;
+  logic  [       REF_W-1:0] limit_dead;
+  logic  [       REF_W-1:0] limit_hot;
+  logic                     all_dead_r;
+  logic                     none_hot_r;
+
+  // One carry-save step of a product, adding the median when the ratio bit is set
+  function automatic prod_t prod_step(input prod_t prod, input logic take, input energy_t median);
+    prod_high_t addend;
+    prod_high_t sum;
+    prod_t      next;
+    addend     = take ? PROD_HIGH_W'(median) : '0;
+    sum        = prod.sum ^ prod.carry ^ addend;
+    next.carry = (prod.sum & prod.carry) | (prod.sum & addend) | (prod.carry & addend);
+    next.sum   = sum >> 1;
+    next.low   = {sum[0], prod.low[RATIO_W-1:1]};
+    return next;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (state_r == MARK_COUNT) begin
-      prod_dead_high_r <= '0;
-      prod_hot_high_r  <= '0;
-      dead_ratio_r     <= mark_r.dead_ratio;
-      hot_ratio_r      <= mark_r.hot_ratio;
+      prod_dead_r  <= '0;
+      prod_hot_r   <= '0;
+      dead_ratio_r <= mark_r.dead_ratio;
+      hot_ratio_r  <= mark_r.hot_ratio;
     end else if (state_r == MARK_PRODUCT) begin
-      prod_dead_high_r <= PROD_HIGH_W'(dead_step >> 1);
-      prod_dead_low_r  <= {dead_step[0], prod_dead_low_r[RATIO_W-1:1]};
-      prod_hot_high_r  <= PROD_HIGH_W'(hot_step >> 1);
-      prod_hot_low_r   <= {hot_step[0], prod_hot_low_r[RATIO_W-1:1]};
-      dead_ratio_r     <= dead_ratio_r >> 1;
-      hot_ratio_r      <= hot_ratio_r >> 1;
+      prod_dead_r  <= prod_step(prod_dead_r, dead_ratio_r[0], median_r);
+      prod_hot_r   <= prod_step(prod_hot_r, hot_ratio_r[0], median_r);
+      dead_ratio_r <= dead_ratio_r >> 1;
+      hot_ratio_r  <= hot_ratio_r >> 1;
     end
   end
 
-  assign prod_dead  = RATIO_PROD_W'({prod_dead_high_r, prod_dead_low_r});
-  assign prod_hot   = RATIO_PROD_W'({prod_hot_high_r, prod_hot_low_r});
+  // Limits as the product shifted right by RATIO_FRAC, the dead one rounded
+  // up by a carry in when any of the dropped bits is set
+  assign dead_sum = REF_W'({prod_dead_r.sum, prod_dead_r.low} >> RATIO_FRAC);
+  assign dead_carry = REF_W'({prod_dead_r.carry, RATIO_W'(0)} >> RATIO_FRAC);
+  assign hot_sum = REF_W'({prod_hot_r.sum, prod_hot_r.low} >> RATIO_FRAC);
+  assign hot_carry = REF_W'({prod_hot_r.carry, RATIO_W'(0)} >> RATIO_FRAC);
+  assign dead_round = (prod_dead_r.low[RATIO_FRAC-1:0] != '0);
 
-  // Rounding up is an increment when any of the dropped bits is set
-  assign limit_dead = REF_W'(prod_dead >> RATIO_FRAC) + REF_W'(prod_dead[RATIO_FRAC-1:0] != '0);
-  assign limit_hot  = REF_W'(prod_hot >> RATIO_FRAC);
+  assign dead_low = (LIMIT_LOW_W + 1)'(dead_sum[LIMIT_LOW_W-1:0]) +
+                    (LIMIT_LOW_W + 1)'(dead_carry[LIMIT_LOW_W-1:0]) +
+                    (LIMIT_LOW_W + 1)'(dead_round);
+  assign hot_low  = (LIMIT_LOW_W + 1)'(hot_sum[LIMIT_LOW_W-1:0]) +
+                    (LIMIT_LOW_W + 1)'(hot_carry[LIMIT_LOW_W-1:0]);
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == MARK_LIMIT) && !step_end) begin
+      dead_low_r <= dead_low;
+      hot_low_r  <= hot_low;
+    end
+  end
+
+  assign dead_high  = dead_sum[REF_W-1:LIMIT_LOW_W] + dead_carry[REF_W-1:LIMIT_LOW_W] +
+                      LIMIT_HIGH_W'(dead_low_r[LIMIT_LOW_W]);
+  assign hot_high   = hot_sum[REF_W-1:LIMIT_LOW_W] + hot_carry[REF_W-1:LIMIT_LOW_W] +
+                      LIMIT_HIGH_W'(hot_low_r[LIMIT_LOW_W]);
+  assign limit_dead = {dead_high, dead_low_r[LIMIT_LOW_W-1:0]};
+  assign limit_hot = {hot_high, hot_low_r[LIMIT_LOW_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (copy) begin

@@ -10,7 +10,7 @@ module tb_health_stats #(
 
   localparam longint WATCHDOG_CYCLES = 5_000_000;
   localparam int MARK_BOUND = 160;
-  localparam int MARK_CYCLES = 120;
+  localparam int MARK_CYCLES = 121;
 
   string test_name;
   bit    done = 1'b0;

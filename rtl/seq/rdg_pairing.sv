@@ -68,6 +68,21 @@ module rdg_pairing
   // one bit of the mask survives its flags
   assign good = i_ch_mask & ~i_slots[i_oldest].flagged;
 
+  // Two or more bits set, by a tree of pairs rather than a borrow chain
+  function automatic logic two_or_more(input logic [NUM_CH-1:0] bits);
+    logic [NUM_CH-1:0] any;
+    logic [NUM_CH-1:0] many;
+    any  = bits;
+    many = '0;
+    for (int width = NUM_CH / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
+        any[i]  = any[2*i] || any[2*i+1];
+      end
+    end
+    return many[0];
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (state_r == PAIR_LOOK) begin
       entry_state_r    <= i_slots[i_oldest].state;
@@ -76,7 +91,7 @@ module rdg_pairing
       entry_len_bad_r  <= (i_slots[i_oldest].rec_len != i_rec_len);
       entry_unusable_r <= i_slots[i_oldest].unusable;
       entry_flagged_r  <= i_slots[i_oldest].flagged;
-      few_good_r       <= ((good & (good - NUM_CH'(1))) == '0);
+      few_good_r       <= !two_or_more(good);
       oldest_r         <= i_oldest;
       ring_empty_r     <= (i_used_count == '0);
       job_older_r      <= acq_older(i_acq_num, i_next_num);

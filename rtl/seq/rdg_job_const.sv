@@ -354,8 +354,10 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // Reciprocal normalization
   // ---------------------------------------------------------------------------
-  msb_t rcp_msb;
-  msb_t rcp_msb_r;
+  msb_t  rcp_msb;
+  msb_t  rcp_msb_r;
+  wide_t rcp_x_r;
+  logic  rcp_load_r;
 
   always_comb begin
     rcp_msb = '0;
@@ -366,21 +368,33 @@ module rdg_job_const
     end
   end
 
+  // The leading one is found in the issue cycle and the shift made in the
+  // next, so the step select, the search and the shifter share no cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rcp_load_r  <= 1'b0;
       o_rcp_valid <= 1'b0;
       o_rcp_mant  <= '0;
       rcp_msb_r   <= '0;
     end else begin
-      o_rcp_valid <= (state_r == ST_ISSUE) && step_is_rcp;
+      rcp_load_r  <= (state_r == ST_ISSUE) && step_is_rcp;
+      o_rcp_valid <= rcp_load_r;
       if ((state_r == ST_ISSUE) && step_is_rcp) begin
         rcp_msb_r <= rcp_msb;
-        if (rcp_msb > MSB_W'(NORM_POS)) begin
-          o_rcp_mant <= MANT_W'(rcp_x >> (rcp_msb - MSB_W'(NORM_POS)));
+      end
+      if (rcp_load_r) begin
+        if (rcp_msb_r > MSB_W'(NORM_POS)) begin
+          o_rcp_mant <= MANT_W'(rcp_x_r >> (rcp_msb_r - MSB_W'(NORM_POS)));
         end else begin
-          o_rcp_mant <= MANT_W'(rcp_x << (MSB_W'(NORM_POS) - rcp_msb));
+          o_rcp_mant <= MANT_W'(rcp_x_r << (MSB_W'(NORM_POS) - rcp_msb_r));
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_ISSUE) && step_is_rcp) begin
+      rcp_x_r <= rcp_x;
     end
   end
 

@@ -35,7 +35,7 @@ module rdg_job_const
   localparam int MUL_B_W = 28;
   localparam int PROD_W = MUL_A_W + MUL_B_W;
   localparam int DIGIT_W = 7;
-  localparam int HALF_A_W = MUL_A_W / 2;
+  localparam int QUARTER_A_W = MUL_A_W / 4;
   localparam int ACC_LOW_W = PROD_W / 2;
   localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
   localparam int D0_LOW_W = MUL_A_W / 2;
@@ -270,32 +270,31 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // The multiplier takes b in four 7-bit digits, most significant first, one
   // partial product per cycle, and the sum shifts by one digit per step. Each
-  // 48 x 8 product is split into two 24 x 8 halves that are registered before
-  // they are summed, so the multiply spans two stages.
+  // 48 x 8 product is split into four 12 x 8 quarters that are registered
+  // before they are summed, so the multiply spans two stages.
   // The sum is kept in carry-save form and resolved over two cycles, low half
   // first, because a 76-bit carry chain does not fit one cycle.
-  wide_t                              mul_a_r;
-  logic signed [         MUL_B_W-1:0] mul_b_r;
-  logic        [                 6:0] shift_r;
-  logic signed [           DIGIT_W:0] digit;
-  logic signed [           DIGIT_W:0] digit_r;
-  logic                               digit_valid_r;
-  logic signed [  HALF_A_W+DIGIT_W:0] prod_hi_r;
-  logic signed [HALF_A_W+DIGIT_W+1:0] prod_lo_r;
-  logic                               prod_valid_r;
-  logic signed [   MUL_A_W+DIGIT_W:0] part_r;
-  logic                               part_valid_r;
-  logic        [          PROD_W-1:0] acc_sum_r;
-  logic        [          PROD_W-1:0] acc_carry_r;
-  logic        [          PROD_W-1:0] csa_a;
-  logic        [          PROD_W-1:0] csa_b;
-  logic        [          PROD_W-1:0] csa_c;
-  logic        [         ACC_LOW_W:0] acc_low_r;
-  logic        [      ACC_HIGH_W-1:0] acc_high_r;
-  prod_t                              acc_r;
+  wide_t                                 mul_a_r;
+  logic signed [            MUL_B_W-1:0] mul_b_r;
+  logic        [                    6:0] shift_r;
+  logic signed [              DIGIT_W:0] digit;
+  logic signed [              DIGIT_W:0] digit_r;
+  logic                                  digit_valid_r;
+  logic signed [QUARTER_A_W+DIGIT_W+1:0] prod_r        [4];
+  logic                                  prod_valid_r;
+  logic signed [      MUL_A_W+DIGIT_W:0] part_r;
+  logic                                  part_valid_r;
+  logic        [             PROD_W-1:0] acc_sum_r;
+  logic        [             PROD_W-1:0] acc_carry_r;
+  logic        [             PROD_W-1:0] csa_a;
+  logic        [             PROD_W-1:0] csa_b;
+  logic        [             PROD_W-1:0] csa_c;
+  logic        [            ACC_LOW_W:0] acc_low_r;
+  logic        [         ACC_HIGH_W-1:0] acc_high_r;
+  prod_t                                 acc_r;
   // Every step result fits 48 bits after its shift in the supported ranges
   /* verilator lint_off UNUSEDSIGNAL */
-  prod_t                              result_r;
+  prod_t                                 result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Carry-save accumulate
@@ -333,10 +332,20 @@ module rdg_job_const
   end
 
   always_ff @(posedge i_clk) begin
-    digit_r   <= digit;
-    prod_hi_r <= $signed(mul_a_r[MUL_A_W-1:HALF_A_W]) * digit_r;
-    prod_lo_r <= $signed({1'b0, mul_a_r[HALF_A_W-1:0]}) * digit_r;
-    part_r    <= (($bits(part_r))'(prod_hi_r) <<< HALF_A_W) + ($bits(part_r))'(prod_lo_r);
+    digit_r <= digit;
+    for (int q = 0; q < 3; q++) begin
+      prod_r[q] <= $signed({1'b0, mul_a_r[q*QUARTER_A_W+:QUARTER_A_W]}) * digit_r;
+    end
+    prod_r[3] <= $signed(mul_a_r[MUL_A_W-1-:QUARTER_A_W]) * digit_r;
+    part_r <= (($bits(
+        part_r
+    ))'(prod_r[3]) <<< (3 * QUARTER_A_W)) + (($bits(
+        part_r
+    ))'(prod_r[2]) <<< (2 * QUARTER_A_W)) + (($bits(
+        part_r
+    ))'(prod_r[1]) <<< QUARTER_A_W) + ($bits(
+        part_r
+    ))'(prod_r[0]);
     if (state_r == ST_ISSUE) begin
       acc_sum_r   <= '0;
       acc_carry_r <= '0;

@@ -117,8 +117,9 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 320 cycles. The four passes then run one
-after the other. The following table lists the engine configuration of each
+The per-job constants take at most 342 cycles, the longest of the 200 jobs of
+the test ``steer_job_const_random``. The four passes then run one after the
+other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N``, the band width
 ``B`` and the record base ``R = RING_BASE + slot * RING_STRIDE + 1024``.
 Addresses A and B are SCRATCH_A and SCRATCH_B. The read and write columns are
@@ -218,7 +219,7 @@ No job                         none, the pulse is not kept
 Waiting for or searching a     ERR_ABORT at once, nothing taken, PASS 0
 record
 Per-job constants              ERR_ABORT when the constants are complete, at most
-                               320 cycles later, PASS 0
+                               342 cycles later, PASS 0
 Between passes or in a pass    containment (section 3.2), PASS is the pass started
 Containment or status write    none
 ============================== ==================================================

@@ -682,7 +682,7 @@ by pairing writes its status within 512 cycles of the later of the last beat
 of its descriptor fetch, the pairing decision and the end of the job before it
 (a descriptor prefetched during pass 4 waits for the running job). An abort
 that arrives while the per-job constants are computed takes effect when they
-are complete, at most 320 cycles later, because the shared square root,
+are complete, at most 342 cycles later, because the shared square root,
 reciprocal and sine units must not answer a flushed requester. The job ends
 when the status
 write's response arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in

@@ -112,10 +112,24 @@ module rdg_desc_fetch
   // ---------------------------------------------------------------------------
   // Address and data
   // ---------------------------------------------------------------------------
+  // The offset covers only the low bits of the address, so the upper bits
+  // take the base or its increment by the carry of the low sum
+  localparam int ENTRY_LOW_W = DESC_IDX_W + DESC_SHIFT;
+  localparam int ENTRY_HIGH_W = AXI_ADDR_W - ENTRY_LOW_W;
+
+  logic [ENTRY_LOW_W:0] entry_low;
+  logic [ENTRY_HIGH_W-1:0] base_high;
+  logic [ENTRY_HIGH_W-1:0] base_high_inc;
+
+  assign entry_low     = (ENTRY_LOW_W + 1)'(i_desc_base[ENTRY_LOW_W-1:0]) +
+                         ((ENTRY_LOW_W + 1)'(head_r) << DESC_SHIFT);
+  assign base_high = i_desc_base[AXI_ADDR_W-1:ENTRY_LOW_W];
+  assign base_high_inc = base_high + ENTRY_HIGH_W'(1);
+
   always_ff @(posedge i_clk) begin
     if (launch) begin
       index_r <= head_r;
-      entry_r <= i_desc_base + (AXI_ADDR_W'(head_r) << DESC_SHIFT);
+      entry_r <= {entry_low[ENTRY_LOW_W] ? base_high_inc : base_high, entry_low[ENTRY_LOW_W-1:0]};
     end
     if ((state_r == FETCH_DATA) && i_r_valid) begin
       raw_r[beat_r*AXI_DATA_W+:AXI_DATA_W] <= i_r.data;

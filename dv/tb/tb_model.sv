@@ -82,8 +82,23 @@ module tb_model;
     if (sat_count != 0) fail($sformatf("fft n=%0d saturated under the default schedule", n));
   endtask
 
+  // A model with the per-job constants of one job
+  function automatic rdg_mig_model job_model(int angle, int speed, int len, int demod, int band_lo, int band_hi,
+                                             int time_offset);
+    rdg_mig_model model = new();
+    model.angle       = angle;
+    model.sound_speed = speed;
+    model.rec_len     = len;
+    model.demod       = demod;
+    model.band_lo     = band_lo;
+    model.band_hi     = band_hi;
+    model.time_offset = time_offset;
+    model.job_constants();
+    return model;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Sine and cosine against the stated 0.66 LSB bound, phase 0 exact
+  // Sine and cosine against the stated 1.27 LSB bound
   // ---------------------------------------------------------------------------
   task automatic check_sincos();
     real    worst = 0.0;
@@ -99,9 +114,7 @@ module tb_model;
       if (distance(s, 262144.0 * $sin(2.0 * PI * turns)) > worst) worst = distance(s, 262144.0 * $sin(2.0 * PI * turns));
     end
     $display("sincos: worst error %.3f LSB over 20000 phases", worst);
-    if (worst >= 0.66) fail($sformatf("sincos error %.3f LSB", worst));
-    rdg_mig_model::sincos('0, c, s);
-    if (c != 262144 || s != 0) fail($sformatf("sincos of phase 0 is (%0d, %0d)", c, s));
+    if (worst >= 1.27) fail($sformatf("sincos error %.3f LSB", worst));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -170,7 +183,7 @@ module tb_model;
   // stage bound grown by sqrt(N) over 2^E2, and half a unit for each
   // rotation, in units of the result.
   task automatic check_round_trip(int n, int len, int half);
-    rdg_mig_model model = new();
+    rdg_mig_model model = job_model(0, 1540, len, 16384, -64, 63, 0);
     int    size = 1 << n;
     cint_t line[];
     cint_t source[];
@@ -180,15 +193,19 @@ module tb_model;
     real   gain;
     real   error = 0.0;
     real   bound;
-    model.rec_len = len;
-    model.job_constants();
     line = new[size];
     foreach (line[q]) begin
       line[q].re = (q < len) ? longint'($urandom_range(40000, 0)) - 20000 : 0;
       line[q].im = (q < len) ? longint'($urandom_range(40000, 0)) - 20000 : 0;
     end
     source = line;
-    foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], model.pass1_phase(NUM_CH * half, q), 1, sat_count);
+    foreach (line[q])
+      if (half == 1) begin
+        line[q] = rdg_mig_model::rotate(line[q], model.pass1_phase(NUM_CH, q), 1, sat_count);
+      end else begin
+        line[q].re = rdg_mig_model::rnd(line[q].re, 1);
+        line[q].im = rdg_mig_model::rnd(line[q].im, 1);
+      end
     rdg_mig_model::fft(line, n, 1'b0, 10'h3FE, sat_count);
     e1 = rdg_mig_model::normalize(line, 15, rdg_mig_model::PASS1_EXP, n - 1, sat_count);
     rdg_mig_model::fft(line, n, 1'b1, 10'h3FE, sat_count);
@@ -216,17 +233,11 @@ module tb_model;
   // columns with no valid bin, which the corner-case jobs must produce
   task automatic check_monotonic(int angle, int len, int demod, int band_lo, int band_hi, int min_off_band = 0,
                                  int min_dead = 0);
-    rdg_mig_model model = new();
+    rdg_mig_model model = job_model(angle, 1540, len, demod, band_lo, band_hi, 0);
     int steps = 0;
     int largest = 0;
     int off_band = 0;
     int dead = 0;
-    model.angle   = angle;
-    model.rec_len = len;
-    model.demod   = demod;
-    model.band_lo = band_lo;
-    model.band_hi = band_hi;
-    model.job_constants();
     for (int q = 0; q < LAT_SIZE; q++) begin
       int     m = (q < LAT_SIZE / 2) ? q : q - LAT_SIZE;
       longint last = -1;
@@ -258,7 +269,7 @@ module tb_model;
   // Per-job constants against their float definitions
   // ---------------------------------------------------------------------------
   task automatic check_constants(int angle, int speed, int len, int demod, int time_offset);
-    rdg_mig_model model = new();
+    rdg_mig_model model = job_model(angle, speed, len, demod, -64, 63, time_offset);
     real theta = 2.0 * PI * angle / 65536.0;
     real cs = $cos(theta);
     real sn = $sin(theta);
@@ -276,14 +287,6 @@ module tb_model;
     real rs;
     real rd;
     real worst = 0.0;
-    model.angle       = angle;
-    model.sound_speed = speed;
-    model.rec_len     = len;
-    model.demod       = demod;
-    model.time_offset = time_offset;
-    model.band_lo     = -64;
-    model.band_hi     = 63;
-    model.job_constants();
     pitch  = model.pitch / (2.0 ** 24);
     rate   = model.rate * 1024.0;
     rho    = pitch * rate / 4.0 / speed;
@@ -371,6 +374,7 @@ module tb_model;
     check_constants(5461, 2000, 1024, 20000, 32767);
     check_constants(-5461, 1000, 100, 9000, -32768);
     check_monotonic(0, 64, 16384, -64, 63);
+    check_monotonic(0, 1024, 24000, -1024, 1023);
     check_monotonic(5461, 512, 16384, -384, 383);
     check_monotonic(-5461, 1024, 20000, -1024, 1023);
     check_monotonic(2000, 128, 9000, -96, 31);

@@ -13,7 +13,7 @@ module rdg_health_repair
     input  logic                      i_rst_n,
     input  logic                      i_en,
     input  logic      [   NUM_CH-1:0] i_good,
-    input  logic      [   GRID_W:0] i_lines,
+    input  logic      [     GRID_W:0] i_lines,
     input  logic                      i_flush,
     // Element stream in
     input  logic                      i_valid,
@@ -187,21 +187,34 @@ module rdg_health_repair
   // stage so that the buffer address comes from registers
   assign enter_x = drain_take ? drain_count_r[DRAIN_W-1:INTERLEAVE_W] : i_tag.pos[CH_POS_W-1:0];
 
-  always_comb begin
-    enter_below = i_good & ((NUM_CH'(1) << enter_x) - NUM_CH'(1));
-    enter_above = i_good & ~((NUM_CH'(2) << enter_x) - NUM_CH'(1));
-    enter_left  = '0;
-    enter_right = '0;
+  // Index of the highest or the lowest set bit, 0 when none is set, by a tree
+  // of pairs so that the search has the depth of the channel index
+  function automatic logic [CH_POS_W-1:0] find_one(input logic [NUM_CH-1:0] bits,
+                                                   input logic highest);
+    logic [  NUM_CH-1:0] any;
+    logic [CH_POS_W-1:0] index      [NUM_CH];
+    logic                take_upper;
     for (int c = 0; c < NUM_CH; c++) begin
-      if (enter_below[c]) begin
-        enter_left = CH_POS_W'(c);
+      any[c]   = bits[c];
+      index[c] = CH_POS_W'(c);
+    end
+    for (int width = NUM_CH / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        take_upper = highest ? any[2*i+1] : !any[2*i];
+        index[i]   = take_upper ? index[2*i+1] : index[2*i];
+        any[i]     = any[2*i] || any[2*i+1];
       end
     end
-    for (int c = NUM_CH - 1; c >= 0; c--) begin
-      if (enter_above[c]) begin
-        enter_right = CH_POS_W'(c);
-      end
+    return any[0] ? index[0] : '0;
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      enter_below[c] = i_good[c] && (CH_POS_W'(c) < enter_x);
+      enter_above[c] = i_good[c] && (CH_POS_W'(c) > enter_x);
     end
+    enter_left  = find_one(enter_below, 1'b1);
+    enter_right = find_one(enter_above, 1'b0);
   end
 
   always_ff @(posedge i_clk) begin

@@ -38,6 +38,9 @@ module rdg_desc_check
   localparam int LOW_W = END_W / 2;
   localparam int HIGH_W = END_W - LOW_W;
   localparam int PROD_W = $bits(i_geom.pitch) + $bits(i_geom.adc_rate);
+  localparam int PITCH_W = $bits(i_geom.pitch);
+  localparam int GEOM_BYTE_W = 8;
+  localparam int GEOM_PART_W = PROD_W - GEOM_BYTE_W;
   localparam int SPEED_SHIFT_LO = 14;
   localparam int SPEED_SHIFT_HI = 18;
   localparam int LIMIT_W = 16 + SPEED_SHIFT_HI;
@@ -103,8 +106,8 @@ module rdg_desc_check
   logic  [    SIZE_W-1:0] buf_size_r  [NUM_BUFS];
   logic  [  NUM_BUFS-1:0] used_r;
   logic  [  NUM_BUFS-1:0] addr_high_r;
-  logic  [    PROD_W-1:0] geom_prod_r;
-  logic  [    PROD_W-1:0] geom_prod_q_r;
+  logic  [GEOM_PART_W-1:0] geom_part_r [2];
+  logic  [     PROD_W-1:0] geom_prod_q_r;
 
   always_comb begin
     log2_n = log2_t'(FFT_MAX_LOG2);
@@ -136,13 +139,17 @@ module rdg_desc_check
     end
   end
 
-  // Geometry product, retimed over the two registers that follow it
+  // Geometry product, the pitch taken a byte at a time in the first stage and
+  // the two partial products summed in the second
   always_ff @(posedge i_clk) begin
     if (stage_r[0]) begin
-      geom_prod_r <= PROD_W'(o_geom.pitch) * PROD_W'(o_geom.adc_rate);
+      geom_part_r[0] <= GEOM_PART_W'(o_geom.pitch[GEOM_BYTE_W-1:0]) *
+                        GEOM_PART_W'(o_geom.adc_rate);
+      geom_part_r[1] <= GEOM_PART_W'(o_geom.pitch[PITCH_W-1:GEOM_BYTE_W]) *
+                        GEOM_PART_W'(o_geom.adc_rate);
     end
     if (stage_r[1]) begin
-      geom_prod_q_r <= geom_prod_r;
+      geom_prod_q_r <= (PROD_W'(geom_part_r[1]) << GEOM_BYTE_W) + PROD_W'(geom_part_r[0]);
     end
   end
 

@@ -95,11 +95,34 @@ module rdg_health_stats
     end
   end
 
+  // Each square is formed from byte products over two stages. The real part
+  // is taken from the input in the cycle of the beat, and the imaginary part
+  // from the beat register in the next, so the squares keep their cycles.
+  localparam int BYTE_W = SAMPLE_W / 2;
+
+  logic signed [  2*BYTE_W:0] square_cross_r[AFE_LANES];
+  logic        [2*BYTE_W-1:0] square_high_r [AFE_LANES];
+  logic        [2*BYTE_W-1:0] square_low_r  [AFE_LANES];
+
   always_ff @(posedge i_clk) begin
     logic signed [SAMPLE_W-1:0] part;
+    logic signed [  BYTE_W-1:0] high;
+    logic        [  BYTE_W-1:0] low;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      part = imag_r ? beat_data_r[lane].im : beat_data_r[lane].re;
-      square_r[lane]      <= POWER_W'(part * part);
+      part = i_smp_valid ? i_smp_data[lane].re : beat_data_r[lane].im;
+      high = part[SAMPLE_W-1:BYTE_W];
+      low  = part[BYTE_W-1:0];
+      square_high_r[lane]  <= (2 * BYTE_W)'(high * high);
+      square_cross_r[lane] <= high * $signed({1'b0, low});
+      square_low_r[lane]   <= low * low;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      square_r[lane]      <= (POWER_W'(square_high_r[lane]) << (2 * BYTE_W)) +
+                             (POWER_W'(square_cross_r[lane]) <<< (BYTE_W + 1)) +
+                             POWER_W'(square_low_r[lane]);
       square_load_r[lane] <= beat_valid_r && beat_first_r;
     end
   end

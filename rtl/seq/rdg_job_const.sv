@@ -51,6 +51,19 @@ module rdg_job_const
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic [MSB_W-1:0] msb_t;
 
+  typedef struct packed {
+    logic [PROD_W-1:0] sum;
+    logic [PROD_W-1:0] carry;
+  } save_t;
+
+  function automatic save_t compress(input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b,
+                                     input logic [PROD_W-1:0] c);
+    save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_SINCOS,
@@ -271,9 +284,10 @@ module rdg_job_const
   // The multiplier takes b in four 7-bit digits, most significant first, one
   // partial product per cycle, and the sum shifts by one digit per step. Each
   // 48 x 8 product is split into four 12 x 8 quarters that are registered
-  // before they are summed, so the multiply spans two stages.
-  // The sum is kept in carry-save form and resolved over two cycles, low half
-  // first, because a 76-bit carry chain does not fit one cycle.
+  // before they are compressed, so the multiply spans two stages.
+  // The quarters, the partial product and the sum stay in carry-save form, and
+  // the sum is resolved over two cycles, low half first, because a 76-bit
+  // carry chain does not fit one cycle.
   wide_t                                 mul_a_r;
   logic signed [            MUL_B_W-1:0] mul_b_r;
   logic        [                    6:0] shift_r;
@@ -282,13 +296,13 @@ module rdg_job_const
   logic                                  digit_valid_r;
   logic signed [QUARTER_A_W+DIGIT_W+1:0] prod_r        [4];
   logic                                  prod_valid_r;
-  logic signed [      MUL_A_W+DIGIT_W:0] part_r;
+  save_t                                 part;
+  save_t                                 part_r;
+  save_t                                 acc;
   logic                                  part_valid_r;
   logic        [             PROD_W-1:0] acc_sum_r;
   logic        [             PROD_W-1:0] acc_carry_r;
-  logic        [             PROD_W-1:0] csa_a;
-  logic        [             PROD_W-1:0] csa_b;
-  logic        [             PROD_W-1:0] csa_c;
+  logic        [             PROD_W-1:0] quarter       [4];
   logic        [            ACC_LOW_W:0] acc_low_r;
   logic        [         ACC_HIGH_W-1:0] acc_high_r;
   prod_t                                 acc_r;
@@ -297,10 +311,17 @@ module rdg_job_const
   prod_t                                 result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Carry-save accumulate
-  assign csa_a = acc_sum_r << DIGIT_W;
-  assign csa_b = acc_carry_r << DIGIT_W;
-  assign csa_c = PROD_W'(part_r);
+  // Carry-save partial product and accumulate
+  always_comb begin
+    save_t first;
+    for (int q = 0; q < 4; q++) begin
+      quarter[q] = PROD_W'(prod_r[q]) << (q * QUARTER_A_W);
+    end
+    first = compress(quarter[0], quarter[1], quarter[2]);
+    part  = compress(first.sum, first.carry, quarter[3]);
+    first = compress(acc_sum_r << DIGIT_W, acc_carry_r << DIGIT_W, part_r.sum);
+    acc   = compress(first.sum, first.carry, part_r.carry);
+  end
 
   always_comb begin
     unique case (mul_cnt_r[1:0])
@@ -337,21 +358,13 @@ module rdg_job_const
       prod_r[q] <= $signed({1'b0, mul_a_r[q*QUARTER_A_W+:QUARTER_A_W]}) * digit_r;
     end
     prod_r[3] <= $signed(mul_a_r[MUL_A_W-1-:QUARTER_A_W]) * digit_r;
-    part_r <= (($bits(
-        part_r
-    ))'(prod_r[3]) <<< (3 * QUARTER_A_W)) + (($bits(
-        part_r
-    ))'(prod_r[2]) <<< (2 * QUARTER_A_W)) + (($bits(
-        part_r
-    ))'(prod_r[1]) <<< QUARTER_A_W) + ($bits(
-        part_r
-    ))'(prod_r[0]);
+    part_r <= part;
     if (state_r == ST_ISSUE) begin
       acc_sum_r   <= '0;
       acc_carry_r <= '0;
     end else if (part_valid_r) begin
-      acc_sum_r   <= csa_a ^ csa_b ^ csa_c;
-      acc_carry_r <= ((csa_a & csa_b) | (csa_a & csa_c) | (csa_b & csa_c)) << 1;
+      acc_sum_r   <= acc.sum;
+      acc_carry_r <= acc.carry;
     end
     acc_low_r  <= (ACC_LOW_W + 1)'(acc_sum_r[ACC_LOW_W-1:0]) +
                   (ACC_LOW_W + 1)'(acc_carry_r[ACC_LOW_W-1:0]);

@@ -118,16 +118,26 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // The shadow may already hold the next record's values while the tail of
   // this one passes the center, so each record takes them at its first slot.
-  logic [IMP_THRESH_W-1:0] thresh_entry_r;
-  logic [     BLANK_W-1:0] blank_entry_r;
-  logic [IMP_THRESH_W-1:0] thresh_r;
-  logic [     BLANK_W-1:0] blank_r;
+  // The deviation is compared with +2T and -2T, both kept in registers, so
+  // that no magnitude is formed ahead of the compare
+  localparam int LIMIT_W = IMP_THRESH_W + 2;
+
+  typedef logic signed [LIMIT_W-1:0] limit_t;
+
+  logic   [IMP_THRESH_W-1:0] thresh_entry_r;
+  logic   [     BLANK_W-1:0] blank_entry_r;
+  logic   [IMP_THRESH_W-1:0] thresh_r;
+  limit_t                    limit_high_r;
+  limit_t                    limit_low_r;
+  logic   [     BLANK_W-1:0] blank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       thresh_entry_r <= '0;
       blank_entry_r  <= '0;
       thresh_r       <= '0;
+      limit_high_r   <= '0;
+      limit_low_r    <= '0;
       blank_r        <= '0;
     end else begin
       if (i_acq_first) begin
@@ -135,8 +145,10 @@ module rdg_health_impulse
         blank_entry_r  <= i_blank;
       end
       if (side_r[CENTER-1].first) begin
-        thresh_r <= thresh_entry_r;
-        blank_r  <= blank_entry_r;
+        thresh_r     <= thresh_entry_r;
+        limit_high_r <= limit_t'({thresh_entry_r, 1'b0});
+        limit_low_r  <= -limit_t'({thresh_entry_r, 1'b0});
+        blank_r      <= blank_entry_r;
       end
     end
   end
@@ -152,23 +164,26 @@ module rdg_health_impulse
   assign test = (run_r == IMP_RUN_W'(IMP_WINDOW)) && (thresh_r != '0) &&
                 ({1'b0, center_index} >= ({1'b0, blank_r} + (INDEX_W + 1)'(IMP_NEIGHBOUR)));
 
+  // The mean -pair / 2, rounded down, is above ADC_MAX exactly when the pair
+  // is at most -2 ADC_MAX - 2, which is compared on the pair itself
+  localparam logic signed [ADC_W+1:0] PAIR_LOW = -((ADC_W + 2)'(ADC_MAX) <<< 1) - (ADC_W + 2)'(2);
+
   always_comb begin
     dev_t                    deviation;
-    dev_t                    magnitude;
     logic signed [  ADC_W:0] pair;
-    logic signed [ADC_W+1:0] mean;
+    logic signed [ADC_W-1:0] mean;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      pair      = (ADC_W + 1)'($signed(i_older[lane])) + (ADC_W + 1)'(window_r[0][lane]);
+      pair = (ADC_W + 1)'($signed(i_older[lane])) + (ADC_W + 1)'(window_r[0][lane]);
       deviation = (dev_t'(window_r[CENTER][lane]) <<< 1) + dev_t'(pair);
-      magnitude = deviation[IMP_DEV_W-1] ? -deviation : deviation;
-      mean      = (-(ADC_W + 2)'(pair)) >>> 1;
-      hit[lane] = test && ($unsigned(magnitude) > {thresh_r, 1'b0});
+      mean = ADC_W'((-(ADC_W + 2)'(pair)) >>> 1);
+      hit[lane] = test && ((limit_t'(deviation) > limit_high_r) ||
+                           (limit_t'(deviation) < limit_low_r));
       if (!hit[lane]) begin
         center_out[lane] = window_r[CENTER][lane];
-      end else if (mean > (ADC_W + 2)'(ADC_MAX)) begin
+      end else if ((ADC_W + 2)'(pair) <= PAIR_LOW) begin
         center_out[lane] = ADC_MAX;
       end else begin
-        center_out[lane] = mean[ADC_W-1:0];
+        center_out[lane] = mean;
       end
     end
   end

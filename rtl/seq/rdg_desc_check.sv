@@ -128,8 +128,7 @@ module rdg_desc_check
       bad_angle_r <= (i_desc.angle > 16'(ANGLE_MAX)) || (i_desc.angle < -16'(ANGLE_MAX));
       bad_speed_r <= (i_desc.sound_speed < 16'(SPEED_MIN)) || (i_desc.sound_speed > 16'(SPEED_MAX));
       bad_demod_r <= (i_desc.demod == '0) || i_desc.demod[15];
-      // Fewer than two bits set: zero, or one bit that the decrement clears
-      bad_mask_r <= ((i_desc.ch_mask & (i_desc.ch_mask - NUM_CH'(1))) == '0);
+      bad_mask_r <= !two_or_more(i_desc.ch_mask);
       log2_n_r <= log2_n;
       buf_addr_r <= buf_addr;
       buf_size_r <= buf_size;

@@ -68,21 +68,6 @@ module rdg_pairing
   // one bit of the mask survives its flags
   assign good = i_ch_mask & ~i_slots[i_oldest].flagged;
 
-  // Two or more bits set, by a tree of pairs rather than a borrow chain
-  function automatic logic two_or_more(input logic [NUM_CH-1:0] bits);
-    logic [NUM_CH-1:0] any;
-    logic [NUM_CH-1:0] many;
-    any  = bits;
-    many = '0;
-    for (int width = NUM_CH / 2; width >= 1; width = width / 2) begin
-      for (int i = 0; i < width; i++) begin
-        many[i] = many[2*i] || many[2*i+1] || (any[2*i] && any[2*i+1]);
-        any[i]  = any[2*i] || any[2*i+1];
-      end
-    end
-    return many[0];
-  endfunction
-
   always_ff @(posedge i_clk) begin
     if (state_r == PAIR_LOOK) begin
       entry_state_r    <= i_slots[i_oldest].state;

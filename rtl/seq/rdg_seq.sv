@@ -122,18 +122,6 @@ module rdg_seq
   job_state_e state_r;
   job_state_e state_nxt;
 
-  // ===========================================================================
-  // Free-running cycle counter
-  // ===========================================================================
-  logic [STAMP_W-1:0] now_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      now_r <= '0;
-    end else begin
-      now_r <= now_r + STAMP_W'(1);
-    end
-  end
 
   // ===========================================================================
   // Descriptor fetch, checks and the descriptor waiting for its job
@@ -193,7 +181,7 @@ module rdg_seq
   check_t                        job_check_r;
   logic         [DESC_IDX_W-1:0] job_index_r;
   addr_t                         job_entry_r;
-  logic         [   STAMP_W-1:0] job_stamp_r;
+  logic         [   STAMP_W-1:0] job_cycles_r;
   geom_cfg_t                     job_geom_r;
   end_t                          job_buf_end_r [NUM_BUFS];
   end_t                          job_entry_end_r;
@@ -216,15 +204,25 @@ module rdg_seq
       job_check_r <= '{code: ST_DONE, log2_n: 4'(LOG2_N_MIN), band: '0, used: '0};
       job_index_r <= '0;
       job_entry_r <= '0;
-      job_stamp_r <= '0;
       job_geom_r  <= '0;
     end else if (take) begin
       job_desc_r  <= fetch_desc;
       job_check_r <= check_result;
       job_index_r <= fetch_index;
       job_entry_r <= fetch_entry;
-      job_stamp_r <= now_r;
       job_geom_r  <= check_geom;
+    end
+  end
+
+  // Cycles since the job was taken, counted rather than taken as the
+  // difference of two time stamps, so no 32-bit subtraction meets the status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_cycles_r <= '0;
+    end else if (take) begin
+      job_cycles_r <= STAMP_W'(1);
+    end else begin
+      job_cycles_r <= job_cycles_r + STAMP_W'(1);
     end
   end
 
@@ -550,8 +548,7 @@ module rdg_seq
   rdg_seq_status u_status (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_now              (now_r),
-      .i_job_stamp        (job_stamp_r),
+      .i_job_cycles       (job_cycles_r),
       .i_acq_num          (job_desc_r.acq_num),
       .i_first_angle      (job_desc_r.first_angle),
       .i_last_angle       (job_desc_r.last_angle),

@@ -13,8 +13,7 @@ module rdg_seq_status
     input logic i_rst_n,
 
     // Running job
-    input logic         [   STAMP_W-1:0] i_now,
-    input logic         [   STAMP_W-1:0] i_job_stamp,
+    input logic         [   STAMP_W-1:0] i_job_cycles,
     input logic         [ ACQ_NUM_W-1:0] i_acq_num,
     input logic                          i_first_angle,
     input logic                          i_last_angle,
@@ -61,7 +60,7 @@ module rdg_seq_status
       status_word_r <= '0;
     end else if (i_form) begin
       status_word_r <= '{
-          cycles: i_now - i_job_stamp,
+          cycles: i_job_cycles,
           acq_num: i_acq_num,
           reserved: '0,
           saturated: i_sat,
@@ -142,7 +141,7 @@ module rdg_seq_status
 
       if (i_status_b) begin
         last_status_r <= status_word_r;
-        job_cycles_r  <= i_now - i_job_stamp;
+        job_cycles_r  <= i_job_cycles;
       end
 
       if (i_fatal_status) begin

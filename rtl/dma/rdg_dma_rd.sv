@@ -164,7 +164,7 @@ module rdg_dma_rd
   logic                  iss_done_r;
   addr_t                 iss_strip_addr_r;
   addr_t                 iss_tile_addr_r;
-  addr_t                 iss_tile_step;
+  addr_t                 iss_tile_step_r;
   logic   [RD_IDX_W-1:0] iss_id_r;
   logic                  rob_alloc_ready;
   logic                  rob_err;
@@ -180,13 +180,17 @@ module rdg_dma_rd
   assign iss_strip_end = iss_tile_end && (iss_tile_r == iss_tiles_m1_r);
   assign iss_mat_end = (iss_mat_strip_r == mat_strips_m1_r);
 
-  always_comb begin
-    if (!pair_r) begin
-      iss_tile_step = step_line_r;
-    end else if (iss_tile_r[0]) begin
-      iss_tile_step = pair_back_r;
-    end else begin
-      iss_tile_step = pair_ofs_r;
+  // The step to the next tile is chosen when the tile count moves, so the
+  // tile address adder starts from a register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_tile_step_r <= '0;
+    end else if (start) begin
+      iss_tile_step_r <= i_rd_pair ? i_rd_pair_ofs : (i_rd_by_col ? row_bytes : addr_t'(TILE_BYTES));
+    end else if (iss_load && iss_strip_end) begin
+      iss_tile_step_r <= pair_r ? pair_ofs_r : step_line_r;
+    end else if (iss_load && iss_tile_end) begin
+      iss_tile_step_r <= !pair_r ? step_line_r : (iss_tile_r[0] ? pair_ofs_r : pair_back_r);
     end
   end
 
@@ -243,7 +247,7 @@ module rdg_dma_rd
         end
       end else if (iss_tile_end) begin
         iss_tile_r      <= iss_tile_r + 1'b1;
-        iss_tile_addr_r <= iss_tile_addr_r + iss_tile_step;
+        iss_tile_addr_r <= iss_tile_addr_r + iss_tile_step_r;
       end
     end
   end

@@ -157,21 +157,21 @@ module rdg_dma_rd
   // ---------------------------------------------------------------------------
   // Burst issue walk
   // ---------------------------------------------------------------------------
-  strip_t                iss_strip_r;
-  strip_t                iss_mat_strip_r;
-  iss_tile_t             iss_tile_r;
-  logic                  iss_burst_r;
-  logic                  iss_done_r;
-  addr_t                 iss_strip_addr_r;
-  addr_t                 iss_tile_addr_r;
-  addr_t                 iss_tile_step_r;
-  logic   [RD_IDX_W-1:0] iss_id_r;
-  logic                  rob_alloc_ready;
-  logic                  rob_err;
-  logic                  iss_load;
-  logic                  iss_tile_end;
-  logic                  iss_strip_end;
-  logic                  iss_mat_end;
+  strip_t                   iss_strip_r;
+  strip_t                   iss_mat_strip_r;
+  iss_tile_t                iss_tile_r;
+  logic                     iss_burst_r;
+  logic                     iss_done_r;
+  addr_t                    iss_strip_addr_r;
+  addr_t                    iss_tile_addr_r;
+  addr_t                    iss_tile_step_r;
+  logic      [RD_IDX_W-1:0] iss_id_r;
+  logic                     rob_alloc_ready;
+  logic                     rob_err;
+  logic                     iss_load;
+  logic                     iss_tile_end;
+  logic                     iss_strip_end;
+  logic                     iss_mat_end;
 
   assign iss_load = (state_r == DMA_RUN) && !i_flush && !iss_done_r && !err_r && !rob_err &&
                     !i_stop &&
@@ -307,8 +307,8 @@ module rdg_dma_rd
   logic                   drain_tile_end_r;
   logic                   drain_odd_r;
   logic                   beat_odd_r;
-  logic [     PAIR-1:0] ct_in_ready;
-  logic [     PAIR-1:0] ct_in_valid;
+  logic [       PAIR-1:0] ct_in_ready;
+  logic [       PAIR-1:0] ct_in_valid;
 
   // A beat is read from the reorder buffer one cycle ahead of its write into
   // a corner turn. No read is issued behind a tile's last beat into the same
@@ -339,10 +339,10 @@ module rdg_dma_rd
   // ---------------------------------------------------------------------------
   // Corner turns, the second one for the odd tile of a pair
   // ---------------------------------------------------------------------------
-  logic    [     PAIR-1:0]                ct_out_valid;
-  logic    [     PAIR-1:0]                ct_out_ready;
-  cplx16_t [     PAIR-1:0][NUM_LANES-1:0] ct_out_data;
-  logic    [     PAIR-1:0]                ct_empty;
+  logic    [PAIR-1:0]                ct_out_valid;
+  logic    [PAIR-1:0]                ct_out_ready;
+  cplx16_t [PAIR-1:0][NUM_LANES-1:0] ct_out_data;
+  logic    [PAIR-1:0]                ct_empty;
 
   for (genvar k = 0; k < PAIR; k++) begin : g_turn
     rdg_corner_turn #(

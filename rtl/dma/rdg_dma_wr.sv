@@ -265,6 +265,7 @@ module rdg_dma_wr
   addr_t aw_strip_addr_r;
   addr_t strip_step_r;
   addr_t half_base_r;
+  addr_t next_strip_addr_r;
   addr_t line_bytes;
 
   assign line_bytes = addr_t'(i_wr_cols) << (TILE_W + 2);
@@ -290,11 +291,18 @@ module rdg_dma_wr
         aw_strip_addr_r <= half_base_r;
         aw_half_strip_r <= '0;
       end else begin
-        aw_addr_r       <= aw_strip_addr_r + strip_step_r;
-        aw_strip_addr_r <= aw_strip_addr_r + strip_step_r;
+        aw_addr_r       <= next_strip_addr_r;
+        aw_strip_addr_r <= next_strip_addr_r;
         aw_half_strip_r <= aw_half_strip_r + 1'b1;
       end
     end
+  end
+
+  // The next strip's address is summed a cycle ahead. A strip ends only on
+  // the second burst of a tile, so it is at least two cycles after the strip
+  // address or the step last changed.
+  always_ff @(posedge i_clk) begin
+    next_strip_addr_r <= aw_strip_addr_r + strip_step_r;
   end
 
   always_ff @(posedge i_clk) begin

@@ -117,7 +117,7 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 342 cycles, the longest of the 200 jobs of
+The per-job constants take at most 453 cycles, the longest of the 200 jobs of
 the test ``steer_job_const_random``. The four passes then run one after the
 other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N``, the band width
@@ -219,7 +219,7 @@ No job                         none, the pulse is not kept
 Waiting for or searching a     ERR_ABORT at once, nothing taken, PASS 0
 record
 Per-job constants              ERR_ABORT when the constants are complete, at most
-                               342 cycles later, PASS 0
+                               453 cycles later, PASS 0
 Between passes or in a pass    containment (section 3.2), PASS is the pass started
 Containment or status write    none
 ============================== ==================================================

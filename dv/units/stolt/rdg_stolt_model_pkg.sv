@@ -124,7 +124,7 @@ package rdg_stolt_model_pkg;
   // ---------------------------------------------------------------------------
   // Six-tap windowed-sinc weights, from their definition
   // ---------------------------------------------------------------------------
-  localparam int SINC_ROWS = 64;
+  localparam int SINC_ROWS = 128;
   localparam int SINC_TAPS = 6;
 
   typedef int sinc_table_t[SINC_ROWS][SINC_TAPS];
@@ -165,7 +165,7 @@ package rdg_stolt_model_pkg;
       total = 0.0;
       big = 0;
       for (int t = 0; t < SINC_TAPS; t++) begin
-        h[t] = sinc_kernel(t - 2 - (p + 0.5) / 128.0);
+        h[t] = sinc_kernel(t - 2 - (p + 0.5) / 256.0);
         total = total + h[t];
         if ($abs(h[t]) > $abs(h[big])) big = t;
       end
@@ -216,7 +216,7 @@ package rdg_stolt_model_pkg;
     longint unsigned fs;
     longint js;
     int mu;
-    int p7;
+    int p8;
     int weight[SINC_TAPS];
     longint s_re;
     longint s_im;
@@ -233,7 +233,7 @@ package rdg_stolt_model_pkg;
     a_term       = (wide_t'(k.a) * (wide_t'(fo) * wide_t'(fo))) >>> 16;
     radicand     = longint'(a_term) + longint'(kx * kx) * k.b_factor;
     fs           = isqrt(radicand);
-    js           = 2 * longint'(fs) - 32 * k.f_base - 4096 * longint'(k.band_start);
+    js           = 2 * longint'(fs) + 1 - 32 * k.f_base - 4096 * longint'(k.band_start);
     result.r0    = int'(js >>> 12);
     mu           = int'(js & 4095);
     result.mu    = mu;
@@ -247,9 +247,9 @@ package rdg_stolt_model_pkg;
     // Weights of rows r0 - 2 + t
     for (int t = 0; t < SINC_TAPS; t++) weight[t] = 0;
     if (k.sinc) begin
-      p7 = mu >> 5;
+      p8 = mu >> 4;
       for (int t = 0; t < SINC_TAPS; t++) begin
-        weight[t] = (p7 < 64) ? rows[p7][t] : rows[127-p7][5-t];
+        weight[t] = (p8 < 128) ? rows[p8][t] : rows[255-p8][5-t];
       end
     end else begin
       weight[2] = 4 * (4096 - mu);
@@ -272,7 +272,7 @@ package rdg_stolt_model_pkg;
     result.u.re = int'(rnd(wide_t'(s_re) * longint'(obliquity), 32));
     result.u.im = int'(rnd(wide_t'(s_im) * longint'(obliquity), 32));
 
-    phase  = (-((fs * k.rstep) << 9)) & 64'hFFFF_FFFF;
+    phase  = (-(((2 * fs + 1) * k.rstep) << 8)) & 64'hFFFF_FFFF;
     sincos(phase, cos_v, sin_v);
     result.y = rotate(result.u, cos_v, sin_v, 0, sat_count);
     return result;

@@ -457,6 +457,14 @@ read       4      15,874    1,794      40     2.67       met, 0.07 ns to spare
 write      4      7,209     779        16     0.94       met, 0.006 ns to spare
 ========== ====== ========= ========== ====== ========== ======================
 
+Inside the whole design (``make synth BUILD=default``) the read side has 15,050
+cells, 1,744 registers and 40 macros in 2.66 mm2, and the write side 7,175
+cells, 834 registers and 16 macros in 0.94 mm2. The read walk's next tile step
+is chosen a cycle ahead and the write walk's next strip address is summed a
+cycle ahead, but the read walk's 40-bit tile address adder was still late by
+1.92 ns there, because the design's timing takes longer wires than the side
+alone.
+
 9.4 Known weaknesses
 --------------------
 

@@ -339,3 +339,24 @@ input delay of 40 % of the clock that the constraints give every port. In the
 top level that port is driven straight from a DDC register. Before the
 earlier neighbours were taken from the DDC, the detector kept its own window
 of 17 slots and had 9,721 cells, 4,433 registers and +0.39 ns.
+
+Inside the whole design, ``make synth BUILD=default`` gives the figures of the
+following table for the health units (the statistics are counted with the
+writer, ``u_acq_writer``). The design misses 12.5 ns by 3.30 ns under the
+layout estimate, on the Horner step of the per-job constants, and the layout
+build (``make synth BUILD=layout``) by 3.20 ns on the same path.
+
+=================== ======= ========= ====== =========
+Instance            Cells   Registers Macros Area
+=================== ======= ========= ====== =========
+u_acq_writer        79,777  13,728    8      2.040 mm2
+u_health_impulse    7,711   2,819     0      0.185 mm2
+u_repair            21,337  3,195     4      0.711 mm2
+=================== ======= ========= ====== =========
+
+The ratio products are kept in carry-save form and the limits are added in
+two halves, the squares are formed from byte products over two stages, the
+impulse deviation is compared with registered limits of both signs, and the
+repair finds its neighbours by a tree search. In these runs the repair's
+products, each formed in one stage, were still late by up to 1.9 ns, and the
+square inputs from the pacing queue by up to 0.9 ns.

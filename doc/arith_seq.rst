@@ -501,3 +501,28 @@ masked). They do not check element values, which the top-level tests compare
 against the migration model. Neither testbench applies an error or a flush to
 the real engine. The constants are not checked in the sequencer tests, where
 the shared units are modelled with fixed answers.
+
+8. Synthesis
+============
+
+The sequencer was synthesized inside the whole design by
+``make synth BUILD=default`` and ``make synth BUILD=layout`` at the slow corner
+and 12.5 ns. The following table gives its figures, with the design's worst
+path under the layout estimate.
+
+======= ====== ========= ====== ========= =============================================
+Build   Cells  Registers Macros Area      Design's worst path, layout estimate
+======= ====== ========= ====== ========= =============================================
+default 31,669 5,523     0      0.514 mm2 -3.30 ns, per-job constants, ``result_r`` to
+                                          ``horner_r``
+layout  31,666 5,510     0      0.514 mm2 -3.20 ns, the same path
+======= ====== ========= ====== ========= =============================================
+
+The Horner step subtracts a 48-bit product from its coefficient in the cycle
+that the product is written, and the descriptor address adds the ring offset
+to the 40-bit base in the launch cycle. Both are still late in the whole
+design. The channel-mask checks use a tree of pairs, the geometry product is
+formed from two byte products, the reciprocal operand is shifted a cycle after
+its leading one is found, the digit products are kept in carry-save form, and
+the status word takes the job's cycles from a counter.
+

@@ -116,8 +116,8 @@ build meets the clock yet; the layout estimate of the worst path is given.
 
 | Build | Cells | Registers | SRAM macros | Area | Worst path, layout estimate | Make target |
 |---|---|---|---|---|---|---|
-| default | 1,272,618 | 199,759 | 170 | 42.8 mm2 | misses by 1.55 ns (Stolt sine table index) | `make synth BUILD=default` |
-| layout | 937,083 | 156,617 | 102 | 28.2 mm2 | misses by 4.07 ns (detector CORDIC) | `make synth BUILD=layout` |
+| default | 1,290,262 | 196,124 | 248 | 41.7 mm2 | misses by 3.30 ns (per-job constants, Horner step `result_r` to `horner_r`) | `make synth BUILD=default` |
+| layout | 906,337 | 148,054 | 166 | 28.4 mm2 | misses by 3.20 ns (the same Horner step) | `make synth BUILD=layout` |
 
 
 ## Known issues
@@ -127,19 +127,28 @@ with its reason.
 
 - `model_acc_speckle_10` (make test): the specified arithmetic reaches 59.9 dB
   below peak on speckle at 10 degrees, against the 60 dB target.
-- Timing: whole-design synthesis of the default build at 12.5 ns misses the
-  clock (figure above). Unit runs that meet it do so with little margin
-  (Stolt interpolator +0.01 ns, AXI manager +0.03 ns), and the FFT engine alone
-  misses by 0.39 ns (default) and 0.13 ns (layout build). No layout, timing at
-  the fast corner or equivalence check has been run.
+- Timing: whole-design synthesis at 12.5 ns misses the clock in both builds
+  (figures above). Units are built apart inside the whole design, and each
+  is built to its own estimate, which takes long carry chains (33 to 48 bits)
+  as fast enough, while the timing of the whole with the wires of the full die
+  makes them late by up to 4 ns. Which of these chains is latest shifts from
+  run to run: in the last runs of both builds they were the Horner step of the
+  per-job constants, the detector CORDIC of the compounder, the descriptor
+  address, the read walk's tile address, the repair products (one stage each,
+  against the rule of two stages per multiply) and the aligner's shift into
+  its queue. Unit runs that meet the clock do so with little margin (Stolt
+  interpolator +0.01 ns, AXI manager +0.03 ns). No layout, timing at the fast
+  corner or equivalence check has been run.
 - `make pnr`, `make coverage`, the equivalence check and the gate-level reset
   test are not in place, so none of their checks has been run. The formal
   proofs are bounded and shallow (about the first 13 output beats of a corner
   turn and the first burst of the reorder buffer), never stall the corner-turn
   input and never flush.
-- Area: the default build is about 1.27 million cells and the layout build
-  about 0.94 million, far above the plan's 150,000 for the layout build. The
-  DDC alone is about 220,000 cells and the steering unit about 300,000.
+- Area: the default build has 41.7 mm2 of cells and macros against the
+  budget of 35 mm2, and the layout build 906,337 cells against 800,000 (figures
+  above). The Stolt unit (14.1 mm2 in the default build, 8.5 mm2 of it in its
+  32 two-port column-buffer macros), the FFT engine (11.6 mm2) and the DDC
+  (175,000 cells) are the largest units.
 - Channel health and repair (HEALTH_EN) is not built. With the option set the
   block behaves as without it: channels whose CH_MASK bit is 0 are zeroed, the
   slot header's health words are 0, the dead, hot and impulse counters stay 0,

@@ -117,8 +117,9 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 320 cycles. The four passes then run one
-after the other. The following table lists the engine configuration of each
+The per-job constants take at most 453 cycles, the longest of the 200 jobs of
+the test ``steer_job_const_random``. The four passes then run one after the
+other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N``, the band width
 ``B`` and the record base ``R = RING_BASE + slot * RING_STRIDE + 1024``.
 Addresses A and B are SCRATCH_A and SCRATCH_B. The read and write columns are
@@ -218,7 +219,7 @@ No job                         none, the pulse is not kept
 Waiting for or searching a     ERR_ABORT at once, nothing taken, PASS 0
 record
 Per-job constants              ERR_ABORT when the constants are complete, at most
-                               320 cycles later, PASS 0
+                               453 cycles later, PASS 0
 Between passes or in a pass    containment (section 3.2), PASS is the pass started
 Containment or status write    none
 ============================== ==================================================
@@ -500,3 +501,28 @@ masked). They do not check element values, which the top-level tests compare
 against the migration model. Neither testbench applies an error or a flush to
 the real engine. The constants are not checked in the sequencer tests, where
 the shared units are modelled with fixed answers.
+
+8. Synthesis
+============
+
+The sequencer was synthesized inside the whole design by
+``make synth BUILD=default`` and ``make synth BUILD=layout`` at the slow corner
+and 12.5 ns. The following table gives its figures, with the design's worst
+path under the layout estimate.
+
+======= ====== ========= ====== ========= =============================================
+Build   Cells  Registers Macros Area      Design's worst path, layout estimate
+======= ====== ========= ====== ========= =============================================
+default 31,669 5,523     0      0.514 mm2 -3.30 ns, per-job constants, ``result_r`` to
+                                          ``horner_r``
+layout  31,666 5,510     0      0.514 mm2 -3.20 ns, the same path
+======= ====== ========= ====== ========= =============================================
+
+The Horner step subtracts a 48-bit product from its coefficient in the cycle
+that the product is written, and the descriptor address adds the ring offset
+to the 40-bit base in the launch cycle. Both are still late in the whole
+design. The channel-mask checks use a tree of pairs, the geometry product is
+formed from two byte products, the reciprocal operand is shifted a cycle after
+its leading one is found, the digit products are kept in carry-save form, and
+the status word takes the job's cycles from a counter.
+

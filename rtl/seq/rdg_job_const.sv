@@ -35,7 +35,7 @@ module rdg_job_const
   localparam int MUL_B_W = 28;
   localparam int PROD_W = MUL_A_W + MUL_B_W;
   localparam int DIGIT_W = 7;
-  localparam int HALF_A_W = MUL_A_W / 2;
+  localparam int QUARTER_A_W = MUL_A_W / 4;
   localparam int ACC_LOW_W = PROD_W / 2;
   localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
   localparam int D0_LOW_W = MUL_A_W / 2;
@@ -50,6 +50,19 @@ module rdg_job_const
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic [MSB_W-1:0] msb_t;
+
+  typedef struct packed {
+    logic [PROD_W-1:0] sum;
+    logic [PROD_W-1:0] carry;
+  } save_t;
+
+  function automatic save_t compress(input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b,
+                                     input logic [PROD_W-1:0] c);
+    save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
 
   // Taylor coefficients of cos and sin in w = ANGLE^2, 2pi/65536 folded in
   localparam wide_t COS_C1 = 48'sd43406979202188;
@@ -341,38 +354,45 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // The multiplier takes b in four 7-bit digits, most significant first, one
   // partial product per cycle, and the sum shifts by one digit per step. Each
-  // 48 x 8 product is split into two 24 x 8 halves that are registered before
-  // they are summed, so the multiply spans two stages.
-  // The sum is kept in carry-save form and resolved over two cycles, low half
-  // first, because a 76-bit carry chain does not fit one cycle.
-  wide_t                              mul_a_r;
-  logic signed [         MUL_B_W-1:0] mul_b_r;
-  logic        [                 6:0] shift_r;
-  logic signed [           DIGIT_W:0] digit;
-  logic signed [           DIGIT_W:0] digit_r;
-  logic                               digit_valid_r;
-  logic signed [  HALF_A_W+DIGIT_W:0] prod_hi_r;
-  logic signed [HALF_A_W+DIGIT_W+1:0] prod_lo_r;
-  logic                               prod_valid_r;
-  logic signed [   MUL_A_W+DIGIT_W:0] part_r;
-  logic                               part_valid_r;
-  logic        [          PROD_W-1:0] acc_sum_r;
-  logic        [          PROD_W-1:0] acc_carry_r;
-  logic        [          PROD_W-1:0] csa_a;
-  logic        [          PROD_W-1:0] csa_b;
-  logic        [          PROD_W-1:0] csa_c;
-  logic        [         ACC_LOW_W:0] acc_low_r;
-  logic        [      ACC_HIGH_W-1:0] acc_high_r;
-  prod_t                              acc_r;
+  // 48 x 8 product is split into four 12 x 8 quarters that are registered
+  // before they are compressed, so the multiply spans two stages.
+  // The quarters, the partial product and the sum stay in carry-save form, and
+  // the sum is resolved over two cycles, low half first, because a 76-bit
+  // carry chain does not fit one cycle.
+  wide_t                                 mul_a_r;
+  logic signed [            MUL_B_W-1:0] mul_b_r;
+  logic        [                    6:0] shift_r;
+  logic signed [              DIGIT_W:0] digit;
+  logic signed [              DIGIT_W:0] digit_r;
+  logic                                  digit_valid_r;
+  logic signed [QUARTER_A_W+DIGIT_W+1:0] prod_r        [4];
+  logic                                  prod_valid_r;
+  save_t                                 part;
+  save_t                                 part_r;
+  save_t                                 acc;
+  logic                                  part_valid_r;
+  logic        [             PROD_W-1:0] acc_sum_r;
+  logic        [             PROD_W-1:0] acc_carry_r;
+  logic        [             PROD_W-1:0] quarter       [4];
+  logic        [            ACC_LOW_W:0] acc_low_r;
+  logic        [         ACC_HIGH_W-1:0] acc_high_r;
+  prod_t                                 acc_r;
   // Every step result fits 48 bits after its shift in the supported ranges
   /* verilator lint_off UNUSEDSIGNAL */
-  prod_t                              result_r;
+  prod_t                                 result_r;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Carry-save accumulate
-  assign csa_a = acc_sum_r << DIGIT_W;
-  assign csa_b = acc_carry_r << DIGIT_W;
-  assign csa_c = PROD_W'(part_r);
+  // Carry-save partial product and accumulate
+  always_comb begin
+    save_t first;
+    for (int q = 0; q < 4; q++) begin
+      quarter[q] = PROD_W'(prod_r[q]) << (q * QUARTER_A_W);
+    end
+    first = compress(quarter[0], quarter[1], quarter[2]);
+    part  = compress(first.sum, first.carry, quarter[3]);
+    first = compress(acc_sum_r << DIGIT_W, acc_carry_r << DIGIT_W, part_r.sum);
+    acc   = compress(first.sum, first.carry, part_r.carry);
+  end
 
   always_comb begin
     unique case (mul_cnt_r[1:0])
@@ -404,16 +424,18 @@ module rdg_job_const
   end
 
   always_ff @(posedge i_clk) begin
-    digit_r   <= digit;
-    prod_hi_r <= $signed(mul_a_r[MUL_A_W-1:HALF_A_W]) * digit_r;
-    prod_lo_r <= $signed({1'b0, mul_a_r[HALF_A_W-1:0]}) * digit_r;
-    part_r    <= (($bits(part_r))'(prod_hi_r) <<< HALF_A_W) + ($bits(part_r))'(prod_lo_r);
+    digit_r <= digit;
+    for (int q = 0; q < 3; q++) begin
+      prod_r[q] <= $signed({1'b0, mul_a_r[q*QUARTER_A_W+:QUARTER_A_W]}) * digit_r;
+    end
+    prod_r[3] <= $signed(mul_a_r[MUL_A_W-1-:QUARTER_A_W]) * digit_r;
+    part_r <= part;
     if (state_r == ST_ISSUE) begin
       acc_sum_r   <= '0;
       acc_carry_r <= '0;
     end else if (part_valid_r) begin
-      acc_sum_r   <= csa_a ^ csa_b ^ csa_c;
-      acc_carry_r <= ((csa_a & csa_b) | (csa_a & csa_c) | (csa_b & csa_c)) << 1;
+      acc_sum_r   <= acc.sum;
+      acc_carry_r <= acc.carry;
     end
     acc_low_r  <= (ACC_LOW_W + 1)'(acc_sum_r[ACC_LOW_W-1:0]) +
                   (ACC_LOW_W + 1)'(acc_carry_r[ACC_LOW_W-1:0]);
@@ -425,8 +447,10 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // Reciprocal normalization
   // ---------------------------------------------------------------------------
-  msb_t rcp_msb;
-  msb_t rcp_msb_r;
+  msb_t  rcp_msb;
+  msb_t  rcp_msb_r;
+  wide_t rcp_x_r;
+  logic  rcp_load_r;
 
   always_comb begin
     rcp_msb = '0;
@@ -437,21 +461,33 @@ module rdg_job_const
     end
   end
 
+  // The leading one is found in the issue cycle and the shift made in the
+  // next, so the step select, the search and the shifter share no cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      rcp_load_r  <= 1'b0;
       o_rcp_valid <= 1'b0;
       o_rcp_mant  <= '0;
       rcp_msb_r   <= '0;
     end else begin
-      o_rcp_valid <= (state_r == ST_ISSUE) && step_is_rcp;
+      rcp_load_r  <= (state_r == ST_ISSUE) && step_is_rcp;
+      o_rcp_valid <= rcp_load_r;
       if ((state_r == ST_ISSUE) && step_is_rcp) begin
         rcp_msb_r <= rcp_msb;
-        if (rcp_msb > MSB_W'(NORM_POS)) begin
-          o_rcp_mant <= MANT_W'(rcp_x >> (rcp_msb - MSB_W'(NORM_POS)));
+      end
+      if (rcp_load_r) begin
+        if (rcp_msb_r > MSB_W'(NORM_POS)) begin
+          o_rcp_mant <= MANT_W'(rcp_x_r >> (rcp_msb_r - MSB_W'(NORM_POS)));
         end else begin
-          o_rcp_mant <= MANT_W'(rcp_x << (MSB_W'(NORM_POS) - rcp_msb));
+          o_rcp_mant <= MANT_W'(rcp_x_r << (MSB_W'(NORM_POS) - rcp_msb_r));
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_ISSUE) && step_is_rcp) begin
+      rcp_x_r <= rcp_x;
     end
   end
 

@@ -19,7 +19,7 @@ class rdg_mig_model;
   /* verilator lint_off UNDRIVEN */
   int       pitch       = 5033;
   int       rate        = 19531;
-  bit [9:0] sched[4]    = '{10'h3FE, 10'h3FE, 10'h3FE, 10'h3FE};
+  bit [9:0] sched[4]    = '{10'h3E0, 10'h3F8, 10'h3F8, 10'h3FC};
   int       out_exp;
   int       angle;
   int       sound_speed = 1540;
@@ -351,9 +351,41 @@ class rdg_mig_model;
   // ---------------------------------------------------------------------------
   // Per-job constants
   // ---------------------------------------------------------------------------
-  // Pass 1 halves every line in its rotation and starts from exponent 1, so
-  // the exponents of M1 keep the scale of the record
-  localparam int PASS1_EXP = 1;
+  // Pass 1 halves every line in its rotation but starts from exponent 0, so
+  // every exponent after it is one below the scale of the record
+  localparam int PASS1_EXP = 0;
+
+  // Taylor coefficients of the angle's cosine and sine
+  localparam longint COS_C1 = 64'sd43406979202188;
+  localparam longint COS_C2 = 64'sd35700809414326;
+  localparam longint COS_C3 = 64'sd23490191047872;
+  localparam longint COS_C4 = 64'sd33119841849787;
+  localparam longint SIN_T0 = 64'sd27633741218861;
+  localparam longint SIN_T1 = 64'sd22727841162686;
+  localparam longint SIN_T2 = 64'sd22431480116651;
+  localparam longint SIN_T3 = 64'sd21084746179262;
+  localparam longint SIN_T4 = 64'sd23122011520744;
+
+  // Signed product floored by a right shift, formed on 128 bits
+  static function longint mul_shift(longint x, longint y, int shift);
+    logic signed [127:0] product = 128'(x) * 128'(y);
+    return longint'(product >>> shift);
+  endfunction
+
+  // Cosine and sine of the angle, 26 fractional bits, Horner steps in ANGLE^2
+  static function void angle_sincos(longint angle_code, output longint cs, output longint sn);
+    longint w = angle_code * angle_code;
+    longint h;
+    h  = COS_C3 - mul_shift(w, COS_C4, 33);
+    h  = COS_C2 - mul_shift(w, h, 31);
+    h  = COS_C1 - mul_shift(w, h, 30);
+    cs = (64'sd1 <<< 26) - mul_shift(w, h, 47);
+    h  = SIN_T3 - mul_shift(w, SIN_T4, 33);
+    h  = SIN_T2 - mul_shift(w, h, 32);
+    h  = SIN_T1 - mul_shift(w, h, 31);
+    h  = SIN_T0 - mul_shift(w, h, 29);
+    sn = mul_shift(h, angle_code, 32);
+  endfunction
 
   static function void rcp(longint x, output longint y, output int e);
     longint mant;
@@ -391,11 +423,11 @@ class rdg_mig_model;
     band_w = band_hi - band_lo + 1;
 
     // Steering delay per channel and advance of channel 0, 34 fractional bits
-    sincos(phase_t'(longint'(angle) <<< 16), cs, sn);
+    angle_sincos(longint'(angle), cs, sn);
     pr     = longint'(pitch) * longint'(rate);
     rcp(longint'(sound_speed), yc, ec);
     rho    = (pr * yc) >>> (9 + ec);
-    d_step = (rho * sn) >>> 16;
+    d_step = (rho * sn) >>> 24;
     d_zero = (longint'(rec_len) <<< 33) + (longint'(time_offset) <<< 28) - xref * d_step;
 
     // Pass-1 half-bin step and pass-2 ramps. FB is 2^13 F2(BAND_LO) and BM is
@@ -414,17 +446,17 @@ class rdg_mig_model;
     f_base        = (gd <<< n) >>> 7;
 
     // Stolt and lateral constants
-    u_val = (64'sd1 <<< 18) + cs + ((sn * sn) >>> 18);
+    u_val = (64'sd1 <<< 26) + cs + ((sn * sn) >>> 26);
     rcp(u_val, yu, eu);
-    v_val = (64'sd1 <<< 18) + cs;
+    v_val = (64'sd1 <<< 26) + cs;
     rcp(v_val, yv, ev);
-    g_val = (64'sd1 <<< 19) - cs;
+    g_val = (64'sd1 <<< 27) - cs;
     rcp(g_val, yg, eg);
     rcp(rho, yr, er);
     t1       = (yv * yv) >>> 24;
-    a_const  = (g_val * t1) >>> (2 * ev - 18);
+    a_const  = (g_val * t1) >>> (2 * ev - 26);
     t2       = (yr * yr) >>> 25;
-    b_factor = (yu * t2) >>> (2 * er + eu - 2 * n - 42);
+    b_factor = (yu * t2) >>> (2 * er + eu - 2 * n - 50);
     t3       = (yr * yg) >>> 25;
     p4_slope = phase_t'((sn * t3) >>> (er + eg - 31));
     rstep    = rec_len << (10 - n);
@@ -452,7 +484,7 @@ class rdg_mig_model;
   // Kaiser-windowed sinc weights, 14 fractional bits, each row summing to 2^14
   // ---------------------------------------------------------------------------
   localparam int SINC_TAPS = 6;
-  localparam int SINC_ROWS = 64;
+  localparam int SINC_ROWS = 128;
 
   static int sinc_table[SINC_ROWS][SINC_TAPS];
 
@@ -474,7 +506,7 @@ class rdg_mig_model;
       int  sum = 0;
       int  largest = 0;
       for (int t = 0; t < SINC_TAPS; t++) begin
-        real d = real'(t - 2) - (p + 0.5) / 128.0;
+        real d = real'(t - 2) - (p + 0.5) / 256.0;
         w[t] = $sin(pi * d) / (pi * d) * bessel_i0(5.0 * $sqrt(1.0 - (d / 3.0) * (d / 3.0))) / bessel_i0(5.0);
         total += w[t];
       end
@@ -487,10 +519,10 @@ class rdg_mig_model;
     end
   endfunction
 
-  // Weight of row r0 - 2 + tap at fraction mu
+  // Weight of row r0 - 2 + tap at fraction mu, the upper half mirrored
   static function longint sinc_weight(longint mu, int tap);
-    int row = int'(mu >>> 5);
-    return (row < SINC_ROWS) ? longint'(sinc_table[row][tap]) : longint'(sinc_table[127-row][SINC_TAPS-1-tap]);
+    int row = int'(mu >>> 4);
+    return (row < SINC_ROWS) ? longint'(sinc_table[row][tap]) : longint'(sinc_table[255-row][SINC_TAPS-1-tap]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -506,10 +538,16 @@ class rdg_mig_model;
     return isqrt(longint'(wide) + longint'(m * m) * b_factor);
   endfunction
 
+  // Source row of output bin k, 12 fractional bits, half a root unit above
+  // the truncated square root
+  function longint source_index(int k, int m);
+    return 2 * source_position(k, m) + 1 - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+  endfunction
+
   // Output bin k of column m: 0 valid, 1 evanescent, 2 source off the band window
   function int bin_state(int k, int m);
     longint fo = f_base + 256 * longint'(k);
-    longint js = 2 * source_position(k, m) - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+    longint js = source_index(k, m);
     if (fo <= 0) return 1;
     if ((js >>> 12) < 0 || (js >>> 12) >= longint'(band_w)) return 2;
     return 0;
@@ -520,7 +558,7 @@ class rdg_mig_model;
     for (int k = 0; k < size_n; k++) begin
       longint fo = f_base + 256 * longint'(k);
       longint fs = source_position(k, m);
-      longint js = 2 * fs - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+      longint js = 2 * fs + 1 - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
       longint j0 = js >>> 12;
       longint mu = js - (j0 <<< 12);
       longint y;
@@ -551,8 +589,8 @@ class rdg_mig_model;
       u.re = rnd(t.re * w, 32);
       u.im = rnd(t.im * w, 32);
 
-      // Centring phase
-      pr     = phase_t'(-((fs * longint'(rstep)) <<< 9));
+      // Centring phase at the source frequency of js, half a root unit up
+      pr     = phase_t'(-(((2 * fs + 1) * longint'(rstep)) <<< 8));
       out[k] = rotate(u, pr, 0, stolt_sat);
     end
   endfunction

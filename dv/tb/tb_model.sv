@@ -118,12 +118,30 @@ module tb_model;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Cosine and sine of the angle within 2 LSB of 2^26 (cos, sin) to 30 degrees
+  // ---------------------------------------------------------------------------
+  task automatic check_angle_sincos();
+    real    worst = 0.0;
+    longint c;
+    longint s;
+    real    theta;
+    for (int angle = -5461; angle <= 5461; angle++) begin
+      theta = 2.0 * PI * angle / 65536.0;
+      rdg_mig_model::angle_sincos(longint'(angle), c, s);
+      if (distance(c, (2.0 ** 26) * $cos(theta)) > worst) worst = distance(c, (2.0 ** 26) * $cos(theta));
+      if (distance(s, (2.0 ** 26) * $sin(theta)) > worst) worst = distance(s, (2.0 ** 26) * $sin(theta));
+    end
+    $display("angle sincos: worst error %.3f LSB over every angle to 30 degrees", worst);
+    if (worst > 2.0) fail($sformatf("angle sincos error %.3f LSB", worst));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sinc weights: every row sums to 2^14, largest magnitude sum as specified
   // ---------------------------------------------------------------------------
   task automatic check_sinc_table();
     int largest = 0;
     rdg_mig_model::build_sinc_table();
-    for (int p = 0; p < 64; p++) begin
+    for (int p = 0; p < rdg_mig_model::SINC_ROWS; p++) begin
       int sum = 0;
       int magnitude_sum = 0;
       for (int t = 0; t < 6; t++) begin
@@ -177,9 +195,9 @@ module tb_model;
   // ---------------------------------------------------------------------------
   // A line of L samples goes through the pass-1 path of its half-grid (halving
   // rotation, by -q / 2N for half-grid 1, forward FFT, 15-bit fill from
-  // exponent 1) and back (inverse FFT, 16-bit fill, rotation by +q / 2N for
+  // exponent 0) and back (inverse FFT, 16-bit fill, rotation by +q / 2N for
   // half-grid 1). With line exponents E1 and E2 the result is N x / 2^(E1 +
-  // E2). The RMS error bound is the stage bound of the inverse, the forward
+  // E2 + 1), the extra halving being that of the pass-1 rotation. The RMS error bound is the stage bound of the inverse, the forward
   // stage bound grown by sqrt(N) over 2^E2, and half a unit for each
   // rotation, in units of the result.
   task automatic check_round_trip(int n, int len, int half);
@@ -211,7 +229,7 @@ module tb_model;
     rdg_mig_model::fft(line, n, 1'b1, 10'h3FE, sat_count);
     e2 = rdg_mig_model::normalize(line, 16, 0, n - 1, sat_count);
     if (half == 1) foreach (line[q]) line[q] = rdg_mig_model::rotate(line[q], -model.pass1_phase(NUM_CH, q), 0, sat_count);
-    gain = real'(size) / (2.0 ** (e1 + e2));
+    gain = real'(size) / (2.0 ** (e1 + e2 + 1 - rdg_mig_model::PASS1_EXP));
     foreach (line[q]) begin
       real re = line[q].re - gain * source[q].re;
       real im = line[q].im - gain * source[q].im;
@@ -244,8 +262,7 @@ module tb_model;
       int     valid = 0;
       for (int k = 0; k < model.size_n; k++) begin
         longint fo = model.f_base + 256 * longint'(k);
-        longint js = 2 * model.source_position(k, m) - 32 * model.f_base -
-                     (longint'(model.size_n + band_lo) <<< 12);
+        longint js = model.source_index(k, m);
         longint j0 = js >>> 12;
         valid += int'(model.bin_state(k, m) == 0);
         off_band += int'(model.bin_state(k, m) == 2);
@@ -367,6 +384,7 @@ module tb_model;
       check_round_trip(10, 1024, half);
     end
     check_sincos();
+    check_angle_sincos();
     check_sinc_table();
     check_constants(0, 1540, 64, 16384, 0);
     check_constants(1820, 1540, 64, 16384, 248);
@@ -477,8 +495,9 @@ module tb_model;
              model.fft_sat, model.steer_sat, model.stolt_sat, model.align_sat);
 
     // The hardware drops 1/N and 1/128 of the inverse transforms and halves
-    // twice (Stolt weight and pass-4 rotation)
-    scale = real'(size) * LAT_SIZE / 4.0 / (2.0 ** model.out_exp);
+    // three times (pass-1 rotation, Stolt weight and pass-4 rotation), of
+    // which the exponents see none when pass 1 starts from exponent 0
+    scale = real'(size) * LAT_SIZE / 4.0 / (2.0 ** (model.out_exp + 1 - rdg_mig_model::PASS1_EXP));
     foreach (ref_re[i]) begin
       mag = magnitude(ref_re[i] * scale, ref_im[i] * scale);
       peak = (mag > peak) ? mag : peak;

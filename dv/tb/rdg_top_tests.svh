@@ -1467,8 +1467,10 @@ function automatic void push_scene(ref afe_instant_t stream[$], input int amplit
 endfunction
 
 // Common pass-4 input exponent of the scene at each amplitude, from a record
-// taken after reset on its own
-function automatic int scene_exponent(int amplitude, rdg_job_model::desc_t desc);
+// taken after reset on its own, or of the second of two frames taken after
+// reset when a first amplitude is given. The DC tracker carries over from
+// one frame to the next, so the second record differs by a unit or so.
+function automatic int scene_exponent(int amplitude, rdg_job_model::desc_t desc, int first_amplitude = 0);
   rdg_acq_model                trial = new();
   rdg_mig_model                model = new();
   rdg_acq_model::acq_result_t  found[$];
@@ -1476,6 +1478,7 @@ function automatic int scene_exponent(int amplitude, rdg_job_model::desc_t desc)
   trial.acq_len  = acq.acq_len;
   trial.fir_coef = acq.fir_coef;
   repeat (2) stream.push_back(rdg_afe_drv::quiet());
+  if (first_amplitude > 0) push_scene(stream, first_amplitude);
   push_scene(stream, amplitude);
   trial.run_front(stream, found);
   model.angle       = int'(desc.angle);
@@ -1485,7 +1488,7 @@ function automatic int scene_exponent(int amplitude, rdg_job_model::desc_t desc)
   model.band_lo     = int'(desc.band_lo);
   model.band_hi     = int'(desc.band_hi);
   model.out_exp     = 127;
-  model.run(found[0].record);
+  model.run(found[found.size()-1].record);
   return model.align_exp[3];
 endfunction
 
@@ -1511,7 +1514,7 @@ task automatic test_job_bfp_step();
   setup_jobs(32);
   desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
 
-  // Bisect the amplitude to a pair within 2% that straddles the crossing
+  // Bisect the amplitude to a pair a few percent apart that straddles the crossing
   exp_low  = scene_exponent(low, desc);
   exp_high = scene_exponent(high, desc);
   if (exp_high <= exp_low) fail("model: doubling the scene left the pass-3 exponent unchanged");
@@ -1520,6 +1523,11 @@ task automatic test_job_bfp_step();
     if (scene_exponent(middle, desc) > exp_low) high = middle;
     else low = middle;
   end
+
+  // Raise the second amplitude in steps of the bisection until the second
+  // frame, taken after the first, crosses as well
+  exp_low = scene_exponent(low, desc);
+  for (int step = 0; step < 8 && scene_exponent(high, desc, low) <= exp_low; step++) high += low / 64;
 
   // Both frames, then one job each with the same OUT_EXP
   push_scene(stream, low);

@@ -239,7 +239,7 @@ task automatic test_health_planted();
   smooth_scene(64, 1500);
   plant_dead(dead);
   plant_hot(hot, 6000);
-  spikes = plant_impulses(10, 5000);
+  spikes = plant_impulses(10, 5000, 2, health_scene.size() - 3);
 
   // Floor and ratios from the energies of the scene
   trial = trial_marks(health_params(0, 0, 0, 0));

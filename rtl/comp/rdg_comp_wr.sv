@@ -344,10 +344,13 @@ module rdg_comp_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> o_quiet && !flushing_r)
   else $error("%m: pass started with writes outstanding");
 
+  // Only the bases the pass writes are checked, as the descriptor checks do
   a_bases_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> (i_accum_base[BURST_SHIFT-1:0] == '0) && (i_cplx_base[BURST_SHIFT-1:0] == '0) &&
-                  (i_bmode_base[BURST_SHIFT-1:0] == '0))
+      i_start |->
+      ((i_mode != WR_ACCUM) || (i_accum_base[BURST_SHIFT-1:0] == '0)) &&
+      ((i_mode != WR_IMAGE) || !i_cplx_en || (i_cplx_base[BURST_SHIFT-1:0] == '0)) &&
+      ((i_mode != WR_IMAGE) || !i_bmode_en || (i_bmode_base[BURST_SHIFT-1:0] == '0)))
   else $error("%m: image base not burst aligned");
 
   a_alloc_room :

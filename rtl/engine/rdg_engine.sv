@@ -593,9 +593,10 @@ module rdg_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r && o_idle)
   else $error("%m: pass started while the previous one runs");
 
+  // A flush drops the beat held in its own cycle, with the compounder flushed alongside
   a_row_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (o_row_valid && !i_row_ready) |=> o_row_valid)
+      (o_row_valid && !i_row_ready && !i_flush) |=> o_row_valid)
   else $error("%m: pass-4 row beat withdrawn before it was taken");
 
   a_no_write_in_pass4 :

@@ -707,9 +707,10 @@ module rdg_fft_obuf
       i_start && (i_pass == PASS_INV_LAT) |-> (int'(i_log2_n) < MAX_LOG2))
   else $error("%m: pass 4 needs two frames in the buffer");
 
+  // A flush empties the FIFO, so the beat held in its cycle is dropped
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      o_valid && !i_ready |=> o_valid && $stable(
+      o_valid && !i_ready && !i_flush |=> o_valid && $stable(
       fifo_rdata
   ))
   else $error("%m: output beat changed while stalled");

@@ -260,32 +260,39 @@ layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame
 3.1 Accuracy of the specified arithmetic
 ----------------------------------------
 
-The ``model_acc_*`` tests migrate a 64 x 64 record with the bit-exact model
-and compare the 128 x 64 image with the float64 migration of the same integer
-record. The records and reference images are written by
-``dv/py/gen_mig_cases.py`` on the register-encoded geometry (ARRAY_PITCH 5033,
-ADC_RATE 19531, 1,540 m/s, DEMOD 16384, full band). ``OUT_EXP`` is chosen so
-that the image peak fills 15 bits. The figures in the following table were
-printed by these tests under ``make test``, with the FFT shifts rounding half
-to even.
+The ``model_acc_*`` tests migrate a record with the bit-exact model and
+compare the 128-column image with the float64 migration of the same integer
+record on the 2N source grid, with the same band window, interpolation and
+time offset. ``tb_model`` runs ``dv/py/gen_mig_cases.py`` into
+``build/cases`` at test time on the register-encoded geometry (ARRAY_PITCH
+5033, ADC_RATE 19531, 1,540 m/s, DEMOD 16384). ``OUT_EXP`` is chosen so that
+the image peak fills 15 bits. A case passes when its worst pixel error is at
+least 60 dB below the peak and every point peak lies within one pixel of its
+true position from the geometry. The figures in the following table were
+printed by these tests, the 128-sample cases under ``make test`` and the
+512-sample cases under ``make test-long``, with the default schedules.
 
-=============== ====== ================ ================ ====================
-Case            Angle  Worst pixel      RMS error        Worst peak offset
-                       below peak       below peak       against float
-=============== ====== ================ ================ ====================
-mig_points_0    0      64.9 dB          79.9 dB          0 pixel
-mig_points_10   10     66.8 dB          77.9 dB          0 pixel
-mig_speckle_0   0      62.8 dB          72.7 dB          no point targets
-mig_speckle_10  10     59.9 dB          70.4 dB          no point targets
-=============== ====== ================ ================ ====================
+============================ ========= ============= =============================
+Case                         Samples   Worst pixel   Peaks
+============================ ========= ============= =============================
+points, 0 degrees            128       77.7 / 76.5   within one pixel
+points, 30 degrees           128       69.6 / 68.3   within one pixel
+speckle, 10 degrees          128       69.7 (linear) no point targets
+time offset 248, 10 degrees  128       74.2 (linear) deepest point 1.04 rows off
+points, 0 degrees            512       75.7 / 75.1   within one pixel
+points, 10 degrees           512       74.3 / 73.3   within one pixel
+points, 30 degrees           512       71.6 / 67.9   one point 2 columns off
+points, -30 degrees          512       70.3 (sinc)   within one pixel
+speckle, 0 degrees           512       67.9 / 65.4   no point targets
+speckle, 10 degrees          512       63.6 / 63.1   no point targets
+speckle, 30 degrees          512       62.7 / 61.2   no point targets
+time offset 248, 10 degrees  512       74.0 (sinc)   within 0.4 pixel of true depth
+============================ ========= ============= =============================
 
-Every point peak lands on the float model's pixel. Three cases meet the
-60 dB target, and ``mig_speckle_10`` misses it by 0.1 dB, so it stays in the
-list as a known issue. Its image was dumped with ``+DUMP`` and compared
-with the float image by a script outside the repository. The worst pixel
-(depth row 22, column 48) is off by 31 LSB against a peak of 31,004, the
-median pixel error is 7.7 LSB, and no row stands out, so the error is spread
-rather than biased in rows 0 and N/2 as it was with half-up rounding.
+The worst pixel column gives dB below peak, linear and sinc where both run.
+Every case meets 60 dB. The two peak misses appear in the float64 migration
+too, so they come from the steered exploding-reflector mapping and the pixel
+grid, not from the arithmetic. They stay in the lists as known issues.
 
 ``dv/py/gen_cases.py`` checks the float model of ``fkmig.py`` itself: point
 targets at -10, 0 and +10 degrees and their compounded image peak within one
@@ -328,15 +335,17 @@ by the simulator run by hand on the lines of ``dv/tests/top.list`` and
 ====================================== ====== =========== ========= ===============
 Test                                   Target Worst pixel RMS error List run by
 ====================================== ====== =========== ========= ===============
-health_robust_points (64 x 64)         35 dB  19.0 dB     37.4 dB   ``make test``
-health_robust_speckle (64 x 64)        35 dB  9.4 dB      27.7 dB   ``make test``
-health_robust_points_long (64 x 512)   35 dB  26.2 dB     51.8 dB   ``make test-long``
-health_robust_speckle_long (64 x 512)  35 dB  16.9 dB     33.0 dB   ``make test-long``
+health_robust_points (64 x 64)         35 dB  17.8 dB     not rerun ``make test``
+health_robust_speckle (64 x 64)        35 dB  11.0 dB     not rerun ``make test``
+health_robust_points_long (64 x 512)   35 dB  25.8 dB     not rerun ``make test-long``
+health_robust_speckle_long (64 x 512)  35 dB  14.7 dB     not rerun ``make test-long``
 ====================================== ====== =========== ========= ===============
 
-The option ``+PLANT`` of the test plants only the faulty channels, only the
-spikes, or nothing. The following table gives the worst pixel error of the
-model at 64 x 64 for each, measured the same way. Without faults the chain
+The reference image is the float64 migration of the clean data on the band
+window of the job the test runs. The option ``+PLANT`` of the test plants
+only the faulty channels, only the spikes, or nothing. The following table
+gives the worst pixel error of the model at 64 x 64 for each, measured the
+same way before the migration moved to the 2N source grid. Without faults the chain
 from the ADC to the image is within 61 dB of the float image, so the figures
 above measure the faults and their repair.
 
@@ -371,6 +380,30 @@ amplitude. A float64 check of the same frames outside the testbench, with
 the six channels interpolated from the clean data and nothing else changed,
 gave 19.7 dB (points, L = 64), 12.4 dB (speckle, L = 64) and 23.0 dB
 (points, L = 512) at the worst pixel.
+
+3.3 Random tests and Verilator
+------------------------------
+
+``+TEST=random`` runs rounds of constrained-random work from the classes of
+``dv/tb/rdg_job_item.svh`` and ``dv/tb/rdg_rand_round.svh``: descriptors with
+every field drawn within the checks or, with a weighted share, against one
+named check, frames of 1 to 32 angles, buffers anywhere in the 40-bit space,
+plane-wave and speckle scenes with AFE faults, random memory latency and
+ready, error responses on a chosen burst of any client, aborts and resets in
+mid-traffic. Each round ends with every job finished and every slot
+settled, so the model's slot table stays exact. ``rdg_bus_monitor.svh`` fails
+a write outside its client's buffers and a status write later than
+``JOB_END_BOUND`` after the last response or event. ``dv/tests/random.list``
+holds the seeds of ``make test``, ``dv/tests/long/random_long.list`` those of
+``make test-random-long``. The cover groups of ``dv/tb/rdg_tb_cov.svh`` sample
+the cover points of section 4 and print their figures at the end of the
+random test.
+
+``make test-verilator`` builds the unit testbenches and ``tb_top`` under
+Verilator from the same sources. Every unit test and the self-test pass
+there. ``tb_top`` builds only without C++ optimization and runs at about 145
+cycles a second, so only a subset of its tests has been run under Verilator,
+and line and branch coverage has been collected for one unit only.
 
 4. Assertions and cover points
 ==============================
@@ -427,25 +460,27 @@ The following gaps remain in this plan.
 
 * The tests listed with a known issue fail for the reasons in the following
   table.
-* Jobs run only at L = 64 in the default CI tests and at L = 512 in the long
-  throughput tests. Lengths between are not run. The build without options
-  and the layout build run three and four tests each, at L = 64.
-* The health tests other than ``health_model`` need the statistics unit
-  and the channel repair in the RTL, and fail without them. With the model of
-  channel health, every acquisition test also expects the energies, the
-  median and word 7 in the header, even with every health threshold off.
+* The grid tests run jobs at L = 64, 128, 256 and 512 in ``make test`` and at
+  1,024 in ``make test-long``. The build without options and the layout build
+  run a few tests each.
+* The planted-health test keeps its spikes out of the first and last two
+  samples of a record, which the impulse rule leaves untested (section 3.2).
+* The health tests do not catch faults in the carry-save ratio-limit
+  arithmetic of the statistics unit: dropping its rounding carry or its middle
+  carry still passed.
+* The memory model stores unknown write data as 0 without a failure, and the
+  top-level comparisons use ``!=``, so an unknown value written to memory is
+  caught only through the value 0 it becomes.
 * A record that gets an error response on its data bursts has no header and
   no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
   tested.
 * The health counters are not driven to saturation, and ``HEALTH_FLOOR`` is
   set only to values below 2^24.
-* The robustness tests run at 0 degrees only, and the float reference of
-  ``dv/py/stolt_float.py`` must change with the migration arithmetic.
+* The robustness tests run at 0 degrees only.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
-* ``JOB_END_BOUND`` is measured at the top level only by ``job_strobe_stop``,
-  for a job ended by pairing. The other error tests check the outcome and the
-  registers, not the cycle of the status write.
+* ``JOB_END_BOUND`` is checked on every status write of every top-level test
+  by the bus monitor.
 * The interface states that a slot becomes DAMAGED "at once" after lost
   sync, without a cycle count. The 512-cycle bound of ``job_strobe_stop`` is
   the test's own, half the duration of a 64-sample record.
@@ -463,33 +498,23 @@ The following gaps remain in this plan.
 
 The known issues are listed in the following table.
 
-======================== =============================================================
-Test                     Failure
-======================== =============================================================
-model_acc_speckle_10     Worst pixel error 59.9 dB below peak, target 60 dB
-                         (section 3.1)
-health_planted,          The statistics unit and the channel repair are not in
-health_edges,            the RTL
-health_overranged,
-health_blanking,
-health_abort,
-health_unusable,
-health_random*,
-layout_health_*,
-noopt_health_edges
-health_shadow            As above. With the health RTL, a record that ends 8
-                         cycles before the next acquisition starts is marked
-                         with the health registers of that next start: header
-                         word 6 holds the new threshold (0, expected 3,100),
-                         the hot channel is not marked and its ``CH_HOT``
-                         reads 1, expected 2. The test fails with 80 cycles
-                         between the records and passes with 120, about the
-                         time the marks take after the end of a record.
-health_robust_*          Repaired image below the 35 dB target (section 3.2)
-======================== =============================================================
+============================ =============================================================
+Test                         Failure
+============================ =============================================================
+model_acc_time_offset        The deepest point (row 119.04 of 128) peaks at row 118 in the
+                             model and in the float64 migration, 1.04 rows off
+health_robust_*              Repaired image below the 35 dB target (section 3.2)
+rand_no_output               A last angle with neither image writes its DONE status about
+                             1,400 cycles after its last memory response. The interface
+                             states ``JOB_END_BOUND`` for error and rejected endings only
+model_acc_points_30_*_long   One point peaks 2 columns off, as in the float64 migration
+throughput_middle_long       99,999 cycles, target 90,000 (pass 4 is bound by its
+                             accumulator reads)
+throughput_single_b1024_long 98,937 cycles at a band of 1,024 bins, beyond the band of
+                             about 830 bins up to which the budget holds
+============================ =============================================================
 
 The long list ``dv/tests/long/top_long.list`` runs with ``make test-long``.
-It measured 69,484 cycles for one angle at 64 x 512 (``throughput_single_long``)
-and 84,564 cycles for the middle angle of a frame with an acquisition running
-(``throughput_middle_long``), both within the 90,000-cycle target. The job
-cycles are counted from the cycle in which the job becomes the running job.
+It measured 85,889 cycles for one angle at 64 x 512 with a band of 768 bins
+(``throughput_single_long``), within the 90,000-cycle target. The job cycles
+are counted from the cycle in which the job becomes the running job.

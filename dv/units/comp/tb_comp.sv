@@ -15,6 +15,7 @@ module tb_comp #(
   localparam longint ACCUM_BASE = 64'h10_0000;
   localparam longint BMODE_BASE = 64'h40_0000;
   localparam longint CPLX_BASE = 64'h80_0000;
+  localparam longint JUNK_OFFSET = 64'h2A4;
   localparam int STRIP_W = rdg_engine_pkg::STRIP_W;
 
   // ---------------------------------------------------------------------------
@@ -31,12 +32,15 @@ module tb_comp #(
   logic    [             1:0] err_resp;
   logic                       cplx_en;
   logic    [       LEN_W-1:0] rows;
+  logic    [  AXI_ADDR_W-1:0] cplx_base;
 
   // Read by the compounder only, not by the output unit
   /* verilator lint_off UNUSEDSIGNAL */
   logic                       first_angle;
   logic                       last_angle;
   logic                       bmode_en;
+  logic    [  AXI_ADDR_W-1:0] accum_base;
+  logic    [  AXI_ADDR_W-1:0] bmode_base;
   logic    [       DET_W-1:0] det_gain;
   logic    [       DET_W-1:0] det_range;
   logic    [CPLX_SHIFT_W-1:0] cplx_shift;
@@ -82,7 +86,7 @@ module tb_comp #(
         .o_err      (err),
         .o_err_resp (err_resp),
         .i_cplx_en  (cplx_en),
-        .i_cplx_base(AXI_ADDR_W'(CPLX_BASE)),
+        .i_cplx_base(cplx_base),
         .i_rows     (rows),
         .i_valid    (in_valid),
         .o_ready    (in_ready),
@@ -123,9 +127,9 @@ module tb_comp #(
         .i_last_angle    (last_angle),
         .i_bmode_en      (bmode_en),
         .i_cplx_en       (cplx_en),
-        .i_accum_base    (AXI_ADDR_W'(ACCUM_BASE)),
-        .i_bmode_base    (AXI_ADDR_W'(BMODE_BASE)),
-        .i_cplx_base     (AXI_ADDR_W'(CPLX_BASE)),
+        .i_accum_base    (accum_base),
+        .i_bmode_base    (bmode_base),
+        .i_cplx_base     (cplx_base),
         .i_rows          (rows),
         .i_det_gain      (det_gain),
         .i_det_range     (det_range),
@@ -183,6 +187,7 @@ module tb_comp #(
   string  jobs = "S";
   int     bmode_on = 1;
   int     cplx_on = 1;
+  bit     junk_unused;
   int     shift = 4;
   int     gain = -1289;
   int     slope = 6550;
@@ -523,6 +528,16 @@ module tb_comp #(
     last_angle  = (kind == "L" || kind == "S");
     bmode_en    = (bmode_on != 0);
     cplx_en     = (cplx_on != 0);
+    accum_base  = AXI_ADDR_W'(ACCUM_BASE);
+    bmode_base  = AXI_ADDR_W'(BMODE_BASE);
+    cplx_base   = AXI_ADDR_W'(CPLX_BASE);
+
+    // With +junk_unused every buffer the job leaves alone gets a misaligned base
+    if (junk_unused) begin
+      if (!IMG_OUT && kind == "S") accum_base = AXI_ADDR_W'(ACCUM_BASE + JUNK_OFFSET);
+      if (IMG_OUT || !last_angle || !bmode_en) bmode_base = AXI_ADDR_W'(BMODE_BASE + JUNK_OFFSET);
+      if ((!IMG_OUT && !last_angle) || !cplx_en) cplx_base = AXI_ADDR_W'(CPLX_BASE + JUNK_OFFSET);
+    end
     rows        = LEN_W'(n_rows);
     det_gain    = DET_W'(gain);
     det_range   = DET_W'(slope);
@@ -760,6 +775,7 @@ module tb_comp #(
     void'($value$plusargs("jobs=%s", jobs));
     void'($value$plusargs("bmode=%d", bmode_on));
     void'($value$plusargs("cplx=%d", cplx_on));
+    junk_unused = $test$plusargs("junk_unused");
     void'($value$plusargs("shift=%d", shift));
     void'($value$plusargs("gain=%d", gain));
     void'($value$plusargs("range=%d", slope));
@@ -794,6 +810,9 @@ module tb_comp #(
     first_angle    = 1'b0;
     last_angle     = 1'b0;
     bmode_en       = 1'b0;
+    accum_base     = AXI_ADDR_W'(ACCUM_BASE);
+    bmode_base     = AXI_ADDR_W'(BMODE_BASE);
+    cplx_base      = AXI_ADDR_W'(CPLX_BASE);
     cplx_en        = 1'b0;
     rows           = LEN_W'(64);
     det_gain       = '0;

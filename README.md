@@ -201,6 +201,9 @@ with its reason.
   and the Stolt window has no mutant rows, because the drawing script adds
   rows only for units without any. M004 and M020 left the table with their
   lines.
+- The specification has no RAM table for the whole block. The arrays of the
+  FFT engine and their macros are listed in `doc/arith_fft.rst` section 11,
+  and the other units name their macros in their own documents only.
 - The health tests do not catch faults in the carry-save ratio-limit
   arithmetic of the statistics unit, and the top-level memory model stores
   unknown write data as 0 without a failure.

@@ -14,6 +14,7 @@ module tb_stolt #(
   localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
   localparam int SAT_W = $clog2(2 * NUM_LANES + 1);
   localparam int WATCHDOG = 400000;
+  localparam int RESTART_STEP = 12;
   localparam real PI = 3.14159265358979323846;
 
   logic                       clk;
@@ -89,6 +90,7 @@ module tb_stolt #(
   int          band_rows;
   int          in_stall;
   int          out_stall;
+  int          restarts;
   string       test_case;
   stolt_const_t model_const;
   sinc_table_t sinc_rows;
@@ -98,6 +100,7 @@ module tb_stolt #(
   int          valid_bins;
   int          pushed_off;
   int          evanescent_columns;
+  int          late_columns;
   int          max_refill;
   int          refills[4];
   real         err_energy;
@@ -348,6 +351,7 @@ module tb_stolt #(
     errors = 0;
     valid_bins = 0;
     pushed_off = 0;
+    late_columns = 0;
     max_refill = 0;
     refills = '{default: 0};
     rst_n = 1'b0;
@@ -387,6 +391,7 @@ module tb_stolt #(
       "dead": set_case(0.0, 0.974, 4096, -n_points, -n_points + 31, n_points);
       "smooth": set_case(10.0, 0.974, 16384, -n_points, n_points - 1, n_points);
       "budget": set_case(20.0, 0.974, 16384, -3 * n_points / 4, 3 * n_points / 4 - 1, n_points);
+      "late": set_case(10.0, 0.25, 4096, -n_points, n_points - 1, n_points);
       default: $fatal(1, "unknown case %s", test_case);
     endcase
     set_sinc($test$plusargs("sinc"));
@@ -465,6 +470,53 @@ module tb_stolt #(
       run_pass();
     end
 
+    // Restarts while the last positions of strip 0 or 1 are still in the
+    // 85-cycle pipeline. Flushes and resets alternate, and every fourth restart
+    // lands RESTART_STEP output beats earlier. A full checked pass follows each,
+    // and the output of the abandoned pass is drained unchecked.
+    if ($value$plusargs("restarts=%d", restarts)) begin
+      for (int j = 0; j < restarts; j++) begin
+        int restart_beat;
+        restart_beat = ((j / 2) % 2 + 1) * n_points * SLOTS - RESTART_STEP * (j / 4 + 1);
+        start <= 1'b1;
+        @(posedge clk);
+        start <= 1'b0;
+        fork
+          drive_pass();
+          forever begin
+            out_ready <= ($urandom_range(99) >= out_stall);
+            @(posedge clk);
+          end
+          begin
+            int seen;
+            seen = 0;
+            while (seen < restart_beat) begin
+              @(posedge clk);
+              if (out_valid && out_ready) seen++;
+            end
+          end
+        join_any
+        disable fork;
+        in_valid  <= 1'b0;
+        out_ready <= 1'b0;
+        if (j % 2 == 0) begin
+          flush <= 1'b1;
+          @(posedge clk);
+          flush <= 1'b0;
+        end else begin
+          rst_n <= 1'b0;
+          repeat (2) @(posedge clk);
+          rst_n <= 1'b1;
+        end
+        @(posedge clk);
+        if (out_valid || in_ready) begin
+          errors++;
+          $error("state left after restart %0d", j);
+        end
+        run_pass();
+      end
+    end
+
     for (int q = 0; q < LAT_SIZE; q++) begin
       int k;
       k = 0;
@@ -472,7 +524,10 @@ module tb_stolt #(
         stolt_bin_t bin;
         int dummy;
         bin = stolt_bin(model_const, sinc_rows, k, (q < 64) ? q : q - 128, column[q], dummy);
-        if (bin.valid) break;
+        if (bin.valid) begin
+          if (k > 0 && bin.r0 + 3 >= model_const.band_last) late_columns++;
+          break;
+        end
         k++;
       end
       if (k == n_points) evanescent_columns++;
@@ -480,6 +535,8 @@ module tb_stolt #(
 
     $display("cycles %0d, valid bins %0d, pushed off %0d, all-invalid columns %0d", cycles,
              valid_bins, pushed_off, evanescent_columns);
+    $display("columns whose first valid bin follows invalid ones at the band top: %0d",
+             late_columns);
     $display("source steps between valid bins: 0: %0d, 1: %0d, 2: %0d, 3: %0d", refills[0],
              refills[1], refills[2], refills[3]);
     if ((test_case == "steer" || test_case == "refill") && refills[2] == 0) begin
@@ -493,6 +550,10 @@ module tb_stolt #(
     if (test_case == "steep" && pushed_off == 0) begin
       errors++;
       $error("no source bin was pushed off the band window");
+    end
+    if (test_case == "late" && late_columns == 0) begin
+      errors++;
+      $error("no column had its first valid bin at the band top after invalid bins");
     end
     if (test_case == "evanescent" && evanescent_columns == 0) begin
       errors++;

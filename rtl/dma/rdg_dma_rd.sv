@@ -54,6 +54,10 @@ module rdg_dma_rd
   typedef logic [STRIP_W-1:0] strip_t;
   typedef logic [AXI_ADDR_W-1:0] addr_t;
 
+  // The walk counts addresses in whole tiles, because the base, the row length
+  // and the pair offset are all multiples of a tile
+  typedef logic [AXI_ADDR_W-TILE_SHIFT-1:0] tile_addr_t;
+
   // ---------------------------------------------------------------------------
   // Pass state and configuration
   // ---------------------------------------------------------------------------
@@ -66,10 +70,10 @@ module rdg_dma_rd
   iss_tile_t              iss_tiles_m1_r;
   tile_t                  ext_tiles_m1_r;
   tile_t                  len_tiles_m1_r;
-  addr_t                  step_line_r;
-  addr_t                  step_strip_r;
-  addr_t                  pair_ofs_r;
-  addr_t                  pair_back_r;
+  tile_addr_t             step_line_r;
+  tile_addr_t             step_strip_r;
+  tile_addr_t             pair_ofs_r;
+  tile_addr_t             pair_back_r;
   logic                   err_r;
   logic                   start;
   logic                   out_end;
@@ -78,12 +82,14 @@ module rdg_dma_rd
 
   logic       [DIM_W-1:0] mat_lines;
   logic       [DIM_W-1:0] extent;
-  addr_t                  row_bytes;
+  tile_addr_t             row_tiles;
+  tile_addr_t             pair_ofs;
 
   assign start     = i_rd_start && (state_r == DMA_IDLE) && !i_flush;
   assign mat_lines = i_rd_by_col ? i_rd_cols : i_rd_rows;
   assign extent    = i_rd_by_col ? i_rd_rows : i_rd_cols;
-  assign row_bytes = addr_t'(i_rd_cols) << (TILE_W + 2);
+  assign row_tiles = tile_addr_t'(i_rd_cols) >> TILE_W;
+  assign pair_ofs  = i_rd_pair_ofs[AXI_ADDR_W-1:TILE_SHIFT];
 
   always_comb begin
     state_nxt = state_r;
@@ -136,7 +142,6 @@ module rdg_dma_rd
       step_line_r     <= '0;
       step_strip_r    <= '0;
       pair_ofs_r      <= '0;
-      pair_back_r     <= '0;
     end else if (start) begin
       by_col_r        <= i_rd_by_col;
       pair_r          <= i_rd_pair;
@@ -145,11 +150,18 @@ module rdg_dma_rd
       iss_tiles_m1_r  <= iss_tile_t'((extent >> TILE_W) - 1'b1);
       ext_tiles_m1_r  <= tile_t'((extent >> (TILE_W + int'(i_rd_pair))) - 1'b1);
       len_tiles_m1_r  <= tile_t'((i_rd_line_len >> TILE_W) - 1'b1);
-      step_line_r     <= i_rd_by_col ? row_bytes : addr_t'(TILE_BYTES);
-      step_strip_r    <= i_rd_by_col ? addr_t'(TILE_BYTES) : row_bytes;
-      pair_ofs_r      <= i_rd_pair_ofs;
-      pair_back_r     <= row_bytes - i_rd_pair_ofs;
+      step_line_r     <= i_rd_by_col ? row_tiles : tile_addr_t'(1);
+      step_strip_r    <= i_rd_by_col ? tile_addr_t'(1) : row_tiles;
+      pair_ofs_r      <= pair_ofs;
     end
+  end
+
+  // The step back from an odd tile is formed from the registered steps in the
+  // cycle after the start. Its first use is on the second burst of the pass,
+  // a cycle later. A paired pass reads by column, so the line step is the
+  // row length there.
+  always_ff @(posedge i_clk) begin
+    pair_back_r <= step_line_r - pair_ofs_r;
   end
 
   assign o_idle = (state_r == DMA_IDLE);
@@ -157,21 +169,22 @@ module rdg_dma_rd
   // ---------------------------------------------------------------------------
   // Burst issue walk
   // ---------------------------------------------------------------------------
-  strip_t                   iss_strip_r;
-  strip_t                   iss_mat_strip_r;
-  iss_tile_t                iss_tile_r;
-  logic                     iss_burst_r;
-  logic                     iss_done_r;
-  addr_t                    iss_strip_addr_r;
-  addr_t                    iss_tile_addr_r;
-  addr_t                    iss_tile_step_r;
-  logic      [RD_IDX_W-1:0] iss_id_r;
-  logic                     rob_alloc_ready;
-  logic                     rob_err;
-  logic                     iss_load;
-  logic                     iss_tile_end;
-  logic                     iss_strip_end;
-  logic                     iss_mat_end;
+  strip_t                    iss_strip_r;
+  strip_t                    iss_mat_strip_r;
+  iss_tile_t                 iss_tile_r;
+  logic                      iss_burst_r;
+  logic                      iss_done_r;
+  tile_addr_t                iss_strip_addr_r;
+  tile_addr_t                iss_tile_addr_r;
+  tile_addr_t                iss_tile_step_r;
+  logic       [RD_IDX_W-1:0] iss_id_r;
+  logic                      rob_alloc_ready;
+  logic                      rob_err;
+  logic                      iss_load;
+  logic                      iss_tile_end;
+  logic                      iss_strip_end;
+  logic                      iss_mat_end;
+  tile_addr_t                base_tile;
 
   assign iss_load = (state_r == DMA_RUN) && !i_flush && !iss_done_r && !err_r && !rob_err &&
                     !i_stop &&
@@ -179,6 +192,7 @@ module rdg_dma_rd
   assign iss_tile_end = iss_burst_r;
   assign iss_strip_end = iss_tile_end && (iss_tile_r == iss_tiles_m1_r);
   assign iss_mat_end = (iss_mat_strip_r == mat_strips_m1_r);
+  assign base_tile = i_rd_base[AXI_ADDR_W-1:TILE_SHIFT];
 
   // The step to the next tile is chosen when the tile count moves, so the
   // tile address adder starts from a register
@@ -186,7 +200,7 @@ module rdg_dma_rd
     if (!i_rst_n) begin
       iss_tile_step_r <= '0;
     end else if (start) begin
-      iss_tile_step_r <= i_rd_pair ? i_rd_pair_ofs : (i_rd_by_col ? row_bytes : addr_t'(TILE_BYTES));
+      iss_tile_step_r <= i_rd_pair ? pair_ofs : (i_rd_by_col ? row_tiles : tile_addr_t'(1));
     end else if (iss_load && iss_strip_end) begin
       iss_tile_step_r <= pair_r ? pair_ofs_r : step_line_r;
     end else if (iss_load && iss_tile_end) begin
@@ -215,6 +229,17 @@ module rdg_dma_rd
     end
   end
 
+  // The next tile and strip addresses are summed a cycle ahead. Their
+  // operands change only at the start and on the second burst of a tile, and
+  // the next such burst is at least two cycles later.
+  tile_addr_t next_tile_addr_r;
+  tile_addr_t next_strip_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    next_tile_addr_r  <= iss_tile_addr_r + iss_tile_step_r;
+    next_strip_addr_r <= iss_strip_addr_r + step_strip_r;
+  end
+
   // A pass with twice the matrix lines starts over at the base
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,8 +254,8 @@ module rdg_dma_rd
       iss_mat_strip_r  <= '0;
       iss_tile_r       <= '0;
       iss_burst_r      <= 1'b0;
-      iss_strip_addr_r <= i_rd_base;
-      iss_tile_addr_r  <= i_rd_base;
+      iss_strip_addr_r <= base_tile;
+      iss_tile_addr_r  <= base_tile;
     end else if (iss_load) begin
       iss_burst_r <= !iss_burst_r;
       if (iss_strip_end) begin
@@ -238,16 +263,16 @@ module rdg_dma_rd
         iss_tile_r  <= '0;
         if (iss_mat_end) begin
           iss_mat_strip_r  <= '0;
-          iss_strip_addr_r <= i_rd_base;
-          iss_tile_addr_r  <= i_rd_base;
+          iss_strip_addr_r <= base_tile;
+          iss_tile_addr_r  <= base_tile;
         end else begin
           iss_mat_strip_r  <= iss_mat_strip_r + 1'b1;
-          iss_strip_addr_r <= iss_strip_addr_r + step_strip_r;
-          iss_tile_addr_r  <= iss_strip_addr_r + step_strip_r;
+          iss_strip_addr_r <= next_strip_addr_r;
+          iss_tile_addr_r  <= next_strip_addr_r;
         end
       end else if (iss_tile_end) begin
         iss_tile_r      <= iss_tile_r + 1'b1;
-        iss_tile_addr_r <= iss_tile_addr_r + iss_tile_step_r;
+        iss_tile_addr_r <= next_tile_addr_r;
       end
     end
   end
@@ -255,7 +280,7 @@ module rdg_dma_rd
   always_ff @(posedge i_clk) begin
     if (iss_load) begin
       o_ar.id   <= RD_ID_DMA_BASE + AXI_ID_W'(iss_id_r);
-      o_ar.addr <= {iss_tile_addr_r[AXI_ADDR_W-1:TILE_SHIFT], iss_burst_r, {BURST_SHIFT{1'b0}}};
+      o_ar.addr <= {iss_tile_addr_r, iss_burst_r, {BURST_SHIFT{1'b0}}};
       o_ar.len  <= AXI_LEN_W'(BURST_BEATS - 1);
     end
   end
@@ -446,6 +471,14 @@ module rdg_dma_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (start && i_rd_pair) |-> i_rd_by_col && (i_rd_rows[TILE_W:0] == '0) &&
                                (i_rd_pair_ofs == ((addr_t'(i_rd_rows) >> 1) * addr_t'(i_rd_cols) << 2)));
+
+  // The early sums are current whenever a tile ends
+  a_early_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (iss_load && iss_tile_end) |->
+          (next_tile_addr_r == iss_tile_addr_r + iss_tile_step_r) &&
+          (next_strip_addr_r == iss_strip_addr_r + step_strip_r) &&
+          (!pair_r || (pair_back_r == step_line_r - pair_ofs_r)));
 
   a_ar_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -52,7 +52,10 @@ module rdg_dma_wr
 
   typedef logic [TILE_CNT_W-1:0] tile_t;
   typedef logic [STRIP_W-1:0] strip_t;
-  typedef logic [AXI_ADDR_W-1:0] addr_t;
+
+  // Burst addresses count whole bursts, because the base and every step are
+  // multiples of a tile
+  typedef logic [AXI_ADDR_W-BURST_SHIFT-1:0] burst_addr_t;
 
   // ---------------------------------------------------------------------------
   // Pass state and configuration
@@ -105,8 +108,8 @@ module rdg_dma_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= DMA_IDLE;
-      o_wr_done   <= 1'b0;
+      state_r          <= DMA_IDLE;
+      o_wr_done        <= 1'b0;
       strips_m1_r      <= '0;
       half_strips_m1_r <= '0;
       tiles_m1_r       <= '0;
@@ -261,14 +264,36 @@ module rdg_dma_wr
   // ---------------------------------------------------------------------------
   // With the split, the second half of the lines starts again at the top of
   // the matrix, one line length to the right.
-  addr_t aw_addr_r;
-  addr_t aw_strip_addr_r;
-  addr_t strip_step_r;
-  addr_t half_base_r;
-  addr_t next_strip_addr_r;
-  addr_t line_bytes;
+  burst_addr_t base;
+  burst_addr_t line_bursts;
+  burst_addr_t aw_addr_r;
+  burst_addr_t aw_strip_addr_r;
+  burst_addr_t strip_step_r;
+  burst_addr_t half_base_r;
+  burst_addr_t next_strip_addr_r;
+  logic        half_add_r;
+  logic        split_r;
 
-  assign line_bytes = addr_t'(i_wr_cols) << (TILE_W + 2);
+  assign base        = i_wr_base[AXI_ADDR_W-1:BURST_SHIFT];
+  assign line_bursts = burst_addr_t'(i_wr_cols) >> (BURST_SHIFT - TILE_W - 2);
+
+  // The half base is loaded with the base at the start and moved by one line
+  // length in the next cycle, so no adder sits behind the pass inputs. It is
+  // first needed after a whole tile has come in.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_add_r  <= 1'b0;
+      split_r     <= 1'b0;
+      half_base_r <= '0;
+    end else if (start) begin
+      half_add_r  <= 1'b1;
+      split_r     <= i_wr_split;
+      half_base_r <= base;
+    end else if (half_add_r) begin
+      half_add_r  <= 1'b0;
+      half_base_r <= half_base_r + (split_r ? (strip_step_r >> 1) : strip_step_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,16 +301,14 @@ module rdg_dma_wr
       aw_strip_addr_r <= '0;
       aw_half_strip_r <= '0;
       strip_step_r    <= '0;
-      half_base_r     <= '0;
     end else if (start) begin
-      aw_addr_r       <= i_wr_base;
-      aw_strip_addr_r <= i_wr_base;
+      aw_addr_r       <= base;
+      aw_strip_addr_r <= base;
       aw_half_strip_r <= '0;
-      strip_step_r    <= i_wr_split ? (line_bytes << 1) : line_bytes;
-      half_base_r     <= i_wr_base + line_bytes;
+      strip_step_r    <= i_wr_split ? (line_bursts << 1) : line_bursts;
     end else if (aw_free) begin
       if (!aw_strip_end) begin
-        aw_addr_r <= aw_addr_r + addr_t'(BURST_BYTES);
+        aw_addr_r <= aw_addr_r + 1'b1;
       end else if (aw_half_strip_r == half_strips_m1_r) begin
         aw_addr_r       <= half_base_r;
         aw_strip_addr_r <= half_base_r;
@@ -308,7 +331,7 @@ module rdg_dma_wr
   always_ff @(posedge i_clk) begin
     if (aw_free) begin
       o_aw.id   <= WR_ID_DMA;
-      o_aw.addr <= aw_addr_r;
+      o_aw.addr <= {aw_addr_r, {BURST_SHIFT{1'b0}}};
       o_aw.len  <= AXI_LEN_W'(BURST_BEATS - 1);
     end
   end
@@ -410,6 +433,10 @@ module rdg_dma_wr
   a_aw_4k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_aw_valid |-> (o_aw.addr[11:0] + 13'(BURST_BYTES) <= 13'h1000));
+
+  // The half base is complete before the first tile can end a strip
+  a_half_base_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_free |-> !half_add_r);
 
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -383,15 +383,12 @@ module rdg_compounder
   // ===========================================================================
   // Detection
   // ===========================================================================
-  // The frame registers are stable for the pass. They are registered here so
-  // that the range multiply and the complex shift start from flip-flops.
-  logic [       DET_W-1:0] det_gain_r;
-  logic [       DET_W-1:0] det_range_r;
+  // The frame registers are stable for the pass. The complex shift is
+  // registered here and each detector registers its own gain and range, so
+  // the range multiply and the complex shift start from nearby flip-flops.
   logic [CPLX_SHIFT_W-1:0] cplx_shift_r;
 
   always_ff @(posedge i_clk) begin
-    det_gain_r   <= i_det_gain;
-    det_range_r  <= i_det_range;
     cplx_shift_r <= i_cplx_shift;
   end
 
@@ -404,8 +401,8 @@ module rdg_compounder
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_flush(i_flush),
-        .i_gain (det_gain_r),
-        .i_range(det_range_r),
+        .i_gain (i_det_gain),
+        .i_range(i_det_range),
         .i_valid(add_valid_r && bmode_en_r),
         .i_data (sum_r[row]),
         .o_valid(det_valid[row]),

@@ -38,6 +38,17 @@ module rdg_detect
   norm_exp_t              mag_exp;
 
   // ---------------------------------------------------------------------------
+  // Display mapping registers
+  // ---------------------------------------------------------------------------
+  logic      [ DET_W-1:0] gain_r;
+  logic      [ DET_W-1:0] range_r;
+
+  always_ff @(posedge i_clk) begin
+    gain_r  <= i_gain;
+    range_r <= i_range;
+  end
+
+  // ---------------------------------------------------------------------------
   // Magnitude
   // ---------------------------------------------------------------------------
   rdg_cordic u_cordic (
@@ -101,7 +112,7 @@ module rdg_detect
   always_ff @(posedge i_clk) begin
     fraction_r <= fraction;
     base_r <= (level_t'(octave_r) <<< LOG_FRAC_W) - level_t'(LOG_CORDIC_GAIN) + level_t'($signed(
-        i_gain
+        gain_r
     ));
   end
 
@@ -119,8 +130,8 @@ module rdg_detect
   prod_t prod_r;
 
   always_ff @(posedge i_clk) begin
-    part_hi_r <= part_t'(level_r * $signed({1'b0, i_range[DET_W-1:RANGE_HALF_W]}));
-    part_lo_r <= part_t'(level_r * $signed({1'b0, i_range[RANGE_HALF_W-1:0]}));
+    part_hi_r <= part_t'(level_r * $signed({1'b0, range_r[DET_W-1:RANGE_HALF_W]}));
+    part_lo_r <= part_t'(level_r * $signed({1'b0, range_r[RANGE_HALF_W-1:0]}));
   end
 
   always_ff @(posedge i_clk) begin

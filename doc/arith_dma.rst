@@ -445,25 +445,36 @@ the side and a file list of ``rtl/common/common.f``, ``rtl/macros/macros.f``
 and ``rtl/dma/dma.f``, under the block's constraints (60% of the period left
 at every port). The results are in the following table. The read side has
 two corner turns and the reorder buffer (32 and 8 macros), the write side one
-corner turn (16 macros). The latest path of the write side runs from the
-``i_wr_cols`` port into the base of the second half, and of the read side
-from the paired flag into the tile address, both of them from registers
-inside the block.
+corner turn (16 macros). The clock column gives the layout estimate of the
+run, and the last column the worst path between registers as synthesis
+reports it before any layout repair.
 
-========== ====== ========= ========== ====== ========== ======================
-Side       Lanes  Cells     Registers  Macros Area (mm2) Clock at 12.5 ns
-========== ====== ========= ========== ====== ========== ======================
-read       4      15,874    1,794      40     2.67       met, 0.07 ns to spare
-write      4      7,209     779        16     0.94       met, 0.006 ns to spare
-========== ====== ========= ========== ====== ========== ======================
+========== ====== ========= ========== ====== ========== ====================== ==================
+Side       Lanes  Cells     Registers  Macros Area (mm2) Clock at 12.5 ns       Between registers
+========== ====== ========= ========== ====== ========== ====================== ==================
+read       4      15,680    1,836      40     2.67       met, 2.00 ns to spare  +1.15 ns
+write      4      7,195     788        16     0.94       met, 1.23 ns to spare  +1.53 ns
+========== ====== ========= ========== ====== ========== ====================== ==================
 
-Inside the whole design (``make synth BUILD=default``) the read side has 15,050
-cells, 1,744 registers and 40 macros in 2.66 mm2, and the write side 7,175
-cells, 834 registers and 16 macros in 0.94 mm2. The read walk's next tile step
-is chosen a cycle ahead and the write walk's next strip address is summed a
-cycle ahead, but the read walk's 40-bit tile address adder was still late by
-1.92 ns there, because the design's timing takes longer wires than the side
-alone.
+The latest path of each estimate starts or ends at a port (``i_r_valid`` into
+the reorder buffer, and the corner turn into ``o_w``), where the port delay
+stands for logic outside the block. Between registers the latest paths are
+the read walk's early sum of the next tile address and the write side's sum
+of the second-half base.
+
+The walks count their addresses in whole tiles (read side) and whole bursts
+(write side), because every base, row length and pair offset is a multiple
+of a tile. The read walk sums its next tile address and its next strip
+address a cycle ahead, which is safe because their operands change only at
+the start and on the second burst of a tile. The step back from an odd tile
+and the write side's second-half base are formed in the cycle after the
+start from registered values, so no adder follows a pass input.
+
+The last whole-design run (``make synth BUILD=default``) was made before
+these changes. There the read walk's tile and strip address adders were late
+by 1.92 ns and 0.69 ns and the write side's second-half base by 0.84 ns,
+because the design's timing takes longer wires than a side alone. The whole
+design has not been synthesized since.
 
 9.4 Known weaknesses
 --------------------
@@ -472,7 +483,7 @@ The known weaknesses of the unit and its checks are the following.
 
 * The write side missed the clock by 1.51 ns when synthesized alone, on a
   path from the ``i_flush`` port through the AW load decision into the
-  40-bit address register. The address registers now advance without the
+  address register. The address registers now advance without the
   flush, stop and error terms, which end the pass's bursts for good, so the
   path is gone (section 9.3).
 

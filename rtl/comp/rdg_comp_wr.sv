@@ -150,11 +150,13 @@ module rdg_comp_wr
   addr_t bmode_addr_r;
   unit_t sub_r;
   logic  use_main;
+  logic  aw_step;
 
   // Complex rows 4g to 4g+3 of a group go out before its B-mode burst
   assign use_main = cplx_first_r && (sub_r < unit_t'(CPLX_SLOTS));
-  assign aw_load  = active_r && !i_flush && !i_stop && !err_r && (issued_r != filled_r) &&
+  assign aw_step  = active_r && !i_stop && !err_r && (issued_r != filled_r) &&
                     (!aw_valid_r || i_aw_ready);
+  assign aw_load = aw_step && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,20 +170,31 @@ module rdg_comp_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      main_addr_r  <= '0;
-      bmode_addr_r <= '0;
-      sub_r        <= '0;
-      issued_r     <= '0;
+      sub_r    <= '0;
+      issued_r <= '0;
     end else if (i_start) begin
-      main_addr_r  <= (i_mode == WR_ACCUM) ? i_accum_base : i_cplx_base;
-      bmode_addr_r <= i_bmode_base;
-      sub_r        <= '0;
-      issued_r     <= '0;
+      sub_r    <= '0;
+      issued_r <= '0;
     end else if (flushing_r && o_quiet) begin
       issued_r <= '0;
     end else if (aw_load) begin
       issued_r <= issued_r + 1'b1;
       sub_r    <= (sub_r == unit_slots_r - 1'b1) ? '0 : sub_r + 1'b1;
+    end
+  end
+
+  // The addresses and the AW payload move on aw_step, which leaves out the
+  // flush. A flush ends the pass's bursts, and the next start loads the
+  // addresses again, so the extra step is never seen. This keeps the wide
+  // address registers off the flush fan-out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      main_addr_r  <= '0;
+      bmode_addr_r <= '0;
+    end else if (i_start) begin
+      main_addr_r  <= (i_mode == WR_ACCUM) ? i_accum_base : i_cplx_base;
+      bmode_addr_r <= i_bmode_base;
+    end else if (aw_step) begin
       if (use_main) begin
         main_addr_r <= main_addr_r + addr_t'(BURST_BYTES);
       end else begin
@@ -191,7 +204,7 @@ module rdg_comp_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (aw_load) begin
+    if (aw_step) begin
       o_aw.id   <= WR_ID_COMP;
       o_aw.addr <= use_main ? main_addr_r : bmode_addr_r;
       o_aw.len  <= AXI_LEN_W'(BURST_BEATS - 1);

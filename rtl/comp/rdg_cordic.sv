@@ -36,81 +36,55 @@ module rdg_cordic
   assign o_valid = valid_r[STAGES-1];
 
   // ---------------------------------------------------------------------------
-  // Input register
+  // Absolute values
   // ---------------------------------------------------------------------------
-  cplx32_t data_r;
-
-  always_ff @(posedge i_clk) begin
-    data_r <= i_data;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Absolute values and octant
-  // ---------------------------------------------------------------------------
-  // The magnitude of -2^31 is 2^31, which still fits 32 unsigned bits.
-  // Whether |re| >= |im| is decided from the signed parts beside the absolute
-  // values, so the swap needs no comparator of its own.
-  typedef logic signed [ACC_W:0] wide_t;
-
+  // The magnitude of -2^31 is 2^31, which still fits 32 unsigned bits
   mag32_t abs_re_r;
   mag32_t abs_im_r;
-  logic re_ge;
-  logic re_ge_r;
-  wide_t total;
-  logic [1:0] signs;
-
-  assign signs = {data_r.re[ACC_W-1], data_r.im[ACC_W-1]};
-  assign total = wide_t'($signed(data_r.re)) + wide_t'($signed(data_r.im));
-
-  always_comb begin
-    unique case (signs)
-      2'b00:   re_ge = ($signed(data_r.re) >= $signed(data_r.im));
-      2'b01:   re_ge = (total >= 0);
-      2'b10:   re_ge = (total <= 0);
-      default: re_ge = ($signed(data_r.re) <= $signed(data_r.im));
-    endcase
-  end
 
   always_ff @(posedge i_clk) begin
-    abs_re_r <= data_r.re[ACC_W-1] ? mag32_t'(-data_r.re) : mag32_t'(data_r.re);
-    abs_im_r <= data_r.im[ACC_W-1] ? mag32_t'(-data_r.im) : mag32_t'(data_r.im);
-    re_ge_r  <= re_ge;
+    abs_re_r <= i_data.re[ACC_W-1] ? mag32_t'(-i_data.re) : mag32_t'(i_data.re);
+    abs_im_r <= i_data.im[ACC_W-1] ? mag32_t'(-i_data.im) : mag32_t'(i_data.im);
   end
 
   // ---------------------------------------------------------------------------
-  // First octant and leading zeros
+  // First octant
   // ---------------------------------------------------------------------------
   // A zero pixel is taken as a magnitude of 1, the smallest the log can show
-  mag32_t            larger;
-  mag32_t            smaller;
-  logic   [LZ_W-1:0] lz;
-  mag32_t            big_r;
-  mag32_t            small_r;
-  logic   [LZ_W-1:0] lz_r;
+  mag32_t big_r;
+  mag32_t small_r;
 
-  always_comb begin
-    if (re_ge_r) begin
-      larger  = (abs_re_r == '0) ? mag32_t'(1) : abs_re_r;
-      smaller = abs_im_r;
+  always_ff @(posedge i_clk) begin
+    if (abs_re_r >= abs_im_r) begin
+      big_r   <= (abs_re_r == '0) ? mag32_t'(1) : abs_re_r;
+      small_r <= abs_im_r;
     end else begin
-      larger  = abs_im_r;
-      smaller = abs_re_r;
+      big_r   <= abs_im_r;
+      small_r <= abs_re_r;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Leading zeros
+  // ---------------------------------------------------------------------------
+  logic   [LZ_W-1:0] lz;
+  logic   [LZ_W-1:0] lz_r;
+  mag32_t            big_q_r;
+  mag32_t            small_q_r;
 
   always_comb begin
     lz = '0;
     for (int bit_pos = 0; bit_pos < ACC_W; bit_pos++) begin
-      if (larger[bit_pos]) begin
+      if (big_r[bit_pos]) begin
         lz = LZ_W'(ACC_W - 1 - bit_pos);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    big_r   <= larger;
-    small_r <= smaller;
-    lz_r    <= lz;
+    lz_r      <= lz;
+    big_q_r   <= big_r;
+    small_q_r <= small_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -128,8 +102,8 @@ module rdg_cordic
   cordic_t   y_r         [CORDIC_ITER+1];
   norm_exp_t exp_r       [CORDIC_ITER+1];
 
-  assign big_shift   = big_r << lz_r;
-  assign small_shift = small_r << lz_r;
+  assign big_shift   = big_q_r << lz_r;
+  assign small_shift = small_q_r << lz_r;
 
   always_ff @(posedge i_clk) begin
     x_r[0]   <= cordic_t'({big_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});

@@ -387,22 +387,34 @@ Synthesis of each unit on its own at the slow corner, with the port delays of
 the top level (40% of the period at every input and output), gave the
 results in the following table. They were measured with
 ``make synth SYNTH_TOP=<unit> SYNTH_LIST=rtl/comp/comp_standalone.f
-SYNTH_PARAMS=NUM_LANES=<lanes>``.
+SYNTH_PARAMS=NUM_LANES=<lanes>``. The slack column gives the layout estimate
+of the run, and the last column the worst path between registers as
+synthesis reports it before any layout repair.
 
-=================== ======= ========== ========== =============== ====================
-Unit                Lanes   Cells      Registers  SRAM macros     Slack (estimate)
-=================== ======= ========== ========== =============== ====================
-rdg_compounder      4       63,558     12,831     16 (256 x 32)   +0.13 ns
-rdg_compounder      2       63,686     12,894     16 (256 x 32)   +0.26 ns
-rdg_img_out         4       15,673     4,095      8 (256 x 32)    +0.26 ns
-=================== ======= ========== ========== =============== ====================
+=================== ======= ========== ========== =============== ==================== ==================
+Unit                Lanes   Cells      Registers  SRAM macros     Slack (estimate)     Between registers
+=================== ======= ========== ========== =============== ==================== ==================
+rdg_compounder      4       63,857     12,927     16 (256 x 32)   +0.13 ns             +1.06 ns
+rdg_compounder      2       64,309     12,992     16 (256 x 32)   +0.005 ns            +1.08 ns
+rdg_img_out         4       15,718     4,095      8 (256 x 32)    +0.38 ns             +3.35 ns
+=================== ======= ========== ========== =============== ==================== ==================
 
-The worst path of each run starts at an input port (``i_rst_n``, ``i_valid``
-or ``i_flush``), which the 40% input delay makes longer than it is inside the
-block, where the engine and the sequencer drive these inputs from registers.
-Every path between registers of the unit therefore has at least the margin
-in the table, which is small. The 33-bit adders were split for this reason
-(section 12).
+The latest path of each estimate starts or ends at a port (``i_valid`` into
+the read buffer, or the W skid buffer into ``o_w``), which the 40% port delay
+makes longer than it is inside the block, where the engine, the sequencer and
+the AXI manager sit behind registers. Between registers the latest paths of
+the compounder are the range products of the detector and the CORDIC
+iterations, and those of the output unit the writer's burst addresses. Each
+detector registers its own copy of the gain and the range, so the range
+products start from flip-flops next to them. The writer's burst addresses move
+without the flush term, so the flush input no longer reaches the address
+registers.
+
+Each CORDIC iteration is one 25-bit addition or subtraction, chosen by the
+sign of ``y``, which drives about 50 inputs ahead of the carry chain. A second
+adder for the other direction with a late select is folded back into one
+adder by synthesis. In the last whole-design run this path (``y_r[8]`` to
+``y_r[9]``) was late by 0.91 ns, and it is unchanged.
 
 13. Verification
 ================

@@ -3,9 +3,10 @@
 // =============================================================================
 
 module rdg_ram_1p #(
-    parameter  int WIDTH  = 32,
-    parameter  int DEPTH  = 256,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int WIDTH         = 32,
+    parameter  int DEPTH         = 256,
+    parameter  int MAX_FLOP_BITS = rdg_common_pkg::FLOP_MAX_BITS,
+    localparam int ADDR_W        = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
     input  logic              i_en,
@@ -23,7 +24,8 @@ module rdg_ram_1p #(
     $error("rdg_ram_1p: DEPTH must be at least 2");
   end
 
-  if (BITS <= FLOP_MAX_BITS) begin : g_flop
+  // A user may lower the threshold for an array that is smaller in a macro
+  if (BITS <= MAX_FLOP_BITS) begin : g_flop
     // -------------------------------------------------------------------------
     // Flip-flop array
     // -------------------------------------------------------------------------

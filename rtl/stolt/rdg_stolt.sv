@@ -54,6 +54,8 @@ module rdg_stolt
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
   localparam int ST_OUT = stolt_out_stage(ITER_PER_STAGE);
+  localparam int ST_FS = ST_RD - 2;
+  localparam int ST_Y = ST_RD + RECIP_STAGES;
   localparam int Q_W = RADICAND_W - 1;
   localparam int SQ_W = 40;
   localparam int AQ_W = SQ_W + A_W;
@@ -299,16 +301,41 @@ module rdg_stolt
       .o_data (v_pre)
   );
 
+  // The position is taken from the control pipeline at the source frequency
+  // stage and at the weight stage, where the lanes need Fo. Every lane sees
+  // the same Fo, so it is formed here once rather than carried by each lane.
+  logic        [    META_W-1:0] meta_fs;
+  logic        [    META_W-1:0] meta_y;
+  logic signed [   FBASE_W-1:0] fo_fs_r;
+  logic        [STOLT_FO_W-1:0] fo_y_r;
+
   rdg_en_delay #(
       .WIDTH(META_W),
-      .DEPTH(ST_RD - 2)
-  ) u_meta_pre_delay (
+      .DEPTH(ST_FS - 2)
+  ) u_meta_fs_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en_up),
       .i_data (meta1_r),
+      .o_data (meta_fs)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(META_W),
+      .DEPTH(ST_RD - ST_FS)
+  ) u_meta_pre_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en_up),
+      .i_data (meta_fs),
       .o_data (meta_pre)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (en_up) begin
+      fo_fs_r <= const_r.f_base + (FBASE_W'(meta_fs[2+LINE_SLOT_W+:POS_W]) <<< 8);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -339,14 +366,31 @@ module rdg_stolt
 
   rdg_en_delay #(
       .WIDTH(META_W),
-      .DEPTH(ST_OUT - ST_RD)
-  ) u_meta_out_delay (
+      .DEPTH(ST_Y - 1 - ST_RD)
+  ) u_meta_y_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en_down),
       .i_data (meta_rd_r),
+      .o_data (meta_y)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(META_W),
+      .DEPTH(ST_OUT - ST_Y + 1)
+  ) u_meta_out_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (en_down),
+      .i_data (meta_y),
       .o_data (meta_out)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (en_down) begin
+      fo_y_r <= STOLT_FO_W'(const_r.f_base + (FBASE_W'(meta_y[2+LINE_SLOT_W+:POS_W]) <<< 8));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Read stage
@@ -491,7 +535,8 @@ module rdg_stolt
         .i_sinc      (sinc_r),
         .i_strip1    (meta1_r[META_W-1-:3]),
         .i_slot1     (meta1_r[2+:LINE_SLOT_W]),
-        .i_fo1       (fo1_r),
+        .i_fo_fs     (fo_fs_r),
+        .i_fo_y      (fo_y_r),
         .i_q         (q_shared),
         .i_slot_pre  (slot_pre),
         .i_first_pre (pos_pre == '0),

@@ -30,7 +30,9 @@ module rdg_stolt_lane
     // Issued position, stage 1
     input  logic        [            2:0] i_strip1,
     input  logic        [LINE_SLOT_W-1:0] i_slot1,
-    input  logic signed [    FBASE_W-1:0] i_fo1,
+    // Fo of the source frequency stage and of the weight stage
+    input  logic signed [    FBASE_W-1:0] i_fo_fs,
+    input  logic        [ STOLT_FO_W-1:0] i_fo_y,
     // Shared term a Fo^2, stage 10
     input  logic        [        Q_W-1:0] i_q,
     // Read stage
@@ -69,7 +71,6 @@ module rdg_stolt_lane
   localparam int ST_Q = 10;
   localparam int KX_SQ_LAT = 3;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
-  localparam int ST_FS = ST_RD - 2;
   localparam int ST_TAP = ST_RD + 3;
   localparam int TAP_LAT = 4;
   localparam int ADD_LAT = 2;
@@ -83,7 +84,7 @@ module rdg_stolt_lane
   localparam int ST_FS_ROT = ST_U - 1 - SINCOS_LAT - 1 - PPROD_LAT;
   localparam int ROT_LAT = 5;
   localparam int ST_OUT = ST_U + ROT_LAT;
-  localparam int FO_W = 20;
+  localparam int FO_W = STOLT_FO_W;
   localparam int MU_W = 12;
   localparam int WEIGHT_W = 16;
   localparam int PAIR_W = 32;
@@ -166,7 +167,6 @@ module rdg_stolt_lane
   // Source frequency
   // ---------------------------------------------------------------------------
   logic [ROOT_W-1:0] fs_src;
-  logic signed [FBASE_W-1:0] fo_src;
 
   rdg_sqrt #(
       .IN_W          (RADICAND_W),
@@ -176,17 +176,6 @@ module rdg_stolt_lane
       .i_en      (i_en_up),
       .i_radicand(RADICAND_W'(radicand)),
       .o_root    (fs_src)
-  );
-
-  rdg_en_delay #(
-      .WIDTH(FBASE_W),
-      .DEPTH(ST_FS - 1)
-  ) u_fo_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_up),
-      .i_data (i_fo1),
-      .o_data (fo_src)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,7 +188,6 @@ module rdg_stolt_lane
   logic        [          4:0] msb_m1_r;
   logic        [   MANT_W-1:0] mant_m1_r;
   logic        [   ROOT_W-1:0] fs_m1_r;
-  logic        [     FO_W-1:0] fo_m1_r;
 
   // The source frequency is taken half a root unit above the truncated root
   // here and in the centring phase, which removes the bias of the truncation.
@@ -218,11 +206,10 @@ module rdg_stolt_lane
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
       js_m1_r   <= js;
-      prop_m1_r <= (fo_src > 0);
+      prop_m1_r <= (i_fo_fs > 0);
       msb_m1_r  <= msb;
       mant_m1_r <= MANT_W'(fs_src) << (5'(MANT_W - 1) - msb);
       fs_m1_r   <= fs_src;
-      fo_m1_r   <= FO_W'(fo_src);
     end
   end
 
@@ -239,7 +226,6 @@ module rdg_stolt_lane
   logic [MANT_W-1:0] mant_rd_r;
   logic [       4:0] msb_rd_r;
   logic [ROOT_W-1:0] fs_rd_r;
-  logic [  FO_W-1:0] fo_rd_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
@@ -247,7 +233,6 @@ module rdg_stolt_lane
       mant_rd_r <= mant_m1_r;
       msb_rd_r  <= msb_m1_r;
       fs_rd_r   <= fs_m1_r;
-      fo_rd_r   <= fo_m1_r;
     end
   end
 
@@ -340,8 +325,6 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   logic        [ MANT_W-1:0] recip_mant;
   logic        [RECIP_W-1:0] recip;
-  logic        [   FO_W-1:0] fo_y;
-  logic        [        4:0] msb_y;
   logic signed [WPROD_W-1:0] wprod;
   logic        [        4:0] msb_w;
   logic        [  WGT_W-1:0] weight_w_r;
@@ -360,17 +343,6 @@ module rdg_stolt_lane
 
   assign o_recip = recip;
 
-  rdg_en_delay #(
-      .WIDTH(FO_W + 5),
-      .DEPTH(ST_Y - ST_RD)
-  ) u_fo_y_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data ({fo_rd_r, msb_rd_r}),
-      .o_data ({fo_y, msb_y})
-  );
-
   rdg_mac #(
       .A_W  (FO_W + 1),
       .B_W  (RECIP_W + 1),
@@ -380,7 +352,7 @@ module rdg_stolt_lane
   ) u_wprod (
       .i_clk(i_clk),
       .i_en (i_en_down),
-      .i_a  ($signed({1'b0, fo_y})),
+      .i_a  ($signed({1'b0, i_fo_y})),
       .i_b  ($signed({1'b0, recip})),
       .i_a1 ('0),
       .i_b1 ('0),
@@ -390,12 +362,12 @@ module rdg_stolt_lane
 
   rdg_en_delay #(
       .WIDTH(5),
-      .DEPTH(WPROD_LAT)
+      .DEPTH(ST_W - 1 - ST_RD)
   ) u_msb_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_down),
-      .i_data (msb_y),
+      .i_data (msb_rd_r),
       .o_data (msb_w)
   );
 

@@ -16,6 +16,7 @@ package rdg_stolt_pkg;
   localparam int A_W = 26;
   localparam int B_W = 34;
   localparam int FBASE_W = 22;
+  localparam int STOLT_FO_W = 20;
   localparam int ROW_W = 11;
   localparam int RSTEP_W = 12;
   localparam int LOG2N_W = 4;

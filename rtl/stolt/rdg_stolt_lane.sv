@@ -87,8 +87,10 @@ module rdg_stolt_lane
   localparam int FO_W = STOLT_FO_W;
   localparam int MU_W = 12;
   localparam int WEIGHT_W = 16;
-  localparam int PAIR_W = 32;
-  localparam int S_W = 32;
+  // A row of weights sums to at most 24078 in magnitude, so every pair sum
+  // and S stay below 2^30 in magnitude and fit 31 bits
+  localparam int PAIR_W = 31;
+  localparam int S_W = 31;
   localparam int WGT_W = 19;
   localparam int UPROD_W = S_W + WGT_W + 1;
   localparam int WPROD_W = FO_W + RECIP_W + 2;

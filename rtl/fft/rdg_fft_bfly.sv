@@ -117,20 +117,14 @@ module rdg_fft_bfly
     // row. Even steps (address bit 0 clear) read a row, odd steps write the
     // row of the two words that entered before. The RAM output keeps the row
     // until the next read, two steps later, so both words are taken from it.
-    localparam int ROWS = DEPTH / 2;
-    localparam int LOW_W = delay_low_width(DELAY);
-    localparam int HIGH_W = PAIR_ROW_W - LOW_W;
-
-    typedef logic [PAIR_ROW_W-1:0] row_t;
+    typedef logic [2*2*DATA_W-1:0] row_t;
 
     cplx18_t write_r;
     cplx18_t pair_r;
-    row_t    row_wdata;
     row_t    row_rdata;
     logic    odd_step;
 
-    assign odd_step  = i_addr[0];
-    assign row_wdata = {write_r, pair_r};
+    assign odd_step = i_addr[0];
 
     always_ff @(posedge i_clk) begin
       if (i_step) begin
@@ -139,34 +133,19 @@ module rdg_fft_bfly
       end
     end
 
-    // High and low parts of the row
     rdg_ram_1p #(
-        .WIDTH        (HIGH_W),
-        .DEPTH        (ROWS),
-        .MAX_FLOP_BITS(part_flop_bits(HIGH_W, ROWS))
+        .WIDTH        (2 * 2 * DATA_W),
+        .DEPTH        (DEPTH / 2),
+        .MAX_FLOP_BITS(0),
+        .SPLIT        (1'b1)
     ) u_delay (
         .i_clk  (i_clk),
         .i_en   (i_step),
         .i_we   (odd_step),
         .i_addr (i_addr[ADDR_W-1:1]),
-        .i_wdata(row_wdata[PAIR_ROW_W-1-:HIGH_W]),
-        .o_rdata(row_rdata[PAIR_ROW_W-1-:HIGH_W])
+        .i_wdata({write_r, pair_r}),
+        .o_rdata(row_rdata)
     );
-
-    if (LOW_W > 0) begin : g_low
-      rdg_ram_1p #(
-          .WIDTH        (LOW_W),
-          .DEPTH        (ROWS),
-          .MAX_FLOP_BITS(part_flop_bits(LOW_W, ROWS))
-      ) u_delay_low (
-          .i_clk  (i_clk),
-          .i_en   (i_step),
-          .i_we   (odd_step),
-          .i_addr (i_addr[ADDR_W-1:1]),
-          .i_wdata(row_wdata[LOW_W-1:0]),
-          .o_rdata(row_rdata[LOW_W-1:0])
-      );
-    end
 
     always_ff @(posedge i_clk) begin
       if (i_step) begin

@@ -582,14 +582,15 @@ module rdg_fft_obuf
   end
 
   // Stage 3: scaling shift
+  // These registers load every cycle, because stage 4 and the saturation
+  // counts take them only with stage3_valid_r. An enable would hang some 300
+  // loads on stage2_valid_r, which also starts the read credit path.
   always_ff @(posedge i_clk) begin
-    if (stage2_valid_r) begin
-      stage3_info_r  <= stage2_info_r;
-      stage3_pass4_r <= stage2_pass4_r;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        stage3_re_r[l] <= scale_shift(stage2_data_r[l].re, stage2_shift_r[l]);
-        stage3_im_r[l] <= scale_shift(stage2_data_r[l].im, stage2_shift_r[l]);
-      end
+    stage3_info_r  <= stage2_info_r;
+    stage3_pass4_r <= stage2_pass4_r;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      stage3_re_r[l] <= scale_shift(stage2_data_r[l].re, stage2_shift_r[l]);
+      stage3_im_r[l] <= scale_shift(stage2_data_r[l].im, stage2_shift_r[l]);
     end
   end
 

@@ -103,19 +103,28 @@ module rdg_fft_obuf_ram
     assign read_here = rd_fetch && (i_rd_addr[INDEX_W-1] == 1'(b));
     assign row_addr = read_here ? i_rd_addr[INDEX_W-2:1] : row_wr_addr[INDEX_W-2:1];
 
+    // The lanes share the bank address, so their rows sit side by side in one
+    // RAM, which the wrapper tiles with fewer macros than four separate ones
+    logic [NUM_LANES*$bits(row_t)-1:0] lanes_wdata;
+    logic [NUM_LANES*$bits(row_t)-1:0] lanes_rdata;
+
     for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-      rdg_ram_1p #(
-          .WIDTH(2 * 2 * DATA_W),
-          .DEPTH(DEPTH / 4)
-      ) u_buffer (
-          .i_clk  (i_clk),
-          .i_en   (write_here || read_here),
-          .i_we   (write_here),
-          .i_addr (row_addr),
-          .i_wdata(row_wdata[l]),
-          .o_rdata(bank_rdata[l][b])
-      );
+      assign lanes_wdata[l*$bits(row_t)+:$bits(row_t)] = row_wdata[l];
+      assign bank_rdata[l][b] = lanes_rdata[l*$bits(row_t)+:$bits(row_t)];
     end
+
+    rdg_ram_1p #(
+        .WIDTH(NUM_LANES * $bits(row_t)),
+        .DEPTH(DEPTH / 4),
+        .SPLIT(1'b1)
+    ) u_buffer (
+        .i_clk  (i_clk),
+        .i_en   (write_here || read_here),
+        .i_we   (write_here),
+        .i_addr (row_addr),
+        .i_wdata(lanes_wdata),
+        .o_rdata(lanes_rdata)
+    );
 
     a_one_access :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_here && read_here))

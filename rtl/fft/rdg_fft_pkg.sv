@@ -76,79 +76,13 @@ package rdg_fft_pkg;
   endfunction
 
   // A delay line of more than DELAY_MACRO_BITS pairs its words in a one-port
-  // RAM of twice the width, with one more register ahead of the RAM, so it
-  // holds an even number of words
+  // macro RAM of twice the width, with one more register ahead of the RAM, so
+  // it holds an even number of words. From 32 steps on the macros are smaller
+  // than flip-flops, because the wrapper splits the 72-bit row.
   localparam int DELAY_MACRO_BITS = 1024;
-  localparam int PAIR_ROW_W = 2 * 2 * DATA_W;
 
   function automatic bit delay_paired(int delay);
     return delay * 2 * DATA_W > DELAY_MACRO_BITS;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Delay RAM split
-  // ---------------------------------------------------------------------------
-  // A paired row of 72 bits fits no macro width, so it may be split into a
-  // high and a low RAM of their own shapes (1024 x 64 and 1024 x 8 beat five
-  // 1024 x 16). Each part goes to macros or to flip-flops, whichever the
-  // estimate below finds smaller. FLOP_BIT_AREA is the area of one bit of a
-  // flip-flop RAM in um2, with its write enable and read select, from
-  // synthesis of the 64-step delay line.
-  localparam int FLOP_BIT_AREA = 70;
-  localparam int SPLIT_STEP = 8;
-
-  function automatic int macro_part_area(int width, int rows);
-    int best_area;
-    int area;
-    best_area = 0;
-    for (int m = 0; m < rdg_common_pkg::NUM_MACROS_1P; m++) begin
-      area = rdg_common_pkg::tiled_area(
-          width,
-          rows,
-          rdg_common_pkg::MACRO_1P_WIDTH[m],
-          rdg_common_pkg::MACRO_1P_DEPTH[m],
-          rdg_common_pkg::MACRO_1P_AREA[m]
-      );
-      if (m == 0 || area < best_area) begin
-        best_area = area;
-      end
-    end
-    return best_area;
-  endfunction
-
-  function automatic bit part_in_flops(int width, int rows);
-    return width * rows * FLOP_BIT_AREA < macro_part_area(width, rows);
-  endfunction
-
-  function automatic int part_area(int width, int rows);
-    if (width == 0) begin
-      return 0;
-    end
-    return part_in_flops(width, rows) ? width * rows * FLOP_BIT_AREA : macro_part_area(width, rows);
-  endfunction
-
-  // Width of the low RAM of a paired delay line, 0 when the row is not split
-  function automatic int delay_low_width(int delay);
-    int rows;
-    int best;
-    int best_area;
-    int area;
-    rows      = delay / 2;
-    best      = 0;
-    best_area = part_area(PAIR_ROW_W, rows);
-    for (int low = SPLIT_STEP; low < PAIR_ROW_W; low += SPLIT_STEP) begin
-      area = part_area(PAIR_ROW_W - low, rows) + part_area(low, rows);
-      if (area < best_area) begin
-        best      = low;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  // Threshold handed to the RAM wrapper, so a part maps as the estimate chose
-  function automatic int part_flop_bits(int width, int rows);
-    return part_in_flops(width, rows) ? width * rows : 0;
   endfunction
 
   function automatic int delay_words(int delay);

@@ -814,3 +814,108 @@ Write bursts of two clients in one cycle       Fixed priority (section 2.5); no 
 Read responses of two clients                  Routed by ID; order across IDs is free
 Reset with bursts outstanding                  Abandoned; the memory is reset with the block
 ============================================== ==============================================
+
+11. RAMs
+========
+
+Every RAM of the block is an instance of the one-port wrapper ``rdg_ram_1p``
+or the two-port wrapper ``rdg_ram_2p``. A wrapper builds an array of up to
+4,096 bits from flip-flops and tiles a larger one from the SG13G2 SRAM macro
+shape of smallest total area. A user may lower the flip-flop limit for one
+instance. A one-port instance with ``SPLIT`` set may divide its row into a high
+and a low part, each with its own macro shape, and builds the low part from
+flip-flops where they are smaller. Register files that are read in parallel,
+such as the slot table, and shift-register delay lines are not RAMs and are
+not listed.
+
+11.1 Default build
+------------------
+
+The following table lists the RAMs of the default build. It is read from the
+RTL and the file list ``rtl/rdg.f`` at the parameters of section 1.1. Paths
+are relative to ``rdg_top``, and ``[*]`` stands for every index of a lane or
+bank.
+
+================================================================== ============ ===== ======================== =====
+Instance                                                           Words x bits Ports Mapping                  Count
+================================================================== ============ ===== ======================== =====
+``u_acq_writer.u_collect.g_bank[*].u_bank``                        256 x 32     2P    1 x 256x32               8
+``u_engine.u_dma_rd.u_rob.u_ram``                                  128 x 256    2P    8 x 256x32               1
+``u_engine.u_align.g_table[*].g_bank[*].u_bank``                   1024 x 8     1P    1 x 1024x8               4
+``u_engine.u_ch_mask.g_repair.u_repair.u_buffer``                  256 x 128    2P    4 x 256x32               1
+``u_engine.u_stolt.g_lane[*].u_lane.u_window.g_quarter[*].u_bank`` 2048 x 32    2P    2 x 1024x32              16
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[0].u_bfly``              1024 x 72    1P    1 x 1024x64, 1 x 1024x8  4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[1].u_bfly``              512 x 72     1P    1 x 512x64, 1 x 512x8    4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[2].u_bfly``              256 x 72     1P    1 x 256x64, 1 x 512x8    4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[3].u_bfly``              128 x 72     1P    1 x 256x64, 1 x 512x8    4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[4].u_bfly``              64 x 72      1P    1 x 64x64, 1 x 512x8     4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[5].u_bfly``              32 x 72      1P    1 x 64x64, registers     4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[6].u_bfly``              16 x 72      1P    1 x 64x64, registers     4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[7].u_bfly``              16 x 36      2P    registers                4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[8].u_bfly``              8 x 36       2P    registers                4
+``u_engine.u_fft.g_lane[*].u_lane.g_stage[9].u_bfly``              4 x 36       2P    registers                4
+``u_engine.u_fft.u_obuf.u_ram.g_bank[*].u_buffer``                 1024 x 288   1P    4 x 1024x64, 1 x 1024x32 2
+``g_compound.u_compounder.u_rd.u_buffer.g_ram.u_ram``              128 x 256    2P    8 x 256x32               1
+``g_compound.u_compounder.u_wr.u_buffer``                          256 x 256    2P    8 x 256x32               1
+================================================================== ============ ===== ======================== =====
+
+The FFT rows are the delay lines of the butterflies, ``g_paired.u_delay`` in
+stages 0 to 6 and ``g_direct.u_delay`` in stages 7 to 9. A paired delay line
+holds two words per row, so its depth is half the stage delay. Stages 5 and 6
+keep the low 8 bits of each row in registers.
+
+The totals of each build are given in the following table. The macro area is
+the sum of the macro areas in ``rdg_common_pkg`` and leaves out the wrapper
+logic.
+
+======= ========= ========= ================ =================
+Build   1P macros 2P macros Macro area (mm2) RAM register bits
+======= ========= ========= ================ =================
+default 62        68        18.13            5,568
+noopt   62        56        16.98            5,568
+layout  34        50        10.83            2,496
+======= ========= ========= ================ =================
+
+11.2 Other builds
+-----------------
+
+The build without options has no channel repair and no compounder, so the
+repair buffer and the two compounder buffers are absent. In their place the
+image writer buffer ``g_image_out.u_img_out.u_wr.u_buffer`` holds 256 x 256
+bits in 8 two-port 256x32 macros. The Stolt banks do not depend on SINC_EN
+and are the same as in the default build.
+
+The layout build has two FFT lanes and two Stolt lanes, so it has half the FFT
+delay lines and Stolt banks. Its FFT has nine stages, whose delay lines are
+those of stages 0 to 8 of the default build. Its output buffer banks hold 1024
+x 144 bits in 2 x 1024x64 and 1 x 1024x16 macros, and its repair buffer holds
+512 x 64 bits in 2 x 512x32 macros.
+
+11.3 FIFOs
+----------
+
+A FIFO ``rdg_fifo`` keeps its words in registers up to 4,096 bits and in a
+two-port RAM above. In the default build only the compounder read buffer, which
+is listed in section 11.1, is above the limit. The register FIFOs of the
+default build are listed in the following table.
+
+=================================================== ============ =====
+Instance                                            Words x bits Count
+=================================================== ============ =====
+``u_acq_pace.u_queue``                              4 x 543      1
+``u_acq_writer.u_wq``                               4 x 289      1
+``u_acq_writer.u_wcmd_fifo``                        4 x 5        1
+``u_acq_writer.u_tag_fifo``                         16 x 4       1
+``u_axi_mgr.u_wr.u_awq``                            4 x 51       1
+``u_axi_mgr.u_wr.u_wq``                             2 x 289      1
+``u_axi_mgr.u_wr.g_pend[*].u_pend``                 4 x 49       4
+``u_axi_mgr.u_rd.u_arq``                            2 x 51       1
+``u_engine.u_align.u_fifo``                         4 x 278      1
+``u_engine.u_ch_mask.g_repair.u_repair.u_out_fifo`` 8 x 150      1
+``u_engine.u_steer.u_out_fifo``                     4 x 154      1
+``u_engine.u_stolt.u_out_fifo``                     4 x 149      1
+``u_engine.u_fft.u_in_fifo``                        2 x 150      1
+``u_engine.u_fft.u_obuf.u_fifo``                    8 x 150      1
+``u_engine.u_sign.u_stage``                         2 x 150      1
+``g_compound.u_compounder.u_wr.u_skid``             4 x 256      1
+=================================================== ============ =====

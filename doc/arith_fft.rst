@@ -506,31 +506,37 @@ RAM contents, which are never read before they are written in a pass.
 ========
 
 Every array of the engine and the aligner sits behind the RAM wrappers
-``rdg_ram_1p`` and ``rdg_ram_2p``, which map an array of more than 4,096 bits
-to SRAM macros and a smaller one to flip-flops. An array whose reads and
-writes can be paired is one-port, with two 36-bit words per 72-bit row, and
-takes one access every other cycle from each side. The following table lists
-the arrays of one lane for the default build (``I = 4``,
+``rdg_ram_1p`` and ``rdg_ram_2p``. A delay line of more than 1,024 bits
+(32 steps and more) is one-port, with two 36-bit words per 72-bit row, and
+takes one access every other cycle from each side. It is always built from
+macros, with the wrapper's ``SPLIT`` option, which tiles the high 64 bits and
+the low 8 bits of the row from separate macro shapes and builds the low part
+from flip-flops where they are smaller. A shorter delay line is a two-port
+flip-flop array. The output buffer has two one-port banks, each holding the
+rows of all lanes side by side because the lanes share the bank address. The
+following table lists the arrays for the default build (``I = 4``,
 ``FFT_MAX_LOG2 = 10``) and the macros that the wrapper picks by area. The
-layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``) has delay lines of
-``I * 2^(8 - t)`` steps, from 2,048 down to 8, and the same output buffer and
-exponent tables.
+delay lines are per lane. The layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``)
+has delay lines of ``I * 2^(8 - t)`` steps, from 2,048 down to 8, mapped as
+the lines of the same length below, and output buffer banks of 1,024 x 144
+bits in 2 of 1P_1024x64 and 1 of 1P_1024x16.
 
-================================== ======== =============== =================================
-Array                              Wrapper  Words x bits    Macros
-================================== ======== =============== =================================
-Delay line, stage 0 (2,048 steps)  1p       1,024 x 72      5 of 1P_1024x16
-Delay line, stage 1 (1,024 steps)  1p       512 x 72        5 of 1P_512x16
-Delay line, stage 2 (512 steps)    1p       256 x 72        5 of 1P_256x16
-Delay line, stage 3 (256 steps)    1p       128 x 72        5 of 1P_256x16
-Delay line, stage 4 (128 steps)    1p       64 x 72         2 of 1P_64x64
-Delay lines, stages 5 to 9         2p       64 to 4 x 36    flip-flops
-Output buffer, two banks           1p       2 x 1,024 x 72  10 of 1P_1024x16
-Exponent tables, four banks        1p       4 x 1,024 x 8   4 of 1P_1024x8 (aligner, not
-                                                            per lane)
-================================== ======== =============== =================================
+================================== ======== ================ ======================================
+Array                              Wrapper  Words x bits     Macros
+================================== ======== ================ ======================================
+Delay line, stage 0 (2,048 steps)  1p       1,024 x 72       1 of 1P_1024x64, 1 of 1P_1024x8
+Delay line, stage 1 (1,024 steps)  1p       512 x 72         1 of 1P_512x64, 1 of 1P_512x8
+Delay line, stage 2 (512 steps)    1p       256 x 72         1 of 1P_256x64, 1 of 1P_512x8
+Delay line, stage 3 (256 steps)    1p       128 x 72         1 of 1P_256x64, 1 of 1P_512x8
+Delay line, stage 4 (128 steps)    1p       64 x 72          1 of 1P_64x64, 1 of 1P_512x8
+Delay line, stage 5 (64 steps)     1p       32 x 72          1 of 1P_64x64, low 8 bits flip-flops
+Delay line, stage 6 (32 steps)     1p       16 x 72          1 of 1P_64x64, low 8 bits flip-flops
+Delay lines, stages 7 to 9         2p       16 to 4 x 36     flip-flops
+Output buffer, two banks           1p       2 x 1,024 x 288  8 of 1P_1024x64, 2 of 1P_1024x32
+Exponent tables, four banks        1p       4 x 1,024 x 8    4 of 1P_1024x8 (aligner)
+================================== ======== ================ ======================================
 
-A delay line of ``D`` steps that maps to macros holds ``D - 4`` words. A word
+A one-port delay line of ``D`` steps holds ``D - 4`` words. A word
 takes one step in the lower output register of the butterfly, one in a write
 register, ``D - 4`` in the RAM, one on the RAM output and one in the register
 between the RAM and the adders. Even steps read a row and odd steps write the
@@ -552,6 +558,8 @@ port serves. The two-port wrapper gives the old word on a read of the address
 written in the same cycle, and the one-port wrapper keeps the word last read
 on its output until the next read. Both properties are asserted in the
 wrappers or checked by the ``ram_1p_random`` and ``ram_2p_random`` tests.
+Those tests use the wrappers without ``SPLIT``, so the split rows are
+exercised only by the FFT unit and top-level tests.
 
 12. Synthesis
 =============
@@ -571,18 +579,18 @@ tree and port buffers. The area includes the SRAM macros.
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                303,234          154,644          10,452
-Registers            39,916           20,309           1,728
-SRAM macros          128              64               4
-Area                 11.63 mm2        5.85 mm2         0.36 mm2
-Worst slack          +0.80 ns         +1.12 ns         -0.30 ns
-Layout estimate      +0.18 ns         +0.52 ns         +0.46 ns       met by all three
+Cells                247,786          127,381          10,452
+Registers            27,707           14,201           1,728
+SRAM macros          58               30               4
+Area                 9.44 mm2         4.79 mm2         0.36 mm2
+Worst slack          +0.54 ns         +0.80 ns         -0.30 ns
+Layout estimate      +0.54 ns         +0.14 ns         +0.46 ns       met by all three
 ==================== ================ ================ ============== ====================
 
-In the default build the latest path of the layout estimate runs from the
-read pointer of the output FIFO to ``o_data``, a port path whose budget is
-set by the block's constraints. In the layout build it lies inside the
-complex sum of a twiddle multiplier. In the aligner the worst path before repair runs from
+In both builds the latest path of the layout estimate lies in a twiddle
+multiplier, from its partial products to a product register in the default
+build and from a butterfly output to the partial products in the layout
+build. In the aligner the worst path before repair runs from
 the shift amount register, which drives the rounding shifters of every lane,
 into the output FIFO, and the buffering of the layout estimate brings it
 within the clock. Neither module has been placed and routed.
@@ -593,9 +601,15 @@ within the clock. Neither module has been placed and routed.
 Before the one-port arrays of section 11, the default build of the engine
 took 19.94 mm2 with 120 two-port macros, and the layout build 10.01 mm2. With
 the delay lines and output buffers in one-port macros of two-word rows the
-default build takes 11.63 mm2 and the layout build 5.85 mm2. One lane of the
-default build holds 2.01 mm2 and the output buffers of the four lanes
-3.47 mm2.
+default build took 11.63 mm2 (303,234 cells) and the layout build 5.85 mm2
+(154,644 cells). The delay lines of 64 and 32 steps were then moved from
+flip-flops to one-port macros, the 72-bit rows were split between a 64-bit
+and an 8-bit macro shape, and the output buffer lanes were joined into one
+RAM per bank. That brought the default build to 9.44 mm2 and the layout build
+to 4.79 mm2. One lane of the default build now holds 1.66 mm2 (2.01 mm2
+before) and the output buffer 2.67 mm2 (3.47 mm2 before). The stage-3
+registers of the output buffer load every cycle, because their enable loaded
+the read credit path with some 300 register enables.
 
 12.2 Timing changes
 -------------------

@@ -715,7 +715,27 @@ rdg_job_const            9,920   +0.30 ns  step register, through the result sel
 ======================== ======= ========= ========================================
 
 The Stolt interpolator instantiates the same generator and rotator in each
-lane, so four more of each are part of ``rdg_stolt``.
+lane, so four more of each are part of ``rdg_stolt``. It was synthesized the
+same way, with ``SYNTH_TOP=rdg_stolt`` or ``SYNTH_TOP=rdg_stolt_lane``, and for
+the layout build with ``BUILD=layout`` and ``SYNTH_PARAMS="NUM_LANES=2
+FFT_MAX_LOG2=9"``. The following table gives its figures. The area includes the
+32 two-port macros of the default build and the 16 of the layout build.
+
+======================== ======= ========== ========= ========================================
+Module                   Cells   Area       Slack     Worst path
+======================== ======= ========== ========= ========================================
+rdg_stolt, 4 lanes       386,800 14.05 mm2  +0.02 ns  output FIFO count, through the
+                                                      downstream enable, to a window register
+rdg_stolt, 2 lanes       210,018 7.30 mm2   +0.01 ns  output FIFO count to a bank enable
+rdg_stolt_lane, one      89,566  3.43 mm2   -0.10 ns  ``i_sinc`` to ``o_need_pos_pre``
+======================== ======= ========== ========= ========================================
+
+The worst path of the lane alone runs from port to port through the window,
+so it takes the port delays of the constraints. Inside ``rdg_stolt`` both
+ends are registers and the path meets the clock. Fo is formed once, from the
+position in the control pipeline, at the stage of the source frequency and at
+the stage of the weight, and handed to every lane. The pair sums and ``S`` are
+carried in 31 bits.
 
 10. Saturation
 ==============

@@ -474,11 +474,14 @@ is
 ``Λ(n) = 1 + I * (N - 1) + 2 * n + 4 * floor((n - 1) / 2)``
 
 which is the SDF delay ``I * (N - 1)``, two registers per butterfly (sums,
-then rounding and saturation) and four per twiddle multiplier (9 x 9 partial
-products, products, complex sums, then rounding and saturation). Each complex
-sum of the twiddle multiplier is formed in two parts split at bit 16, a 21-bit
-sum of the bits above and an 18-bit sum of the fraction bits, so no carry
-crosses the split before the rounding register. A strip is read only
+then rounding and saturation) and four per twiddle multiplier (partial
+products of at most 10 x 10 bits, products, complex sums, then rounding and
+saturation). The multiplier forms the complex product of ``x = a + jb`` and
+``w = c + jd`` from three exact real products, ``k1 = c (a + b)``, ``k2 = a
+(d - c)`` and ``k3 = b (c + d)``, as ``k1 - k3`` and ``k1 + k2``, which equal
+the sums of section 3.2. Each complex sum is formed in two parts split at bit
+16, a 21-bit sum of the bits above and an 18-bit sum of the fraction bits, so
+no carry crosses the split before the rounding register. A strip is read only
 when all of it is written, and the next strip is written behind the read, so
 the lanes wait about two cycles at each strip boundary. Without stalls, the
 first beat of a pass leaves the engine ``Λ(n) + I * N + 7`` cycles after the
@@ -579,18 +582,19 @@ tree and port buffers. The area includes the SRAM macros.
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                247,786          127,381          10,452
-Registers            27,707           14,201           1,728
+Cells                228,086          117,380          10,452
+Registers            26,363           13,529           1,728
 SRAM macros          58               30               4
-Area                 9.44 mm2         4.79 mm2         0.36 mm2
-Worst slack          +0.54 ns         +0.80 ns         -0.30 ns
-Layout estimate      +0.54 ns         +0.14 ns         +0.46 ns       met by all three
+Area                 9.19 mm2         4.66 mm2         0.36 mm2
+Worst slack          +0.33 ns         +0.16 ns         -0.30 ns
+Layout estimate      +0.33 ns         +0.12 ns         +0.46 ns       met by all three
 ==================== ================ ================ ============== ====================
 
-In both builds the latest path of the layout estimate lies in a twiddle
-multiplier, from its partial products to a product register in the default
-build and from a butterfly output to the partial products in the layout
-build. In the aligner the worst path before repair runs from
+In the default build the latest path of the layout estimate runs from a
+butterfly output register through the pre-adder of a twiddle multiplier to its
+partial products, which is also the worst path before repair in both builds.
+In the layout build the latest path of the estimate runs from the late reset
+register to the held row of the output buffer. In the aligner the worst path before repair runs from
 the shift amount register, which drives the rounding shifters of every lane,
 into the output FIFO, and the buffering of the layout estimate brings it
 within the clock. Neither module has been placed and routed.
@@ -606,7 +610,8 @@ default build took 11.63 mm2 (303,234 cells) and the layout build 5.85 mm2
 flip-flops to one-port macros, the 72-bit rows were split between a 64-bit
 and an 8-bit macro shape, and the output buffer lanes were joined into one
 RAM per bank. That brought the default build to 9.44 mm2 and the layout build
-to 4.79 mm2. One lane of the default build now holds 1.66 mm2 (2.01 mm2
+to 4.79 mm2. The three-product twiddle multipliers then brought them to 9.19
+mm2 and 4.66 mm2. One lane of the default build now holds 1.60 mm2 (2.01 mm2
 before) and the output buffer 2.67 mm2 (3.47 mm2 before). The stage-3
 registers of the output buffer load every cycle, because their enable loaded
 the read credit path with some 300 register enables.

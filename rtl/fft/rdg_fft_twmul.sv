@@ -17,6 +17,7 @@ module rdg_fft_twmul
 );
 
   localparam int HALF_W = DATA_W / 2;
+  localparam int WIDE_W = DATA_W + 1;
   localparam int PART_W = 2 * HALF_W + 2;
   localparam int LOW_W = TW_FRAC + 2;
   localparam int HIGH_W = PROD_W - TW_FRAC + 1;
@@ -25,6 +26,8 @@ module rdg_fft_twmul
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [HALF_W:0] half_t;
+  typedef logic signed [HALF_W+1:0] low_sum_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [HIGH_W-1:0] high_t;
   typedef logic signed [ROUND_W-1:0] round_t;
@@ -42,7 +45,12 @@ module rdg_fft_twmul
 
   // Partial products of one real product: with x = xh * 2^9 + xl and
   // w = wh * 2^9 + wl (xh, wh signed, xl, wl unsigned),
-  // x * w = xh * wh * 2^18 + (xh * wl + xl * wh) * 2^9 + xl * wl
+  // x * w = xh * wh * 2^18 + (xh * wl + xl * wh) * 2^9 + xl * wl.
+  // xh and wh take 10 bits, and xl up to 10 bits (0 to 1022).
+  typedef struct packed {
+    half_t    high;
+    low_sum_t low;
+  } halves_t;
   typedef struct packed {
     part_t high_high;
     part_t high_low;
@@ -50,14 +58,15 @@ module rdg_fft_twmul
     part_t low_low;
   } partial_t;
 
-  partial_t                   re_re_r;
-  partial_t                   im_im_r;
-  partial_t                   re_im_r;
-  partial_t                   im_re_r;
-  prod_t                      re_re_prod_r;
-  prod_t                      im_im_prod_r;
-  prod_t                      re_im_prod_r;
-  prod_t                      im_re_prod_r;
+  halves_t                    data_sum;
+  wide_t                      tw_sum_r;
+  wide_t                      tw_diff_r;
+  partial_t                   common_r;
+  partial_t                   re_part_r;
+  partial_t                   im_part_r;
+  prod_t                      common_prod_r;
+  prod_t                      re_prod_r;
+  prod_t                      im_prod_r;
   split_t                     sum_re_r;
   split_t                     sum_im_r;
   twiddle_t                   twiddle_r;
@@ -70,15 +79,19 @@ module rdg_fft_twmul
   cplx18_t                    data_r;
   logic     [STAGE_SAT_W-1:0] sat_count_r;
 
-  function automatic partial_t partial(logic signed [DATA_W-1:0] x, logic signed [TW_W-1:0] w);
+  function automatic halves_t halves(wide_t x);
+    return '{high: x[WIDE_W-1:HALF_W], low: {2'b00, x[HALF_W-1:0]}};
+  endfunction
+
+  function automatic partial_t partial(halves_t x, wide_t w);
     partial_t value;
     half_t    x_high;
-    half_t    x_low;
+    low_sum_t x_low;
     half_t    w_high;
     half_t    w_low;
-    x_high          = half_t'($signed(x[DATA_W-1:HALF_W]));
-    x_low           = {1'b0, x[HALF_W-1:0]};
-    w_high          = half_t'($signed(w[TW_W-1:HALF_W]));
+    x_high          = x.high;
+    x_low           = x.low;
+    w_high          = w[WIDE_W-1:HALF_W];
     w_low           = {1'b0, w[HALF_W-1:0]};
     value.high_high = part_t'(x_high * w_high);
     value.high_low  = part_t'(x_high * w_low);
@@ -149,10 +162,13 @@ module rdg_fft_twmul
   // Twiddle register
   // ---------------------------------------------------------------------------
   // The shared twiddle generator runs one step ahead, so every lane takes the
-  // factor into a register of its own next to its multiplier
+  // factor into a register of its own next to its multiplier, with the sum
+  // and difference of its parts for the three-product form below
   always_ff @(posedge i_clk) begin
     if (i_step) begin
       twiddle_r <= i_twiddle;
+      tw_sum_r  <= wide_t'(i_twiddle.re) + wide_t'(i_twiddle.im);
+      tw_diff_r <= wide_t'(i_twiddle.im) - wide_t'(i_twiddle.re);
     end
   end
 
@@ -167,14 +183,25 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   // Stage 1: partial products
   // ---------------------------------------------------------------------------
-  // Each 18 x 18 product is split into four 9 x 9 products to keep the
-  // multiplier within one clock at the slow corner
+  // Three real products give the complex product of x = a + jb and
+  // w = c + jd: with k1 = c (a + b), k2 = a (d - c) and k3 = b (c + d),
+  // re = k1 - k3 and im = k1 + k2. Every product is exact, so the sums equal
+  // those of the four-product form. Each product is split into four partial
+  // products of at most 10 x 10 bits to keep it within one clock at the slow
+  // corner. The halves of a + b are summed apart, so no carry crosses bit 9
+  // ahead of the multipliers.
+  assign data_sum.high = half_t'($signed(
+      i_data.re[DATA_W-1:HALF_W]
+  )) + half_t'($signed(
+      i_data.im[DATA_W-1:HALF_W]
+  ));
+  assign data_sum.low = low_sum_t'(i_data.re[HALF_W-1:0]) + low_sum_t'(i_data.im[HALF_W-1:0]);
+
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      re_re_r <= partial(i_data.re, twiddle_r.re);
-      im_im_r <= partial(i_data.im, twiddle_r.im);
-      re_im_r <= partial(i_data.re, twiddle_r.im);
-      im_re_r <= partial(i_data.im, twiddle_r.re);
+      common_r  <= partial(data_sum, wide_t'(twiddle_r.re));
+      re_part_r <= partial(halves(wide_t'(i_data.im)), tw_sum_r);
+      im_part_r <= partial(halves(wide_t'(i_data.re)), tw_diff_r);
     end
   end
 
@@ -183,10 +210,9 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      re_re_prod_r <= combine(re_re_r);
-      im_im_prod_r <= combine(im_im_r);
-      re_im_prod_r <= combine(re_im_r);
-      im_re_prod_r <= combine(im_re_r);
+      common_prod_r <= combine(common_r);
+      re_prod_r     <= combine(re_part_r);
+      im_prod_r     <= combine(im_part_r);
     end
   end
 
@@ -195,8 +221,8 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      sum_re_r <= split_sum(re_re_prod_r, im_im_prod_r, 1'b1);
-      sum_im_r <= split_sum(re_im_prod_r, im_re_prod_r, 1'b0);
+      sum_re_r <= split_sum(common_prod_r, re_prod_r, 1'b1);
+      sum_im_r <= split_sum(common_prod_r, im_prod_r, 1'b0);
     end
   end
 

@@ -7,6 +7,7 @@ module rdg_fft_bfly
   import rdg_fft_pkg::*;
 #(
     parameter  int DELAY  = 4,
+    parameter  bit SHARED = 1'b0,
     localparam int DEPTH  = DELAY,
     localparam int ADDR_W = $clog2(DEPTH)
 ) (
@@ -19,7 +20,13 @@ module rdg_fft_bfly
     input  logic        [     ADDR_W-1:0] i_addr,
     input  cplx18_t                       i_data,
     output cplx18_t                       o_data,
-    output logic        [STAGE_SAT_W-1:0] o_sat_count
+    output presum_t                       o_data_sum,
+    output logic        [STAGE_SAT_W-1:0] o_sat_count,
+    // Row of a delay line shared by the lanes
+    output delay_row_t                    o_row_wdata,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  delay_row_t                    i_row_rdata
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -54,6 +61,8 @@ module rdg_fft_bfly
   cplx18_t                       upper_out;
   cplx18_t                       lower_out;
   cplx18_t                       data_r;
+  cplx18_t                       data_nxt;
+  presum_t                       data_sum_r;
   logic        [STAGE_SAT_W-1:0] sat_count_r;
 
   // ---------------------------------------------------------------------------
@@ -117,14 +126,14 @@ module rdg_fft_bfly
     // row. Even steps (address bit 0 clear) read a row, odd steps write the
     // row of the two words that entered before. The RAM output keeps the row
     // until the next read, two steps later, so both words are taken from it.
-    typedef logic [2*2*DATA_W-1:0] row_t;
+    // A shared RAM is in the engine, with the same enable and address.
+    cplx18_t    write_r;
+    cplx18_t    pair_r;
+    delay_row_t row_rdata;
+    logic       odd_step;
 
-    cplx18_t write_r;
-    cplx18_t pair_r;
-    row_t    row_rdata;
-    logic    odd_step;
-
-    assign odd_step = i_addr[0];
+    assign odd_step    = i_addr[0];
+    assign o_row_wdata = {write_r, pair_r};
 
     always_ff @(posedge i_clk) begin
       if (i_step) begin
@@ -133,19 +142,23 @@ module rdg_fft_bfly
       end
     end
 
-    rdg_ram_1p #(
-        .WIDTH        (2 * 2 * DATA_W),
-        .DEPTH        (DEPTH / 2),
-        .MAX_FLOP_BITS(0),
-        .SPLIT        (1'b1)
-    ) u_delay (
-        .i_clk  (i_clk),
-        .i_en   (i_step),
-        .i_we   (odd_step),
-        .i_addr (i_addr[ADDR_W-1:1]),
-        .i_wdata({write_r, pair_r}),
-        .o_rdata(row_rdata)
-    );
+    if (SHARED) begin : g_shared
+      assign row_rdata = i_row_rdata;
+    end else begin : g_own
+      rdg_ram_1p #(
+          .WIDTH        ($bits(delay_row_t)),
+          .DEPTH        (DEPTH / 2),
+          .MAX_FLOP_BITS(0),
+          .SPLIT        (1'b1)
+      ) u_delay (
+          .i_clk  (i_clk),
+          .i_en   (i_step),
+          .i_we   (odd_step),
+          .i_addr (i_addr[ADDR_W-1:1]),
+          .i_wdata(o_row_wdata),
+          .o_rdata(row_rdata)
+      );
+    end
 
     always_ff @(posedge i_clk) begin
       if (i_step) begin
@@ -163,6 +176,8 @@ module rdg_fft_bfly
     cplx18_t delay_rdata;
     cplx18_t delay_hold_r;
     logic    read_pending_r;
+
+    assign o_row_wdata = '0;
 
     rdg_ram_2p #(
         .WIDTH(2 * DATA_W),
@@ -274,9 +289,15 @@ module rdg_fft_bfly
   assign {sat_flags[2], lower_out.re} = round_saturate(lower_r.re, shift_r);
   assign {sat_flags[3], lower_out.im} = round_saturate(lower_r.im, shift_r);
 
+  // The sum of the parts feeds the pre-adder of a twiddle multiplier, which
+  // would otherwise sit ahead of its partial products in one cycle. Stages
+  // without a multiplier leave it unread.
+  assign data_nxt = rotate_word(upper_out, i_rotate_next);
+
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      data_r <= rotate_word(upper_out, i_rotate_next);
+      data_r     <= data_nxt;
+      data_sum_r <= presum(data_nxt.re, data_nxt.im);
     end
   end
 
@@ -292,6 +313,7 @@ module rdg_fft_bfly
   end
 
   assign o_data      = data_r;
+  assign o_data_sum  = data_sum_r;
   assign o_sat_count = sat_count_r;
 
   // ---------------------------------------------------------------------------
@@ -299,6 +321,10 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   if (DELAY < 4) begin : g_bad_delay
     $error("rdg_fft_bfly: DELAY must be at least 4");
+  end
+
+  if (SHARED && !delay_paired(DELAY)) begin : g_bad_shared
+    $error("rdg_fft_bfly: only a paired delay line can be shared");
   end
 
   a_addr_range :

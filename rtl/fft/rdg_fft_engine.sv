@@ -106,6 +106,8 @@ module rdg_fft_engine
   logic                                 head_valid_nxt;
   logic                                 obuf_idle;
   cplx18_t                              lane_data      [   NUM_LANES];
+  delay_row_t                           row_wdata      [   NUM_LANES] [FFT_MAX_LOG2];
+  delay_row_t                           row_rdata      [   NUM_LANES] [FFT_MAX_LOG2];
   logic        [        LANE_SAT_W-1:0] lane_sat       [   NUM_LANES];
   logic        [       SAT_COUNT_W-1:0] obuf_sat;
   logic        [       SAT_COUNT_W-1:0] sat_sum;
@@ -265,8 +267,48 @@ module rdg_fft_engine
         .i_tw_count      (tw_count),
         .i_data          (head_data[l]),
         .o_data          (lane_data[l]),
-        .o_sat_count     (lane_sat[l])
+        .o_sat_count     (lane_sat[l]),
+        .o_row_wdata     (row_wdata[l]),
+        .i_row_rdata     (row_rdata[l])
     );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared delay lines
+  // ---------------------------------------------------------------------------
+  // The rows of a wider RAM hold the rows of every lane, lane 0 lowest
+  for (genvar t = 0; t < FFT_MAX_LOG2; t++) begin : g_delay
+    localparam int DELAY = stage_delay(FFT_MAX_LOG2, INTERLEAVE, t);
+    localparam int STAGE_ADDR_W = $clog2(DELAY);
+    localparam int ROW_W = $bits(delay_row_t);
+
+    if (delay_shared(DELAY)) begin : g_shared
+      logic [NUM_LANES*ROW_W-1:0] wdata;
+      logic [NUM_LANES*ROW_W-1:0] rdata;
+
+      for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+        assign wdata[l*ROW_W+:ROW_W] = row_wdata[l][t];
+        assign row_rdata[l][t]       = rdata[l*ROW_W+:ROW_W];
+      end
+
+      rdg_ram_1p #(
+          .WIDTH        (NUM_LANES * ROW_W),
+          .DEPTH        (DELAY / 2),
+          .MAX_FLOP_BITS(0),
+          .SPLIT        (1'b1)
+      ) u_delay (
+          .i_clk  (i_clk),
+          .i_en   (step),
+          .i_we   (stage_addr[t][0]),
+          .i_addr (stage_addr[t][STAGE_ADDR_W-1:1]),
+          .i_wdata(wdata),
+          .o_rdata(rdata)
+      );
+    end else begin : g_none
+      for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+        assign row_rdata[l][t] = '0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -24,13 +24,17 @@ module rdg_fft_lane
     input  logic                         i_tw_count      [  NUM_TW],
     input  cplx16_t                      i_data,
     output cplx18_t                      o_data,
-    output logic        [LANE_SAT_W-1:0] o_sat_count
+    output logic        [LANE_SAT_W-1:0] o_sat_count,
+    // Rows of the delay lines shared by the lanes, unused in other stages
+    output delay_row_t                   o_row_wdata     [MAX_LOG2],
+    input  delay_row_t                   i_row_rdata     [MAX_LOG2]
 );
 
   cplx18_t                   input_r;
   rotate_t                   rotate_next [MAX_LOG2];
   cplx18_t                   stage_in    [MAX_LOG2];
   cplx18_t                   stage_out   [MAX_LOG2];
+  presum_t                   stage_sum   [MAX_LOG2];
   cplx18_t                   stage_fwd   [MAX_LOG2];
   logic    [STAGE_SAT_W-1:0] bfly_sat    [MAX_LOG2];
   logic    [STAGE_SAT_W-1:0] tw_sat      [  NUM_TW];
@@ -72,7 +76,8 @@ module rdg_fft_lane
     end
 
     rdg_fft_bfly #(
-        .DELAY(DELAY)
+        .DELAY (DELAY),
+        .SHARED(delay_shared(DELAY))
     ) u_bfly (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -83,7 +88,10 @@ module rdg_fft_lane
         .i_addr       (i_stage_addr[t][STAGE_ADDR_W-1:0]),
         .i_data       (stage_in[t]),
         .o_data       (stage_out[t]),
-        .o_sat_count  (bfly_sat[t])
+        .o_data_sum   (stage_sum[t]),
+        .o_sat_count  (bfly_sat[t]),
+        .o_row_wdata  (o_row_wdata[t]),
+        .i_row_rdata  (i_row_rdata[t])
     );
 
     // Twiddle multiplier
@@ -97,6 +105,7 @@ module rdg_fft_lane
           .i_count    (i_tw_count[TW]),
           .i_twiddle  (i_twiddle[TW]),
           .i_data     (stage_out[t]),
+          .i_data_sum (stage_sum[t]),
           .o_data     (stage_fwd[t]),
           .o_sat_count(tw_sat[TW])
       );

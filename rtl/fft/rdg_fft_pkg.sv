@@ -41,6 +41,24 @@ package rdg_fft_pkg;
     logic signed [TW_W-1:0] re;
   } twiddle_t;
 
+  // Sum of the real and imaginary parts of a word, kept as the sums of their
+  // upper 9 bits (signed) and lower 9 bits (unsigned), so no carry crosses
+  // bit 9. The value is high * 2^9 + low.
+  localparam int PRESUM_SPLIT = DATA_W / 2;
+
+  typedef struct packed {
+    logic signed [PRESUM_SPLIT:0]   high;
+    logic signed [PRESUM_SPLIT+1:0] low;
+  } presum_t;
+
+  function automatic presum_t presum(logic signed [DATA_W-1:0] re, logic signed [DATA_W-1:0] im);
+    presum_t value;
+    value.high = (PRESUM_SPLIT + 1)'($signed(re[DATA_W-1:PRESUM_SPLIT])) +
+        (PRESUM_SPLIT + 1)'($signed(im[DATA_W-1:PRESUM_SPLIT]));
+    value.low = (PRESUM_SPLIT + 2)'(re[PRESUM_SPLIT-1:0]) + (PRESUM_SPLIT + 2)'(im[PRESUM_SPLIT-1:0]);
+    return value;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
@@ -83,6 +101,17 @@ package rdg_fft_pkg;
 
   function automatic bit delay_paired(int delay);
     return delay * 2 * DATA_W > DELAY_MACRO_BITS;
+  endfunction
+
+  // A delay line of 64 steps or more is shared by the lanes, which step
+  // together on one address, so their rows sit side by side in one RAM in the
+  // engine. That RAM tiles the joined rows with fewer macros.
+  localparam int DELAY_SHARE_STEPS = 64;
+
+  typedef logic [2*2*DATA_W-1:0] delay_row_t;
+
+  function automatic bit delay_shared(int delay);
+    return delay_paired(delay) && (delay >= DELAY_SHARE_STEPS);
   endfunction
 
   function automatic int delay_words(int delay);

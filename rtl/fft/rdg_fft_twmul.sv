@@ -12,6 +12,7 @@ module rdg_fft_twmul
     input  logic                       i_count,
     input  twiddle_t                   i_twiddle,
     input  cplx18_t                    i_data,
+    input  presum_t                    i_data_sum,
     output cplx18_t                    o_data,
     output logic     [STAGE_SAT_W-1:0] o_sat_count
 );
@@ -26,7 +27,6 @@ module rdg_fft_twmul
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [HALF_W:0] half_t;
-  typedef logic signed [HALF_W+1:0] low_sum_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [HIGH_W-1:0] high_t;
@@ -48,17 +48,12 @@ module rdg_fft_twmul
   // x * w = xh * wh * 2^18 + (xh * wl + xl * wh) * 2^9 + xl * wl.
   // xh and wh take 10 bits, and xl up to 10 bits (0 to 1022).
   typedef struct packed {
-    half_t    high;
-    low_sum_t low;
-  } halves_t;
-  typedef struct packed {
     part_t high_high;
     part_t high_low;
     part_t low_high;
     part_t low_low;
   } partial_t;
 
-  halves_t                    data_sum;
   wide_t                      tw_sum_r;
   wide_t                      tw_diff_r;
   partial_t                   common_r;
@@ -79,16 +74,16 @@ module rdg_fft_twmul
   cplx18_t                    data_r;
   logic     [STAGE_SAT_W-1:0] sat_count_r;
 
-  function automatic halves_t halves(wide_t x);
+  function automatic presum_t halves(wide_t x);
     return '{high: x[WIDE_W-1:HALF_W], low: {2'b00, x[HALF_W-1:0]}};
   endfunction
 
-  function automatic partial_t partial(halves_t x, wide_t w);
-    partial_t value;
-    half_t    x_high;
-    low_sum_t x_low;
-    half_t    w_high;
-    half_t    w_low;
+  function automatic partial_t partial(presum_t x, wide_t w);
+    partial_t                       value;
+    half_t                          x_high;
+    logic signed [PRESUM_SPLIT+1:0] x_low;
+    half_t                          w_high;
+    half_t                          w_low;
     x_high          = x.high;
     x_low           = x.low;
     w_high          = w[WIDE_W-1:HALF_W];
@@ -188,18 +183,11 @@ module rdg_fft_twmul
   // re = k1 - k3 and im = k1 + k2. Every product is exact, so the sums equal
   // those of the four-product form. Each product is split into four partial
   // products of at most 10 x 10 bits to keep it within one clock at the slow
-  // corner. The halves of a + b are summed apart, so no carry crosses bit 9
-  // ahead of the multipliers.
-  assign data_sum.high = half_t'($signed(
-      i_data.re[DATA_W-1:HALF_W]
-  )) + half_t'($signed(
-      i_data.im[DATA_W-1:HALF_W]
-  ));
-  assign data_sum.low = low_sum_t'(i_data.re[HALF_W-1:0]) + low_sum_t'(i_data.im[HALF_W-1:0]);
-
+  // corner. The butterfly before hands over a + b as the registered sums of
+  // its halves, so no adder sits ahead of the multipliers.
   always_ff @(posedge i_clk) begin
     if (i_step) begin
-      common_r  <= partial(data_sum, wide_t'(twiddle_r.re));
+      common_r  <= partial(i_data_sum, wide_t'(twiddle_r.re));
       re_part_r <= partial(halves(wide_t'(i_data.im)), tw_sum_r);
       im_part_r <= partial(halves(wide_t'(i_data.re)), tw_diff_r);
     end

@@ -479,7 +479,9 @@ products of at most 10 x 10 bits, products, complex sums, then rounding and
 saturation). The multiplier forms the complex product of ``x = a + jb`` and
 ``w = c + jd`` from three exact real products, ``k1 = c (a + b)``, ``k2 = a
 (d - c)`` and ``k3 = b (c + d)``, as ``k1 - k3`` and ``k1 + k2``, which equal
-the sums of section 3.2. Each complex sum is formed in two parts split at bit
+the sums of section 3.2. The butterfly before registers ``a + b`` with its
+output, and the lane registers ``c + d`` and ``d - c`` with the factor. Each
+complex sum is formed in two parts split at bit
 16, a 21-bit sum of the bits above and an 18-bit sum of the fraction bits, so
 no carry crosses the split before the rounding register. A strip is read only
 when all of it is written, and the next strip is written behind the read, so
@@ -511,33 +513,36 @@ RAM contents, which are never read before they are written in a pass.
 Every array of the engine and the aligner sits behind the RAM wrappers
 ``rdg_ram_1p`` and ``rdg_ram_2p``. A delay line of more than 1,024 bits
 (32 steps and more) is one-port, with two 36-bit words per 72-bit row, and
-takes one access every other cycle from each side. It is always built from
-macros, with the wrapper's ``SPLIT`` option, which tiles the high 64 bits and
-the low 8 bits of the row from separate macro shapes and builds the low part
-from flip-flops where they are smaller. A shorter delay line is a two-port
-flip-flop array. The output buffer has two one-port banks, each holding the
-rows of all lanes side by side because the lanes share the bank address. The
+takes one access every other cycle from each side. It is built from macros
+with the wrapper's ``SPLIT`` option, which may tile the high and the low part
+of a row from separate macro shapes and builds the low part from flip-flops
+where they are smaller. A shorter delay line is a two-port flip-flop array.
+All lanes step together on one delay address, so the delay lines of 64 steps
+and more sit in one RAM per stage in the engine, with the rows of every lane
+side by side, and the butterflies hand their rows to it. The output buffer
+has two one-port banks that hold the rows of all lanes in the same way. The
 following table lists the arrays for the default build (``I = 4``,
-``FFT_MAX_LOG2 = 10``) and the macros that the wrapper picks by area. The
-delay lines are per lane. The layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``)
-has delay lines of ``I * 2^(8 - t)`` steps, from 2,048 down to 8, mapped as
-the lines of the same length below, and output buffer banks of 1,024 x 144
-bits in 2 of 1P_1024x64 and 1 of 1P_1024x16.
+``FFT_MAX_LOG2 = 10``) and the macros that the wrapper picks by area.
 
-================================== ======== ================ ======================================
+================================== ======== ================ ====================================
 Array                              Wrapper  Words x bits     Macros
-================================== ======== ================ ======================================
-Delay line, stage 0 (2,048 steps)  1p       1,024 x 72       1 of 1P_1024x64, 1 of 1P_1024x8
-Delay line, stage 1 (1,024 steps)  1p       512 x 72         1 of 1P_512x64, 1 of 1P_512x8
-Delay line, stage 2 (512 steps)    1p       256 x 72         1 of 1P_256x64, 1 of 1P_512x8
-Delay line, stage 3 (256 steps)    1p       128 x 72         1 of 1P_256x64, 1 of 1P_512x8
-Delay line, stage 4 (128 steps)    1p       64 x 72          1 of 1P_64x64, 1 of 1P_512x8
-Delay line, stage 5 (64 steps)     1p       32 x 72          1 of 1P_64x64, low 8 bits flip-flops
-Delay line, stage 6 (32 steps)     1p       16 x 72          1 of 1P_64x64, low 8 bits flip-flops
-Delay lines, stages 7 to 9         2p       16 to 4 x 36     flip-flops
+================================== ======== ================ ====================================
+Delay line, stage 0 (2,048 steps)  1p       1,024 x 288      4 of 1P_1024x64, 1 of 1P_1024x32
+Delay line, stage 1 (1,024 steps)  1p       512 x 288        4 of 1P_512x64, 1 of 1P_512x32
+Delay line, stage 2 (512 steps)    1p       256 x 288        3 of 1P_256x64, 2 of 1P_256x48
+Delay line, stage 3 (256 steps)    1p       128 x 288        3 of 1P_256x64, 2 of 1P_256x48
+Delay line, stage 4 (128 steps)    1p       64 x 288         4 of 1P_64x64, 1 of 1P_256x32
+Delay line, stage 5 (64 steps)     1p       32 x 288         4 of 1P_64x64, 1 of 1P_256x32
+Delay line, stage 6 (32 steps)     1p       16 x 72 a lane   1 of 1P_64x64 a lane, low 8 bits in
+                                                             flip-flops
+Delay lines, stages 7 to 9         2p       16 to 4 x 36     flip-flops, per lane
 Output buffer, two banks           1p       2 x 1,024 x 288  8 of 1P_1024x64, 2 of 1P_1024x32
 Exponent tables, four banks        1p       4 x 1,024 x 8    4 of 1P_1024x8 (aligner)
-================================== ======== ================ ======================================
+================================== ======== ================ ====================================
+
+The layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``) has delay lines of
+``I * 2^(8 - t)`` steps, from 2,048 down to 8, whose shared rows are 144 bits
+wide. Its macros are listed in section 11 of ``doc/interface.rst``.
 
 A one-port delay line of ``D`` steps holds ``D - 4`` words. A word
 takes one step in the lower output register of the butterfly, one in a write
@@ -582,19 +587,18 @@ tree and port buffers. The area includes the SRAM macros.
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                228,086          117,380          10,452
-Registers            26,363           13,529           1,728
-SRAM macros          58               30               4
-Area                 9.19 mm2         4.66 mm2         0.36 mm2
-Worst slack          +0.33 ns         +0.16 ns         -0.30 ns
-Layout estimate      +0.33 ns         +0.12 ns         +0.46 ns       met by all three
+Cells                228,224          116,586          10,452
+Registers            25,618           13,150           1,728
+SRAM macros          44               26               4
+Area                 8.95 mm2         4.56 mm2         0.36 mm2
+Worst slack          -0.20 ns         +1.04 ns         -0.30 ns
+Layout estimate      +0.86 ns         +2.10 ns         +0.46 ns       met by all three
 ==================== ================ ================ ============== ====================
 
-In the default build the latest path of the layout estimate runs from a
-butterfly output register through the pre-adder of a twiddle multiplier to its
-partial products, which is also the worst path before repair in both builds.
-In the layout build the latest path of the estimate runs from the late reset
-register to the held row of the output buffer. In the aligner the worst path before repair runs from
+In the default build the worst path before repair, which is also the latest
+path of the layout estimate, runs from the size setting of the output buffer
+to its in-band flag. In the layout build both lie inside a twiddle multiplier,
+from its partial products to a product register. In the aligner the worst path before repair runs from
 the shift amount register, which drives the rounding shifters of every lane,
 into the output FIFO, and the buffering of the layout estimate brings it
 within the clock. Neither module has been placed and routed.
@@ -611,8 +615,10 @@ flip-flops to one-port macros, the 72-bit rows were split between a 64-bit
 and an 8-bit macro shape, and the output buffer lanes were joined into one
 RAM per bank. That brought the default build to 9.44 mm2 and the layout build
 to 4.79 mm2. The three-product twiddle multipliers then brought them to 9.19
-mm2 and 4.66 mm2. One lane of the default build now holds 1.60 mm2 (2.01 mm2
-before) and the output buffer 2.67 mm2 (3.47 mm2 before). The stage-3
+mm2 and 4.66 mm2, and the delay lines shared by the lanes to 8.95 mm2 and
+4.56 mm2. One lane of the default build now holds 0.73 mm2 with the delay
+lines of stages 6 to 9 (2.01 mm2 with all its delay lines before), the shared
+delay lines 3.23 mm2 and the output buffer 2.67 mm2 (3.47 mm2 before). The stage-3
 registers of the output buffer load every cycle, because their enable loaded
 the read credit path with some 300 register enables.
 

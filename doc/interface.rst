@@ -844,12 +844,12 @@ Instance                                                           Words x bits 
 ``u_engine.u_align.g_table[*].g_bank[*].u_bank``                   1024 x 8     1P    1 x 1024x8               4
 ``u_engine.u_ch_mask.g_repair.u_repair.u_buffer``                  256 x 128    2P    4 x 256x32               1
 ``u_engine.u_stolt.g_lane[*].u_lane.u_window.g_quarter[*].u_bank`` 2048 x 32    2P    2 x 1024x32              16
-``u_engine.u_fft.g_lane[*].u_lane.g_stage[0].u_bfly``              1024 x 72    1P    1 x 1024x64, 1 x 1024x8  4
-``u_engine.u_fft.g_lane[*].u_lane.g_stage[1].u_bfly``              512 x 72     1P    1 x 512x64, 1 x 512x8    4
-``u_engine.u_fft.g_lane[*].u_lane.g_stage[2].u_bfly``              256 x 72     1P    1 x 256x64, 1 x 512x8    4
-``u_engine.u_fft.g_lane[*].u_lane.g_stage[3].u_bfly``              128 x 72     1P    1 x 256x64, 1 x 512x8    4
-``u_engine.u_fft.g_lane[*].u_lane.g_stage[4].u_bfly``              64 x 72      1P    1 x 64x64, 1 x 512x8     4
-``u_engine.u_fft.g_lane[*].u_lane.g_stage[5].u_bfly``              32 x 72      1P    1 x 64x64, registers     4
+``u_engine.u_fft.g_delay[0].g_shared.u_delay``                     1024 x 288   1P    4 x 1024x64, 1 x 1024x32 1
+``u_engine.u_fft.g_delay[1].g_shared.u_delay``                     512 x 288    1P    4 x 512x64, 1 x 512x32   1
+``u_engine.u_fft.g_delay[2].g_shared.u_delay``                     256 x 288    1P    3 x 256x64, 2 x 256x48   1
+``u_engine.u_fft.g_delay[3].g_shared.u_delay``                     128 x 288    1P    3 x 256x64, 2 x 256x48   1
+``u_engine.u_fft.g_delay[4].g_shared.u_delay``                     64 x 288     1P    4 x 64x64, 1 x 256x32    1
+``u_engine.u_fft.g_delay[5].g_shared.u_delay``                     32 x 288     1P    4 x 64x64, 1 x 256x32    1
 ``u_engine.u_fft.g_lane[*].u_lane.g_stage[6].u_bfly``              16 x 72      1P    1 x 64x64, registers     4
 ``u_engine.u_fft.g_lane[*].u_lane.g_stage[7].u_bfly``              16 x 36      2P    registers                4
 ``u_engine.u_fft.g_lane[*].u_lane.g_stage[8].u_bfly``              8 x 36       2P    registers                4
@@ -859,10 +859,12 @@ Instance                                                           Words x bits 
 ``g_compound.u_compounder.u_wr.u_buffer``                          256 x 256    2P    8 x 256x32               1
 ================================================================== ============ ===== ======================== =====
 
-The FFT rows are the delay lines of the butterflies, ``g_paired.u_delay`` in
-stages 0 to 6 and ``g_direct.u_delay`` in stages 7 to 9. A paired delay line
-holds two words per row, so its depth is half the stage delay. Stages 5 and 6
-keep the low 8 bits of each row in registers.
+The FFT delay lines of 64 steps and more (stages 0 to 5) are shared by the
+four lanes, with the rows of every lane side by side in one RAM per stage.
+The shorter ones belong to the butterflies, ``g_paired.g_own.u_delay`` in
+stage 6 and ``g_direct.u_delay`` in stages 7 to 9. A paired delay line holds
+two words per row, so its depth is half the stage delay. Stage 6 keeps the low
+8 bits of each row in registers.
 
 The totals of each build are given in the following table. The macro area is
 the sum of the macro areas in ``rdg_common_pkg`` and leaves out the wrapper
@@ -871,9 +873,9 @@ logic.
 ======= ========= ========= ================ =================
 Build   1P macros 2P macros Macro area (mm2) RAM register bits
 ======= ========= ========= ================ =================
-default 62        68        18.13            5,568
-noopt   62        56        16.98            5,568
-layout  34        50        10.83            2,496
+default 48        68        17.93            4,544
+noopt   48        56        16.78            4,544
+layout  30        50        10.76            1,984
 ======= ========= ========= ================ =================
 
 11.2 Other builds
@@ -885,11 +887,24 @@ image writer buffer ``g_image_out.u_img_out.u_wr.u_buffer`` holds 256 x 256
 bits in 8 two-port 256x32 macros. The Stolt banks do not depend on SINC_EN
 and are the same as in the default build.
 
-The layout build has two FFT lanes and two Stolt lanes, so it has half the FFT
-delay lines and Stolt banks. Its FFT has nine stages, whose delay lines are
-those of stages 0 to 8 of the default build. Its output buffer banks hold 1024
-x 144 bits in 2 x 1024x64 and 1 x 1024x16 macros, and its repair buffer holds
-512 x 64 bits in 2 x 512x32 macros.
+The layout build has two FFT lanes and two Stolt lanes. It has half the Stolt
+banks, and its shared FFT delay lines and output buffer banks are 144 bits
+wide. Its FFT has nine stages, whose delay lines have the depths of stages 0
+to 8 of the default build. The following table lists its FFT RAMs that differ
+from the default build. Its repair buffer holds 512 x 64 bits in 2 x 512x32
+macros.
+
+================================================== ============ ========================
+Instance                                           Words x bits Mapping
+================================================== ============ ========================
+``u_engine.u_fft.g_delay[0].g_shared.u_delay``     1024 x 144   2 x 1024x64, 1 x 1024x16
+``u_engine.u_fft.g_delay[1].g_shared.u_delay``     512 x 144    2 x 512x64, 1 x 512x16
+``u_engine.u_fft.g_delay[2].g_shared.u_delay``     256 x 144    3 x 256x48
+``u_engine.u_fft.g_delay[3].g_shared.u_delay``     128 x 144    3 x 256x48
+``u_engine.u_fft.g_delay[4].g_shared.u_delay``     64 x 144     2 x 64x64, 1 x 256x16
+``u_engine.u_fft.g_delay[5].g_shared.u_delay``     32 x 144     2 x 64x64, 1 x 256x16
+``u_engine.u_fft.u_obuf.u_ram.g_bank[*].u_buffer`` 1024 x 144   2 x 1024x64, 1 x 1024x16
+================================================== ============ ========================
 
 11.3 FIFOs
 ----------

@@ -30,6 +30,12 @@ module rdg_sqrt #(
     logic [REM_W-1:0] shifted;
     logic [REM_W-1:0] trial;
 
+    // The remainder is at most twice the root found so far, so it has one bit
+    // more than the root. The mask lets synthesis drop the register bits
+    // above, which are always 0.
+    localparam int DIGITS = ((s + 1) * ITER_PER_STAGE < OUT_W) ? (s + 1) * ITER_PER_STAGE : OUT_W;
+    localparam logic [REM_W-1:0] REM_MASK = REM_W'((64'(1) << (DIGITS + 1)) - 1);
+
     if (s == 0) begin : g_first
       assign rad_in  = i_radicand;
       assign rem_in  = '0;
@@ -61,6 +67,7 @@ module rdg_sqrt #(
           end
         end
       end
+      rem_nxt = rem_nxt & REM_MASK;
     end
 
     always_ff @(posedge i_clk) begin

@@ -275,46 +275,50 @@ module rdg_stolt_lane
   // Interpolation weights
   // ---------------------------------------------------------------------------
   logic [SINC_INDEX_W-1:0] sinc_index_r;
+  logic [SINC_INDEX_W-1:0] sinc_index2_r;
   logic                    sinc_reverse_r;
   logic                    sinc_reverse2_r;
-  logic [    WEIGHT_W-1:0] lin_low_r;
-  logic [    WEIGHT_W-1:0] lin_high_r;
-  logic [    WEIGHT_W-1:0] lin_low2_r;
-  logic [    WEIGHT_W-1:0] lin_high2_r;
+  logic [        MU_W-1:0] mu_w1_r;
+  logic [        MU_W-1:0] mu_w2_r;
+  logic [    WEIGHT_W-1:0] lin_low;
+  logic [    WEIGHT_W-1:0] lin_high;
   logic [ 5:0][WEIGHT_W-1:0] sinc_row;
-  logic [ 5:0][WEIGHT_W-1:0] sinc_row_r;
   logic [WIN-1:0][WEIGHT_W-1:0] weight_r;
 
-  // The upper half of the table is the lower half reversed
+  // The index and mu wait a stage ahead of the table, so the table output
+  // and the linear weights go straight into weight_r without a register of
+  // six weights before it. The upper half of the table is the lower half
+  // reversed.
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
       sinc_index_r    <= mu_rd_r[MU_W-1] ? ~mu_rd_r[MU_W-2-:SINC_INDEX_W]
                                          : mu_rd_r[MU_W-2-:SINC_INDEX_W];
       sinc_reverse_r  <= mu_rd_r[MU_W-1];
-      lin_low_r       <= UNIT_WEIGHT - {2'b00, mu_rd_r, 2'b00};
-      lin_high_r      <= {2'b00, mu_rd_r, 2'b00};
+      mu_w1_r         <= mu_rd_r;
 
-      sinc_row_r      <= sinc_row;
+      sinc_index2_r   <= sinc_index_r;
       sinc_reverse2_r <= sinc_reverse_r;
-      lin_low2_r      <= lin_low_r;
-      lin_high2_r     <= lin_high_r;
+      mu_w2_r         <= mu_w1_r;
     end
   end
 
   rdg_sinc_rom u_sinc_rom (
-      .i_index (sinc_index_r),
+      .i_index (sinc_index2_r),
       .o_weight(sinc_row)
   );
+
+  assign lin_low  = UNIT_WEIGHT - {2'b00, mu_w2_r, 2'b00};
+  assign lin_high = {2'b00, mu_w2_r, 2'b00};
 
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
       for (int p = 0; p < WIN; p++) begin
         if (SINC_EN && i_sinc) begin
-          weight_r[p] <= sinc_reverse2_r ? sinc_row_r[WIN-1-p] : sinc_row_r[p];
+          weight_r[p] <= sinc_reverse2_r ? sinc_row[WIN-1-p] : sinc_row[p];
         end else if (p == WIN - 2) begin
-          weight_r[p] <= lin_low2_r;
+          weight_r[p] <= lin_low;
         end else if (p == WIN - 1) begin
-          weight_r[p] <= lin_high2_r;
+          weight_r[p] <= lin_high;
         end else begin
           weight_r[p] <= '0;
         end

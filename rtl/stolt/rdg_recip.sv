@@ -5,13 +5,16 @@
 module rdg_recip #(
     parameter  int MANT_W         = 25,
     parameter  int ITER_PER_STAGE = 1,
+    parameter  int TAP            = 0,
     localparam int OUT_W          = MANT_W + 1,
     localparam int STAGES         = (OUT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE
 ) (
     input  logic              i_clk,
     input  logic              i_en,
     input  logic [MANT_W-1:0] i_mant,
-    output logic [ OUT_W-1:0] o_recip
+    output logic [ OUT_W-1:0] o_recip,
+    // Mantissa held by stage TAP, TAP + 1 enabled cycles after i_mant
+    output logic [MANT_W-1:0] o_mant_tap
 );
 
   localparam int REM_W = MANT_W + 1;
@@ -69,6 +72,11 @@ module rdg_recip #(
     end
   end
 
-  assign o_recip = quot_r[STAGES-1];
+  assign o_recip    = quot_r[STAGES-1];
+  assign o_mant_tap = mant_r[TAP];
+
+  if (TAP >= STAGES) begin : g_bad_tap
+    $error("rdg_recip: TAP must be below the stage count");
+  end
 
 endmodule

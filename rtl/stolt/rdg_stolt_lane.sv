@@ -189,7 +189,6 @@ module rdg_stolt_lane
   logic                        prop_m1_r;
   logic        [          4:0] msb_m1_r;
   logic        [   MANT_W-1:0] mant_m1_r;
-  logic        [   ROOT_W-1:0] fs_m1_r;
 
   // The source frequency is taken half a root unit above the truncated root
   // here and in the centring phase, which removes the bias of the truncation.
@@ -211,7 +210,6 @@ module rdg_stolt_lane
       prop_m1_r <= (i_fo_fs > 0);
       msb_m1_r  <= msb;
       mant_m1_r <= MANT_W'(fs_src) << (5'(MANT_W - 1) - msb);
-      fs_m1_r   <= fs_src;
     end
   end
 
@@ -227,14 +225,12 @@ module rdg_stolt_lane
   logic [  MU_W-1:0] mu_rd_r;
   logic [MANT_W-1:0] mant_rd_r;
   logic [       4:0] msb_rd_r;
-  logic [ROOT_W-1:0] fs_rd_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
       mu_rd_r   <= js_m1_r[MU_W-1:0];
       mant_rd_r <= mant_m1_r;
       msb_rd_r  <= msb_m1_r;
-      fs_rd_r   <= fs_m1_r;
     end
   end
 
@@ -330,8 +326,10 @@ module rdg_stolt_lane
   // Obliquity weight
   // ---------------------------------------------------------------------------
   logic        [ MANT_W-1:0] recip_mant;
+  logic        [ MANT_W-1:0] mant_tap;
   logic        [RECIP_W-1:0] recip;
   logic signed [WPROD_W-1:0] wprod;
+  logic        [        4:0] msb_rot;
   logic        [        4:0] msb_w;
   logic        [  WGT_W-1:0] weight_w_r;
 
@@ -339,12 +337,14 @@ module rdg_stolt_lane
 
   rdg_recip #(
       .MANT_W        (MANT_W),
-      .ITER_PER_STAGE(ITER_PER_STAGE)
+      .ITER_PER_STAGE(ITER_PER_STAGE),
+      .TAP           (ST_FS_ROT - ST_RD - 2)
   ) u_recip (
-      .i_clk  (i_clk),
-      .i_en   (i_en_down),
-      .i_mant (recip_mant),
-      .o_recip(recip)
+      .i_clk     (i_clk),
+      .i_en      (i_en_down),
+      .i_mant    (recip_mant),
+      .o_recip   (recip),
+      .o_mant_tap(mant_tap)
   );
 
   assign o_recip = recip;
@@ -368,12 +368,23 @@ module rdg_stolt_lane
 
   rdg_en_delay #(
       .WIDTH(5),
-      .DEPTH(ST_W - 1 - ST_RD)
-  ) u_msb_delay (
+      .DEPTH(ST_FS_ROT - 1 - ST_RD)
+  ) u_msb_rot_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_down),
       .i_data (msb_rd_r),
+      .o_data (msb_rot)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(5),
+      .DEPTH(ST_W - ST_FS_ROT)
+  ) u_msb_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_down),
+      .i_data (msb_rot),
       .o_data (msb_w)
   );
 
@@ -500,8 +511,11 @@ module rdg_stolt_lane
   // Only the fraction of a turn is kept from the centring product. The phase
   // is registered ahead of the sine table index, which would otherwise follow
   // the negation in the same cycle. The source frequency waits for the weight
-  // instead of the wider sine and cosine.
-  logic        [ ROOT_W-1:0] fs_rot;
+  // instead of the wider sine and cosine. It is taken back from the
+  // mantissa that the reciprocal carries, shifted down by the leading-one
+  // index, which restores it exactly, rather than carried in a delay line of
+  // its own.
+  logic        [ ROOT_W-1:0] fs_rot_r;
   logic signed [PPROD_W-1:0] pprod;
   phase_t                    restore_phase_r;
   trig_t                     sc_cos;
@@ -512,16 +526,11 @@ module rdg_stolt_lane
   logic        [        1:0] rot_sat;
   logic                      bin_valid_out;
 
-  rdg_en_delay #(
-      .WIDTH(ROOT_W),
-      .DEPTH(ST_FS_ROT - ST_RD)
-  ) u_fs_rot_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data (fs_rd_r),
-      .o_data (fs_rot)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      fs_rot_r <= ROOT_W'(mant_tap >> (5'(MANT_W - 1) - msb_rot));
+    end
+  end
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
@@ -533,7 +542,7 @@ module rdg_stolt_lane
       .i_clk(i_clk),
       .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_rot, 1'b1})),
+      .i_b  ($signed({1'b0, fs_rot_r, 1'b1})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),

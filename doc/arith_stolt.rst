@@ -715,27 +715,36 @@ rdg_job_const            9,920   +0.30 ns  step register, through the result sel
 ======================== ======= ========= ========================================
 
 The Stolt interpolator instantiates the same generator and rotator in each
-lane, so four more of each are part of ``rdg_stolt``. It was synthesized the
-same way, with ``SYNTH_TOP=rdg_stolt`` or ``SYNTH_TOP=rdg_stolt_lane``, and for
-the layout build with ``BUILD=layout`` and ``SYNTH_PARAMS="NUM_LANES=2
-FFT_MAX_LOG2=9"``. The following table gives its figures. The area includes the
+lane, so four more of each are part of ``rdg_stolt``. It was synthesized by
+``make synth`` with ``SYNTH_TOP=rdg_stolt`` or ``SYNTH_TOP=rdg_stolt_lane``, the
+parameter defaults and a file list of ``rtl/rdg_pkg.sv`` and the common and
+Stolt lists, and for the layout build with ``BUILD=layout`` and
+``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its figures. The area includes the
 32 two-port macros of the default build and the 16 of the layout build.
 
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       386,800 14.05 mm2  +0.02 ns  output FIFO count, through the
-                                                      downstream enable, to a window register
-rdg_stolt, 2 lanes       210,018 7.30 mm2   +0.01 ns  output FIFO count to a bank enable
-rdg_stolt_lane, one      89,566  3.43 mm2   -0.10 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       376,288 13.83 mm2  +0.01 ns  SINC setting to the bypass register of a
+                                                      quarter bank
+rdg_stolt, 2 lanes       204,433 7.19 mm2   +0.14 ns  SINC setting to the bypass register of a
+                                                      quarter bank
+rdg_stolt_lane, one      87,186  3.37 mm2   -0.34 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
 The worst path of the lane alone runs from port to port through the window,
 so it takes the port delays of the constraints. Inside ``rdg_stolt`` both
-ends are registers and the path meets the clock. Fo is formed once, from the
-position in the control pipeline, at the stage of the source frequency and at
-the stage of the weight, and handed to every lane. The pair sums and ``S`` are
-carried in 31 bits.
+ends are registers and the path meets the clock.
+
+The lanes carry no value that is the same in every lane. Fo is formed once,
+from the position in the control pipeline, at the stage of the source
+frequency and at the stage of the weight, and handed to every lane. The
+centring phase takes ``Fs`` back from the mantissa ``M`` that the reciprocal
+carries, as ``M >> (24 - e)``, which is exact because ``M`` is ``Fs`` shifted
+left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits. Before
+these changes ``rdg_stolt`` took 14.19 mm2 (394,048 cells) in the default
+build and 7.41 mm2 (215,557 cells) in the layout build, and one lane alone
+3.53 mm2.
 
 10. Saturation
 ==============

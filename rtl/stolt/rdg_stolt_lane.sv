@@ -30,7 +30,9 @@ module rdg_stolt_lane
     // Issued position, stage 1
     input  logic        [            2:0] i_strip1,
     input  logic        [LINE_SLOT_W-1:0] i_slot1,
-    input  logic signed [    FBASE_W-1:0] i_fo1,
+    // Fo of the source frequency stage and of the weight stage
+    input  logic signed [    FBASE_W-1:0] i_fo_fs,
+    input  logic        [ STOLT_FO_W-1:0] i_fo_y,
     // Shared term a Fo^2, stage 10
     input  logic        [        Q_W-1:0] i_q,
     // Read stage
@@ -69,7 +71,6 @@ module rdg_stolt_lane
   localparam int ST_Q = 10;
   localparam int KX_SQ_LAT = 3;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
-  localparam int ST_FS = ST_RD - 2;
   localparam int ST_TAP = ST_RD + 3;
   localparam int TAP_LAT = 4;
   localparam int ADD_LAT = 2;
@@ -83,11 +84,13 @@ module rdg_stolt_lane
   localparam int ST_FS_ROT = ST_U - 1 - SINCOS_LAT - 1 - PPROD_LAT;
   localparam int ROT_LAT = 5;
   localparam int ST_OUT = ST_U + ROT_LAT;
-  localparam int FO_W = 20;
+  localparam int FO_W = STOLT_FO_W;
   localparam int MU_W = 12;
   localparam int WEIGHT_W = 16;
-  localparam int PAIR_W = 32;
-  localparam int S_W = 32;
+  // A row of weights sums to at most 24078 in magnitude, so every pair sum
+  // and S stay below 2^30 in magnitude and fit 31 bits
+  localparam int PAIR_W = 31;
+  localparam int S_W = 31;
   localparam int WGT_W = 19;
   localparam int UPROD_W = S_W + WGT_W + 1;
   localparam int WPROD_W = FO_W + RECIP_W + 2;
@@ -166,7 +169,6 @@ module rdg_stolt_lane
   // Source frequency
   // ---------------------------------------------------------------------------
   logic [ROOT_W-1:0] fs_src;
-  logic signed [FBASE_W-1:0] fo_src;
 
   rdg_sqrt #(
       .IN_W          (RADICAND_W),
@@ -178,17 +180,6 @@ module rdg_stolt_lane
       .o_root    (fs_src)
   );
 
-  rdg_en_delay #(
-      .WIDTH(FBASE_W),
-      .DEPTH(ST_FS - 1)
-  ) u_fo_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_up),
-      .i_data (i_fo1),
-      .o_data (fo_src)
-  );
-
   // ---------------------------------------------------------------------------
   // Source position
   // ---------------------------------------------------------------------------
@@ -198,8 +189,6 @@ module rdg_stolt_lane
   logic                        prop_m1_r;
   logic        [          4:0] msb_m1_r;
   logic        [   MANT_W-1:0] mant_m1_r;
-  logic        [   ROOT_W-1:0] fs_m1_r;
-  logic        [     FO_W-1:0] fo_m1_r;
 
   // The source frequency is taken half a root unit above the truncated root
   // here and in the centring phase, which removes the bias of the truncation.
@@ -218,11 +207,9 @@ module rdg_stolt_lane
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
       js_m1_r   <= js;
-      prop_m1_r <= (fo_src > 0);
+      prop_m1_r <= (i_fo_fs > 0);
       msb_m1_r  <= msb;
       mant_m1_r <= MANT_W'(fs_src) << (5'(MANT_W - 1) - msb);
-      fs_m1_r   <= fs_src;
-      fo_m1_r   <= FO_W'(fo_src);
     end
   end
 
@@ -238,16 +225,12 @@ module rdg_stolt_lane
   logic [  MU_W-1:0] mu_rd_r;
   logic [MANT_W-1:0] mant_rd_r;
   logic [       4:0] msb_rd_r;
-  logic [ROOT_W-1:0] fs_rd_r;
-  logic [  FO_W-1:0] fo_rd_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
       mu_rd_r   <= js_m1_r[MU_W-1:0];
       mant_rd_r <= mant_m1_r;
       msb_rd_r  <= msb_m1_r;
-      fs_rd_r   <= fs_m1_r;
-      fo_rd_r   <= fo_m1_r;
     end
   end
 
@@ -288,46 +271,50 @@ module rdg_stolt_lane
   // Interpolation weights
   // ---------------------------------------------------------------------------
   logic [SINC_INDEX_W-1:0] sinc_index_r;
+  logic [SINC_INDEX_W-1:0] sinc_index2_r;
   logic                    sinc_reverse_r;
   logic                    sinc_reverse2_r;
-  logic [    WEIGHT_W-1:0] lin_low_r;
-  logic [    WEIGHT_W-1:0] lin_high_r;
-  logic [    WEIGHT_W-1:0] lin_low2_r;
-  logic [    WEIGHT_W-1:0] lin_high2_r;
+  logic [        MU_W-1:0] mu_w1_r;
+  logic [        MU_W-1:0] mu_w2_r;
+  logic [    WEIGHT_W-1:0] lin_low;
+  logic [    WEIGHT_W-1:0] lin_high;
   logic [ 5:0][WEIGHT_W-1:0] sinc_row;
-  logic [ 5:0][WEIGHT_W-1:0] sinc_row_r;
   logic [WIN-1:0][WEIGHT_W-1:0] weight_r;
 
-  // The upper half of the table is the lower half reversed
+  // The index and mu wait a stage ahead of the table, so the table output
+  // and the linear weights go straight into weight_r without a register of
+  // six weights before it. The upper half of the table is the lower half
+  // reversed.
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
       sinc_index_r    <= mu_rd_r[MU_W-1] ? ~mu_rd_r[MU_W-2-:SINC_INDEX_W]
                                          : mu_rd_r[MU_W-2-:SINC_INDEX_W];
       sinc_reverse_r  <= mu_rd_r[MU_W-1];
-      lin_low_r       <= UNIT_WEIGHT - {2'b00, mu_rd_r, 2'b00};
-      lin_high_r      <= {2'b00, mu_rd_r, 2'b00};
+      mu_w1_r         <= mu_rd_r;
 
-      sinc_row_r      <= sinc_row;
+      sinc_index2_r   <= sinc_index_r;
       sinc_reverse2_r <= sinc_reverse_r;
-      lin_low2_r      <= lin_low_r;
-      lin_high2_r     <= lin_high_r;
+      mu_w2_r         <= mu_w1_r;
     end
   end
 
   rdg_sinc_rom u_sinc_rom (
-      .i_index (sinc_index_r),
+      .i_index (sinc_index2_r),
       .o_weight(sinc_row)
   );
+
+  assign lin_low  = UNIT_WEIGHT - {2'b00, mu_w2_r, 2'b00};
+  assign lin_high = {2'b00, mu_w2_r, 2'b00};
 
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
       for (int p = 0; p < WIN; p++) begin
         if (SINC_EN && i_sinc) begin
-          weight_r[p] <= sinc_reverse2_r ? sinc_row_r[WIN-1-p] : sinc_row_r[p];
+          weight_r[p] <= sinc_reverse2_r ? sinc_row[WIN-1-p] : sinc_row[p];
         end else if (p == WIN - 2) begin
-          weight_r[p] <= lin_low2_r;
+          weight_r[p] <= lin_low;
         end else if (p == WIN - 1) begin
-          weight_r[p] <= lin_high2_r;
+          weight_r[p] <= lin_high;
         end else begin
           weight_r[p] <= '0;
         end
@@ -339,10 +326,10 @@ module rdg_stolt_lane
   // Obliquity weight
   // ---------------------------------------------------------------------------
   logic        [ MANT_W-1:0] recip_mant;
+  logic        [ MANT_W-1:0] mant_tap;
   logic        [RECIP_W-1:0] recip;
-  logic        [   FO_W-1:0] fo_y;
-  logic        [        4:0] msb_y;
   logic signed [WPROD_W-1:0] wprod;
+  logic        [        4:0] msb_rot;
   logic        [        4:0] msb_w;
   logic        [  WGT_W-1:0] weight_w_r;
 
@@ -350,26 +337,17 @@ module rdg_stolt_lane
 
   rdg_recip #(
       .MANT_W        (MANT_W),
-      .ITER_PER_STAGE(ITER_PER_STAGE)
+      .ITER_PER_STAGE(ITER_PER_STAGE),
+      .TAP           (ST_FS_ROT - ST_RD - 2)
   ) u_recip (
-      .i_clk  (i_clk),
-      .i_en   (i_en_down),
-      .i_mant (recip_mant),
-      .o_recip(recip)
+      .i_clk     (i_clk),
+      .i_en      (i_en_down),
+      .i_mant    (recip_mant),
+      .o_recip   (recip),
+      .o_mant_tap(mant_tap)
   );
 
   assign o_recip = recip;
-
-  rdg_en_delay #(
-      .WIDTH(FO_W + 5),
-      .DEPTH(ST_Y - ST_RD)
-  ) u_fo_y_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data ({fo_rd_r, msb_rd_r}),
-      .o_data ({fo_y, msb_y})
-  );
 
   rdg_mac #(
       .A_W  (FO_W + 1),
@@ -380,7 +358,7 @@ module rdg_stolt_lane
   ) u_wprod (
       .i_clk(i_clk),
       .i_en (i_en_down),
-      .i_a  ($signed({1'b0, fo_y})),
+      .i_a  ($signed({1'b0, i_fo_y})),
       .i_b  ($signed({1'b0, recip})),
       .i_a1 ('0),
       .i_b1 ('0),
@@ -390,12 +368,23 @@ module rdg_stolt_lane
 
   rdg_en_delay #(
       .WIDTH(5),
-      .DEPTH(WPROD_LAT)
+      .DEPTH(ST_FS_ROT - 1 - ST_RD)
+  ) u_msb_rot_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_down),
+      .i_data (msb_rd_r),
+      .o_data (msb_rot)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(5),
+      .DEPTH(ST_W - ST_FS_ROT)
   ) u_msb_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_down),
-      .i_data (msb_y),
+      .i_data (msb_rot),
       .o_data (msb_w)
   );
 
@@ -522,8 +511,11 @@ module rdg_stolt_lane
   // Only the fraction of a turn is kept from the centring product. The phase
   // is registered ahead of the sine table index, which would otherwise follow
   // the negation in the same cycle. The source frequency waits for the weight
-  // instead of the wider sine and cosine.
-  logic        [ ROOT_W-1:0] fs_rot;
+  // instead of the wider sine and cosine. It is taken back from the
+  // mantissa that the reciprocal carries, shifted down by the leading-one
+  // index, which restores it exactly, rather than carried in a delay line of
+  // its own.
+  logic        [ ROOT_W-1:0] fs_rot_r;
   logic signed [PPROD_W-1:0] pprod;
   phase_t                    restore_phase_r;
   trig_t                     sc_cos;
@@ -534,16 +526,11 @@ module rdg_stolt_lane
   logic        [        1:0] rot_sat;
   logic                      bin_valid_out;
 
-  rdg_en_delay #(
-      .WIDTH(ROOT_W),
-      .DEPTH(ST_FS_ROT - ST_RD)
-  ) u_fs_rot_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data (fs_rd_r),
-      .o_data (fs_rot)
-  );
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      fs_rot_r <= ROOT_W'(mant_tap >> (5'(MANT_W - 1) - msb_rot));
+    end
+  end
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
@@ -555,7 +542,7 @@ module rdg_stolt_lane
       .i_clk(i_clk),
       .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_rot, 1'b1})),
+      .i_b  ($signed({1'b0, fs_rot_r, 1'b1})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),

@@ -29,7 +29,9 @@ strip_assertions() {
 }
 strip_assertions rtl/common/rdg_fifo.sv > "$work/rdg_fifo.sv"
 strip_assertions rtl/axi/rdg_axi_wr.sv > "$work/rdg_axi_wr.sv"
-sed -e '263s/act_fault_r  <= 1'"'"'b0;/act_fault_r  <= 1'"'"'b1;/' \
+line=$(awk -F'\t' '$1 == "M018" { print $4 }' dv/mutants.tsv)
+[ -n "$line" ] || { echo "row M018 not found in dv/mutants.tsv"; exit 1; }
+sed -e "${line}"'s/act_fault_r  <= 1'"'"'b0;/act_fault_r  <= 1'"'"'b1;/' \
   -e 's/^module rdg_axi_wr$/module rdg_axi_wr_m018/' \
   "$work/rdg_axi_wr.sv" > "$work/rdg_axi_wr_m018.sv"
 [ "$(diff "$work/rdg_axi_wr.sv" "$work/rdg_axi_wr_m018.sv" | grep -c '^>')" -eq 2 ] ||

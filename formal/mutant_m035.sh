@@ -28,7 +28,9 @@ strip_assertions() {
   awk '/^  \/\/ Assertions/ { skip = 1 } /^endmodule/ { skip = 0 } !skip' "$1"
 }
 strip_assertions rtl/health/rdg_health_stats.sv > "$work/rdg_health_stats.sv"
-sed -e '513s/ref_a_r <= {ref_a_r\[ENERGY_W-2:0\], 1'"'"'b0};/ref_a_r <= {ref_a_r[ENERGY_W-2:0], 1'"'"'b1};/' \
+line=$(awk -F'\t' '$1 == "M035" { print $4 }' dv/mutants.tsv)
+[ -n "$line" ] || { echo "row M035 not found in dv/mutants.tsv"; exit 1; }
+sed -e "${line}"'s/ref_a_r <= {ref_a_r\[ENERGY_W-2:0\], 1'"'"'b0};/ref_a_r <= {ref_a_r[ENERGY_W-2:0], 1'"'"'b1};/' \
   -e 's/^module rdg_health_stats$/module rdg_health_stats_m035/' \
   "$work/rdg_health_stats.sv" > "$work/rdg_health_stats_m035.sv"
 [ "$(diff "$work/rdg_health_stats.sv" "$work/rdg_health_stats_m035.sv" | grep -c '^>')" -eq 2 ] ||

@@ -54,51 +54,86 @@ Let ``e[n]`` be the corrected samples of one channel (``doc/arith_ddc.rst``
 section 6), ``n = 0 .. 4 L - 1``, with ``e[n] = 0`` for the blanked samples
 ``n < B``. The detector works on each channel separately and in the order of
 ``n``. It forms the output ``r[n]``, which enters the FIR in place of
-``e[n]``.
+``e[n]``. Blanked samples pass unchanged, and with ``T = 0`` every sample
+passes unchanged. Every other sample (``n >= B``) is tested.
 
-A sample is tested when ``B + 2 <= n <= 4 L - 3`` and the samples ``n - 2``
-to ``n + 2`` of the channel all belong to the acquisition (an abort stops the
-tests at the samples whose later neighbour never arrives), and when
-``T`` is not 0. For a tested sample
+The mixer multiplies ``e[n]`` by ``(-j)^n``, so samples two apart fall into
+the same branch (I for even ``n``, Q for odd ``n``) with the opposite sign.
+The test works on branch values with that sign removed.
 
 .. code-block:: text
 
-   D    = 2 e[n] + r[n - 2] + e[n + 2]                   signed 17 bits, exact
-   hit  = abs(D) > 2 T
-   r[n] = hit ? min((-(r[n - 2] + e[n + 2])) >>> 1, 8191) : e[n]
+   s[n] = +1 for n mod 4 in {0, 1},  -1 for n mod 4 in {2, 3}
+   z    = s[n] e[n]                                     sample under test
+   f_k  = s[n + 2k] e[n + 2k]                           k = 1, 2, 3, later inputs
+   h_k  = s[n - 2k] r[n - 2k]                           k = 1, 2, 3, earlier outputs
 
-and every other sample passes unchanged (``r[n] = e[n]``). The earlier
-neighbour is the detector's own output, so an impulse that was replaced is
-not used again, while the later neighbour is the input as received.
+The earlier neighbours are the detector's own outputs, so a replaced impulse
+is never used again, while the later neighbours are the inputs as received.
+A full-scale echo at the carrier (fs/4) is a constant in each branch, and
+every weight set below sums to 16, so such an echo gives a residual of 0.
 
-The mixer multiplies ``e[n]`` by ``(-j)^n``. Samples ``n`` and ``n +- 2`` fall
-into the same branch (I for even ``n``, Q for odd ``n``) with the opposite
-sign, so ``D / 2`` is the departure of the branch sample from the mean of its
-two branch neighbours, and ``r[n]`` is that mean with the sign of the branch
-sample ``n``. A full-scale echo at the carrier (fs/4) is a constant in each
-branch and gives ``D = 0`` on every sample, whereas a comparison with the
-adjacent ADC samples, a quarter carrier cycle away, would see every echo
-sample as an impulse. The replacement rounds towards minus infinity, and the
-single value that leaves the 14-bit range (8192, from two neighbours of
--8192) is limited to 8191.
+Five predictions of ``16 z`` are formed. Each later input enters at most one
+of them, so a second impulse among the later neighbours moves at most one
+prediction.
+
+.. code-block:: text
+
+   Q1 =  11 h3 - 23 h2 + 28 h1
+   Q2 =         - 8 h2 + 24 h1
+   Q3 =         - 6 h2 + 15 h1 + 7 f1
+   Q4 =         - 9 h2 + 20 h1 + 5 f2
+   Q5 =         - 9 h2 + 22 h1 + 3 f3
+   M  = median of Q1 .. Q5                              third smallest, exact
+   P  =  12 (h1 + f1) - 4 (h2 + f2)
+
+   hit  = abs(16 z - M) > 16 T
+   y    = (abs(P - M) <= 8 T) ? P : M
+   r[n] = hit ? clamp(s[n] (y >>> 4), -8192, 8191) : e[n]
+
+All sums are exact. ``M`` decides whether the sample is an impulse, and the
+four-tap interpolation ``P`` replaces it unless a later neighbour has pulled
+``P`` away from ``M`` by more than ``T / 2``, in which case ``M`` itself is
+used. The shift rounds towards minus infinity.
 
 3.2 Edges and blanking
 ----------------------
 
-The first two unblanked samples (``n = B`` and ``B + 1``) and the last two
-samples of the record are never tested, because one neighbour is blanked or
-missing. Blanked samples are zero, never tested and never counted, so an
-impulse on the ADC input during blanking disappears with the blanking and
-leaves no count.
+A neighbour that lies outside the record is replaced before the predictions
+are formed, in the following order.
+
+1. A later input ``f_k`` that does not belong to the record (past the last
+   sample, or never delivered because the acquisition aborted) is taken
+   equal to ``h1``, or to 0 when ``h1`` is missing too.
+2. When ``h1`` is missing (``n - 2 < B``), ``h1``, ``h2`` and ``h3`` are all
+   taken equal to the median of ``f1``, ``f2`` and ``f3`` after step 1.
+3. Otherwise a missing ``h2`` (``n - 4 < B``) is taken equal to ``h1``, and a
+   missing ``h3`` (``n - 6 < B``) equal to ``h2``.
+
+An earlier output is missing when its index is below ``B`` (blanked or
+before the record), so the blanked zeros never enter a prediction. An
+impulse on the ADC input during blanking disappears with the blanking and is
+never counted.
 
 3.3 Counting and timing
 -----------------------
 
-Every replaced sample adds one to ``CH_IMPULSE`` of its channel. The detector
-delays the slot stream and every record event of the ingest by 10 cycles, so
-in the build with channel health every DDC output of ``doc/arith_ddc.rst``
-section 8.2 is 10 cycles later. It runs at the full rate of 16 lanes per
-cycle and has no backpressure.
+Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
+detector delays the slot stream and every record event of the ingest by 29
+cycles, so in the build with channel health every DDC output of
+``doc/arith_ddc.rst`` section 8.2 is 29 cycles later. It runs at the full
+rate of 16 lanes per cycle and has no backpressure.
+
+3.4 Threshold
+-------------
+
+The residual ``abs(16 z - M) / 16`` of an echo without impulses grows with
+its amplitude and with the shortness of its pulse. ``T`` must be above the
+largest residual of the echoes expected, and an impulse is found when its
+departure from ``M / 16`` exceeds ``T``. For the transmit pulse of the
+robustness tests (60 % bandwidth at fs/4) the largest residual of the clean
+scenes is 1,596 to 2,136 LSB, and the stimulus sets ``T`` to 1.25 times the
+largest residual of its own clean data plus 64 LSB.
 
 4. Energy
 =========

@@ -88,13 +88,18 @@ prediction.
    P  =  12 (h1 + f1) - 4 (h2 + f2)
 
    hit  = abs(16 z - M) > 16 T
-   y    = (abs(P - M) <= 8 T) ? P : M
+   u1   = abs(3 f1 - h1 - 2 f2) > 3 T
+   u2   = abs(2 f2 - f1 - f3) > 2 T
+   C    = (not u1 and not u2) ? P : (not u1) ? Q3 : (not u2) ? Q4 : M
+   y    = (abs(C - M) <= 16 T) ? C : M
    r[n] = hit ? clamp(s[n] (y >>> 4), -8192, 8191) : e[n]
 
-All sums are exact. ``M`` decides whether the sample is an impulse, and the
-four-tap interpolation ``P`` replaces it unless a later neighbour has pulled
-``P`` away from ``M`` by more than ``T / 2``, in which case ``M`` itself is
-used. The shift rounds towards minus infinity.
+All sums are exact. ``M`` decides whether the sample is an impulse. The
+four-tap interpolation ``P`` replaces it when neither of the two later
+neighbours that it uses looks like an impulse itself (``u1``, ``u2``).
+Otherwise the prediction that leaves out the suspect neighbour is taken, and
+``M`` when both are suspect or when the choice lies more than ``T`` from
+``M``. The shift rounds towards minus infinity.
 
 3.2 Edges and blanking
 ----------------------

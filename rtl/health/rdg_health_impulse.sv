@@ -29,7 +29,7 @@ module rdg_health_impulse
     input logic                                  i_acq_abort,
     input acq_flags_t                            i_acq_flags,
 
-    // Earlier neighbours, the output of seven cycles before from the DDC
+    // Own output of three cycles before, from the DDC delay line
     input logic [AFE_LANES-1:0][ADC_W-1:0] i_older,
 
     // Slot stream to the DDC
@@ -49,24 +49,33 @@ module rdg_health_impulse
     output logic [NUM_CH-1:0] o_impulse
 );
 
-  localparam int CENTER = IMP_SPAN;
+  localparam int CENTER = IMP_CENTER;
   localparam int OUT = IMP_OUT;
+  localparam int STEP = IMP_STEP;
 
   typedef logic signed [ADC_W-1:0] sample_t;
-  typedef logic signed [IMP_DEV_W-1:0] dev_t;
+  typedef logic signed [IMP_VALUE_W-1:0] value_t;
+  typedef logic signed [IMP_PRED_W-1:0] pred_t;
+  typedef logic signed [IMP_DIFF_W-1:0] diff_t;
+
+  typedef struct packed {
+    logic [IMP_THRESH_W-1:0] threshold;
+    logic [BLANK_W-1:0]      blank;
+  } param_t;
 
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
-  // Position k holds the slot that entered k + 1 cycles ago. A channel's
-  // samples are four slots apart, so the center has its later neighbour at
-  // position 0. Its earlier one, already replaced, has left the window and
-  // is read back from the DDC delay line.
+  // Position k holds the slot that entered k + 1 cycles ago. The center has
+  // its later branch neighbours at CENTER - 8, - 16 and - 24. Each slot
+  // carries the threshold and blanking of its own record, because a record
+  // that aborts early can be followed by the next one within the window.
   side_t                   side_in;
-  side_t                   side_r     [OUT+1];
-  sample_t [AFE_LANES-1:0] window_r   [OUT+1];
-  sample_t [AFE_LANES-1:0] center_out;
-  logic    [IMP_RUN_W-1:0] run_r;
+  side_t                   side_r        [OUT+1];
+  sample_t [AFE_LANES-1:0] window_r      [  OUT];
+  param_t                  param_in;
+  param_t                  param_entry_r;
+  param_t                  param_r       [  OUT];
 
   assign side_in = slot_side(
       i_slot_valid,
@@ -80,6 +89,8 @@ module rdg_health_impulse
       i_acq_abort,
       i_acq_flags
   );
+
+  assign param_in = i_acq_first ? '{threshold: i_threshold, blank: i_blank} : param_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -95,97 +106,311 @@ module rdg_health_impulse
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      param_entry_r <= '0;
+    end else if (i_acq_first) begin
+      param_entry_r <= param_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     window_r[0] <= i_slot_data;
+    param_r[0]  <= param_in;
     for (int k = 1; k < OUT; k++) begin
       window_r[k] <= window_r[k-1];
-    end
-    window_r[OUT] <= center_out;
-  end
-
-  // Consecutive slots of one record up to position 0
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_slot_valid) begin
-      run_r <= '0;
-    end else if (i_acq_first) begin
-      run_r <= IMP_RUN_W'(1);
-    end else if (run_r != IMP_RUN_W'(IMP_WINDOW)) begin
-      run_r <= run_r + IMP_RUN_W'(1);
+      param_r[k]  <= param_r[k-1];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Parameters of the record at the center
+  // Earlier outputs
   // ---------------------------------------------------------------------------
-  // The shadow may already hold the next record's values while the tail of
-  // this one passes the center, so each record takes them at its first slot.
-  // The deviation is compared with +2T and -2T, both kept in registers, so
-  // that no magnitude is formed ahead of the compare
-  localparam int LIMIT_W = IMP_THRESH_W + 2;
-
-  typedef logic signed [LIMIT_W-1:0] limit_t;
-
-  logic   [IMP_THRESH_W-1:0] thresh_entry_r;
-  logic   [     BLANK_W-1:0] blank_entry_r;
-  logic   [IMP_THRESH_W-1:0] thresh_r;
-  limit_t                    limit_high_r;
-  limit_t                    limit_low_r;
-  logic   [     BLANK_W-1:0] blank_r;
+  sample_t [AFE_LANES-1:0] older_r;
+  sample_t [AFE_LANES-1:0] history_r[IMP_HISTORY];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      thresh_entry_r <= '0;
-      blank_entry_r  <= '0;
-      thresh_r       <= '0;
-      limit_high_r   <= '0;
-      limit_low_r    <= '0;
-      blank_r        <= '0;
-    end else begin
-      if (i_acq_first) begin
-        thresh_entry_r <= i_threshold;
-        blank_entry_r  <= i_blank;
-      end
-      if (side_r[CENTER-1].first) begin
-        thresh_r     <= thresh_entry_r;
-        limit_high_r <= limit_t'({thresh_entry_r, 1'b0});
-        limit_low_r  <= -limit_t'({thresh_entry_r, 1'b0});
-        blank_r      <= blank_entry_r;
-      end
+    older_r      <= i_older;
+    history_r[0] <= older_r;
+    for (int k = 1; k < IMP_HISTORY; k++) begin
+      history_r[k] <= history_r[k-1];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Test and replacement
+  // Neighbours present
   // ---------------------------------------------------------------------------
-  logic [  INDEX_W-1:0] center_index;
-  logic                 test;
-  logic [AFE_LANES-1:0] hit;
+  // A later neighbour belongs to the record of the center when every slot
+  // between them is valid and none starts a record. Earlier ones are present
+  // when their index is not blanked.
+  logic [INDEX_W-1:0] center_index;
+  logic [        2:0] later_ok;
+  logic [        2:0] earlier_ok;
+  logic               tested;
+  logic [INDEX_W+1:0] blank_wide;
 
   assign center_index = {side_r[CENTER].group, side_r[CENTER].step};
-  assign test = (run_r == IMP_RUN_W'(IMP_WINDOW)) && (thresh_r != '0) &&
-                ({1'b0, center_index} >= ({1'b0, blank_r} + (INDEX_W + 1)'(IMP_NEIGHBOUR)));
-
-  // The mean -pair / 2, rounded down, is above ADC_MAX exactly when the pair
-  // is at most -2 ADC_MAX - 2, which is compared on the pair itself
-  localparam logic signed [ADC_W+1:0] PAIR_LOW = -((ADC_W + 2)'(ADC_MAX) <<< 1) - (ADC_W + 2)'(2);
+  assign blank_wide   = (INDEX_W + 2)'(param_r[CENTER].blank);
 
   always_comb begin
-    dev_t                    deviation;
-    logic signed [  ADC_W:0] pair;
-    logic signed [ADC_W-1:0] mean;
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      pair = (ADC_W + 1)'($signed(i_older[lane])) + (ADC_W + 1)'(window_r[0][lane]);
-      deviation = (dev_t'(window_r[CENTER][lane]) <<< 1) + dev_t'(pair);
-      mean = ADC_W'((-(ADC_W + 2)'(pair)) >>> 1);
-      hit[lane] = test && ((limit_t'(deviation) > limit_high_r) ||
-                           (limit_t'(deviation) < limit_low_r));
-      if (!hit[lane]) begin
-        center_out[lane] = window_r[CENTER][lane];
-      end else if ((ADC_W + 2)'(pair) <= PAIR_LOW) begin
-        center_out[lane] = ADC_MAX;
-      end else begin
-        center_out[lane] = mean;
+    logic link;
+    link = 1'b1;
+    later_ok = '0;
+    for (int q = CENTER - 1; q >= 0; q--) begin
+      link = link && side_r[q].valid && !side_r[q].first;
+      for (int k = 1; k <= IMP_REACH; k++) begin
+        if (q == CENTER - k * STEP) begin
+          later_ok[k-1] = link;
+        end
       end
     end
+    for (int k = 1; k <= IMP_REACH; k++) begin
+      earlier_ok[k-1] = (INDEX_W + 2)'(center_index) >= blank_wide + (INDEX_W + 2)'(2 * k);
+    end
+  end
+
+  assign tested = side_r[CENTER].valid && (param_r[CENTER].threshold != '0) &&
+                  ((INDEX_W + 2)'(center_index) >= blank_wide);
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: neighbours and predictions
+  // ---------------------------------------------------------------------------
+  // Values are taken with the sign of the center branch, so the neighbours
+  // one and three branch steps away are negated. Every decision below is
+  // unchanged by a common sign, and only the final rounding depends on it.
+  function automatic value_t median3(input value_t a, input value_t b, input value_t c);
+    value_t low;
+    value_t high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    return (c < low) ? low : (c > high) ? high : c;
+  endfunction
+
+  // Weights of h1, h2, h3 and of the one later input of each prediction
+  localparam int NUM_PRED = 5;
+
+  typedef pred_t weights_t[4];
+
+  localparam weights_t PRED_WEIGHTS[NUM_PRED] = '{
+      '{28, -23, 11, 0},
+      '{24, -8, 0, 0},
+      '{15, -6, 0, 7},
+      '{20, -9, 0, 5},
+      '{22, -9, 0, 3}
+  };
+
+  value_t [AFE_LANES-1:0] center_s1_r;
+  pred_t  [AFE_LANES-1:0] pred_s1_r   [NUM_PRED];
+  pred_t  [AFE_LANES-1:0] interp_s1_r;
+  diff_t  [AFE_LANES-1:0] check1_s1_r;
+  diff_t  [AFE_LANES-1:0] check2_s1_r;
+  logic                   tested_s1_r;
+
+  pred_t  [AFE_LANES-1:0] pred        [NUM_PRED];
+  pred_t  [AFE_LANES-1:0] interp;
+  diff_t  [AFE_LANES-1:0] check1;
+  diff_t  [AFE_LANES-1:0] check2;
+
+  always_comb begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      value_t later  [3];
+      value_t earlier[3];
+      value_t fill;
+      pred_t h1, h2, h3, f1, f2, f3;
+
+      // Neighbours with the branch sign of the center
+      later[0] = -value_t'(window_r[CENTER-STEP][lane]);
+      later[1] = value_t'(window_r[CENTER-2*STEP][lane]);
+      later[2] = -value_t'(window_r[CENTER-3*STEP][lane]);
+      earlier[0] = -value_t'(older_r[lane]);
+      earlier[1] = value_t'(history_r[STEP-1][lane]);
+      earlier[2] = -value_t'(history_r[2*STEP-1][lane]);
+
+      // Edge substitution
+      fill = earlier_ok[0] ? earlier[0] : '0;
+      for (int k = 0; k < 3; k++) begin
+        if (!later_ok[k]) begin
+          later[k] = fill;
+        end
+      end
+      if (!earlier_ok[0]) begin
+        earlier[0] = median3(later[0], later[1], later[2]);
+      end
+      if (!earlier_ok[1]) begin
+        earlier[1] = earlier[0];
+      end
+      if (!earlier_ok[2]) begin
+        earlier[2] = earlier[1];
+      end
+
+      // Predictions of 16 z
+      h1 = pred_t'(earlier[0]);
+      h2 = pred_t'(earlier[1]);
+      h3 = pred_t'(earlier[2]);
+      f1 = pred_t'(later[0]);
+      f2 = pred_t'(later[1]);
+      f3 = pred_t'(later[2]);
+      for (int i = 0; i < NUM_PRED; i++) begin
+        pred[i][lane] = PRED_WEIGHTS[i][0] * h1 + PRED_WEIGHTS[i][1] * h2 + PRED_WEIGHTS[i][2] * h3;
+        if (i >= 2) begin
+          pred[i][lane] = pred[i][lane] + PRED_WEIGHTS[i][3] * pred_t'(later[i-2]);
+        end
+      end
+      interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
+      check1[lane] = diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1));
+      check2[lane] = diff_t'((f2 <<< 1) - f1 - f3);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      center_s1_r[lane] <= value_t'($signed(window_r[CENTER][lane]));
+    end
+    pred_s1_r   <= pred;
+    interp_s1_r <= interp;
+    check1_s1_r <= check1;
+    check2_s1_r <= check2;
+    tested_s1_r <= tested;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: first half of the median, suspect neighbours
+  // ---------------------------------------------------------------------------
+  // The smaller of the two pair minima among the first four predictions is
+  // never the median of five and is dropped. The median is then the second
+  // smallest of the remaining four, of which the pair kept whole is ordered.
+  pred_t  [   AFE_LANES-1:0] other_s2_r;
+  pred_t  [   AFE_LANES-1:0] pair_low_s2_r;
+  pred_t  [   AFE_LANES-1:0] pair_high_s2_r;
+  pred_t  [   AFE_LANES-1:0] fifth_s2_r;
+  pred_t  [   AFE_LANES-1:0] choice_s2_r;
+  logic   [   AFE_LANES-1:0] choice_median_s2_r;
+  value_t [   AFE_LANES-1:0] center_s2_r;
+  logic                      tested_s2_r;
+
+  logic   [IMP_THRESH_W-1:0] threshold_s1;
+  diff_t                     limit3;
+  diff_t                     limit2;
+
+  assign threshold_s1 = param_r[CENTER+1].threshold;
+  assign limit2       = diff_t'({threshold_s1, 1'b0});
+  assign limit3       = limit2 + diff_t'(threshold_s1);
+
+  function automatic logic beyond(input diff_t value, input diff_t limit);
+    return value[IMP_DIFF_W-1] ? (~value >= limit) : (value > limit);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      pred_t low1, high1, low2, high2;
+      logic suspect1, suspect2;
+
+      low1  = (pred_s1_r[0][lane] < pred_s1_r[1][lane]) ? pred_s1_r[0][lane] : pred_s1_r[1][lane];
+      high1 = (pred_s1_r[0][lane] < pred_s1_r[1][lane]) ? pred_s1_r[1][lane] : pred_s1_r[0][lane];
+      low2  = (pred_s1_r[2][lane] < pred_s1_r[3][lane]) ? pred_s1_r[2][lane] : pred_s1_r[3][lane];
+      high2 = (pred_s1_r[2][lane] < pred_s1_r[3][lane]) ? pred_s1_r[3][lane] : pred_s1_r[2][lane];
+      if (low1 < low2) begin
+        other_s2_r[lane]     <= high1;
+        pair_low_s2_r[lane]  <= low2;
+        pair_high_s2_r[lane] <= high2;
+      end else begin
+        other_s2_r[lane]     <= high2;
+        pair_low_s2_r[lane]  <= low1;
+        pair_high_s2_r[lane] <= high1;
+      end
+      fifth_s2_r[lane] <= pred_s1_r[4][lane];
+
+      suspect1 = beyond(check1_s1_r[lane], limit3);
+      suspect2 = beyond(check2_s1_r[lane], limit2);
+      choice_s2_r[lane] <= !suspect1 && !suspect2 ? interp_s1_r[lane] :
+                           !suspect1 ? pred_s1_r[2][lane] : pred_s1_r[3][lane];
+      choice_median_s2_r[lane] <= suspect1 && suspect2;
+      center_s2_r[lane] <= center_s1_r[lane];
+    end
+    tested_s2_r <= tested_s1_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: median
+  // ---------------------------------------------------------------------------
+  pred_t  [AFE_LANES-1:0] median_s3_r;
+  pred_t  [AFE_LANES-1:0] choice_s3_r;
+  logic   [AFE_LANES-1:0] choice_median_s3_r;
+  value_t [AFE_LANES-1:0] center_s3_r;
+  logic                   tested_s3_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      pred_t low, high;
+      low  = (other_s2_r[lane] < fifth_s2_r[lane]) ? other_s2_r[lane] : fifth_s2_r[lane];
+      high = (other_s2_r[lane] < fifth_s2_r[lane]) ? fifth_s2_r[lane] : other_s2_r[lane];
+      if (low < pair_low_s2_r[lane]) begin
+        median_s3_r[lane] <= (high < pair_low_s2_r[lane]) ? high : pair_low_s2_r[lane];
+      end else begin
+        median_s3_r[lane] <= (pair_high_s2_r[lane] < low) ? pair_high_s2_r[lane] : low;
+      end
+      choice_s3_r[lane]        <= choice_s2_r[lane];
+      choice_median_s3_r[lane] <= choice_median_s2_r[lane];
+      center_s3_r[lane]        <= center_s2_r[lane];
+    end
+    tested_s3_r <= tested_s2_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 4: test and replacement
+  // ---------------------------------------------------------------------------
+  // The branch value is the sample times s, so flooring it is a floor for
+  // s = +1 and a ceiling of the sample value for s = -1.
+  localparam int ROUND_BITS = 4;
+
+  logic    [IMP_THRESH_W-1:0] threshold_s3;
+  diff_t                      limit16;
+  logic                       negative_branch;
+  logic    [   AFE_LANES-1:0] hit;
+  sample_t [   AFE_LANES-1:0] data_pass;
+  sample_t [   AFE_LANES-1:0] data_out;
+  sample_t [   AFE_LANES-1:0] data_r;
+
+  assign threshold_s3    = param_r[CENTER+3].threshold;
+  assign limit16         = diff_t'({threshold_s3, 4'b0});
+  assign negative_branch = side_r[CENTER+3].step[1];
+  assign data_pass       = window_r[CENTER+3];
+
+  function automatic sample_t rounded(input pred_t value, input logic ceiling);
+    pred_t biased;
+    pred_t shifted;
+    biased  = ceiling ? value + pred_t'(2 ** ROUND_BITS - 1) : value;
+    shifted = biased >>> ROUND_BITS;
+    if (shifted > pred_t'(ADC_MAX)) begin
+      return ADC_MAX;
+    end else if (shifted < pred_t'(ADC_MIN)) begin
+      return ADC_MIN;
+    end
+    return sample_t'(shifted);
+  endfunction
+
+  always_comb begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      diff_t   departure;
+      diff_t   spread;
+      sample_t from_choice;
+      sample_t from_median;
+      departure = (diff_t'(center_s3_r[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
+      spread = diff_t'(choice_s3_r[lane]) - diff_t'(median_s3_r[lane]);
+      hit[lane] = tested_s3_r && beyond(departure, limit16);
+      from_choice = rounded(choice_s3_r[lane], negative_branch);
+      from_median = rounded(median_s3_r[lane], negative_branch);
+      if (!hit[lane]) begin
+        data_out[lane] = data_pass[lane];
+      end else if (choice_median_s3_r[lane] || beyond(spread, limit16)) begin
+        data_out[lane] = from_median;
+      end else begin
+        data_out[lane] = from_choice;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_r <= data_out;
   end
 
   always_ff @(posedge i_clk) begin
@@ -195,7 +420,7 @@ module rdg_health_impulse
       for (int lane = 0; lane < AFE_LANES; lane++) begin
         for (int phase = 0; phase < AFE_PHASES; phase++) begin
           o_impulse[AFE_PHASES*lane+phase] <= hit[lane] &&
-                                              (side_r[CENTER].phase == PHASE_W'(phase));
+                                              (side_r[CENTER+3].phase == PHASE_W'(phase));
         end
       end
     end
@@ -208,7 +433,7 @@ module rdg_health_impulse
   assign o_slot_phase = side_r[OUT].phase;
   assign o_slot_step  = side_r[OUT].step;
   assign o_slot_group = side_r[OUT].group;
-  assign o_slot_data  = window_r[OUT];
+  assign o_slot_data  = data_r;
   assign o_slot_ovr   = side_r[OUT].ovr;
   assign o_acq_first  = side_r[OUT].first;
   assign o_acq_len    = side_r[OUT].len;
@@ -219,13 +444,24 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_test_in_record :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   test |-> side_r[CENTER].valid && side_r[0].valid)
-  else $error("%m: sample tested without both neighbours");
+  a_tested_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tested |-> side_r[CENTER].valid)
+  else $error("%m: sample tested outside a slot");
 
   a_no_hit_untested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_impulse != '0) |-> $past(test))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_impulse != '0) |-> $past(tested_s3_r))
   else $error("%m: impulse counted on an untested sample");
+
+  a_stage_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tested_s3_r |-> side_r[CENTER+3].valid)
+  else $error("%m: test stage out of step with the side band");
+
+  a_untested_unchanged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (side_r[OUT].valid && !$past(
+      tested_s3_r
+  )) |-> (o_slot_data == $past(
+      data_pass
+  )))
+  else $error("%m: untested sample changed");
 
 endmodule

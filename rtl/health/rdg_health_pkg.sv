@@ -12,17 +12,20 @@ package rdg_health_pkg;
   // Impulse detector
   // ---------------------------------------------------------------------------
   localparam int IMP_THRESH_W = 16;
-  localparam int IMP_NEIGHBOUR = 2;
-  localparam int IMP_SPAN = IMP_NEIGHBOUR * AFE_PHASES;
-  localparam int IMP_WINDOW = 2 * IMP_SPAN + 1;
-  localparam int IMP_RUN_W = $clog2(IMP_WINDOW + 1);
-  localparam int IMP_DEV_W = ADC_W + 3;
-  localparam int IMP_OUT = IMP_SPAN + 1;
+  localparam int IMP_REACH = 3;
+  localparam int IMP_STEP = 2 * AFE_PHASES;
+  localparam int IMP_CENTER = IMP_REACH * IMP_STEP;
+  localparam int IMP_STAGES = 4;
+  localparam int IMP_OUT = IMP_CENTER + IMP_STAGES;
+  localparam int IMP_VALUE_W = ADC_W + 1;
+  localparam int IMP_PRED_W = ADC_W + 7;
+  localparam int IMP_DIFF_W = IMP_PRED_W + 1;
 
-  // The earlier neighbour of the center left the detector seven cycles ago.
-  // The DDC keeps it in its delay line, behind its input register, at this
-  // position.
-  localparam int IMP_OLDER_TAP = IMP_WINDOW - IMP_OUT - 3;
+  // The output of the sample two before the center in its branch is read
+  // from the DDC delay line and registered once, so it left the detector
+  // IMP_STEP - IMP_STAGES cycles before the center is tested.
+  localparam int IMP_OLDER_TAP = IMP_STEP - IMP_STAGES - 3;
+  localparam int IMP_HISTORY = 2 * IMP_STEP;
 
   // ---------------------------------------------------------------------------
   // Energy and marks

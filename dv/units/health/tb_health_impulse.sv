@@ -12,7 +12,7 @@ module tb_health_impulse #(
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = 10;
+  localparam int LATENCY = 29;
   localparam int MAX_N = 4 * REC_LEN_MAX;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
 
@@ -64,8 +64,8 @@ module tb_health_impulse #(
   acq_flags_t                            out_flags;
   logic       [   NUM_CH-1:0]            impulse;
 
-  // The delay lines of the DDC lanes return the detector output of seven
-  // cycles before as the earlier neighbours, as in the top level
+  // The delay lines of the DDC lanes return the detector output of three
+  // cycles before as the earlier neighbour, as in the top level
   logic       [AFE_LANES-1:0][ADC_W-1:0] older;
 
   for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_history
@@ -133,23 +133,88 @@ module tb_health_impulse #(
   int total_hits;
   int expected_hits;
 
+  function automatic int median3(int a, int b, int c);
+    int low;
+    int high;
+    low  = (a < b) ? a : b;
+    high = (a < b) ? b : a;
+    return (c < low) ? low : (c > high) ? high : c;
+  endfunction
+
+  function automatic int median5(int q[5]);
+    int v [5];
+    int t;
+    v = q;
+    for (int i = 0; i < 5; i++) begin
+      for (int j = 0; j < 4 - i; j++) begin
+        if (v[j] > v[j+1]) begin
+          t      = v[j];
+          v[j]   = v[j+1];
+          v[j+1] = t;
+        end
+      end
+    end
+    return v[2];
+  endfunction
+
+  function automatic int branch_sign(int n);
+    return (n % 4 < 2) ? 1 : -1;
+  endfunction
+
+  function automatic int abs_int(int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  // Rule of section 3 on one channel, in the order of n
   function automatic void model_record();
+    int z;
+    int f      [3];
+    int h      [3];
+    int q      [5];
+    int m;
     int p;
-    int d;
+    int choice;
+    int y;
+    bit u1;
+    bit u2;
     expected_hits = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       for (int n = 0; n < delivered[c]; n++) begin
         r_exp[c][n]   = e_in[c][n];
         hit_exp[c][n] = 1'b0;
-        if (rec_thresh != 0 && n >= rec_blank + 2 && n + 2 < delivered[c]) begin
-          p = r_exp[c][n-2] + e_in[c][n+2];
-          d = 2 * e_in[c][n] + p;
-          if ((d < 0 ? -d : d) > 2 * rec_thresh) begin
-            r_exp[c][n] = (-p) >>> 1;
-            if (r_exp[c][n] > 8191) r_exp[c][n] = 8191;
-            hit_exp[c][n] = 1'b1;
-            expected_hits++;
-          end
+        if (rec_thresh == 0 || n < rec_blank) continue;
+
+        z = branch_sign(n) * e_in[c][n];
+        for (int k = 1; k <= 3; k++) begin
+          if (n + 2 * k < delivered[c]) f[k-1] = branch_sign(n + 2 * k) * e_in[c][n+2*k];
+          else if (n - 2 >= rec_blank) f[k-1] = branch_sign(n - 2) * r_exp[c][n-2];
+          else f[k-1] = 0;
+        end
+        for (int k = 1; k <= 3; k++) begin
+          if (n - 2 * k >= rec_blank) h[k-1] = branch_sign(n - 2 * k) * r_exp[c][n-2*k];
+          else if (k == 1) h[0] = median3(f[0], f[1], f[2]);
+          else h[k-1] = h[k-2];
+        end
+
+        q[0] = 11 * h[2] - 23 * h[1] + 28 * h[0];
+        q[1] = -8 * h[1] + 24 * h[0];
+        q[2] = -6 * h[1] + 15 * h[0] + 7 * f[0];
+        q[3] = -9 * h[1] + 20 * h[0] + 5 * f[1];
+        q[4] = -9 * h[1] + 22 * h[0] + 3 * f[2];
+        m = median5(q);
+        p = 12 * (h[0] + f[0]) - 4 * (h[1] + f[1]);
+        u1 = abs_int(3 * f[0] - h[0] - 2 * f[1]) > 3 * rec_thresh;
+        u2 = abs_int(2 * f[1] - f[0] - f[2]) > 2 * rec_thresh;
+        choice = (!u1 && !u2) ? p : !u1 ? q[2] : !u2 ? q[3] : m;
+        y = (abs_int(choice - m) <= 16 * rec_thresh) ? choice : m;
+
+        if (abs_int(16 * z - m) > 16 * rec_thresh) begin
+          y = branch_sign(n) * (y >>> 4);
+          if (y > 8191) y = 8191;
+          if (y < -8192) y = -8192;
+          r_exp[c][n]   = y;
+          hit_exp[c][n] = 1'b1;
+          expected_hits++;
         end
       end
     end
@@ -351,6 +416,114 @@ module tb_health_impulse #(
     for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
   endtask
 
+  // Directed records: a smooth echo on every channel and impulses planted at
+  // chosen places, the variant following the channel. Besides the model
+  // comparison, the replaced samples must be exactly the planted ones.
+  bit planted[NUM_CH][MAX_N];
+
+  function automatic int spike(int thresh);
+    return ($urandom_range(1) ? 1 : -1) * int'($urandom_range(4000, thresh + 900));
+  endfunction
+
+  task automatic run_cases(int len, int blank_n, int thresh);
+    int slots;
+    int peak  [NUM_CH];
+    int width [NUM_CH];
+    int amp   [NUM_CH];
+    int wrong;
+    slots = 16 * len;
+    for (int c = 0; c < NUM_CH; c++) begin
+      delivered[c] = 0;
+      peak[c]      = 2 * len + 4 * $urandom_range(8) + c % 4;
+      width[c]     = $urandom_range(40, 24);
+      amp[c]       = $urandom_range(4000, 2000);
+      for (int n = 0; n < 4 * len; n++) begin
+        real x;
+        real env;
+        x = (n - peak[c]) / (0.6 * width[c]);
+        env = amp[c] * $exp(-x * x);
+        e_in[c][n] = (n < blank_n) ? 0 : $rtoi(branch_sign(n) * env + 0.5) + $urandom_range(8) - 4;
+        planted[c][n] = 1'b0;
+      end
+
+      // Variant of the channel
+      case (c % 6)
+        0: begin
+          for (int k = 0; k < 2; k++) begin
+            planted[c][blank_n+k] = 1'b1;
+            planted[c][4*len-1-k] = 1'b1;
+          end
+        end
+        1: begin
+          planted[c][peak[c]-6+c%4] = 1'b1;
+          planted[c][peak[c]-4+c%4] = 1'b1;
+        end
+        2: planted[c][peak[c]+((c%4<2)?2 :-2)] = 1'b1;
+        3: planted[c][peak[c]] = 1'b1;
+        4: begin
+          planted[c][peak[c]-c%4]   = 1'b1;
+          planted[c][peak[c]+4-c%4] = 1'b1;
+        end
+        default: ;
+      endcase
+      for (int n = 0; n < 4 * len; n++) begin
+        if (planted[c][n]) e_in[c][n] += spike(thresh);
+        if (e_in[c][n] > 8191) e_in[c][n] = 8191;
+        if (e_in[c][n] < -8192) e_in[c][n] = -8192;
+      end
+    end
+
+    @(negedge clk);
+    threshold  = 16'(thresh);
+    blank      = 12'(blank_n);
+    rec_blank  = blank_n;
+    rec_thresh = thresh;
+    for (int j = 0; j < slots; j++) begin
+      int n;
+      int p;
+      n = j / 4;
+      p = j % 4;
+      in_valid = 1'b1;
+      in_phase = 2'(p);
+      in_step = 2'(n % 4);
+      in_group = 10'(n / 4);
+      in_first = (j == 0);
+      in_len = LEN_W'(len);
+      in_last = (j == slots - 1);
+      in_abort = 1'b0;
+      in_flags = '0;
+      in_ovr = '0;
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        delivered[4*lane+p] = n + 1;
+        in_data[lane] = ADC_W'(e_in[4*lane+p][n]);
+      end
+      @(negedge clk);
+      threshold = 16'($urandom);
+      blank     = 12'($urandom);
+    end
+    in_valid = 1'b0;
+    in_first = 1'b0;
+    in_last  = 1'b0;
+    idle(LATENCY + 4);
+    model_record();
+    check_record($sformatf("cases record L=%0d B=%0d T=%0d", len, blank_n, thresh));
+
+    wrong = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int n = 0; n < 4 * len; n++) begin
+        if (hit_exp[c][n] != planted[c][n]) begin
+          if (wrong < 10) begin
+            $error("cases: channel %0d (variant %0d) sample %0d replaced %0d, planted %0d", c,
+                   c % 6, n, hit_exp[c][n], planted[c][n]);
+          end
+          wrong++;
+        end
+      end
+    end
+    errors += wrong;
+    for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -376,6 +549,8 @@ module tb_health_impulse #(
         "echo": run_record("echo", len, $urandom_range(40), 400, 1 << 30);
         "blank":
         run_record("blank", len, 4 * $urandom_range(30, 2) + $urandom_range(3), 150, 1 << 30);
+        "cases":
+        run_cases(len, (rec % 2 == 0) ? 0 : 4 * $urandom_range(12, 1) + $urandom_range(3), 400);
         default: begin
           run_record((rec % 3 == 0) ? "echo" : "random", len, $urandom_range(60),
                      (rec % 3 == 0) ? 400 : (rec % 5 == 4) ? 0 : $urandom_range(400, 20),

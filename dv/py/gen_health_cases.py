@@ -81,10 +81,35 @@ def plant(clean, taps, rng, kinds):
         gain = np.sqrt(HOT_FACTOR * reference / noise_energy[i])
         adc[:, ch] = np.clip(np.round(clean[:, ch] + gain * noise[:, i]), -limit, limit - 1)
 
-    # The threshold clears the echoes and is at least half of the largest
-    # spike, because a spike above twice the threshold also moves the branch
-    # sample before it
-    threshold = max(int(1.25 * branch_deviation(clean)) + 64, limit // 2)
+    # The threshold clears the largest residual of the clean echoes under the
+    # detector's median of five branch predictions,
+    # taken on the whole record without blanking and with nothing replaced
+    n = np.arange(samples)
+    z = clean * np.where(n % 4 < 2, 1, -1)[:, None]
+
+    def branch(offset):
+        m = n + offset
+        inside = (m >= 0) & (m < samples)
+        return np.where(inside[:, None], z[np.clip(m, 0, samples - 1)], 0), inside
+
+    h1, have_h1 = branch(-2)
+    h2, have_h2 = branch(-4)
+    h3, have_h3 = branch(-6)
+    later = []
+    for k in (1, 2, 3):
+        f, have_f = branch(2 * k)
+        later.append(np.where(have_f[:, None], f, np.where(have_h1[:, None], h1, 0)))
+    f1, f2, f3 = later
+    fill = np.median(np.stack(later), axis=0).astype(np.int64)
+    h1 = np.where(have_h1[:, None], h1, fill)
+    h2 = np.where(have_h2[:, None], h2, h1)
+    h3 = np.where(have_h3[:, None], h3, h2)
+    predictions = np.stack([11 * h3 - 23 * h2 + 28 * h1, -8 * h2 + 24 * h1,
+                            -6 * h2 + 15 * h1 + 7 * f1, -9 * h2 + 20 * h1 + 5 * f2,
+                            -9 * h2 + 22 * h1 + 3 * f3])
+    residual = np.abs(16 * z - np.sort(predictions, axis=0)[2]).max() / 16
+    threshold = int(1.25 * residual) + 64
+
     count = int(round(IMPULSE_RATE * adc.size)) if "impulses" in kinds else 0
     flat = rng.choice(adc.size, count, replace=False)
     rows, cols = np.unravel_index(flat, adc.shape)

@@ -141,35 +141,56 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // A later neighbour belongs to the record of the center when every slot
   // between them is valid and none starts a record. Earlier ones are present
-  // when their index is not blanked.
-  logic [INDEX_W-1:0] center_index;
-  logic [        2:0] later_ok;
-  logic [        2:0] earlier_ok;
-  logic               tested;
-  logic [INDEX_W+1:0] blank_wide;
-
-  assign center_index = {side_r[CENTER].group, side_r[CENTER].step};
-  assign blank_wide   = (INDEX_W + 2)'(param_r[CENTER].blank);
+  // when their index is not blanked. The flags are formed one cycle ahead,
+  // on the slots that will be in the window next, to keep the compare with
+  // the blanking out of the prediction stage.
+  side_t               ahead        [CENTER+1];
+  logic  [INDEX_W-1:0] next_index;
+  logic  [INDEX_W+1:0] next_blank;
+  logic  [        2:0] later_next;
+  logic  [        2:0] earlier_next;
+  logic                tested_next;
+  logic  [        2:0] later_ok;
+  logic  [        2:0] earlier_ok;
+  logic                tested;
 
   always_comb begin
     logic link;
+    ahead[0] = side_in;
+    for (int q = 1; q <= CENTER; q++) begin
+      ahead[q] = side_r[q-1];
+    end
+    next_index = {ahead[CENTER].group, ahead[CENTER].step};
+    next_blank = (INDEX_W + 2)'(param_r[CENTER-1].blank);
+
     link = 1'b1;
-    later_ok = '0;
+    later_next = '0;
     for (int q = CENTER - 1; q >= 0; q--) begin
-      link = link && side_r[q].valid && !side_r[q].first;
+      link = link && ahead[q].valid && !ahead[q].first;
       for (int k = 1; k <= IMP_REACH; k++) begin
         if (q == CENTER - k * STEP) begin
-          later_ok[k-1] = link;
+          later_next[k-1] = link;
         end
       end
     end
     for (int k = 1; k <= IMP_REACH; k++) begin
-      earlier_ok[k-1] = (INDEX_W + 2)'(center_index) >= blank_wide + (INDEX_W + 2)'(2 * k);
+      earlier_next[k-1] = (INDEX_W + 2)'(next_index) >= next_blank + (INDEX_W + 2)'(2 * k);
     end
+    tested_next = ahead[CENTER].valid && (param_r[CENTER-1].threshold != '0) &&
+                  ((INDEX_W + 2)'(next_index) >= next_blank);
   end
 
-  assign tested = side_r[CENTER].valid && (param_r[CENTER].threshold != '0) &&
-                  ((INDEX_W + 2)'(center_index) >= blank_wide);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      later_ok   <= '0;
+      earlier_ok <= '0;
+      tested     <= 1'b0;
+    end else begin
+      later_ok   <= later_next;
+      earlier_ok <= earlier_next;
+      tested     <= tested_next;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage 1: neighbours and predictions
@@ -198,17 +219,16 @@ module rdg_health_impulse
       '{22, -9, 0, 3}
   };
 
-  value_t [AFE_LANES-1:0] center_s1_r;
-  pred_t  [AFE_LANES-1:0] pred_s1_r   [NUM_PRED];
-  pred_t  [AFE_LANES-1:0] interp_s1_r;
-  diff_t  [AFE_LANES-1:0] check1_s1_r;
-  diff_t  [AFE_LANES-1:0] check2_s1_r;
-  logic                   tested_s1_r;
+  pred_t [AFE_LANES-1:0] pred_s1_r   [NUM_PRED];
+  pred_t [AFE_LANES-1:0] interp_s1_r;
+  diff_t [AFE_LANES-1:0] check1_s1_r;
+  diff_t [AFE_LANES-1:0] check2_s1_r;
+  logic                  tested_s1_r;
 
-  pred_t  [AFE_LANES-1:0] pred        [NUM_PRED];
-  pred_t  [AFE_LANES-1:0] interp;
-  diff_t  [AFE_LANES-1:0] check1;
-  diff_t  [AFE_LANES-1:0] check2;
+  pred_t [AFE_LANES-1:0] pred        [NUM_PRED];
+  pred_t [AFE_LANES-1:0] interp;
+  diff_t [AFE_LANES-1:0] check1;
+  diff_t [AFE_LANES-1:0] check2;
 
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
@@ -262,9 +282,6 @@ module rdg_health_impulse
   end
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      center_s1_r[lane] <= value_t'($signed(window_r[CENTER][lane]));
-    end
     pred_s1_r   <= pred;
     interp_s1_r <= interp;
     check1_s1_r <= check1;
@@ -278,18 +295,17 @@ module rdg_health_impulse
   // The smaller of the two pair minima among the first four predictions is
   // never the median of five and is dropped. The median is then the second
   // smallest of the remaining four, of which the pair kept whole is ordered.
-  pred_t  [   AFE_LANES-1:0] other_s2_r;
-  pred_t  [   AFE_LANES-1:0] pair_low_s2_r;
-  pred_t  [   AFE_LANES-1:0] pair_high_s2_r;
-  pred_t  [   AFE_LANES-1:0] fifth_s2_r;
-  pred_t  [   AFE_LANES-1:0] choice_s2_r;
-  logic   [   AFE_LANES-1:0] choice_median_s2_r;
-  value_t [   AFE_LANES-1:0] center_s2_r;
-  logic                      tested_s2_r;
+  pred_t [   AFE_LANES-1:0] other_s2_r;
+  pred_t [   AFE_LANES-1:0] pair_low_s2_r;
+  pred_t [   AFE_LANES-1:0] pair_high_s2_r;
+  pred_t [   AFE_LANES-1:0] fifth_s2_r;
+  pred_t [   AFE_LANES-1:0] choice_s2_r;
+  logic  [   AFE_LANES-1:0] choice_median_s2_r;
+  logic                     tested_s2_r;
 
-  logic   [IMP_THRESH_W-1:0] threshold_s1;
-  diff_t                     limit3;
-  diff_t                     limit2;
+  logic  [IMP_THRESH_W-1:0] threshold_s1;
+  diff_t                    limit3;
+  diff_t                    limit2;
 
   assign threshold_s1 = param_r[CENTER+1].threshold;
   assign limit2       = diff_t'({threshold_s1, 1'b0});
@@ -324,7 +340,6 @@ module rdg_health_impulse
       choice_s2_r[lane] <= !suspect1 && !suspect2 ? interp_s1_r[lane] :
                            !suspect1 ? pred_s1_r[2][lane] : pred_s1_r[3][lane];
       choice_median_s2_r[lane] <= suspect1 && suspect2;
-      center_s2_r[lane] <= center_s1_r[lane];
     end
     tested_s2_r <= tested_s1_r;
   end
@@ -332,11 +347,10 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // Stage 3: median
   // ---------------------------------------------------------------------------
-  pred_t  [AFE_LANES-1:0] median_s3_r;
-  pred_t  [AFE_LANES-1:0] choice_s3_r;
-  logic   [AFE_LANES-1:0] choice_median_s3_r;
-  value_t [AFE_LANES-1:0] center_s3_r;
-  logic                   tested_s3_r;
+  pred_t [AFE_LANES-1:0] median_s3_r;
+  pred_t [AFE_LANES-1:0] choice_s3_r;
+  logic  [AFE_LANES-1:0] choice_median_s3_r;
+  logic                  tested_s3_r;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
@@ -350,7 +364,6 @@ module rdg_health_impulse
       end
       choice_s3_r[lane]        <= choice_s2_r[lane];
       choice_median_s3_r[lane] <= choice_median_s2_r[lane];
-      center_s3_r[lane]        <= center_s2_r[lane];
     end
     tested_s3_r <= tested_s2_r;
   end
@@ -394,7 +407,7 @@ module rdg_health_impulse
       diff_t   spread;
       sample_t from_choice;
       sample_t from_median;
-      departure = (diff_t'(center_s3_r[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
+      departure = (diff_t'(data_pass[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
       spread = diff_t'(choice_s3_r[lane]) - diff_t'(median_s3_r[lane]);
       hit[lane] = tested_s3_r && beyond(departure, limit16);
       from_choice = rounded(choice_s3_r[lane], negative_branch);

@@ -135,10 +135,9 @@ rate of 16 lanes per cycle and has no backpressure.
 The residual ``abs(16 z - M) / 16`` of an echo without impulses grows with
 its amplitude and with the shortness of its pulse. ``T`` must be above the
 largest residual of the echoes expected, and an impulse is found when its
-departure from ``M / 16`` exceeds ``T``. For the transmit pulse of the
-robustness tests (60 % bandwidth at fs/4) the largest residual of the clean
-scenes is 1,596 to 2,136 LSB, and the stimulus sets ``T`` to 1.25 times the
-largest residual of its own clean data plus 64 LSB.
+departure from ``M / 16`` exceeds ``T``. The robustness stimulus sets ``T`` to
+1.25 times the largest residual of its own clean data plus 64 LSB, so no
+sample of the clean data is replaced.
 
 4. Energy
 =========
@@ -300,6 +299,10 @@ health_impulse_blank  An echo that starts right after blanking, impulses inside 
                       outside echoes, blanked samples (zero, never tested)
 health_impulse_random Random echoes, noise, 2 % impulses, random thresholds including 0,
                       aborted records
+health_impulse_cases  Smooth echoes with impulses in the first and last two samples (with
+                      and without blanking), two impulses two and four samples apart on
+                      one branch, an impulse beside and one at an echo peak, and clean
+                      channels. Exactly the planted samples must be replaced
 health_median_cases   Median and marks against a sort: ties, all energies equal, one
                       dominant channel, channels below the floor, 33 silent channels
                       (unusable, no live channel hot), every channel overranged,
@@ -327,18 +330,32 @@ testbench, which is written separately from this document.
 
 The following points are known and accepted for this revision.
 
-* A test compares the branch sample with its neighbours two ADC samples
-  away, so an echo whose branch envelope bends by more than ``T`` over that
-  distance is also replaced. For an echo of full-scale amplitude ``A`` and a
-  Gaussian envelope of standard deviation ``s`` ADC samples the bend is about
-  ``2 A / s^2``, so ``T`` must stay above that of the shortest echo expected.
-  The test ``health_impulse_echo`` uses ``s`` of 10 to 17 samples and ``T`` of
-  400.
-* The detector keeps a window of ten slots (positions 0 to 9, the later
-  neighbour to the replaced center) and reads the earlier neighbour from the
-  DDC delay line, seven cycles behind its output (``o_history`` of
-  ``rdg_ddc``), so the two units must stay together. The unit testbench uses
-  the DDC lane for that delay.
+* The residual of an echo without impulses grows with the slope of its
+  branch envelope. With ``d`` the change of the branch value over one
+  branch step (two ADC samples), a straight flank gives a residual of
+  ``d / 4`` inside the record, up to ``d / 2`` at the last six samples and
+  up to ``2 d`` at the first sample of each branch after blanking, where the
+  earlier outputs are taken from the median of the later inputs. ``T`` must
+  stay above the largest of these for the echoes expected, so an echo that
+  is already steep where blanking ends can have its first samples replaced.
+  The test ``health_impulse_echo`` uses Gaussian envelopes with standard
+  deviations of 10 to 17 samples and ``T`` of 400.
+* An impulse whose departure from ``M / 16`` stays below ``T`` passes, and
+  because the earlier outputs are the detector's own, it then moves the
+  predictions of the next two samples of its branch. On echo peaks ``M``
+  falls short of the peak, so an impulse of the opposite sign there is the
+  likeliest to pass. A float model of this section, run on the robustness
+  scenes with impulses only, met the 35 dB target with the stimulus seed of
+  the tests but fell below it on some scenes drawn with other seeds. It has
+  not been run through the simulator on those seeds.
+* The detector keeps a window of 28 slots (the latest later neighbour, 24
+  slots ahead of the center, to the end of the four stages) and its own
+  side-band delay line of 29 slots, so the DDC input sees the slot stream 29
+  cycles late. It reads the output of the sample two before the center from
+  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 1, registered once)
+  and keeps the two older outputs in a line of 16 slots of its own, so the
+  two units must stay together. The unit testbench uses the DDC lane for
+  that delay.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.

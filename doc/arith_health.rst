@@ -385,17 +385,20 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
+rdg_health_impulse  88,043  17,216    0      1.519 mm2 -2.00 ns    +0.07 ns
 rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
 rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 
 The repair area includes its four two-port macros of 256 x 32 bits. The
-worst path of the detector starts at its ``i_older`` port, which carries the
-input delay of 40 % of the clock that the constraints give every port. In the
-top level that port is driven straight from a DDC register. Before the
-earlier neighbours were taken from the DDC, the detector kept its own window
-of 17 slots and had 9,721 cells, 4,433 registers and +0.39 ns.
+worst path of the detector runs from the registered neighbour flags through
+the edge substitution, with its median of three, into the five predictions.
+Registers take 55 % of the detector area. Most of them are in the window of
+28 slots, the 16 slots of older outputs and the two stages that hold the
+predictions and the median candidates of all 16 lanes. Taking the two older
+outputs from further taps of the DDC delay line, which holds them already,
+would remove the 16-slot line (3,584 registers) but widens the history port
+between the two units.
 
 Inside the whole design, ``make synth BUILD=default`` gives the figures of the
 following table for the health units (the statistics are counted with the
@@ -411,9 +414,12 @@ u_health_impulse    7,711   2,819     0      0.185 mm2
 u_repair            21,337  3,195     4      0.711 mm2
 =================== ======= ========= ====== =========
 
+The ``u_health_impulse`` row is that of the previous detector, with a window
+of ten slots and the rule of two neighbours. The whole design has not been
+synthesized with the present one.
+
 The ratio products are kept in carry-save form and the limits are added in
-two halves, the squares are formed from byte products over two stages, the
-impulse deviation is compared with registered limits of both signs, and the
+two halves, the squares are formed from byte products over two stages, and the
 repair finds its neighbours by a tree search. In these runs the repair's
 products, each formed in one stage, were still late by up to 1.9 ns, and the
 square inputs from the pacing queue by up to 0.9 ns.

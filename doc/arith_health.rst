@@ -54,51 +54,90 @@ Let ``e[n]`` be the corrected samples of one channel (``doc/arith_ddc.rst``
 section 6), ``n = 0 .. 4 L - 1``, with ``e[n] = 0`` for the blanked samples
 ``n < B``. The detector works on each channel separately and in the order of
 ``n``. It forms the output ``r[n]``, which enters the FIR in place of
-``e[n]``.
+``e[n]``. Blanked samples pass unchanged, and with ``T = 0`` every sample
+passes unchanged. Every other sample (``n >= B``) is tested.
 
-A sample is tested when ``B + 2 <= n <= 4 L - 3`` and the samples ``n - 2``
-to ``n + 2`` of the channel all belong to the acquisition (an abort stops the
-tests at the samples whose later neighbour never arrives), and when
-``T`` is not 0. For a tested sample
+The mixer multiplies ``e[n]`` by ``(-j)^n``, so samples two apart fall into
+the same branch (I for even ``n``, Q for odd ``n``) with the opposite sign.
+The test works on branch values with that sign removed.
 
 .. code-block:: text
 
-   D    = 2 e[n] + r[n - 2] + e[n + 2]                   signed 17 bits, exact
-   hit  = abs(D) > 2 T
-   r[n] = hit ? min((-(r[n - 2] + e[n + 2])) >>> 1, 8191) : e[n]
+   s[n] = +1 for n mod 4 in {0, 1},  -1 for n mod 4 in {2, 3}
+   z    = s[n] e[n]                                     sample under test
+   f_k  = s[n + 2k] e[n + 2k]                           k = 1, 2, 3, later inputs
+   h_k  = s[n - 2k] r[n - 2k]                           k = 1, 2, 3, earlier outputs
 
-and every other sample passes unchanged (``r[n] = e[n]``). The earlier
-neighbour is the detector's own output, so an impulse that was replaced is
-not used again, while the later neighbour is the input as received.
+The earlier neighbours are the detector's own outputs, so a replaced impulse
+is never used again, while the later neighbours are the inputs as received.
+A full-scale echo at the carrier (fs/4) is a constant in each branch, and
+every weight set below sums to 16, so such an echo gives a residual of 0.
 
-The mixer multiplies ``e[n]`` by ``(-j)^n``. Samples ``n`` and ``n +- 2`` fall
-into the same branch (I for even ``n``, Q for odd ``n``) with the opposite
-sign, so ``D / 2`` is the departure of the branch sample from the mean of its
-two branch neighbours, and ``r[n]`` is that mean with the sign of the branch
-sample ``n``. A full-scale echo at the carrier (fs/4) is a constant in each
-branch and gives ``D = 0`` on every sample, whereas a comparison with the
-adjacent ADC samples, a quarter carrier cycle away, would see every echo
-sample as an impulse. The replacement rounds towards minus infinity, and the
-single value that leaves the 14-bit range (8192, from two neighbours of
--8192) is limited to 8191.
+Five predictions of ``16 z`` are formed. Each later input enters at most one
+of them, so a second impulse among the later neighbours moves at most one
+prediction.
+
+.. code-block:: text
+
+   Q1 =  11 h3 - 23 h2 + 28 h1
+   Q2 =         - 8 h2 + 24 h1
+   Q3 =         - 6 h2 + 15 h1 + 7 f1
+   Q4 =         - 9 h2 + 20 h1 + 5 f2
+   Q5 =         - 9 h2 + 22 h1 + 3 f3
+   M  = median of Q1 .. Q5                              third smallest, exact
+   P  =  12 (h1 + f1) - 4 (h2 + f2)
+
+   hit  = abs(16 z - M) > 16 T
+   u1   = abs(3 f1 - h1 - 2 f2) > 3 T
+   u2   = abs(2 f2 - f1 - f3) > 2 T
+   C    = (not u1 and not u2) ? P : (not u1) ? Q3 : (not u2) ? Q4 : M
+   y    = (abs(C - M) <= 16 T) ? C : M
+   r[n] = hit ? clamp(s[n] (y >>> 4), -8192, 8191) : e[n]
+
+All sums are exact. ``M`` decides whether the sample is an impulse. The
+four-tap interpolation ``P`` replaces it when neither of the two later
+neighbours that it uses looks like an impulse itself (``u1``, ``u2``).
+Otherwise the prediction that leaves out the suspect neighbour is taken, and
+``M`` when both are suspect or when the choice lies more than ``T`` from
+``M``. The shift rounds towards minus infinity.
 
 3.2 Edges and blanking
 ----------------------
 
-The first two unblanked samples (``n = B`` and ``B + 1``) and the last two
-samples of the record are never tested, because one neighbour is blanked or
-missing. Blanked samples are zero, never tested and never counted, so an
-impulse on the ADC input during blanking disappears with the blanking and
-leaves no count.
+A neighbour that lies outside the record is replaced before the predictions
+are formed, in the following order.
+
+1. A later input ``f_k`` that does not belong to the record (past the last
+   sample, or never delivered because the acquisition aborted) is taken
+   equal to ``h1``, or to 0 when ``h1`` is missing too.
+2. When ``h1`` is missing (``n - 2 < B``), ``h1``, ``h2`` and ``h3`` are all
+   taken equal to the median of ``f1``, ``f2`` and ``f3`` after step 1.
+3. Otherwise a missing ``h2`` (``n - 4 < B``) is taken equal to ``h1``, and a
+   missing ``h3`` (``n - 6 < B``) equal to ``h2``.
+
+An earlier output is missing when its index is below ``B`` (blanked or
+before the record), so the blanked zeros never enter a prediction. An
+impulse on the ADC input during blanking disappears with the blanking and is
+never counted.
 
 3.3 Counting and timing
 -----------------------
 
-Every replaced sample adds one to ``CH_IMPULSE`` of its channel. The detector
-delays the slot stream and every record event of the ingest by 10 cycles, so
-in the build with channel health every DDC output of ``doc/arith_ddc.rst``
-section 8.2 is 10 cycles later. It runs at the full rate of 16 lanes per
-cycle and has no backpressure.
+Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
+detector delays the slot stream and every record event of the ingest by 29
+cycles, so in the build with channel health every DDC output of
+``doc/arith_ddc.rst`` section 8.2 is 29 cycles later. It runs at the full
+rate of 16 lanes per cycle and has no backpressure.
+
+3.4 Threshold
+-------------
+
+The residual ``abs(16 z - M) / 16`` of an echo without impulses grows with
+its amplitude and with the shortness of its pulse. ``T`` must be above the
+largest residual of the echoes expected, and an impulse is found when its
+departure from ``M / 16`` exceeds ``T``. The robustness stimulus sets ``T`` to
+1.25 times the largest residual of its own clean data plus 64 LSB, so no
+sample of the clean data is replaced.
 
 4. Energy
 =========
@@ -260,6 +299,10 @@ health_impulse_blank  An echo that starts right after blanking, impulses inside 
                       outside echoes, blanked samples (zero, never tested)
 health_impulse_random Random echoes, noise, 2 % impulses, random thresholds including 0,
                       aborted records
+health_impulse_cases  Smooth echoes with impulses in the first and last two samples (with
+                      and without blanking), two impulses two and four samples apart on
+                      one branch, an impulse beside and one at an echo peak, and clean
+                      channels. Exactly the planted samples must be replaced
 health_median_cases   Median and marks against a sort: ties, all energies equal, one
                       dominant channel, channels below the floor, 33 silent channels
                       (unusable, no live channel hot), every channel overranged,
@@ -287,18 +330,32 @@ testbench, which is written separately from this document.
 
 The following points are known and accepted for this revision.
 
-* A test compares the branch sample with its neighbours two ADC samples
-  away, so an echo whose branch envelope bends by more than ``T`` over that
-  distance is also replaced. For an echo of full-scale amplitude ``A`` and a
-  Gaussian envelope of standard deviation ``s`` ADC samples the bend is about
-  ``2 A / s^2``, so ``T`` must stay above that of the shortest echo expected.
-  The test ``health_impulse_echo`` uses ``s`` of 10 to 17 samples and ``T`` of
-  400.
-* The detector keeps a window of ten slots (positions 0 to 9, the later
-  neighbour to the replaced center) and reads the earlier neighbour from the
-  DDC delay line, seven cycles behind its output (``o_history`` of
-  ``rdg_ddc``), so the two units must stay together. The unit testbench uses
-  the DDC lane for that delay.
+* The residual of an echo without impulses grows with the slope of its
+  branch envelope. With ``d`` the change of the branch value over one
+  branch step (two ADC samples), a straight flank gives a residual of
+  ``d / 4`` inside the record, up to ``d / 2`` at the last six samples and
+  up to ``2 d`` at the first sample of each branch after blanking, where the
+  earlier outputs are taken from the median of the later inputs. ``T`` must
+  stay above the largest of these for the echoes expected, so an echo that
+  is already steep where blanking ends can have its first samples replaced.
+  The test ``health_impulse_echo`` uses Gaussian envelopes with standard
+  deviations of 10 to 17 samples and ``T`` of 400.
+* An impulse whose departure from ``M / 16`` stays below ``T`` passes, and
+  because the earlier outputs are the detector's own, it then moves the
+  predictions of the next two samples of its branch. On echo peaks ``M``
+  falls short of the peak, so an impulse of the opposite sign there is the
+  likeliest to pass. A float model of this section, run on the robustness
+  scenes with impulses only, met the 35 dB target with the stimulus seed of
+  the tests but fell below it on some scenes drawn with other seeds. It has
+  not been run through the simulator on those seeds.
+* The detector keeps a window of 28 slots (the latest later neighbour, 24
+  slots ahead of the center, to the end of the four stages) and its own
+  side-band delay line of 29 slots, so the DDC input sees the slot stream 29
+  cycles late. It reads the output of the sample two before the center from
+  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 1, registered once)
+  and keeps the two older outputs in a line of 16 slots of its own, so the
+  two units must stay together. The unit testbench uses the DDC lane for
+  that delay.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
@@ -328,17 +385,20 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
+rdg_health_impulse  88,043  17,216    0      1.519 mm2 -2.00 ns    +0.07 ns
 rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
 rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 
 The repair area includes its four two-port macros of 256 x 32 bits. The
-worst path of the detector starts at its ``i_older`` port, which carries the
-input delay of 40 % of the clock that the constraints give every port. In the
-top level that port is driven straight from a DDC register. Before the
-earlier neighbours were taken from the DDC, the detector kept its own window
-of 17 slots and had 9,721 cells, 4,433 registers and +0.39 ns.
+worst path of the detector runs from the registered neighbour flags through
+the edge substitution, with its median of three, into the five predictions.
+Registers take 55 % of the detector area. Most of them are in the window of
+28 slots, the 16 slots of older outputs and the two stages that hold the
+predictions and the median candidates of all 16 lanes. Taking the two older
+outputs from further taps of the DDC delay line, which holds them already,
+would remove the 16-slot line (3,584 registers) but widens the history port
+between the two units.
 
 Inside the whole design, ``make synth BUILD=default`` gives the figures of the
 following table for the health units (the statistics are counted with the
@@ -354,9 +414,12 @@ u_health_impulse    7,711   2,819     0      0.185 mm2
 u_repair            21,337  3,195     4      0.711 mm2
 =================== ======= ========= ====== =========
 
+The ``u_health_impulse`` row is that of the previous detector, with a window
+of ten slots and the rule of two neighbours. The whole design has not been
+synthesized with the present one.
+
 The ratio products are kept in carry-save form and the limits are added in
-two halves, the squares are formed from byte products over two stages, the
-impulse deviation is compared with registered limits of both signs, and the
+two halves, the squares are formed from byte products over two stages, and the
 repair finds its neighbours by a tree search. In these runs the repair's
 products, each formed in one stage, were still late by up to 1.9 ns, and the
 square inputs from the pacing queue by up to 0.9 ns.

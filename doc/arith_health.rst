@@ -18,8 +18,9 @@ that migrates it. It has four parts.
   channels and decides whether the record is usable.
 * The slot table keeps the marks of every slot, and pairing refuses an
   unusable record with ``ERR_UNUSABLE``.
-* The channel repair (``rdg_ch_mask``) interpolates every masked channel of
-  the pass-2 input along the channel axis.
+* The channel repair (``rdg_ch_mask``) replaces every masked channel of the
+  pass-2 input by continuing the phase step of its good neighbours along the
+  channel axis.
 
 Without the option none of these parts is built. The slot header's health
 words are then 0, the impulse, dead and hot counters read 0, pairing applies
@@ -204,14 +205,113 @@ masked.
 9. Channel repair in pass 2
 ===========================
 
-9.1 Interpolation
------------------
+9.1 Estimates
+-------------
 
 Pass 2 takes its lines at the position ``x`` along the channel axis
-(``x = 0 .. 63``, positions 64 and up are aperture padding). Each masked
-position is replaced as follows, per line and separately for the real and the
-imaginary part. Let ``a`` be the nearest good position below ``x`` and ``b``
-the nearest good one above it.
+(``x = 0 .. 63``, positions 64 and up are aperture padding). Good positions
+and the padding pass unchanged. Each masked position of a line is replaced by
+an estimate from the good elements ``v`` of the same line, as received, so a
+repaired value is never used for another estimate. The pitch of the array is
+about one wavelength, so the phase of an oblique wavefront turns by a large
+step from one element to the next. The estimate continues that step from
+either side:
+
+* the forward estimate ``F`` exists when ``x >= 2`` and positions ``x - 1``
+  and ``x - 2`` are good, and is ``v[x - 1]`` rotated by
+  ``theta(v[x - 1]) - theta(v[x - 2])``,
+* the backward estimate ``B`` exists when ``x <= 61`` and positions ``x + 1``
+  and ``x + 2`` are good, and is ``v[x + 1]`` rotated by
+  ``theta(v[x + 1]) - theta(v[x + 2])``.
+
+The phase ``theta`` is given in section 9.2 and the rotation ``rot`` in
+section 9.3. A rotation gives a pair of products ``P = (P.re, P.im)`` in
+units of ``2^-20`` LSB, and the replaced element is the following, with
+``>>>`` an arithmetic shift (rounding towards minus infinity) and ``sat16``
+the limit to ``-32768 .. 32767``.
+
+.. code-block:: text
+
+   PF = rot(v[x - 1], (theta(v[x - 1]) - theta(v[x - 2])) mod 2^12)
+   PB = rot(v[x + 1], (theta(v[x + 1]) - theta(v[x + 2])) mod 2^12)
+
+   F and B exist:   re = sat16((PF.re + PB.re + 2^20) >>> 21)
+                    im = sat16((PF.im + PB.im + 2^20) >>> 21)
+   only F exists:   re = sat16((PF.re + 2^19) >>> 20),  im likewise
+   only B exists:   re = sat16((PB.re + 2^19) >>> 20),  im likewise
+   neither exists:  linear interpolation of section 9.4
+
+An estimate keeps the magnitude of the element it was rotated from to within
+about 1 LSB (0.96 LSB at most over 10^5 random elements and phases), so the
+steering rotation of pass 2 still cannot saturate. For a plane
+wave ``v[x] = round(A e^(j (p + s x)))`` with ``A`` up to 32767 and any step
+``s``, every estimate lies within ``0.002 A + 3`` of ``v[x]`` in each part.
+Most of that error comes from the 12-bit phases.
+
+9.2 Phase
+---------
+
+The phase ``theta(v)`` of an element is an unsigned 12-bit fraction of a turn,
+close to ``round(2^12 atan2(v.im, v.re) / (2 pi)) mod 2^12``. It is found by
+14 steps of a CORDIC in vectoring mode on integers, with the angle ``z`` in
+units of ``2^-16`` turn. The phase of the zero element is 0.
+
+.. code-block:: text
+
+   v = 0:          theta = 0
+   v.re >= 0:      x = 16 v.re,   y = 16 v.im,   z = 0
+   v.re < 0:       x = -16 v.re,  y = -16 v.im,  z = 2^15
+   for i = 0 .. 13, from the values of step i - 1:
+     y >= 0:       x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + A[i]
+     y < 0:        x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - A[i]
+   theta = ((z + 8) >>> 4) mod 2^12
+
+``x`` and ``y`` stay within 22 signed bits. ``z`` can be kept modulo
+``2^16``. The arctangent table ``A[i] = round(2^16 atan(2^-i) / (2 pi))`` is
+written out in the following table and in ``rdg_health_pkg``.
+
+=== ====== === ====== === ====== === ======
+i   A[i]   i   A[i]   i   A[i]   i   A[i]
+=== ====== === ====== === ====== === ======
+0   8192   4   651    8   41     12  3
+1   4836   5   326    9   20     13  1
+2   2555   6   163    10  10
+3   1297   7   81     11  5
+=== ====== === ====== === ====== === ======
+
+For elements of magnitude 100 and above the phase lies within 1.21 LSB of
+the exact angle.
+
+9.3 Rotation
+------------
+
+``rot(u, d)`` turns the element ``u`` by the 12-bit phase ``d`` with 14 steps
+of a CORDIC in rotation mode, using the same table. A phase in the second or
+third quadrant first turns the element by half a turn, so the remaining angle
+lies within a quarter turn either side of 0.
+
+.. code-block:: text
+
+   d[11:10] = 1 or 2:  x = -16 u.re,  y = -16 u.im,  e = (d + 2^11) mod 2^12
+   otherwise:          x = 16 u.re,   y = 16 u.im,   e = d
+   z = 16 e       when e < 2^11
+   z = 16 e - 2^16  otherwise                               |z| <= 2^14
+   for i = 0 .. 13, from the values of step i - 1:
+     z >= 0:           x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - A[i]
+     z < 0:            x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + A[i]
+   P.re = 39797 x,  P.im = 39797 y                          units of 2^-20
+
+``x`` and ``y`` stay within 22 signed bits and ``P`` within 38. The factor
+``39797 = round(2^16 / K)`` removes the gain ``K = 1.64676`` of the 14
+steps, and the factor 16 of the start gives the four guard bits of the sum.
+
+9.4 Linear interpolation
+------------------------
+
+A masked position with neither estimate is interpolated from the nearest
+good positions, per line and separately for the real and the imaginary part.
+Let ``a`` be the nearest good position below ``x`` and ``b`` the nearest good
+one above it.
 
 .. code-block:: text
 
@@ -224,23 +324,26 @@ the nearest good one above it.
 
    R[d] = (2^17 + d) div (2 d)   for d = 2 .. 63              2^16 / d, rounded
 
-The result lies between ``v[a]`` and ``v[b]`` and needs no saturation. Good
-positions and the padding pass unchanged. A job never reaches the last two
-cases with fewer than two good channels, because pairing refuses it (section
-8), but the unit gives the values above for any mask. ``R`` is a constant
-table of 62 entries in the RTL.
+The result lies between ``v[a]`` and ``v[b]`` and needs no saturation. A job
+never reaches the last two cases with fewer than two good channels, because
+pairing refuses it (section 8), but the unit gives the values above for any
+mask. ``R`` is a constant table of 62 entries in the RTL.
 
-9.2 Stream
+9.5 Stream
 ----------
 
-The interpolation needs a later good channel, so ``rdg_ch_mask`` delays the
-pass-2 stream by 64 positions. Positions 0 to 63 of a strip are written into
-a buffer of ``64 x 16`` elements and leave while positions 64 to 127 of the
-same strip enter. The padding positions of a strip leave while positions 0
-to 63 of the next strip enter, and after the last strip of the pass the unit
-sends them on its own. Pass 2 therefore takes ``64 I`` cycles more than
-without the option, ``I`` being the interleave (4 with four lanes, 8 with
-two). Every element still leaves with the tag of its own line and position.
+The estimates need later good channels, so ``rdg_ch_mask`` delays the pass-2
+stream by 64 positions. Positions 0 to 63 of a strip are written into a
+buffer of ``64 x 16`` elements, each with its phase, and leave while
+positions 64 to 127 of the same strip enter. The padding positions of a strip
+leave while positions 0 to 63 of the next strip enter, and after the last
+strip of the pass the unit sends them on its own. Every element still leaves
+with the tag of its own line and position, and a flush empties the unit.
+
+An element taken by the unit reaches its output after 13 cycles at the
+earliest, against 1 cycle without the option. With the padding of the last
+strip, pass 2 therefore takes ``64 I + 12`` cycles more than without the
+option, ``I`` being the interleave (4 with four lanes, 8 with two).
 
 10. Verification
 ================

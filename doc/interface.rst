@@ -424,9 +424,10 @@ with more than 32 flagged channels is unusable. The marks go into the slot
 header and the slot table before the slot can become FILLED, so a job never
 sees a record without its marks. A job that takes the record masks the
 flagged channels in addition to those of its ``CH_MASK``, and pass 2 replaces
-every masked channel by linear interpolation between its nearest good
-neighbours along the channel axis, or by the nearest good channel at the
-edges of the array.
+every masked channel by continuing the phase step of the two good channels on
+either side along the channel axis. Where neither side has two good channels
+next to it, the channel is interpolated linearly between its nearest good
+neighbours, or takes the nearest good channel at the edges of the array.
 
 Without the option the health words of the slot header are 0, channels whose
 ``CH_MASK`` bit is 0 are zeroed in pass 2, and the impulse, dead and hot
@@ -615,8 +616,8 @@ axis of M3 and of the image is ``z = 0`` to ``N - 1``.
 The line exponents of a pass are kept in a table of ``2 N_max`` entries, since
 pass 2 has up to ``2 N`` lines. Without channel health, channels whose CH_MASK
 bit is 0 are zeroed in pass 2. With it, every channel that is not in CH_MASK
-or that is flagged in the record is interpolated (section 4.3), and pass 2
-takes 64 I cycles more for an interleave of I lines per lane.
+or that is flagged in the record is repaired (section 4.3), and pass 2
+takes 64 I + 12 cycles more for an interleave of I lines per lane.
 
 6.4 Status word
 ---------------

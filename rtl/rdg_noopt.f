@@ -60,6 +60,9 @@ rtl/stolt/rdg_stolt_window.sv
 rtl/stolt/rdg_stolt_lane.sv
 rtl/stolt/rdg_stolt.sv
 rtl/stolt/rdg_stolt_sign.sv
+rtl/health/rdg_health_vector.sv
+rtl/health/rdg_health_rotate.sv
+rtl/health/rdg_health_linear.sv
 rtl/health/rdg_health_repair.sv
 rtl/engine/rdg_ch_mask.sv
 rtl/engine/rdg_engine.sv

@@ -44,5 +44,40 @@ package rdg_health_pkg;
   localparam int WEIGHT_W = 16;
   localparam int RECIP_TABLE_W = 17;
 
+  // Phase-step estimate
+  localparam int REP_PHASE_W = 12;
+  localparam int REP_ANGLE_W = 16;
+  localparam int REP_STEPS = 14;
+  localparam int REP_STEPS_PER_STAGE = 2;
+  localparam int REP_STAGES = REP_STEPS / REP_STEPS_PER_STAGE;
+  localparam int REP_GUARD = 4;
+  localparam int REP_COORD_W = 22;
+  localparam int REP_GAIN_W = 16;
+  localparam int REP_PROD_W = REP_COORD_W + REP_GAIN_W;
+
+  // round(2^16 / 1.6467602), the inverse gain of the 14 steps
+  localparam logic [REP_GAIN_W-1:0] REP_GAIN_INV = 16'd39797;
+
+  // round(2^16 atan(2^-i) / (2 pi))
+  localparam logic [REP_ANGLE_W-1:0] REP_ATAN[REP_STEPS] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd3,
+      16'd1
+  };
+
+  typedef logic [REP_PHASE_W-1:0] rep_phase_t;
+  typedef logic signed [REP_PROD_W-1:0] rep_prod_t;
+
 endpackage
 // verilator lint_on UNUSEDPARAM

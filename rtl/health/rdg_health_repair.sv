@@ -35,13 +35,18 @@ module rdg_health_repair
   localparam int DRAIN_W = BUF_ADDR_W;
   localparam int STRIP_COUNT_W = GRID_W + 1;
   localparam int LINES_PER_STRIP_W = $clog2(LINES_IN_FLIGHT);
-  localparam int DIFF_W = SAMPLE_W + 1;
-  localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
-  localparam int FIFO_DEPTH = 8;
+  localparam int FIFO_DEPTH = 16;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int STAGES = 4;
+  localparam int TAIL = REP_STAGES + 3;
+  localparam int STAGES = TAIL + 2;
+  localparam int LINEAR_DONE = 4;
+  localparam int VECTOR_DELAY = REP_STAGES + 1;
+  localparam int FETCH_POS = 4;
+  localparam int SUM_W = REP_PROD_W + 2;
+  localparam int SUM_SHIFT = 21;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
+  typedef rep_phase_t [NUM_LANES-1:0] phases_t;
 
   typedef enum logic [2:0] {
     KIND_NONE,
@@ -50,7 +55,8 @@ module rdg_health_repair
     KIND_GOOD,
     KIND_COPY_A,
     KIND_COPY_B,
-    KIND_INTERP
+    KIND_INTERP,
+    KIND_ESTIMATE
   } kind_e;
 
   typedef struct packed {
@@ -58,21 +64,12 @@ module rdg_health_repair
     beat_tag_t tag;
   } beat_t;
 
-  // ---------------------------------------------------------------------------
-  // Interpolation weights
-  // ---------------------------------------------------------------------------
-  // R[d] = 2^16 / d rounded, for the gap d between two good channels
-  typedef logic [RECIP_TABLE_W-1:0] recip_table_t[NUM_CH];
-
-  function automatic recip_table_t recip_table();
-    recip_table_t table_value;
-    for (int d = 0; d < NUM_CH; d++) begin
-      table_value[d] = (d < 2) ? '0 : RECIP_TABLE_W'((2 ** 17 + d) / (2 * d));
-    end
-    return table_value;
-  endfunction
-
-  localparam recip_table_t RECIP = recip_table();
+  typedef struct packed {
+    kind_e kind;
+    logic  forward;
+    logic  backward;
+    beat_t beat;
+  } pipe_t;
 
   // ---------------------------------------------------------------------------
   // Stream position
@@ -164,15 +161,26 @@ module rdg_health_repair
   logic  [      NUM_CH-1:0] enter_above;
   logic  [    CH_POS_W-1:0] enter_left;
   logic  [    CH_POS_W-1:0] enter_right;
+  logic  [      NUM_CH+1:0] good_above;
+  logic  [      NUM_CH+1:0] good_below;
+  logic  [      CH_POS_W:0] enter_index;
   logic  [    CH_POS_W-1:0] a_left_r;
   logic  [    CH_POS_W-1:0] a_right_r;
   logic                     a_has_left_r;
   logic                     a_has_right_r;
   logic                     a_good_r;
+  logic                     a_forward_r;
+  logic                     a_backward_r;
+  logic                     a_good_after_next_r;
   kind_e                    a_kind;
   beat_t                    a_out;
-  logic                     a_wr_en;
+  logic                     a_write;
+  logic                     a_fill;
+  logic                     a_fetch_cur;
+  logic                     a_fetch_next;
+  logic                     a_step;
   logic                     a_rd_en;
+  logic  [    CH_POS_W-1:0] a_rd_x;
   logic  [  BUF_ADDR_W-1:0] a_rd_addr;
 
   always_ff @(posedge i_clk) begin
@@ -217,16 +225,24 @@ module rdg_health_repair
     enter_right = find_one(enter_above, 1'b0);
   end
 
+  // Bit x + 1 of good_below is channel x - 1, bit x + 1 of good_above is x + 1
+  assign good_above  = {2'b00, i_good};
+  assign good_below  = {i_good, 2'b00};
+  assign enter_index = {1'b0, enter_x};
+
   always_ff @(posedge i_clk) begin
     if (enter) begin
-      a_left_r      <= enter_left;
-      a_right_r     <= enter_right;
-      a_has_left_r  <= (enter_below != '0);
-      a_has_right_r <= (enter_above != '0);
-      a_good_r      <= i_good[enter_x];
-      a_repair_r    <= i_en;
-      a_drain_r     <= drain_take;
-      a_slot_r      <= drain_take ? drain_count_r[INTERLEAVE_W-1:0] : slot_r;
+      a_left_r            <= enter_left;
+      a_right_r           <= enter_right;
+      a_has_left_r        <= (enter_below != '0);
+      a_has_right_r       <= (enter_above != '0);
+      a_good_r            <= i_good[enter_x];
+      a_forward_r         <= good_below[enter_index] && good_below[enter_index+1];
+      a_backward_r        <= good_above[enter_index+1] && good_above[enter_index+2];
+      a_good_after_next_r <= good_above[enter_index+2];
+      a_repair_r          <= i_en;
+      a_drain_r           <= drain_take;
+      a_slot_r            <= drain_take ? drain_count_r[INTERLEAVE_W-1:0] : slot_r;
       if (drain_take) begin
         a_beat_r.data    <= '0;
         a_beat_r.tag     <= '0;
@@ -258,6 +274,8 @@ module rdg_health_repair
       a_out.tag.last = 1'b0;
       if (a_good_r) begin
         a_kind = KIND_GOOD;
+      end else if (a_forward_r || a_backward_r) begin
+        a_kind = KIND_ESTIMATE;
       end else if (a_has_right_r) begin
         a_kind = a_has_left_r ? KIND_INTERP : KIND_COPY_B;
       end else if (a_has_left_r) begin
@@ -268,19 +286,44 @@ module rdg_health_repair
     end
   end
 
-  lanes_t b_buffer;
+  // ---------------------------------------------------------------------------
+  // Buffer of elements and phases
+  // ---------------------------------------------------------------------------
+  // Every step of the output reads position x + 2 into the window of its
+  // slot. When x + 2 is masked its value is never used, so the read goes to
+  // the nearest good position above instead, which the interpolation needs
+  // exactly when x + 1 and x + 2 are both masked. Positions 0 and 1 are
+  // fetched while the strip fills.
+  assign a_fill = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
+  assign a_write = a_fill;
+  assign a_fetch_cur = a_fill && (a_x == CH_POS_W'(FETCH_POS));
+  assign a_fetch_next = a_fill && (a_x == CH_POS_W'(FETCH_POS + 1));
+  assign a_step = a_valid_r && a_repair_r && a_upper;
+  assign a_rd_en = a_fetch_cur || a_fetch_next ||
+                   (a_step && (a_good_after_next_r || a_has_right_r));
 
-  assign a_wr_en = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
-  assign a_rd_en   = a_valid_r && ((a_kind == KIND_GOOD) || (a_kind == KIND_COPY_B) ||
-                                   (a_kind == KIND_INTERP));
-  assign a_rd_addr = {(a_kind == KIND_GOOD) ? a_x : a_right_r, a_slot_r};
+  always_comb begin
+    if (a_fetch_cur) begin
+      a_rd_x = '0;
+    end else if (a_fetch_next) begin
+      a_rd_x = CH_POS_W'(1);
+    end else if (a_good_after_next_r) begin
+      a_rd_x = a_x + CH_POS_W'(2);
+    end else begin
+      a_rd_x = a_right_r;
+    end
+  end
+
+  assign a_rd_addr = {a_rd_x, a_slot_r};
+
+  lanes_t b_buffer;
 
   rdg_ram_2p #(
       .WIDTH($bits(lanes_t)),
       .DEPTH(BUF_DEPTH)
   ) u_buffer (
       .i_clk    (i_clk),
-      .i_wr_en  (a_wr_en),
+      .i_wr_en  (a_write),
       .i_wr_addr({a_x, a_slot_r}),
       .i_wdata  (a_beat_r.data),
       .i_rd_en  (a_rd_en),
@@ -288,128 +331,254 @@ module rdg_health_repair
       .o_rdata  (b_buffer)
   );
 
-  // ---------------------------------------------------------------------------
-  // Stage B: weight and difference
-  // ---------------------------------------------------------------------------
-  logic                      b_valid_r;
-  kind_e                     b_kind_r;
-  logic   [INTERLEAVE_W-1:0] b_slot_r;
-  beat_t                     b_beat_r;
-  logic   [    CH_POS_W-1:0] b_gap_r;
-  logic   [    CH_POS_W-1:0] b_offset_r;
-  lanes_t                    last_good_r[INTERLEAVE];
-  lanes_t                    b_left;
+  // The phases are written when the CORDIC has found them
+  phases_t                    write_phase;
+  phases_t                    b_phase;
+  logic    [VECTOR_DELAY-1:0] phase_wr_r;
+  logic    [  BUF_ADDR_W-1:0] phase_addr_r[VECTOR_DELAY];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_vector
+    rdg_health_vector u_vector (
+        .i_clk  (i_clk),
+        .i_data (a_beat_r.data[lane]),
+        .o_phase(write_phase[lane])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      b_valid_r <= 1'b0;
+      phase_wr_r <= '0;
     end else begin
-      b_valid_r <= a_valid_r && (a_kind != KIND_NONE);
+      phase_wr_r <= {phase_wr_r[VECTOR_DELAY-2:0], a_write};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    b_kind_r   <= a_kind;
-    b_slot_r   <= a_slot_r;
-    b_beat_r   <= a_out;
-    b_gap_r    <= a_right_r - a_left_r;
-    b_offset_r <= a_x - a_left_r;
-  end
-
-  assign b_left = last_good_r[b_slot_r];
-
-  always_ff @(posedge i_clk) begin
-    if (b_valid_r && (b_kind_r == KIND_GOOD)) begin
-      last_good_r[b_slot_r] <= b_buffer;
+    phase_addr_r[0] <= {a_x, a_slot_r};
+    for (int k = 1; k < VECTOR_DELAY; k++) begin
+      phase_addr_r[k] <= phase_addr_r[k-1];
     end
   end
 
-  logic                                         c_valid_r;
-  kind_e                                        c_kind_r;
-  beat_t                                        c_beat_r;
-  logic        [   WEIGHT_W:0]                  c_weight_r;
-  lanes_t                                       c_left_r;
-  logic signed [NUM_LANES-1:0][1:0][DIFF_W-1:0] c_diff_r;
+  rdg_ram_2p #(
+      .WIDTH($bits(phases_t)),
+      .DEPTH(BUF_DEPTH)
+  ) u_phase (
+      .i_clk    (i_clk),
+      .i_wr_en  (phase_wr_r[VECTOR_DELAY-1]),
+      .i_wr_addr(phase_addr_r[VECTOR_DELAY-1]),
+      .i_wdata  (write_phase),
+      .i_rd_en  (a_rd_en),
+      .i_rd_addr(a_rd_addr),
+      .o_rdata  (b_phase)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage B: window of each slot
+  // ---------------------------------------------------------------------------
+  logic                     b_valid_r;
+  logic                     b_fetch_cur_r;
+  logic                     b_fetch_next_r;
+  logic                     b_step_r;
+  kind_e                    b_kind_r;
+  logic                     b_forward_r;
+  logic                     b_backward_r;
+  logic                     b_right_next_r;
+  logic  [INTERLEAVE_W-1:0] b_slot_r;
+  beat_t                    b_beat_r;
+  logic  [    CH_POS_W-1:0] b_gap_r;
+  logic  [    CH_POS_W-1:0] b_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      c_valid_r <= 1'b0;
+      b_valid_r      <= 1'b0;
+      b_fetch_cur_r  <= 1'b0;
+      b_fetch_next_r <= 1'b0;
+      b_step_r       <= 1'b0;
     end else begin
-      c_valid_r <= b_valid_r;
+      b_valid_r      <= a_valid_r && (a_kind != KIND_NONE);
+      b_fetch_cur_r  <= a_fetch_cur;
+      b_fetch_next_r <= a_fetch_next;
+      b_step_r       <= a_step;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c_kind_r   <= b_kind_r;
-    c_left_r   <= b_left;
-    c_weight_r <= (WEIGHT_W + 1)'(b_offset_r * RECIP[b_gap_r]);
-    c_beat_r   <= b_beat_r;
-    unique case (b_kind_r)
-      KIND_GOOD, KIND_COPY_B: c_beat_r.data <= b_buffer;
-      KIND_COPY_A:            c_beat_r.data <= b_left;
-      KIND_ZERO, KIND_INTERP: c_beat_r.data <= '0;
-      default:                c_beat_r.data <= b_beat_r.data;
-    endcase
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      c_diff_r[lane][0] <= DIFF_W'(b_buffer[lane].re) - DIFF_W'(b_left[lane].re);
-      c_diff_r[lane][1] <= DIFF_W'(b_buffer[lane].im) - DIFF_W'(b_left[lane].im);
-    end
+    b_kind_r       <= a_kind;
+    b_forward_r    <= a_forward_r;
+    b_backward_r   <= a_backward_r;
+    b_right_next_r <= (a_right_r == a_x + CH_POS_W'(1));
+    b_slot_r       <= a_slot_r;
+    b_beat_r       <= a_out;
+    b_gap_r        <= a_right_r - a_left_r;
+    b_offset_r     <= a_x - a_left_r;
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage C: products
-  // ---------------------------------------------------------------------------
-  logic                                         d_valid_r;
-  kind_e                                        d_kind_r;
-  beat_t                                        d_beat_r;
-  lanes_t                                       d_left_r;
-  logic signed [NUM_LANES-1:0][1:0][PROD_W-1:0] d_prod_r;
+  // Elements x - 1 and x to x + 1 of every line with their phases, the phase
+  // of x - 2 and the last good element
+  lanes_t  cur_r         [INTERLEAVE];
+  phases_t cur_phase_r   [INTERLEAVE];
+  lanes_t  next_r        [INTERLEAVE];
+  phases_t next_phase_r  [INTERLEAVE];
+  lanes_t  prev_r        [INTERLEAVE];
+  phases_t prev_phase_r  [INTERLEAVE];
+  phases_t before_phase_r[INTERLEAVE];
+  lanes_t  last_good_r   [INTERLEAVE];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      d_valid_r <= 1'b0;
-    end else begin
-      d_valid_r <= c_valid_r;
+    if (b_fetch_cur_r) begin
+      cur_r[b_slot_r]       <= b_buffer;
+      cur_phase_r[b_slot_r] <= b_phase;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    d_kind_r <= c_kind_r;
-    d_beat_r <= c_beat_r;
-    d_left_r <= c_left_r;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        d_prod_r[lane][part] <=
-            PROD_W'($signed(c_diff_r[lane][part]) * $signed({1'b0, c_weight_r}));
+    if (b_fetch_next_r) begin
+      next_r[b_slot_r]       <= b_buffer;
+      next_phase_r[b_slot_r] <= b_phase;
+    end
+    if (b_step_r) begin
+      before_phase_r[b_slot_r] <= prev_phase_r[b_slot_r];
+      prev_r[b_slot_r]         <= cur_r[b_slot_r];
+      prev_phase_r[b_slot_r]   <= cur_phase_r[b_slot_r];
+      cur_r[b_slot_r]          <= next_r[b_slot_r];
+      cur_phase_r[b_slot_r]    <= next_phase_r[b_slot_r];
+      next_r[b_slot_r]         <= b_buffer;
+      next_phase_r[b_slot_r]   <= b_phase;
+      if (b_kind_r == KIND_GOOD) begin
+        last_good_r[b_slot_r] <= cur_r[b_slot_r];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage D: interpolated value
-  // ---------------------------------------------------------------------------
-  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (WEIGHT_W - 1));
+  lanes_t  b_here;
+  lanes_t  b_left;
+  lanes_t  b_right;
+  phases_t forward_step;
+  phases_t backward_step;
 
-  beat_t d_out;
+  assign b_here  = cur_r[b_slot_r];
+  assign b_left  = last_good_r[b_slot_r];
+  assign b_right = b_right_next_r ? next_r[b_slot_r] : b_buffer;
 
-  // The step lies within the difference, so its upper bits are not needed
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [PROD_W-1:0] rounded;
-    /* verilator lint_on UNUSEDSIGNAL */
-    rounded = '0;
-    d_out   = d_beat_r;
-    if (d_kind_r == KIND_INTERP) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      forward_step[lane]  = prev_phase_r[b_slot_r][lane] - before_phase_r[b_slot_r][lane];
+      backward_step[lane] = next_phase_r[b_slot_r][lane] - b_phase[lane];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase-step estimates
+  // ---------------------------------------------------------------------------
+  rep_prod_t forward_re [NUM_LANES];
+  rep_prod_t forward_im [NUM_LANES];
+  rep_prod_t backward_re[NUM_LANES];
+  rep_prod_t backward_im[NUM_LANES];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
+    rdg_health_rotate u_forward (
+        .i_clk  (i_clk),
+        .i_data (prev_r[b_slot_r][lane]),
+        .i_phase(forward_step[lane]),
+        .o_re   (forward_re[lane]),
+        .o_im   (forward_im[lane])
+    );
+
+    rdg_health_rotate u_backward (
+        .i_clk  (i_clk),
+        .i_data (next_r[b_slot_r][lane]),
+        .i_phase(backward_step[lane]),
+        .o_re   (backward_re[lane]),
+        .o_im   (backward_im[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delay line and linear interpolation
+  // ---------------------------------------------------------------------------
+  pipe_t             pipe_r       [TAIL];
+  logic   [TAIL-1:0] pipe_valid_r;
+  pipe_t             pipe_in;
+  lanes_t            interp;
+
+  always_comb begin
+    pipe_in.kind     = b_kind_r;
+    pipe_in.forward  = b_forward_r;
+    pipe_in.backward = b_backward_r;
+    pipe_in.beat     = b_beat_r;
+    unique case (b_kind_r)
+      KIND_GOOD:                             pipe_in.beat.data = b_here;
+      KIND_COPY_B:                           pipe_in.beat.data = b_right;
+      KIND_COPY_A:                           pipe_in.beat.data = b_left;
+      KIND_ZERO, KIND_INTERP, KIND_ESTIMATE: pipe_in.beat.data = '0;
+      default:                               pipe_in.beat.data = b_beat_r.data;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[TAIL-2:0], b_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_r[0] <= pipe_in;
+    for (int k = 1; k < TAIL; k++) begin
+      pipe_r[k] <= pipe_r[k-1];
+    end
+    if (pipe_r[LINEAR_DONE-1].kind == KIND_INTERP) begin
+      pipe_r[LINEAR_DONE].beat.data <= interp;
+    end
+  end
+
+  rdg_health_linear #(
+      .NUM_LANES(NUM_LANES)
+  ) u_linear (
+      .i_clk   (i_clk),
+      .i_valid (b_valid_r && (b_kind_r == KIND_INTERP)),
+      .i_gap   (b_gap_r),
+      .i_offset(b_offset_r),
+      .i_left  (b_left),
+      .i_right (b_right),
+      .o_value (interp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Mean of the estimates
+  // ---------------------------------------------------------------------------
+  pipe_t last;
+  beat_t out_beat;
+
+  assign last = pipe_r[TAIL-1];
+
+  // A single estimate is doubled so that one shift serves both cases
+  function automatic logic signed [SAMPLE_W-1:0] mean(input rep_prod_t forward_value,
+                                                      input rep_prod_t backward_value,
+                                                      input logic forward, input logic backward);
+    logic signed [SUM_W-1:0] forward_term;
+    logic signed [SUM_W-1:0] backward_term;
+    logic signed [SUM_W-1:0] sum;
+    forward_term = forward ? SUM_W'(forward_value) <<< !backward : '0;
+    backward_term = backward ? SUM_W'(backward_value) <<< !forward : '0;
+    sum = (forward_term + backward_term + SUM_W'(1 << (SUM_SHIFT - 1))) >>> SUM_SHIFT;
+    if (sum > SUM_W'(32767)) return 16'sh7FFF;
+    if (sum < -SUM_W'(32768)) return 16'sh8000;
+    return sum[SAMPLE_W-1:0];
+  endfunction
+
+  always_comb begin
+    out_beat = last.beat;
+    if (last.kind == KIND_ESTIMATE) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        rounded = $signed(d_prod_r[lane][0]) + ROUND_HALF;
-        d_out.data[lane].re = d_left_r[lane].re + rounded[WEIGHT_W+:SAMPLE_W];
-        rounded = $signed(d_prod_r[lane][1]) + ROUND_HALF;
-        d_out.data[lane].im = d_left_r[lane].im + rounded[WEIGHT_W+:SAMPLE_W];
+        out_beat.data[lane].re =
+            mean(forward_re[lane], backward_re[lane], last.forward, last.backward);
+        out_beat.data[lane].im =
+            mean(forward_im[lane], backward_im[lane], last.forward, last.backward);
       end
     end
   end
 
-  assign stage_valid = {d_valid_r, c_valid_r, b_valid_r, a_valid_r};
+  assign stage_valid = {pipe_valid_r, b_valid_r, a_valid_r};
 
   // ---------------------------------------------------------------------------
   // Output queue
@@ -427,8 +596,8 @@ module rdg_health_repair
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (d_valid_r),
-      .i_wdata(d_out),
+      .i_push (pipe_valid_r[TAIL-1]),
+      .i_wdata(out_beat),
       .o_full (fifo_full),
       .i_pop  (o_valid && i_ready),
       .o_rdata(fifo_head),
@@ -443,9 +612,30 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // A phase reaches the buffer VECTOR_DELAY + 1 cycles after its element, and
+  // position 0 of a slot is fetched FETCH_POS interleave groups later.
+  if (FETCH_POS * INTERLEAVE <= VECTOR_DELAY + 1) begin : g_bad_fetch
+    $error("rdg_health_repair: positions 0 and 1 fetched before their phases are written");
+  end
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) d_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   pipe_valid_r[TAIL-1] |-> !fifo_full)
   else $error("%m: output queue overflow");
+
+  // A read of the nearest good position may overtake the phase write of
+  // position 63, but that phase is never used
+  a_phase_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   (a_fetch_cur || a_fetch_next || (a_step && a_good_after_next_r)) &&
+                   phase_wr_r[VECTOR_DELAY-1] |-> (a_rd_addr != phase_addr_r[VECTOR_DELAY-1]))
+  else $error("%m: phase read in the cycle it is written");
+
+  a_estimate_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   pipe_valid_r[TAIL-1] && (last.kind == KIND_ESTIMATE) |->
+                   (last.forward || last.backward))
+  else $error("%m: estimate without a source");
 
   // Position of the last beat taken, for the check below only
   logic [POS_W-1:0] taken_pos_r;

@@ -90,8 +90,8 @@ module tb_health_repair #(
     return va + int'(p >>> 16);
   endfunction
 
-  // Repair one line of 64 channel values, both parts
-  function automatic void repair(ref int v[NUM_CH], input logic [NUM_CH-1:0] mask);
+  // Linear interpolation of one part of a line
+  function automatic void linear(ref int v[NUM_CH], input logic [NUM_CH-1:0] mask);
     int out[NUM_CH];
     for (int x = 0; x < NUM_CH; x++) begin
       int a;
@@ -107,6 +107,130 @@ module tb_health_repair #(
       else out[x] = 0;
     end
     v = out;
+  endfunction
+
+  // CORDIC table and inverse gain from their formulas
+  localparam int STEPS = 14;
+  longint atan_table[STEPS];
+  longint gain_inv;
+
+  function automatic void make_tables();
+    real gain;
+    gain = 1.0;
+    for (int i = 0; i < STEPS; i++) begin
+      atan_table[i] =
+          longint'($floor(65536.0 * $atan(2.0 ** (-i)) / (2.0 * 3.14159265358979) + 0.5));
+      gain = gain * $sqrt(1.0 + 2.0 ** (-2 * i));
+    end
+    gain_inv = longint'($floor(65536.0 / gain + 0.5));
+  endfunction
+
+  function automatic int phase_of(int re, int im);
+    longint x;
+    longint y;
+    longint z;
+    longint t;
+    if (re == 0 && im == 0) return 0;
+    if (re < 0) begin
+      x = -16 * longint'(re);
+      y = -16 * longint'(im);
+      z = 32768;
+    end else begin
+      x = 16 * longint'(re);
+      y = 16 * longint'(im);
+      z = 0;
+    end
+    for (int i = 0; i < STEPS; i++) begin
+      if (y >= 0) begin
+        t = x + (y >>> i);
+        y = y - (x >>> i);
+        z = z + atan_table[i];
+      end else begin
+        t = x - (y >>> i);
+        y = y + (x >>> i);
+        z = z - atan_table[i];
+      end
+      x = t;
+    end
+    return int'(((z + 8) >>> 4) & 4095);
+  endfunction
+
+  function automatic void rotate(int re, int im, int d, output longint pre, output longint pim);
+    longint x;
+    longint y;
+    longint z;
+    longint t;
+    int     e;
+    if ((d >> 10) == 1 || (d >> 10) == 2) begin
+      x = -16 * longint'(re);
+      y = -16 * longint'(im);
+      e = (d + 2048) & 4095;
+    end else begin
+      x = 16 * longint'(re);
+      y = 16 * longint'(im);
+      e = d;
+    end
+    z = (e < 2048) ? 16 * e : 16 * e - 65536;
+    for (int i = 0; i < STEPS; i++) begin
+      if (z >= 0) begin
+        t = x - (y >>> i);
+        y = y + (x >>> i);
+        z = z - atan_table[i];
+      end else begin
+        t = x + (y >>> i);
+        y = y - (x >>> i);
+        z = z + atan_table[i];
+      end
+      x = t;
+    end
+    pre = gain_inv * x;
+    pim = gain_inv * y;
+  endfunction
+
+  function automatic int sat16(longint v);
+    return (v > 32767) ? 32767 : (v < -32768) ? -32768 : int'(v);
+  endfunction
+
+  // Repair one line of 64 channel values
+  function automatic void repair(ref int re[NUM_CH], ref int im[NUM_CH],
+                                 input logic [NUM_CH-1:0] mask);
+    int out_re[NUM_CH];
+    int out_im[NUM_CH];
+    out_re = re;
+    out_im = im;
+    linear(out_re, mask);
+    linear(out_im, mask);
+    for (int x = 0; x < NUM_CH; x++) begin
+      bit     forward;
+      bit     backward;
+      longint fre;
+      longint fim;
+      longint bre;
+      longint bim;
+      if (mask[x]) continue;
+      forward  = (x >= 2) && mask[x-1] && mask[x-2];
+      backward = (x <= NUM_CH - 3) && mask[x+1] && mask[x+2];
+      if (forward) begin
+        rotate(re[x-1], im[x-1], (phase_of(re[x-1], im[x-1]) - phase_of(re[x-2], im[x-2])) & 4095,
+               fre, fim);
+      end
+      if (backward) begin
+        rotate(re[x+1], im[x+1], (phase_of(re[x+1], im[x+1]) - phase_of(re[x+2], im[x+2])) & 4095,
+               bre, bim);
+      end
+      if (forward && backward) begin
+        out_re[x] = sat16((fre + bre + 2 ** 20) >>> 21);
+        out_im[x] = sat16((fim + bim + 2 ** 20) >>> 21);
+      end else if (forward) begin
+        out_re[x] = sat16((fre + 2 ** 19) >>> 20);
+        out_im[x] = sat16((fim + 2 ** 19) >>> 20);
+      end else if (backward) begin
+        out_re[x] = sat16((bre + 2 ** 19) >>> 20);
+        out_im[x] = sat16((bim + 2 ** 19) >>> 20);
+      end
+    end
+    re = out_re;
+    im = out_im;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -145,6 +269,20 @@ module tb_health_repair #(
 
   always @(negedge clk) out_ready <= ($urandom_range(99) < ready_pct);
 
+  // Cycles from the first beat taken to the first beat offered, for a pass
+  // that the unit passes through
+  localparam longint LATENCY = 13;
+  longint cycle = 0;
+  longint first_take = -1;
+  longint first_out = -1;
+  bit     latency_armed = 1'b0;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (latency_armed && in_valid && in_ready && first_take < 0) first_take = cycle;
+    if (latency_armed && out_valid && first_out < 0) first_out = cycle;
+  end
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -153,8 +291,68 @@ module tb_health_repair #(
   int rep_re[][LINES_IN_FLIGHT][NUM_CH];
   int rep_im[][LINES_IN_FLIGHT][NUM_CH];
 
+  localparam int CONTENT_NOISE = 0;
+  localparam int CONTENT_PLANE = 1;
+  localparam int CONTENT_ZEROS = 2;
+  localparam int CONTENT_MIXED = 3;
+
+  // Phase steps of the plane waves in degrees, one per line of a strip
+  localparam int PLANE_STEP[LINES_IN_FLIGHT] = '{
+      0,
+      10,
+      45,
+      80,
+      89,
+      91,
+      100,
+      120,
+      135,
+      150,
+      170,
+      179,
+      181,
+      225,
+      270,
+      330
+  };
+
+  function automatic int clip16(real v);
+    longint r;
+    r = longint'($floor(v + 0.5));
+    return (r > 32767) ? 32767 : (r < -32768) ? -32768 : int'(r);
+  endfunction
+
+  // One line of the given content, with the amplitude of a plane wave
+  function automatic void make_line(int content, int line, ref int re[NUM_CH], ref int im[NUM_CH],
+                                    output int amplitude);
+    int  kind;
+    real start;
+    real step;
+    kind = (content == CONTENT_MIXED) ? $urandom_range(2) : content;
+    amplitude = 0;
+    if (kind == CONTENT_PLANE) begin
+      amplitude = $urandom_range(32767, 100);
+      start = 2.0 * 3.14159265358979 * $urandom_range(359) / 360.0;
+      step = 2.0 * 3.14159265358979 * PLANE_STEP[line] / 360.0;
+      for (int c = 0; c < NUM_CH; c++) begin
+        re[c] = clip16(amplitude * $cos(start + step * c));
+        im[c] = clip16(amplitude * $sin(start + step * c));
+      end
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        re[c] = $urandom_range(65535) - 32768;
+        im[c] = $urandom_range(65535) - 32768;
+        if ($urandom_range(7) == 0) re[c] = ($urandom_range(1) ? 32767 : -32768);
+        if (kind == CONTENT_ZEROS && $urandom_range(2) == 0) begin
+          re[c] = 0;
+          im[c] = 0;
+        end
+      end
+    end
+  endfunction
+
   task automatic run_pass(string what, logic [NUM_CH-1:0] mask, int strips, bit repair_on,
-                          int flush_at = -1);
+                          int flush_at = -1, int content = CONTENT_NOISE);
     int start_count;
     int beat;
     start_count = checked;
@@ -166,20 +364,34 @@ module tb_health_repair #(
       for (int l = 0; l < LINES_IN_FLIGHT; l++) begin
         int rre[NUM_CH];
         int rim[NUM_CH];
+        int amplitude;
+        make_line(content, l, rre, rim, amplitude);
         for (int c = 0; c < NUM_CH; c++) begin
-          rre[c] = $urandom_range(65535) - 32768;
-          rim[c] = $urandom_range(65535) - 32768;
-          if ($urandom_range(7) == 0) rre[c] = ($urandom_range(1) ? 32767 : -32768);
           val_re[s][l][c] = rre[c];
           val_im[s][l][c] = rim[c];
         end
-        if (repair_on) begin
-          repair(rre, mask);
-          repair(rim, mask);
-        end
+        if (repair_on) repair(rre, rim, mask);
         for (int c = 0; c < NUM_CH; c++) begin
           rep_re[s][l][c] = rre[c];
           rep_im[s][l][c] = rim[c];
+        end
+        // A plane wave is continued to within 0.002 A + 3 from both sides
+        if (repair_on && amplitude > 0) begin
+          for (int x = 2; x < NUM_CH - 2; x++) begin
+            real bound;
+            bound = 0.002 * amplitude + 3.0;
+            if (!mask[x] && mask[x-1] && mask[x-2] && mask[x+1] && mask[x+2] && (($abs(
+                    rre[x] - val_re[s][l][x]
+                ) > bound) || ($abs(
+                    rim[x] - val_im[s][l][x]
+                ) > bound))) begin
+              $error(
+                  "%s: line %0d step %0d amplitude %0d pos %0d estimate (%0d, %0d), wave (%0d, %0d)",
+                  what, l, PLANE_STEP[l], amplitude, x, rre[x], rim[x], val_re[s][l][x],
+                  val_im[s][l][x]);
+              errors++;
+            end
+          end
         end
       end
     end
@@ -273,18 +485,41 @@ module tb_health_repair #(
     rst_n = 1'b1;
     repeat (3) @(negedge clk);
 
+    make_tables();
     if (test_name == "cases") begin
       run_pass("no mask", '1, 2, 1'b1);
       mask = '1;
       mask[0] = 1'b0;
       mask[1] = 1'b0;
+      mask[62] = 1'b0;
       mask[63] = 1'b0;
       run_pass("edge channels", mask, 2, 1'b1);
+      run_pass("edge channels, plane waves", mask, 1, 1'b1, -1, CONTENT_PLANE);
       mask = '1;
       mask[20] = 1'b0;
       mask[21] = 1'b0;
       mask[40] = 1'b0;
       run_pass("two adjacent masked channels", mask, 3, 1'b1);
+      mask = '1;
+      mask[5] = 1'b0;
+      mask[13] = 1'b0;
+      mask[22] = 1'b0;
+      mask[41] = 1'b0;
+      mask[47] = 1'b0;
+      mask[58] = 1'b0;
+      run_pass("plane waves", mask, 2, 1'b1, -1, CONTENT_PLANE);
+      mask = '1;
+      mask[10] = 1'b0;
+      mask[12] = 1'b0;
+      mask[30] = 1'b0;
+      mask[33] = 1'b0;
+      mask[50] = 1'b0;
+      mask[52] = 1'b0;
+      mask[54] = 1'b0;
+      run_pass("second neighbour masked", mask, 1, 1'b1, -1, CONTENT_MIXED);
+      mask = '1;
+      for (int c = 3; c < NUM_CH; c += 5) mask[c] = 1'b0;
+      run_pass("zero-magnitude neighbours", mask, 2, 1'b1, -1, CONTENT_ZEROS);
       mask = '0;
       mask[30] = 1'b1;
       run_pass("one good channel", mask, 1, 1'b1);
@@ -293,13 +528,22 @@ module tb_health_repair #(
       mask[0] = 1'b1;
       mask[63] = 1'b1;
       run_pass("widest gap", mask, 1, 1'b1);
+      latency_armed = 1'b1;
       run_pass("other pass, unchanged", {$urandom, $urandom}, 2, 1'b0);
+      latency_armed = 1'b0;
+      if (first_out - first_take != LATENCY) begin
+        $error("first beat left %0d cycles after it was taken, expected %0d",
+               first_out - first_take, LATENCY);
+        errors++;
+      end
       run_pass("flush in the second strip", mask, 3, 1'b1, 700);
       run_pass("pass after the flush", {$urandom, $urandom}, 2, 1'b1);
     end else begin
-      for (int k = 0; k < 6; k++) begin
-        mask = {$urandom, $urandom} | {$urandom, $urandom};
-        run_pass($sformatf("random mask %0d", k), mask, 1 + $urandom_range(3), 1'b1);
+      for (int k = 0; k < 8; k++) begin
+        if (k % 2 == 0) mask = {$urandom, $urandom} | {$urandom, $urandom};
+        else mask = {$urandom, $urandom} & {$urandom, $urandom};
+        run_pass($sformatf("random mask %0d", k), mask, 1 + $urandom_range(3), 1'b1, -1,
+                 CONTENT_MIXED);
       end
     end
 

@@ -1,0 +1,119 @@
+// =============================================================================
+// rdg_health_linear.sv : linear interpolation between two good channels
+// =============================================================================
+
+module rdg_health_linear
+  import rdg_pkg::*;
+  import rdg_health_pkg::*;
+#(
+    parameter int NUM_LANES = 4
+) (
+    input  logic                    i_clk,
+    // Marks an interpolation, for the check of the weight only
+    input  logic                    i_valid,
+    input  logic    [     CH_W-1:0] i_gap,
+    input  logic    [     CH_W-1:0] i_offset,
+    input  cplx16_t [NUM_LANES-1:0] i_left,
+    input  cplx16_t [NUM_LANES-1:0] i_right,
+    output cplx16_t [NUM_LANES-1:0] o_value
+);
+
+  localparam int DIFF_W = SAMPLE_W + 1;
+  localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
+  localparam int OFFSET_SPLIT = CH_W / 2;
+  localparam int WEIGHT_SPLIT = (WEIGHT_W + 2) / 2;
+  localparam int LEFT_DELAY = 4;
+
+  typedef cplx16_t [NUM_LANES-1:0] lanes_t;
+  typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [RECIP_TABLE_W+OFFSET_SPLIT-1:0] weight_part_t;
+  typedef logic signed [DIFF_W+WEIGHT_SPLIT:0] prod_part_t;
+
+  // ---------------------------------------------------------------------------
+  // Interpolation weights
+  // ---------------------------------------------------------------------------
+  // R[d] = 2^16 / d rounded, for the gap d between two good channels
+  typedef logic [RECIP_TABLE_W-1:0] recip_table_t[NUM_CH];
+
+  function automatic recip_table_t recip_table();
+    recip_table_t table_value;
+    for (int d = 0; d < NUM_CH; d++) begin
+      table_value[d] = (d < 2) ? '0 : RECIP_TABLE_W'((2 ** 17 + d) / (2 * d));
+    end
+    return table_value;
+  endfunction
+
+  localparam recip_table_t RECIP = recip_table();
+
+  // ---------------------------------------------------------------------------
+  // Weight
+  // ---------------------------------------------------------------------------
+  // k R[d] from two partial products
+  weight_part_t              weight_low_r;
+  weight_part_t              weight_high_r;
+  logic         [WEIGHT_W:0] weight_r;
+
+  always_ff @(posedge i_clk) begin
+    weight_low_r  <= weight_part_t'(i_offset[OFFSET_SPLIT-1:0]) * weight_part_t'(RECIP[i_gap]);
+    weight_high_r <= weight_part_t'(i_offset[CH_W-1:OFFSET_SPLIT]) * weight_part_t'(RECIP[i_gap]);
+    weight_r      <= (WEIGHT_W + 1)'(weight_low_r + (weight_high_r << OFFSET_SPLIT));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step
+  // ---------------------------------------------------------------------------
+  // Difference times weight from two partial products
+  diff_t                    diff_r     [         2] [NUM_LANES] [2];
+  prod_part_t               prod_low_r [ NUM_LANES] [        2];
+  prod_part_t               prod_high_r[ NUM_LANES] [        2];
+  logic signed [PROD_W-1:0] prod_r     [ NUM_LANES] [        2];
+  lanes_t                   left_r     [LEFT_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    left_r[0] <= i_left;
+    for (int k = 1; k < LEFT_DELAY; k++) begin
+      left_r[k] <= left_r[k-1];
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      diff_r[0][lane][0] <= DIFF_W'(i_right[lane].re) - DIFF_W'(i_left[lane].re);
+      diff_r[0][lane][1] <= DIFF_W'(i_right[lane].im) - DIFF_W'(i_left[lane].im);
+      for (int part = 0; part < 2; part++) begin
+        diff_r[1][lane][part] <= diff_r[0][lane][part];
+        prod_low_r[lane][part] <= prod_part_t'(diff_r[1][lane][part]) *
+                                  prod_part_t'({1'b0, weight_r[WEIGHT_SPLIT-1:0]});
+        prod_high_r[lane][part] <= prod_part_t'(diff_r[1][lane][part]) *
+                                   prod_part_t'({1'b0, weight_r[WEIGHT_W:WEIGHT_SPLIT]});
+        prod_r[lane][part] <= (PROD_W'(prod_high_r[lane][part]) <<< WEIGHT_SPLIT) +
+                              PROD_W'(prod_low_r[lane][part]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Interpolated value
+  // ---------------------------------------------------------------------------
+  // The step lies within the difference, so its upper bits are not needed
+  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (WEIGHT_W - 1));
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic signed [PROD_W-1:0] rounded;
+    /* verilator lint_on UNUSEDSIGNAL */
+    o_value = left_r[LEFT_DELAY-1];
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      rounded = prod_r[lane][0] + ROUND_HALF;
+      o_value[lane].re = left_r[LEFT_DELAY-1][lane].re + rounded[WEIGHT_W+:SAMPLE_W];
+      rounded = prod_r[lane][1] + ROUND_HALF;
+      o_value[lane].im = left_r[LEFT_DELAY-1][lane].im + rounded[WEIGHT_W+:SAMPLE_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // k < d, so the weight stays below 2^16
+  a_weight_below_one :
+  assert property (@(posedge i_clk) $past(i_valid, 2) |-> !weight_r[WEIGHT_W])
+  else $error("%m: interpolation weight of one or more");
+
+endmodule

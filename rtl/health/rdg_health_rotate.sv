@@ -1,0 +1,113 @@
+// =============================================================================
+// rdg_health_rotate.sv : CORDIC rotation of one element by a phase
+// =============================================================================
+
+module rdg_health_rotate
+  import rdg_pkg::*;
+  import rdg_health_pkg::*;
+(
+    input  logic       i_clk,
+    input  cplx16_t    i_data,
+    input  rep_phase_t i_phase,
+    output rep_prod_t  o_re,
+    output rep_prod_t  o_im
+);
+
+  localparam int GAIN_SPLIT = REP_GAIN_W / 2;
+  localparam int PART_W = REP_COORD_W + GAIN_SPLIT + 1;
+  localparam logic [GAIN_SPLIT:0] GAIN_HIGH = {1'b0, REP_GAIN_INV[REP_GAIN_W-1:GAIN_SPLIT]};
+  localparam logic [GAIN_SPLIT:0] GAIN_LOW = {1'b0, REP_GAIN_INV[GAIN_SPLIT-1:0]};
+
+  typedef logic signed [REP_COORD_W-1:0] coord_t;
+  typedef logic signed [REP_ANGLE_W-1:0] angle_t;
+  typedef logic signed [PART_W-1:0] part_t;
+
+  coord_t     x_r   [REP_STAGES+1];
+  coord_t     y_r   [REP_STAGES+1];
+  angle_t     z_r   [REP_STAGES+1];
+
+  // ---------------------------------------------------------------------------
+  // Half turn and start angle
+  // ---------------------------------------------------------------------------
+  coord_t     re_in;
+  coord_t     im_in;
+  logic       flip;
+  rep_phase_t rest;
+
+  assign re_in = coord_t'(i_data.re) <<< REP_GUARD;
+  assign im_in = coord_t'(i_data.im) <<< REP_GUARD;
+  assign flip  = i_phase[REP_PHASE_W-1] ^ i_phase[REP_PHASE_W-2];
+  assign rest  = {i_phase[REP_PHASE_W-1] ^ flip, i_phase[REP_PHASE_W-2:0]};
+
+  always_ff @(posedge i_clk) begin
+    x_r[0] <= flip ? -re_in : re_in;
+    y_r[0] <= flip ? -im_in : im_in;
+    z_r[0] <= {rest, (REP_ANGLE_W - REP_PHASE_W)'(0)};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rotation steps
+  // ---------------------------------------------------------------------------
+  for (genvar stage = 0; stage < REP_STAGES; stage++) begin : g_stage
+    coord_t x[REP_STEPS_PER_STAGE+1];
+    coord_t y[REP_STEPS_PER_STAGE+1];
+    angle_t z[REP_STEPS_PER_STAGE+1];
+
+    always_comb begin
+      x[0] = x_r[stage];
+      y[0] = y_r[stage];
+      z[0] = z_r[stage];
+      for (int k = 0; k < REP_STEPS_PER_STAGE; k++) begin
+        int i;
+        i = stage * REP_STEPS_PER_STAGE + k;
+        if (!z[k][REP_ANGLE_W-1]) begin
+          x[k+1] = x[k] - (y[k] >>> i);
+          y[k+1] = y[k] + (x[k] >>> i);
+          z[k+1] = z[k] - $signed(REP_ATAN[i]);
+        end else begin
+          x[k+1] = x[k] + (y[k] >>> i);
+          y[k+1] = y[k] - (x[k] >>> i);
+          z[k+1] = z[k] + $signed(REP_ATAN[i]);
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      x_r[stage+1] <= x[REP_STEPS_PER_STAGE];
+      y_r[stage+1] <= y[REP_STEPS_PER_STAGE];
+      z_r[stage+1] <= z[REP_STEPS_PER_STAGE];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gain correction
+  // ---------------------------------------------------------------------------
+  // The constant is split into two bytes, one partial product each per stage
+  part_t re_high_r;
+  part_t re_low_r;
+  part_t im_high_r;
+  part_t im_low_r;
+
+  always_ff @(posedge i_clk) begin
+    re_high_r <= part_t'(x_r[REP_STAGES]) * part_t'($signed(GAIN_HIGH));
+    re_low_r  <= part_t'(x_r[REP_STAGES]) * part_t'($signed(GAIN_LOW));
+    im_high_r <= part_t'(y_r[REP_STAGES]) * part_t'($signed(GAIN_HIGH));
+    im_low_r  <= part_t'(y_r[REP_STAGES]) * part_t'($signed(GAIN_LOW));
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_re <= (rep_prod_t'(re_high_r) <<< GAIN_SPLIT) + rep_prod_t'(re_low_r);
+    o_im <= (rep_prod_t'(im_high_r) <<< GAIN_SPLIT) + rep_prod_t'(im_low_r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // Every 12-bit phase is turned to within one unit of the angle
+  a_angle_converged :
+  assert property (@(posedge i_clk) !$isunknown(
+      z_r[REP_STAGES]
+  ) |-> (z_r[REP_STAGES] <= angle_t'(1)) && (z_r[REP_STAGES] >= -angle_t'(1)))
+  else $error("%m: rotation angle not used up");
+
+endmodule

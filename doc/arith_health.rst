@@ -340,9 +340,9 @@ leave while positions 0 to 63 of the next strip enter, and after the last
 strip of the pass the unit sends them on its own. Every element still leaves
 with the tag of its own line and position, and a flush empties the unit.
 
-An element taken by the unit reaches its output after 13 cycles at the
+An element taken by the unit reaches its output after 20 cycles at the
 earliest, against 1 cycle without the option. With the padding of the last
-strip, pass 2 therefore takes ``64 I + 12`` cycles more than without the
+strip, pass 2 therefore takes ``64 I + 19`` cycles more than without the
 option, ``I`` being the interleave (4 with four lanes, 8 with two).
 
 10. Verification
@@ -368,11 +368,15 @@ health_median_cases   Median and marks against a sort: ties, all energies equal,
                       (unusable, no live channel hot), every channel overranged,
                       no channel above the floor
 health_median_random  Random energies, floors, ratios and overrange counts
-health_repair_cases   Edge channels, two adjacent masked channels, one good channel,
-                      no good channel, the widest gap, another pass left unchanged, a
-                      flush in the middle of a pass and the pass after it
-health_repair_random  Random masks, 50 % output ready
-health_repair_l2      Random masks with two lanes (interleave 8)
+health_repair_cases   Plane waves with steps of 0 to 330 degrees at the channels 5, 13,
+                      22, 41, 47 and 58, channels 0, 1, 62 and 63 masked (with noise
+                      and plane waves), two adjacent masked channels, masked second
+                      neighbours, zero neighbours, one good channel, no good channel,
+                      the widest gap, another pass left unchanged (and the 20-cycle
+                      latency), a flush in the middle of a pass and the pass after it
+health_repair_random  Random dense and sparse masks on noise, plane waves and zeros,
+                      50 % output ready
+health_repair_l2      The same with two lanes (interleave 8)
 health_pairing        Pairing with a clean, a marked and an unusable record, and with
                       marks that leave two, one and no channels of ``CH_MASK``
 health_all            The impulse, median and repair testbenches in one run, which the
@@ -381,7 +385,9 @@ acq_health            Writer with channel health: every header word and the slot
                       (``dv/units/acq``)
 ===================== ===================================================================
 
-The top-level tests that plant
+Wherever both estimates exist on a plane-wave line, the repair testbench also
+checks the bound of section 9.1 against the wave itself. The top-level tests
+that plant
 dead, hot and impulsive channels need the health model of the top-level
 testbench, which is written separately from this document.
 
@@ -405,9 +411,22 @@ The following points are known and accepted for this revision.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
-* The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
-  register stages and an eight-entry queue to the element stream of every
+* The repair adds ``64 I + 19`` cycles to pass 2 (275 with four lanes) and
+  19 register stages and a 24-entry queue to the element stream of every
   pass.
+* A masked channel is estimated from good channels only, so a masked channel
+  next to another masked channel is continued from one side, and one with
+  no two good channels on either side is interpolated linearly. A float64
+  study of the planted channels 5, 13, 22, 41, 47 and 58 at 64 x 512 gave a
+  worst pixel 34.2 and 31.7 dB below peak for points (25.9 and 22.1 dB by
+  linear interpolation) but only 15.0 to 15.5 dB for speckle, for which the
+  35 dB target is not reachable by any repair along the channel axis. The
+  top-level tests ``health_robust_points`` and ``health_robust_speckle`` have
+  not been run with this repair.
+* Positions 0 and 1 of every line are fetched from the buffer at the entry
+  of positions 6 and 7, by which time their phases have been written. A read
+  of the nearest good position above can still overtake the phase write of
+  position 63, whose phase is then not used.
 * The statistics and repair units miss the clock before layout repair by
   2.34 ns and 1.28 ns and meet it with 0.07 ns and 0.15 ns to spare in the
   layout estimate of section 12. Their worst paths have shifted between

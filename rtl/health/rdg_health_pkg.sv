@@ -48,7 +48,7 @@ package rdg_health_pkg;
   localparam int REP_PHASE_W = 12;
   localparam int REP_ANGLE_W = 16;
   localparam int REP_STEPS = 14;
-  localparam int REP_STEPS_PER_STAGE = 2;
+  localparam int REP_STEPS_PER_STAGE = 1;
   localparam int REP_STAGES = REP_STEPS / REP_STEPS_PER_STAGE;
   localparam int REP_GUARD = 4;
   localparam int REP_COORD_W = 22;

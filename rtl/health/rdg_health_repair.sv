@@ -35,13 +35,14 @@ module rdg_health_repair
   localparam int DRAIN_W = BUF_ADDR_W;
   localparam int STRIP_COUNT_W = GRID_W + 1;
   localparam int LINES_PER_STRIP_W = $clog2(LINES_IN_FLIGHT);
-  localparam int FIFO_DEPTH = 16;
-  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int TAIL = REP_STAGES + 3;
   localparam int STAGES = TAIL + 2;
+  localparam int FIFO_DEPTH = 24;
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int CREDIT_W = $clog2(FIFO_DEPTH + STAGES + 1);
   localparam int LINEAR_DONE = 4;
   localparam int VECTOR_DELAY = REP_STAGES + 1;
-  localparam int FETCH_POS = 4;
+  localparam int FETCH_POS = 6;
   localparam int SUM_W = REP_PROD_W + 2;
   localparam int SUM_SHIFT = 21;
 
@@ -90,16 +91,16 @@ module rdg_health_repair
   logic                     credit;
   logic [ FIFO_COUNT_W-1:0] fifo_count;
   logic [       STAGES-1:0] stage_valid;
-  logic [ FIFO_COUNT_W-1:0] in_flight;
+  logic [     CREDIT_W-1:0] in_flight;
 
   always_comb begin
     in_flight = '0;
     for (int s = 0; s < STAGES; s++) begin
-      in_flight += FIFO_COUNT_W'(stage_valid[s]);
+      in_flight += CREDIT_W'(stage_valid[s]);
     end
   end
 
-  assign credit = (fifo_count + in_flight) < FIFO_COUNT_W'(FIFO_DEPTH - 1);
+  assign credit = (CREDIT_W'(fifo_count) + in_flight) < CREDIT_W'(FIFO_DEPTH - 1);
   assign o_ready = i_rst_n && credit && !drain_r;
   assign take = i_valid && o_ready;
   assign drain_take = drain_r && credit;

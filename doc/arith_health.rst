@@ -340,9 +340,9 @@ leave while positions 0 to 63 of the next strip enter, and after the last
 strip of the pass the unit sends them on its own. Every element still leaves
 with the tag of its own line and position, and a flush empties the unit.
 
-An element taken by the unit reaches its output after 20 cycles at the
+An element taken by the unit reaches its output after 21 cycles at the
 earliest, against 1 cycle without the option. With the padding of the last
-strip, pass 2 therefore takes ``64 I + 19`` cycles more than without the
+strip, pass 2 therefore takes ``64 I + 20`` cycles more than without the
 option, ``I`` being the interleave (4 with four lanes, 8 with two).
 
 10. Verification
@@ -372,7 +372,7 @@ health_repair_cases   Plane waves with steps of 0 to 330 degrees at the channels
                       22, 41, 47 and 58, channels 0, 1, 62 and 63 masked (with noise
                       and plane waves), two adjacent masked channels, masked second
                       neighbours, zero neighbours, one good channel, no good channel,
-                      the widest gap, another pass left unchanged (and the 20-cycle
+                      the widest gap, another pass left unchanged (and the 21-cycle
                       latency), a flush in the middle of a pass and the pass after it
 health_repair_random  Random dense and sparse masks on noise, plane waves and zeros,
                       50 % output ready
@@ -411,18 +411,21 @@ The following points are known and accepted for this revision.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
-* The repair adds ``64 I + 19`` cycles to pass 2 (275 with four lanes) and
-  19 register stages and a 24-entry queue to the element stream of every
+* The repair adds ``64 I + 20`` cycles to pass 2 (276 with four lanes) and
+  20 register stages and a 24-entry queue to the element stream of every
   pass.
 * A masked channel is estimated from good channels only, so a masked channel
   next to another masked channel is continued from one side, and one with
-  no two good channels on either side is interpolated linearly. A float64
-  study of the planted channels 5, 13, 22, 41, 47 and 58 at 64 x 512 gave a
-  worst pixel 34.2 and 31.7 dB below peak for points (25.9 and 22.1 dB by
-  linear interpolation) but only 15.0 to 15.5 dB for speckle, for which the
-  35 dB target is not reachable by any repair along the channel axis. The
-  top-level tests ``health_robust_points`` and ``health_robust_speckle`` have
-  not been run with this repair.
+  no two good channels on either side is interpolated linearly.
+* The robustness target of 35 dB is still missed. A float64 study of the
+  planted channels 5, 13, 22, 41, 47 and 58 (no impulses) put the worst pixel
+  of points 34.2 and 31.7 dB below peak at 64 x 512 (25.9 and 22.1 dB by
+  linear interpolation) and 18.3 and 15.6 dB at 64 x 64, and that of speckle
+  only 12.7 to 15.5 dB, which is near the bound that the channel axis sets
+  for speckle. The integer arithmetic of section 9, applied to the same data
+  with every frequency row scaled to 15 bits, gave the same figures to within
+  0.1 dB. The top-level tests ``health_robust_points`` and
+  ``health_robust_speckle`` have not been run with this repair.
 * Positions 0 and 1 of every line are fetched from the buffer at the entry
   of positions 6 and 7, by which time their phases have been written. A read
   of the nearest good position above can still overtake the phase write of

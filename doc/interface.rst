@@ -617,7 +617,7 @@ The line exponents of a pass are kept in a table of ``2 N_max`` entries, since
 pass 2 has up to ``2 N`` lines. Without channel health, channels whose CH_MASK
 bit is 0 are zeroed in pass 2. With it, every channel that is not in CH_MASK
 or that is flagged in the record is repaired (section 4.3), and pass 2
-takes 64 I + 19 cycles more for an interleave of I lines per lane.
+takes 64 I + 20 cycles more for an interleave of I lines per lane.
 
 6.4 Status word
 ---------------

@@ -54,6 +54,8 @@ package rdg_health_pkg;
   localparam int REP_COORD_W = 22;
   localparam int REP_GAIN_W = 16;
   localparam int REP_PROD_W = REP_COORD_W + REP_GAIN_W;
+  localparam int REP_GAIN_SPLIT = REP_GAIN_W / 2;
+  localparam int REP_PART_W = REP_COORD_W + REP_GAIN_SPLIT + 1;
 
   // round(2^16 / 1.6467602), the inverse gain of the 14 steps
   localparam logic [REP_GAIN_W-1:0] REP_GAIN_INV = 16'd39797;
@@ -77,7 +79,7 @@ package rdg_health_pkg;
   };
 
   typedef logic [REP_PHASE_W-1:0] rep_phase_t;
-  typedef logic signed [REP_PROD_W-1:0] rep_prod_t;
+  typedef logic signed [REP_PART_W-1:0] rep_part_t;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

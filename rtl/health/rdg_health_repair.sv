@@ -35,7 +35,7 @@ module rdg_health_repair
   localparam int DRAIN_W = BUF_ADDR_W;
   localparam int STRIP_COUNT_W = GRID_W + 1;
   localparam int LINES_PER_STRIP_W = $clog2(LINES_IN_FLIGHT);
-  localparam int TAIL = REP_STAGES + 3;
+  localparam int TAIL = REP_STAGES + 4;
   localparam int STAGES = TAIL + 2;
   localparam int FIFO_DEPTH = 24;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -469,26 +469,28 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Phase-step estimates
   // ---------------------------------------------------------------------------
-  rep_prod_t forward_re [NUM_LANES];
-  rep_prod_t forward_im [NUM_LANES];
-  rep_prod_t backward_re[NUM_LANES];
-  rep_prod_t backward_im[NUM_LANES];
+  // Partial products of both estimates, [lane][part][forward, backward][high, low]
+  rep_part_t partial[NUM_LANES][2][2][2];
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
     rdg_health_rotate u_forward (
-        .i_clk  (i_clk),
-        .i_data (prev_r[b_slot_r][lane]),
-        .i_phase(forward_step[lane]),
-        .o_re   (forward_re[lane]),
-        .o_im   (forward_im[lane])
+        .i_clk    (i_clk),
+        .i_data   (prev_r[b_slot_r][lane]),
+        .i_phase  (forward_step[lane]),
+        .o_re_high(partial[lane][0][0][0]),
+        .o_re_low (partial[lane][0][0][1]),
+        .o_im_high(partial[lane][1][0][0]),
+        .o_im_low (partial[lane][1][0][1])
     );
 
     rdg_health_rotate u_backward (
-        .i_clk  (i_clk),
-        .i_data (next_r[b_slot_r][lane]),
-        .i_phase(backward_step[lane]),
-        .o_re   (backward_re[lane]),
-        .o_im   (backward_im[lane])
+        .i_clk    (i_clk),
+        .i_data   (next_r[b_slot_r][lane]),
+        .i_phase  (backward_step[lane]),
+        .o_re_high(partial[lane][0][1][0]),
+        .o_re_low (partial[lane][0][1][1]),
+        .o_im_high(partial[lane][1][1][0]),
+        .o_im_low (partial[lane][1][1][1])
     );
   end
 
@@ -547,34 +549,52 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Mean of the estimates
   // ---------------------------------------------------------------------------
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic  ahead_forward;
+  logic  ahead_backward;
   pipe_t last;
   beat_t out_beat;
+  sum_t  sum_r   [NUM_LANES][2];
 
+  assign ahead_forward = pipe_r[TAIL-2].forward;
+  assign ahead_backward = pipe_r[TAIL-2].backward;
   assign last = pipe_r[TAIL-1];
 
-  // A single estimate is doubled so that one shift serves both cases
-  function automatic logic signed [SAMPLE_W-1:0] mean(input rep_prod_t forward_value,
-                                                      input rep_prod_t backward_value,
-                                                      input logic forward, input logic backward);
-    logic signed [SUM_W-1:0] forward_term;
-    logic signed [SUM_W-1:0] backward_term;
-    logic signed [SUM_W-1:0] sum;
-    forward_term = forward ? SUM_W'(forward_value) <<< !backward : '0;
-    backward_term = backward ? SUM_W'(backward_value) <<< !forward : '0;
-    sum = (forward_term + backward_term + SUM_W'(1 << (SUM_SHIFT - 1))) >>> SUM_SHIFT;
-    if (sum > SUM_W'(32767)) return 16'sh7FFF;
-    if (sum < -SUM_W'(32768)) return 16'sh8000;
-    return sum[SAMPLE_W-1:0];
+  // Both products and the rounding constant in one sum, a single estimate
+  // doubled so that one shift serves both cases
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        sum_t term[2][2];
+        for (int side = 0; side < 2; side++) begin
+          logic used;
+          logic alone;
+          used = (side == 0) ? ahead_forward : ahead_backward;
+          alone = !((side == 0) ? ahead_backward : ahead_forward);
+          term[side][0] = used ? (sum_t'(partial[lane][part][side][0]) <<< (REP_GAIN_SPLIT + alone)) : '0;
+          term[side][1] = used ? (sum_t'(partial[lane][part][side][1]) <<< alone) : '0;
+        end
+        sum_r[lane][part] <= term[0][0] + term[0][1] + term[1][0] + term[1][1] +
+                             sum_t'(1 << (SUM_SHIFT - 1));
+      end
+    end
+  end
+
+  function automatic logic signed [SAMPLE_W-1:0] limit(input sum_t sum);
+    sum_t value;
+    value = sum >>> SUM_SHIFT;
+    if (value > sum_t'(32767)) return 16'sh7FFF;
+    if (value < -sum_t'(32768)) return 16'sh8000;
+    return value[SAMPLE_W-1:0];
   endfunction
 
   always_comb begin
     out_beat = last.beat;
     if (last.kind == KIND_ESTIMATE) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        out_beat.data[lane].re =
-            mean(forward_re[lane], backward_re[lane], last.forward, last.backward);
-        out_beat.data[lane].im =
-            mean(forward_im[lane], backward_im[lane], last.forward, last.backward);
+        out_beat.data[lane].re = limit(sum_r[lane][0]);
+        out_beat.data[lane].im = limit(sum_r[lane][1]);
       end
     end
   end

@@ -9,35 +9,44 @@ module rdg_health_rotate
     input  logic       i_clk,
     input  cplx16_t    i_data,
     input  rep_phase_t i_phase,
-    output rep_prod_t  o_re,
-    output rep_prod_t  o_im
+    // Partial products of the gain correction, P = (high << 8) + low
+    output rep_part_t  o_re_high,
+    output rep_part_t  o_re_low,
+    output rep_part_t  o_im_high,
+    output rep_part_t  o_im_low
 );
 
-  localparam int GAIN_SPLIT = REP_GAIN_W / 2;
-  localparam int PART_W = REP_COORD_W + GAIN_SPLIT + 1;
-  localparam logic [GAIN_SPLIT:0] GAIN_HIGH = {1'b0, REP_GAIN_INV[REP_GAIN_W-1:GAIN_SPLIT]};
-  localparam logic [GAIN_SPLIT:0] GAIN_LOW = {1'b0, REP_GAIN_INV[GAIN_SPLIT-1:0]};
+  localparam logic [REP_GAIN_SPLIT:0] GAIN_HIGH = {1'b0, REP_GAIN_INV[REP_GAIN_W-1:REP_GAIN_SPLIT]};
+  localparam logic [REP_GAIN_SPLIT:0] GAIN_LOW = {1'b0, REP_GAIN_INV[REP_GAIN_SPLIT-1:0]};
 
   typedef logic signed [REP_COORD_W-1:0] coord_t;
   typedef logic signed [REP_ANGLE_W-1:0] angle_t;
-  typedef logic signed [PART_W-1:0] part_t;
 
-  coord_t     x_r   [REP_STAGES+1];
-  coord_t     y_r   [REP_STAGES+1];
-  angle_t     z_r   [REP_STAGES+1];
+  coord_t     x_r     [REP_STAGES+1];
+  coord_t     y_r     [REP_STAGES+1];
+  angle_t     z_r     [REP_STAGES+1];
 
   // ---------------------------------------------------------------------------
   // Half turn and start angle
   // ---------------------------------------------------------------------------
+  // The inputs are registered first, because they come from the window
+  // multiplexers and the phase subtraction behind the buffer.
+  cplx16_t    data_r;
+  rep_phase_t phase_r;
   coord_t     re_in;
   coord_t     im_in;
   logic       flip;
   rep_phase_t rest;
 
-  assign re_in = coord_t'(i_data.re) <<< REP_GUARD;
-  assign im_in = coord_t'(i_data.im) <<< REP_GUARD;
-  assign flip  = i_phase[REP_PHASE_W-1] ^ i_phase[REP_PHASE_W-2];
-  assign rest  = {i_phase[REP_PHASE_W-1] ^ flip, i_phase[REP_PHASE_W-2:0]};
+  always_ff @(posedge i_clk) begin
+    data_r  <= i_data;
+    phase_r <= i_phase;
+  end
+
+  assign re_in = coord_t'(data_r.re) <<< REP_GUARD;
+  assign im_in = coord_t'(data_r.im) <<< REP_GUARD;
+  assign flip  = phase_r[REP_PHASE_W-1] ^ phase_r[REP_PHASE_W-2];
+  assign rest  = {phase_r[REP_PHASE_W-1] ^ flip, phase_r[REP_PHASE_W-2:0]};
 
   always_ff @(posedge i_clk) begin
     x_r[0] <= flip ? -re_in : re_in;
@@ -82,22 +91,14 @@ module rdg_health_rotate
   // ---------------------------------------------------------------------------
   // Gain correction
   // ---------------------------------------------------------------------------
-  // The constant is split into two bytes, one partial product each per stage
-  part_t re_high_r;
-  part_t re_low_r;
-  part_t im_high_r;
-  part_t im_low_r;
-
+  // The constant is split into two bytes, one partial product each. The
+  // partial products are added in the next stage together with those of the
+  // other estimate.
   always_ff @(posedge i_clk) begin
-    re_high_r <= part_t'(x_r[REP_STAGES]) * part_t'($signed(GAIN_HIGH));
-    re_low_r  <= part_t'(x_r[REP_STAGES]) * part_t'($signed(GAIN_LOW));
-    im_high_r <= part_t'(y_r[REP_STAGES]) * part_t'($signed(GAIN_HIGH));
-    im_low_r  <= part_t'(y_r[REP_STAGES]) * part_t'($signed(GAIN_LOW));
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_re <= (rep_prod_t'(re_high_r) <<< GAIN_SPLIT) + rep_prod_t'(re_low_r);
-    o_im <= (rep_prod_t'(im_high_r) <<< GAIN_SPLIT) + rep_prod_t'(im_low_r);
+    o_re_high <= rep_part_t'(x_r[REP_STAGES]) * rep_part_t'($signed(GAIN_HIGH));
+    o_re_low  <= rep_part_t'(x_r[REP_STAGES]) * rep_part_t'($signed(GAIN_LOW));
+    o_im_high <= rep_part_t'(y_r[REP_STAGES]) * rep_part_t'($signed(GAIN_HIGH));
+    o_im_low  <= rep_part_t'(y_r[REP_STAGES]) * rep_part_t'($signed(GAIN_LOW));
   end
 
   // ---------------------------------------------------------------------------

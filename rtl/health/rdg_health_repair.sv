@@ -176,7 +176,6 @@ module rdg_health_repair
   kind_e                    a_kind;
   beat_t                    a_out;
   logic                     a_write;
-  logic                     a_fill;
   logic                     a_fetch_cur;
   logic                     a_fetch_next;
   logic                     a_step;
@@ -295,10 +294,9 @@ module rdg_health_repair
   // the nearest good position above instead, which the interpolation needs
   // exactly when x + 1 and x + 2 are both masked. Positions 0 and 1 are
   // fetched while the strip fills.
-  assign a_fill = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
-  assign a_write = a_fill;
-  assign a_fetch_cur = a_fill && (a_x == CH_POS_W'(FETCH_POS));
-  assign a_fetch_next = a_fill && (a_x == CH_POS_W'(FETCH_POS + 1));
+  assign a_write = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
+  assign a_fetch_cur = a_write && (a_x == CH_POS_W'(FETCH_POS));
+  assign a_fetch_next = a_write && (a_x == CH_POS_W'(FETCH_POS + 1));
   assign a_step = a_valid_r && a_repair_r && a_upper;
   assign a_rd_en = a_fetch_cur || a_fetch_next ||
                    (a_step && (a_good_after_next_r || a_has_right_r));
@@ -475,7 +473,7 @@ module rdg_health_repair
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
     rdg_health_rotate u_forward (
         .i_clk    (i_clk),
-        .i_data   (prev_r[b_slot_r][lane]),
+        .i_data   (b_forward_r ? prev_r[b_slot_r][lane] : '0),
         .i_phase  (forward_step[lane]),
         .o_re_high(partial[lane][0][0][0]),
         .o_re_low (partial[lane][0][0][1]),
@@ -485,7 +483,7 @@ module rdg_health_repair
 
     rdg_health_rotate u_backward (
         .i_clk    (i_clk),
-        .i_data   (next_r[b_slot_r][lane]),
+        .i_data   (b_backward_r ? next_r[b_slot_r][lane] : '0),
         .i_phase  (backward_step[lane]),
         .o_re_high(partial[lane][0][1][0]),
         .o_re_low (partial[lane][0][1][1]),
@@ -551,39 +549,32 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic  ahead_forward;
-  logic  ahead_backward;
+  logic  ahead_both;
   pipe_t last;
   beat_t out_beat;
   sum_t  sum_r   [NUM_LANES][2];
 
-  assign ahead_forward = pipe_r[TAIL-2].forward;
-  assign ahead_backward = pipe_r[TAIL-2].backward;
+  assign ahead_both = pipe_r[TAIL-2].forward && pipe_r[TAIL-2].backward;
   assign last = pipe_r[TAIL-1];
 
-  // Both products and the rounding constant in one sum, a single estimate
-  // doubled so that one shift serves both cases
+  // An estimate that does not exist enters its rotator as zero and comes out
+  // as zero, so the sum needs no select. The mean of two estimates drops one
+  // bit more than a single one.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        sum_t term[2][2];
-        for (int side = 0; side < 2; side++) begin
-          logic used;
-          logic alone;
-          used = (side == 0) ? ahead_forward : ahead_backward;
-          alone = !((side == 0) ? ahead_backward : ahead_forward);
-          term[side][0] = used ? (sum_t'(partial[lane][part][side][0]) <<< (REP_GAIN_SPLIT + alone)) : '0;
-          term[side][1] = used ? (sum_t'(partial[lane][part][side][1]) <<< alone) : '0;
-        end
-        sum_r[lane][part] <= term[0][0] + term[0][1] + term[1][0] + term[1][1] +
-                             sum_t'(1 << (SUM_SHIFT - 1));
+        sum_r[lane][part] <= (sum_t'(partial[lane][part][0][0]) <<< REP_GAIN_SPLIT) +
+                             sum_t'(partial[lane][part][0][1]) +
+                             (sum_t'(partial[lane][part][1][0]) <<< REP_GAIN_SPLIT) +
+                             sum_t'(partial[lane][part][1][1]) +
+                             (ahead_both ? sum_t'(1 << (SUM_SHIFT - 1)) : sum_t'(1 << (SUM_SHIFT - 2)));
       end
     end
   end
 
-  function automatic logic signed [SAMPLE_W-1:0] limit(input sum_t sum);
+  function automatic logic signed [SAMPLE_W-1:0] limit(input sum_t sum, input logic both);
     sum_t value;
-    value = sum >>> SUM_SHIFT;
+    value = both ? (sum >>> SUM_SHIFT) : (sum >>> (SUM_SHIFT - 1));
     if (value > sum_t'(32767)) return 16'sh7FFF;
     if (value < -sum_t'(32768)) return 16'sh8000;
     return value[SAMPLE_W-1:0];
@@ -593,8 +584,8 @@ module rdg_health_repair
     out_beat = last.beat;
     if (last.kind == KIND_ESTIMATE) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        out_beat.data[lane].re = limit(sum_r[lane][0]);
-        out_beat.data[lane].im = limit(sum_r[lane][1]);
+        out_beat.data[lane].re = limit(sum_r[lane][0], last.forward && last.backward);
+        out_beat.data[lane].im = limit(sum_r[lane][1], last.forward && last.backward);
       end
     end
   end

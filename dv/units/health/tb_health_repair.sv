@@ -247,7 +247,7 @@ module tb_health_repair #(
         beat_s e;
         bit    bad;
         e   = expected.pop_front();
-        bad = (out_tag !== e.tag);
+        bad = (out_tag !== e.tag) || $isunknown(out_data);
         for (int lane = 0; lane < NUM_LANES; lane++) begin
           if ($signed(out_data[lane].re) != e.re[lane] || $signed(out_data[lane].im) != e.im[lane])
             bad = 1'b1;

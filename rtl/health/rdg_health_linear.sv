@@ -22,7 +22,7 @@ module rdg_health_linear
   localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
   localparam int OFFSET_SPLIT = CH_W / 2;
   localparam int WEIGHT_SPLIT = (WEIGHT_W + 2) / 2;
-  localparam int LEFT_DELAY = 4;
+  localparam int LEFT_DELAY = 5;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -48,14 +48,31 @@ module rdg_health_linear
   // ---------------------------------------------------------------------------
   // Weight
   // ---------------------------------------------------------------------------
+  // The inputs are registered first, because they come from the window
+  // multiplexers behind the buffer.
+  logic   [CH_W-1:0] gap_r;
+  logic   [CH_W-1:0] offset_r;
+  lanes_t            right_r;
+  lanes_t            left_r   [LEFT_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    gap_r     <= i_gap;
+    offset_r  <= i_offset;
+    right_r   <= i_right;
+    left_r[0] <= i_left;
+    for (int k = 1; k < LEFT_DELAY; k++) begin
+      left_r[k] <= left_r[k-1];
+    end
+  end
+
   // k R[d] from two partial products
   weight_part_t              weight_low_r;
   weight_part_t              weight_high_r;
   logic         [WEIGHT_W:0] weight_r;
 
   always_ff @(posedge i_clk) begin
-    weight_low_r  <= weight_part_t'(i_offset[OFFSET_SPLIT-1:0]) * weight_part_t'(RECIP[i_gap]);
-    weight_high_r <= weight_part_t'(i_offset[CH_W-1:OFFSET_SPLIT]) * weight_part_t'(RECIP[i_gap]);
+    weight_low_r  <= weight_part_t'(offset_r[OFFSET_SPLIT-1:0]) * weight_part_t'(RECIP[gap_r]);
+    weight_high_r <= weight_part_t'(offset_r[CH_W-1:OFFSET_SPLIT]) * weight_part_t'(RECIP[gap_r]);
     weight_r      <= (WEIGHT_W + 1)'(weight_low_r + (weight_high_r << OFFSET_SPLIT));
   end
 
@@ -63,20 +80,15 @@ module rdg_health_linear
   // Step
   // ---------------------------------------------------------------------------
   // Difference times weight from two partial products
-  diff_t                    diff_r     [         2] [NUM_LANES] [2];
-  prod_part_t               prod_low_r [ NUM_LANES] [        2];
-  prod_part_t               prod_high_r[ NUM_LANES] [        2];
-  logic signed [PROD_W-1:0] prod_r     [ NUM_LANES] [        2];
-  lanes_t                   left_r     [LEFT_DELAY];
+  diff_t                    diff_r     [        2][NUM_LANES] [2];
+  prod_part_t               prod_low_r [NUM_LANES][        2];
+  prod_part_t               prod_high_r[NUM_LANES][        2];
+  logic signed [PROD_W-1:0] prod_r     [NUM_LANES][        2];
 
   always_ff @(posedge i_clk) begin
-    left_r[0] <= i_left;
-    for (int k = 1; k < LEFT_DELAY; k++) begin
-      left_r[k] <= left_r[k-1];
-    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      diff_r[0][lane][0] <= DIFF_W'(i_right[lane].re) - DIFF_W'(i_left[lane].re);
-      diff_r[0][lane][1] <= DIFF_W'(i_right[lane].im) - DIFF_W'(i_left[lane].im);
+      diff_r[0][lane][0] <= DIFF_W'(right_r[lane].re) - DIFF_W'(left_r[0][lane].re);
+      diff_r[0][lane][1] <= DIFF_W'(right_r[lane].im) - DIFF_W'(left_r[0][lane].im);
       for (int part = 0; part < 2; part++) begin
         diff_r[1][lane][part] <= diff_r[0][lane][part];
         prod_low_r[lane][part] <= prod_part_t'(diff_r[1][lane][part]) *
@@ -113,7 +125,7 @@ module rdg_health_linear
   // ---------------------------------------------------------------------------
   // k < d, so the weight stays below 2^16
   a_weight_below_one :
-  assert property (@(posedge i_clk) $past(i_valid, 2) |-> !weight_r[WEIGHT_W])
+  assert property (@(posedge i_clk) $past(i_valid, 3) |-> !weight_r[WEIGHT_W])
   else $error("%m: interpolation weight of one or more");
 
 endmodule

@@ -54,7 +54,8 @@ package rdg_health_pkg;
   localparam int REP_COORD_W = 22;
   localparam int REP_GAIN_W = 16;
   localparam int REP_PROD_W = REP_COORD_W + REP_GAIN_W;
-  localparam int REP_GAIN_SPLIT = REP_GAIN_W / 2;
+  localparam int REP_GAIN_PARTS = 4;
+  localparam int REP_GAIN_SPLIT = REP_GAIN_W / REP_GAIN_PARTS;
   localparam int REP_PART_W = REP_COORD_W + REP_GAIN_SPLIT + 1;
 
   // round(2^16 / 1.6467602), the inverse gain of the 14 steps

@@ -40,7 +40,7 @@ module rdg_health_repair
   localparam int FIFO_DEPTH = 24;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int CREDIT_W = $clog2(FIFO_DEPTH + STAGES + 1);
-  localparam int LINEAR_DONE = 4;
+  localparam int LINEAR_DONE = 5;
   localparam int VECTOR_DELAY = REP_STAGES + 1;
   localparam int FETCH_POS = 6;
   localparam int SUM_W = REP_PROD_W + 2;
@@ -164,15 +164,15 @@ module rdg_health_repair
   logic  [    CH_POS_W-1:0] enter_right;
   logic  [      NUM_CH+1:0] good_above;
   logic  [      NUM_CH+1:0] good_below;
-  logic  [      CH_POS_W:0] enter_index;
+  logic  [      CH_POS_W:0] a_index;
   logic  [    CH_POS_W-1:0] a_left_r;
   logic  [    CH_POS_W-1:0] a_right_r;
   logic                     a_has_left_r;
   logic                     a_has_right_r;
   logic                     a_good_r;
-  logic                     a_forward_r;
-  logic                     a_backward_r;
-  logic                     a_good_after_next_r;
+  logic                     a_forward;
+  logic                     a_backward;
+  logic                     a_good_after_next;
   kind_e                    a_kind;
   beat_t                    a_out;
   logic                     a_write;
@@ -225,24 +225,17 @@ module rdg_health_repair
     enter_right = find_one(enter_above, 1'b0);
   end
 
-  // Bit x + 1 of good_below is channel x - 1, bit x + 1 of good_above is x + 1
-  assign good_above  = {2'b00, i_good};
-  assign good_below  = {i_good, 2'b00};
-  assign enter_index = {1'b0, enter_x};
 
   always_ff @(posedge i_clk) begin
     if (enter) begin
-      a_left_r            <= enter_left;
-      a_right_r           <= enter_right;
-      a_has_left_r        <= (enter_below != '0);
-      a_has_right_r       <= (enter_above != '0);
-      a_good_r            <= i_good[enter_x];
-      a_forward_r         <= good_below[enter_index] && good_below[enter_index+1];
-      a_backward_r        <= good_above[enter_index+1] && good_above[enter_index+2];
-      a_good_after_next_r <= good_above[enter_index+2];
-      a_repair_r          <= i_en;
-      a_drain_r           <= drain_take;
-      a_slot_r            <= drain_take ? drain_count_r[INTERLEAVE_W-1:0] : slot_r;
+      a_left_r      <= enter_left;
+      a_right_r     <= enter_right;
+      a_has_left_r  <= (enter_below != '0);
+      a_has_right_r <= (enter_above != '0);
+      a_good_r      <= i_good[enter_x];
+      a_repair_r    <= i_en;
+      a_drain_r     <= drain_take;
+      a_slot_r      <= drain_take ? drain_count_r[INTERLEAVE_W-1:0] : slot_r;
       if (drain_take) begin
         a_beat_r.data    <= '0;
         a_beat_r.tag     <= '0;
@@ -254,9 +247,19 @@ module rdg_health_repair
     end
   end
 
-  assign a_pos   = a_beat_r.tag.pos;
-  assign a_x     = a_pos[CH_POS_W-1:0];
-  assign a_upper = (a_pos >= POS_W'(NUM_CH));
+  assign a_pos             = a_beat_r.tag.pos;
+  assign a_x               = a_pos[CH_POS_W-1:0];
+  assign a_upper           = (a_pos >= POS_W'(NUM_CH));
+
+  // Good neighbours of the position, taken from the registered position to
+  // keep them off the search path from i_tag. Bit x + 1 of good_below is
+  // channel x - 1 and bit x + 1 of good_above is channel x + 1.
+  assign good_above        = {2'b00, i_good};
+  assign good_below        = {i_good, 2'b00};
+  assign a_index           = {1'b0, a_x};
+  assign a_forward         = good_below[a_index] && good_below[a_index+1];
+  assign a_backward        = good_above[a_index+1] && good_above[a_index+2];
+  assign a_good_after_next = good_above[a_index+2];
 
   always_comb begin
     a_out = a_beat_r;
@@ -274,7 +277,7 @@ module rdg_health_repair
       a_out.tag.last = 1'b0;
       if (a_good_r) begin
         a_kind = KIND_GOOD;
-      end else if (a_forward_r || a_backward_r) begin
+      end else if (a_forward || a_backward) begin
         a_kind = KIND_ESTIMATE;
       end else if (a_has_right_r) begin
         a_kind = a_has_left_r ? KIND_INTERP : KIND_COPY_B;
@@ -298,15 +301,14 @@ module rdg_health_repair
   assign a_fetch_cur = a_write && (a_x == CH_POS_W'(FETCH_POS));
   assign a_fetch_next = a_write && (a_x == CH_POS_W'(FETCH_POS + 1));
   assign a_step = a_valid_r && a_repair_r && a_upper;
-  assign a_rd_en = a_fetch_cur || a_fetch_next ||
-                   (a_step && (a_good_after_next_r || a_has_right_r));
+  assign a_rd_en = a_fetch_cur || a_fetch_next || (a_step && (a_good_after_next || a_has_right_r));
 
   always_comb begin
     if (a_fetch_cur) begin
       a_rd_x = '0;
     end else if (a_fetch_next) begin
       a_rd_x = CH_POS_W'(1);
-    end else if (a_good_after_next_r) begin
+    end else if (a_good_after_next) begin
       a_rd_x = a_x + CH_POS_W'(2);
     end else begin
       a_rd_x = a_right_r;
@@ -404,8 +406,8 @@ module rdg_health_repair
 
   always_ff @(posedge i_clk) begin
     b_kind_r       <= a_kind;
-    b_forward_r    <= a_forward_r;
-    b_backward_r   <= a_backward_r;
+    b_forward_r    <= a_forward;
+    b_backward_r   <= a_backward;
     b_right_next_r <= (a_right_r == a_x + CH_POS_W'(1));
     b_slot_r       <= a_slot_r;
     b_beat_r       <= a_out;
@@ -467,28 +469,25 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Phase-step estimates
   // ---------------------------------------------------------------------------
-  // Partial products of both estimates, [lane][part][forward, backward][high, low]
-  rep_part_t partial[NUM_LANES][2][2][2];
+  // Partial products of both estimates, [lane][forward, backward][part]
+  rep_part_t partial_re[NUM_LANES][2][REP_GAIN_PARTS];
+  rep_part_t partial_im[NUM_LANES][2][REP_GAIN_PARTS];
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
     rdg_health_rotate u_forward (
-        .i_clk    (i_clk),
-        .i_data   (b_forward_r ? prev_r[b_slot_r][lane] : '0),
-        .i_phase  (forward_step[lane]),
-        .o_re_high(partial[lane][0][0][0]),
-        .o_re_low (partial[lane][0][0][1]),
-        .o_im_high(partial[lane][1][0][0]),
-        .o_im_low (partial[lane][1][0][1])
+        .i_clk  (i_clk),
+        .i_data (b_forward_r ? prev_r[b_slot_r][lane] : '0),
+        .i_phase(forward_step[lane]),
+        .o_re   (partial_re[lane][0]),
+        .o_im   (partial_im[lane][0])
     );
 
     rdg_health_rotate u_backward (
-        .i_clk    (i_clk),
-        .i_data   (b_backward_r ? next_r[b_slot_r][lane] : '0),
-        .i_phase  (backward_step[lane]),
-        .o_re_high(partial[lane][0][1][0]),
-        .o_re_low (partial[lane][0][1][1]),
-        .o_im_high(partial[lane][1][1][0]),
-        .o_im_low (partial[lane][1][1][1])
+        .i_clk  (i_clk),
+        .i_data (b_backward_r ? next_r[b_slot_r][lane] : '0),
+        .i_phase(backward_step[lane]),
+        .o_re   (partial_re[lane][1]),
+        .o_im   (partial_im[lane][1])
     );
   end
 
@@ -560,15 +559,21 @@ module rdg_health_repair
   // An estimate that does not exist enters its rotator as zero and comes out
   // as zero, so the sum needs no select. The mean of two estimates drops one
   // bit more than a single one.
+  function automatic sum_t total(input rep_part_t parts[2][REP_GAIN_PARTS], input logic both);
+    sum_t value;
+    value = both ? sum_t'(1 << (SUM_SHIFT - 1)) : sum_t'(1 << (SUM_SHIFT - 2));
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < REP_GAIN_PARTS; k++) begin
+        value += sum_t'(parts[side][k]) <<< (k * REP_GAIN_SPLIT);
+      end
+    end
+    return value;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        sum_r[lane][part] <= (sum_t'(partial[lane][part][0][0]) <<< REP_GAIN_SPLIT) +
-                             sum_t'(partial[lane][part][0][1]) +
-                             (sum_t'(partial[lane][part][1][0]) <<< REP_GAIN_SPLIT) +
-                             sum_t'(partial[lane][part][1][1]) +
-                             (ahead_both ? sum_t'(1 << (SUM_SHIFT - 1)) : sum_t'(1 << (SUM_SHIFT - 2)));
-      end
+      sum_r[lane][0] <= total(partial_re[lane], ahead_both);
+      sum_r[lane][1] <= total(partial_im[lane], ahead_both);
     end
   end
 
@@ -639,7 +644,7 @@ module rdg_health_repair
   // position 63, but that phase is never used
   a_phase_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   (a_fetch_cur || a_fetch_next || (a_step && a_good_after_next_r)) &&
+                   (a_fetch_cur || a_fetch_next || (a_step && a_good_after_next)) &&
                    phase_wr_r[VECTOR_DELAY-1] |-> (a_rd_addr != phase_addr_r[VECTOR_DELAY-1]))
   else $error("%m: phase read in the cycle it is written");
 

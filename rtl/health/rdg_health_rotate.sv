@@ -9,15 +9,10 @@ module rdg_health_rotate
     input  logic       i_clk,
     input  cplx16_t    i_data,
     input  rep_phase_t i_phase,
-    // Partial products of the gain correction, P = (high << 8) + low
-    output rep_part_t  o_re_high,
-    output rep_part_t  o_re_low,
-    output rep_part_t  o_im_high,
-    output rep_part_t  o_im_low
+    // Partial products of the gain correction, P = sum of part k << 4 k
+    output rep_part_t  o_re   [REP_GAIN_PARTS],
+    output rep_part_t  o_im   [REP_GAIN_PARTS]
 );
-
-  localparam logic [REP_GAIN_SPLIT:0] GAIN_HIGH = {1'b0, REP_GAIN_INV[REP_GAIN_W-1:REP_GAIN_SPLIT]};
-  localparam logic [REP_GAIN_SPLIT:0] GAIN_LOW = {1'b0, REP_GAIN_INV[REP_GAIN_SPLIT-1:0]};
 
   typedef logic signed [REP_COORD_W-1:0] coord_t;
   typedef logic signed [REP_ANGLE_W-1:0] angle_t;
@@ -91,14 +86,16 @@ module rdg_health_rotate
   // ---------------------------------------------------------------------------
   // Gain correction
   // ---------------------------------------------------------------------------
-  // The constant is split into two bytes, one partial product each. The
+  // The constant is split into nibbles, one partial product each. The
   // partial products are added in the next stage together with those of the
   // other estimate.
   always_ff @(posedge i_clk) begin
-    o_re_high <= rep_part_t'(x_r[REP_STAGES]) * rep_part_t'($signed(GAIN_HIGH));
-    o_re_low  <= rep_part_t'(x_r[REP_STAGES]) * rep_part_t'($signed(GAIN_LOW));
-    o_im_high <= rep_part_t'(y_r[REP_STAGES]) * rep_part_t'($signed(GAIN_HIGH));
-    o_im_low  <= rep_part_t'(y_r[REP_STAGES]) * rep_part_t'($signed(GAIN_LOW));
+    for (int k = 0; k < REP_GAIN_PARTS; k++) begin
+      o_re[k] <= rep_part_t'(x_r[REP_STAGES]) *
+                 rep_part_t'({1'b0, REP_GAIN_INV[k*REP_GAIN_SPLIT+:REP_GAIN_SPLIT]});
+      o_im[k] <= rep_part_t'(y_r[REP_STAGES]) *
+                 rep_part_t'({1'b0, REP_GAIN_INV[k*REP_GAIN_SPLIT+:REP_GAIN_SPLIT]});
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -430,13 +430,20 @@ The following points are known and accepted for this revision.
   of positions 6 and 7, by which time their phases have been written. A read
   of the nearest good position above can still overtake the phase write of
   position 63, whose phase is then not used.
-* The statistics and repair units miss the clock before layout repair by
-  2.34 ns and 1.28 ns and meet it with 0.07 ns and 0.15 ns to spare in the
-  layout estimate of section 12. Their worst paths have shifted between
-  registers of large fan-out (the real or imaginary select of the 16
-  squarers, the interpolation weight of the eight multipliers) and the
-  33-bit ratio products and limits as these were split up. Neither unit has
-  been through the router.
+* The statistics unit misses the clock before layout repair by 2.34 ns and
+  meets it with 0.07 ns to spare in the layout estimate of section 12. Its
+  worst path has shifted between registers of large fan-out (the real or
+  imaginary select of the 16 squarers) and the 33-bit ratio products and
+  limits as these were split up. The repair meets the clock with 0.13 ns to
+  spare both before layout repair and in the layout estimate, on the search
+  for the nearest good channels, which starts at the input tag and so
+  carries the input delay of 40 % of the clock. Neither unit has been
+  through the router.
+* The repair is 3.6 times the area of the linear interpolation alone (2.63
+  against 0.72 mm2). Most of it lies in the eight CORDIC rotators, the four
+  CORDIC phase units, the delay line of the element stream beside them and
+  the 24-entry output queue, which covers every beat in flight because the
+  pipeline cannot stall.
 * The top-level build has not been synthesized with the health units, so
   their cost inside it is known only from the runs of section 12.
 
@@ -455,19 +462,39 @@ Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
 rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
-rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
+rdg_health_repair   120,211 22,931    7      2.634 mm2 +0.13 ns    +0.13 ns
 =================== ======= ========= ====== ========= =========== ===========
 
-The repair area includes its four two-port macros of 256 x 32 bits. The
-worst path of the detector starts at its ``i_older`` port, which carries the
-input delay of 40 % of the clock that the constraints give every port. In the
+The repair area includes its seven two-port macros, four of 256 x 32 bits
+for the elements and three of 256 x 16 bits for their phases. Its parts are
+given in the following table, from the same run.
+
+==================================== ======= ========= ====== =========
+Part                                 Cells   Registers Macros Area
+==================================== ======= ========= ====== =========
+Eight rotators (rdg_health_rotate)   46,240  8,328     0      0.793 mm2
+Four phase units (rdg_health_vector) 16,699  2,840     0      0.277 mm2
+Linear interpolation                 12,545  1,556     0      0.184 mm2
+Output queue                         13,189  3,615     0      0.260 mm2
+Buffers of elements and phases       1,577   374       7      0.586 mm2
+Window, delay line and control       29,954  6,218     0      0.533 mm2
+==================================== ======= ========= ====== =========
+
+Before the phase-step estimates the repair had 22,479 cells, 3,213
+registers, four macros and 0.722 mm2, and missed the clock before layout
+repair by 1.28 ns.
+
+The worst path of the detector starts at its ``i_older`` port, which carries
+the input delay of 40 % of the clock that the constraints give every port. In the
 top level that port is driven straight from a DDC register. Before the
 earlier neighbours were taken from the DDC, the detector kept its own window
 of 17 slots and had 9,721 cells, 4,433 registers and +0.39 ns.
 
-Inside the whole design, ``make synth BUILD=default`` gives the figures of the
+Inside the whole design, ``make synth BUILD=default`` gave the figures of the
 following table for the health units (the statistics are counted with the
-writer, ``u_acq_writer``). The design misses 12.5 ns by 3.30 ns under the
+writer, ``u_acq_writer``). The run was made before the phase-step repair, so
+the ``u_repair`` row is that of the linear interpolation, and the whole
+design has not been synthesized since. The design misses 12.5 ns by 3.30 ns under the
 layout estimate, on the Horner step of the per-job constants, and the layout
 build (``make synth BUILD=layout``) by 3.20 ns on the same path.
 
@@ -482,6 +509,8 @@ u_repair            21,337  3,195     4      0.711 mm2
 The ratio products are kept in carry-save form and the limits are added in
 two halves, the squares are formed from byte products over two stages, the
 impulse deviation is compared with registered limits of both signs, and the
-repair finds its neighbours by a tree search. In these runs the repair's
-products, each formed in one stage, were still late by up to 1.9 ns, and the
-square inputs from the pacing queue by up to 0.9 ns.
+repair finds its neighbours by a tree search. In the whole-design runs the
+products of the linear interpolation, each formed in one stage, were late by
+up to 1.9 ns, and the square inputs from the pacing queue by up to 0.9 ns.
+Every product of the repair now spans two register stages, and each CORDIC
+step has its own stage.

@@ -425,7 +425,8 @@ The following points are known and accepted for this revision.
   for speckle. The integer arithmetic of section 9, applied to the same data
   with every frequency row scaled to 15 bits, gave the same figures to within
   0.1 dB. The top-level tests ``health_robust_points`` and
-  ``health_robust_speckle`` have not been run with this repair.
+  ``health_robust_speckle`` give figures for this repair only once the
+  top-level health model follows section 9.
 * Positions 0 and 1 of every line are fetched from the buffer at the entry
   of positions 6 and 7, by which time their phases have been written. A read
   of the nearest good position above can still overtake the phase write of

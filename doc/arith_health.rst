@@ -18,8 +18,9 @@ that migrates it. It has four parts.
   channels and decides whether the record is usable.
 * The slot table keeps the marks of every slot, and pairing refuses an
   unusable record with ``ERR_UNUSABLE``.
-* The channel repair (``rdg_ch_mask``) interpolates every masked channel of
-  the pass-2 input along the channel axis.
+* The channel repair (``rdg_ch_mask``) replaces every masked channel of the
+  pass-2 input by continuing the phase step of its good neighbours along the
+  channel axis.
 
 Without the option none of these parts is built. The slot header's health
 words are then 0, the impulse, dead and hot counters read 0, pairing applies
@@ -243,14 +244,113 @@ masked.
 9. Channel repair in pass 2
 ===========================
 
-9.1 Interpolation
------------------
+9.1 Estimates
+-------------
 
 Pass 2 takes its lines at the position ``x`` along the channel axis
-(``x = 0 .. 63``, positions 64 and up are aperture padding). Each masked
-position is replaced as follows, per line and separately for the real and the
-imaginary part. Let ``a`` be the nearest good position below ``x`` and ``b``
-the nearest good one above it.
+(``x = 0 .. 63``, positions 64 and up are aperture padding). Good positions
+and the padding pass unchanged. Each masked position of a line is replaced by
+an estimate from the good elements ``v`` of the same line, as received, so a
+repaired value is never used for another estimate. The pitch of the array is
+about one wavelength, so the phase of an oblique wavefront turns by a large
+step from one element to the next. The estimate continues that step from
+either side:
+
+* the forward estimate ``F`` exists when ``x >= 2`` and positions ``x - 1``
+  and ``x - 2`` are good, and is ``v[x - 1]`` rotated by
+  ``theta(v[x - 1]) - theta(v[x - 2])``,
+* the backward estimate ``B`` exists when ``x <= 61`` and positions ``x + 1``
+  and ``x + 2`` are good, and is ``v[x + 1]`` rotated by
+  ``theta(v[x + 1]) - theta(v[x + 2])``.
+
+The phase ``theta`` is given in section 9.2 and the rotation ``rot`` in
+section 9.3. A rotation gives a pair of products ``P = (P.re, P.im)`` in
+units of ``2^-20`` LSB, and the replaced element is the following, with
+``>>>`` an arithmetic shift (rounding towards minus infinity) and ``sat16``
+the limit to ``-32768 .. 32767``.
+
+.. code-block:: text
+
+   PF = rot(v[x - 1], (theta(v[x - 1]) - theta(v[x - 2])) mod 2^12)
+   PB = rot(v[x + 1], (theta(v[x + 1]) - theta(v[x + 2])) mod 2^12)
+
+   F and B exist:   re = sat16((PF.re + PB.re + 2^20) >>> 21)
+                    im = sat16((PF.im + PB.im + 2^20) >>> 21)
+   only F exists:   re = sat16((PF.re + 2^19) >>> 20),  im likewise
+   only B exists:   re = sat16((PB.re + 2^19) >>> 20),  im likewise
+   neither exists:  linear interpolation of section 9.4
+
+An estimate keeps the magnitude of the element it was rotated from to within
+about 1 LSB (0.96 LSB at most over 10^5 random elements and phases), so the
+steering rotation of pass 2 still cannot saturate. For a plane
+wave ``v[x] = round(A e^(j (p + s x)))`` with ``A`` up to 32767 and any step
+``s``, every estimate lies within ``0.002 A + 3`` of ``v[x]`` in each part.
+Most of that error comes from the 12-bit phases.
+
+9.2 Phase
+---------
+
+The phase ``theta(v)`` of an element is an unsigned 12-bit fraction of a turn,
+close to ``round(2^12 atan2(v.im, v.re) / (2 pi)) mod 2^12``. It is found by
+14 steps of a CORDIC in vectoring mode on integers, with the angle ``z`` in
+units of ``2^-16`` turn. The phase of the zero element is 0.
+
+.. code-block:: text
+
+   v = 0:          theta = 0
+   v.re >= 0:      x = 16 v.re,   y = 16 v.im,   z = 0
+   v.re < 0:       x = -16 v.re,  y = -16 v.im,  z = 2^15
+   for i = 0 .. 13, from the values of step i - 1:
+     y >= 0:       x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + A[i]
+     y < 0:        x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - A[i]
+   theta = ((z + 8) >>> 4) mod 2^12
+
+``x`` and ``y`` stay within 22 signed bits. ``z`` can be kept modulo
+``2^16``. The arctangent table ``A[i] = round(2^16 atan(2^-i) / (2 pi))`` is
+written out in the following table and in ``rdg_health_pkg``.
+
+=== ====== === ====== === ====== === ======
+i   A[i]   i   A[i]   i   A[i]   i   A[i]
+=== ====== === ====== === ====== === ======
+0   8192   4   651    8   41     12  3
+1   4836   5   326    9   20     13  1
+2   2555   6   163    10  10
+3   1297   7   81     11  5
+=== ====== === ====== === ====== === ======
+
+For elements of magnitude 100 and above the phase lies within 1.21 LSB of
+the exact angle.
+
+9.3 Rotation
+------------
+
+``rot(u, d)`` turns the element ``u`` by the 12-bit phase ``d`` with 14 steps
+of a CORDIC in rotation mode, using the same table. A phase in the second or
+third quadrant first turns the element by half a turn, so the remaining angle
+lies within a quarter turn either side of 0.
+
+.. code-block:: text
+
+   d[11:10] = 1 or 2:  x = -16 u.re,  y = -16 u.im,  e = (d + 2^11) mod 2^12
+   otherwise:          x = 16 u.re,   y = 16 u.im,   e = d
+   z = 16 e       when e < 2^11
+   z = 16 e - 2^16  otherwise                               |z| <= 2^14
+   for i = 0 .. 13, from the values of step i - 1:
+     z >= 0:           x' = x - (y >>> i),  y' = y + (x >>> i),  z' = z - A[i]
+     z < 0:            x' = x + (y >>> i),  y' = y - (x >>> i),  z' = z + A[i]
+   P.re = 39797 x,  P.im = 39797 y                          units of 2^-20
+
+``x`` and ``y`` stay within 22 signed bits and ``P`` within 38. The factor
+``39797 = round(2^16 / K)`` removes the gain ``K = 1.64676`` of the 14
+steps, and the factor 16 of the start gives the four guard bits of the sum.
+
+9.4 Linear interpolation
+------------------------
+
+A masked position with neither estimate is interpolated from the nearest
+good positions, per line and separately for the real and the imaginary part.
+Let ``a`` be the nearest good position below ``x`` and ``b`` the nearest good
+one above it.
 
 .. code-block:: text
 
@@ -263,23 +363,26 @@ the nearest good one above it.
 
    R[d] = (2^17 + d) div (2 d)   for d = 2 .. 63              2^16 / d, rounded
 
-The result lies between ``v[a]`` and ``v[b]`` and needs no saturation. Good
-positions and the padding pass unchanged. A job never reaches the last two
-cases with fewer than two good channels, because pairing refuses it (section
-8), but the unit gives the values above for any mask. ``R`` is a constant
-table of 62 entries in the RTL.
+The result lies between ``v[a]`` and ``v[b]`` and needs no saturation. A job
+never reaches the last two cases with fewer than two good channels, because
+pairing refuses it (section 8), but the unit gives the values above for any
+mask. ``R`` is a constant table of 62 entries in the RTL.
 
-9.2 Stream
+9.5 Stream
 ----------
 
-The interpolation needs a later good channel, so ``rdg_ch_mask`` delays the
-pass-2 stream by 64 positions. Positions 0 to 63 of a strip are written into
-a buffer of ``64 x 16`` elements and leave while positions 64 to 127 of the
-same strip enter. The padding positions of a strip leave while positions 0
-to 63 of the next strip enter, and after the last strip of the pass the unit
-sends them on its own. Pass 2 therefore takes ``64 I`` cycles more than
-without the option, ``I`` being the interleave (4 with four lanes, 8 with
-two). Every element still leaves with the tag of its own line and position.
+The estimates need later good channels, so ``rdg_ch_mask`` delays the pass-2
+stream by 64 positions. Positions 0 to 63 of a strip are written into a
+buffer of ``64 x 16`` elements, each with its phase, and leave while
+positions 64 to 127 of the same strip enter. The padding positions of a strip
+leave while positions 0 to 63 of the next strip enter, and after the last
+strip of the pass the unit sends them on its own. Every element still leaves
+with the tag of its own line and position, and a flush empties the unit.
+
+An element taken by the unit reaches its output after 21 cycles at the
+earliest, against 1 cycle without the option. With the padding of the last
+strip, pass 2 therefore takes ``64 I + 20`` cycles more than without the
+option, ``I`` being the interleave (4 with four lanes, 8 with two).
 
 10. Verification
 ================
@@ -308,11 +411,15 @@ health_median_cases   Median and marks against a sort: ties, all energies equal,
                       (unusable, no live channel hot), every channel overranged,
                       no channel above the floor
 health_median_random  Random energies, floors, ratios and overrange counts
-health_repair_cases   Edge channels, two adjacent masked channels, one good channel,
-                      no good channel, the widest gap, another pass left unchanged, a
-                      flush in the middle of a pass and the pass after it
-health_repair_random  Random masks, 50 % output ready
-health_repair_l2      Random masks with two lanes (interleave 8)
+health_repair_cases   Plane waves with steps of 0 to 330 degrees at the channels 5, 13,
+                      22, 41, 47 and 58, channels 0, 1, 62 and 63 masked (with noise
+                      and plane waves), two adjacent masked channels, masked second
+                      neighbours, zero neighbours, one good channel, no good channel,
+                      the widest gap, another pass left unchanged (and the 21-cycle
+                      latency), a flush in the middle of a pass and the pass after it
+health_repair_random  Random dense and sparse masks on noise, plane waves and zeros,
+                      50 % output ready
+health_repair_l2      The same with two lanes (interleave 8)
 health_pairing        Pairing with a clean, a marked and an unusable record, and with
                       marks that leave two, one and no channels of ``CH_MASK``
 health_all            The impulse, median and repair testbenches in one run, which the
@@ -321,7 +428,9 @@ acq_health            Writer with channel health: every header word and the slot
                       (``dv/units/acq``)
 ===================== ===================================================================
 
-The top-level tests that plant
+Wherever both estimates exist on a plane-wave line, the repair testbench also
+checks the bound of section 9.1 against the wave itself. The top-level tests
+that plant
 dead, hot and impulsive channels need the health model of the top-level
 testbench, which is written separately from this document.
 
@@ -359,16 +468,40 @@ The following points are known and accepted for this revision.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
-* The repair adds ``64 I`` cycles to pass 2 (256 with four lanes) and four
-  register stages and an eight-entry queue to the element stream of every
+* The repair adds ``64 I + 20`` cycles to pass 2 (276 with four lanes) and
+  20 register stages and a 24-entry queue to the element stream of every
   pass.
-* The statistics and repair units miss the clock before layout repair by
-  2.34 ns and 1.28 ns and meet it with 0.07 ns and 0.15 ns to spare in the
-  layout estimate of section 12. Their worst paths have shifted between
-  registers of large fan-out (the real or imaginary select of the 16
-  squarers, the interpolation weight of the eight multipliers) and the
-  33-bit ratio products and limits as these were split up. Neither unit has
-  been through the router.
+* A masked channel is estimated from good channels only, so a masked channel
+  next to another masked channel is continued from one side, and one with
+  no two good channels on either side is interpolated linearly.
+* The robustness target of 35 dB is still missed. A float64 study of the
+  planted channels 5, 13, 22, 41, 47 and 58 (no impulses) put the worst pixel
+  of points 34.2 and 31.7 dB below peak at 64 x 512 (25.9 and 22.1 dB by
+  linear interpolation) and 18.3 and 15.6 dB at 64 x 64, and that of speckle
+  only 12.7 to 15.5 dB, which is near the bound that the channel axis sets
+  for speckle. The integer arithmetic of section 9, applied to the same data
+  with every frequency row scaled to 15 bits, gave the same figures to within
+  0.1 dB. The top-level tests ``health_robust_points`` and
+  ``health_robust_speckle`` give figures for this repair only once the
+  top-level health model follows section 9.
+* Positions 0 and 1 of every line are fetched from the buffer at the entry
+  of positions 6 and 7, by which time their phases have been written. A read
+  of the nearest good position above can still overtake the phase write of
+  position 63, whose phase is then not used.
+* The statistics unit misses the clock before layout repair by 2.34 ns and
+  meets it with 0.07 ns to spare in the layout estimate of section 12. Its
+  worst path has shifted between registers of large fan-out (the real or
+  imaginary select of the 16 squarers) and the 33-bit ratio products and
+  limits as these were split up. The repair meets the clock with 0.13 ns to
+  spare both before layout repair and in the layout estimate, on the search
+  for the nearest good channels, which starts at the input tag and so
+  carries the input delay of 40 % of the clock. Neither unit has been
+  through the router.
+* The repair is 3.6 times the area of the linear interpolation alone (2.63
+  against 0.72 mm2). Most of it lies in the eight CORDIC rotators, the four
+  CORDIC phase units, the delay line of the element stream beside them and
+  the 24-entry output queue, which covers every beat in flight because the
+  pipeline cannot stall.
 * The top-level build has not been synthesized with the health units, so
   their cost inside it is known only from the runs of section 12.
 
@@ -387,11 +520,29 @@ Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  88,043  17,216    0      1.519 mm2 -2.00 ns    +0.07 ns
 rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
-rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
+rdg_health_repair   120,211 22,931    7      2.634 mm2 +0.13 ns    +0.13 ns
 =================== ======= ========= ====== ========= =========== ===========
 
-The repair area includes its four two-port macros of 256 x 32 bits. The
-worst path of the detector runs from the registered neighbour flags through
+The repair area includes its seven two-port macros, four of 256 x 32 bits
+for the elements and three of 256 x 16 bits for their phases. Its parts are
+given in the following table, from the same run.
+
+==================================== ======= ========= ====== =========
+Part                                 Cells   Registers Macros Area
+==================================== ======= ========= ====== =========
+Eight rotators (rdg_health_rotate)   46,240  8,328     0      0.793 mm2
+Four phase units (rdg_health_vector) 16,699  2,840     0      0.277 mm2
+Linear interpolation                 12,545  1,556     0      0.184 mm2
+Output queue                         13,189  3,615     0      0.260 mm2
+Buffers of elements and phases       1,577   374       7      0.586 mm2
+Window, delay line and control       29,954  6,218     0      0.533 mm2
+==================================== ======= ========= ====== =========
+
+Before the phase-step estimates the repair had 22,479 cells, 3,213
+registers, four macros and 0.722 mm2, and missed the clock before layout
+repair by 1.28 ns.
+
+The worst path of the detector runs from the registered neighbour flags through
 the edge substitution, with its median of three, into the five predictions.
 Registers take 55 % of the detector area. Most of them are in the window of
 28 slots, the 16 slots of older outputs and the two stages that hold the
@@ -400,9 +551,11 @@ outputs from further taps of the DDC delay line, which holds them already,
 would remove the 16-slot line (3,584 registers) but widens the history port
 between the two units.
 
-Inside the whole design, ``make synth BUILD=default`` gives the figures of the
+Inside the whole design, ``make synth BUILD=default`` gave the figures of the
 following table for the health units (the statistics are counted with the
-writer, ``u_acq_writer``). The design misses 12.5 ns by 3.30 ns under the
+writer, ``u_acq_writer``). The run was made before the phase-step repair, so
+the ``u_repair`` row is that of the linear interpolation, and the whole
+design has not been synthesized since. The design misses 12.5 ns by 3.30 ns under the
 layout estimate, on the Horner step of the per-job constants, and the layout
 build (``make synth BUILD=layout``) by 3.20 ns on the same path.
 
@@ -420,6 +573,8 @@ synthesized with the present one.
 
 The ratio products are kept in carry-save form and the limits are added in
 two halves, the squares are formed from byte products over two stages, and the
-repair finds its neighbours by a tree search. In these runs the repair's
-products, each formed in one stage, were still late by up to 1.9 ns, and the
-square inputs from the pacing queue by up to 0.9 ns.
+repair finds its neighbours by a tree search. In the whole-design runs the
+products of the linear interpolation, each formed in one stage, were late by
+up to 1.9 ns, and the square inputs from the pacing queue by up to 0.9 ns.
+Every product of the repair now spans two register stages, and each CORDIC
+step has its own stage.

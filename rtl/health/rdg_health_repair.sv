@@ -35,13 +35,19 @@ module rdg_health_repair
   localparam int DRAIN_W = BUF_ADDR_W;
   localparam int STRIP_COUNT_W = GRID_W + 1;
   localparam int LINES_PER_STRIP_W = $clog2(LINES_IN_FLIGHT);
-  localparam int DIFF_W = SAMPLE_W + 1;
-  localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
-  localparam int FIFO_DEPTH = 8;
+  localparam int TAIL = REP_STAGES + 4;
+  localparam int STAGES = TAIL + 2;
+  localparam int FIFO_DEPTH = 24;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int STAGES = 4;
+  localparam int CREDIT_W = $clog2(FIFO_DEPTH + STAGES + 1);
+  localparam int LINEAR_DONE = 5;
+  localparam int VECTOR_DELAY = REP_STAGES + 1;
+  localparam int FETCH_POS = 6;
+  localparam int SUM_W = REP_PROD_W + 2;
+  localparam int SUM_SHIFT = 21;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
+  typedef rep_phase_t [NUM_LANES-1:0] phases_t;
 
   typedef enum logic [2:0] {
     KIND_NONE,
@@ -50,7 +56,8 @@ module rdg_health_repair
     KIND_GOOD,
     KIND_COPY_A,
     KIND_COPY_B,
-    KIND_INTERP
+    KIND_INTERP,
+    KIND_ESTIMATE
   } kind_e;
 
   typedef struct packed {
@@ -58,21 +65,12 @@ module rdg_health_repair
     beat_tag_t tag;
   } beat_t;
 
-  // ---------------------------------------------------------------------------
-  // Interpolation weights
-  // ---------------------------------------------------------------------------
-  // R[d] = 2^16 / d rounded, for the gap d between two good channels
-  typedef logic [RECIP_TABLE_W-1:0] recip_table_t[NUM_CH];
-
-  function automatic recip_table_t recip_table();
-    recip_table_t table_value;
-    for (int d = 0; d < NUM_CH; d++) begin
-      table_value[d] = (d < 2) ? '0 : RECIP_TABLE_W'((2 ** 17 + d) / (2 * d));
-    end
-    return table_value;
-  endfunction
-
-  localparam recip_table_t RECIP = recip_table();
+  typedef struct packed {
+    kind_e kind;
+    logic  forward;
+    logic  backward;
+    beat_t beat;
+  } pipe_t;
 
   // ---------------------------------------------------------------------------
   // Stream position
@@ -93,16 +91,16 @@ module rdg_health_repair
   logic                     credit;
   logic [ FIFO_COUNT_W-1:0] fifo_count;
   logic [       STAGES-1:0] stage_valid;
-  logic [ FIFO_COUNT_W-1:0] in_flight;
+  logic [     CREDIT_W-1:0] in_flight;
 
   always_comb begin
     in_flight = '0;
     for (int s = 0; s < STAGES; s++) begin
-      in_flight += FIFO_COUNT_W'(stage_valid[s]);
+      in_flight += CREDIT_W'(stage_valid[s]);
     end
   end
 
-  assign credit = (fifo_count + in_flight) < FIFO_COUNT_W'(FIFO_DEPTH - 1);
+  assign credit = (CREDIT_W'(fifo_count) + in_flight) < CREDIT_W'(FIFO_DEPTH - 1);
   assign o_ready = i_rst_n && credit && !drain_r;
   assign take = i_valid && o_ready;
   assign drain_take = drain_r && credit;
@@ -164,15 +162,25 @@ module rdg_health_repair
   logic  [      NUM_CH-1:0] enter_above;
   logic  [    CH_POS_W-1:0] enter_left;
   logic  [    CH_POS_W-1:0] enter_right;
+  logic  [      NUM_CH+1:0] good_above;
+  logic  [      NUM_CH+1:0] good_below;
+  logic  [      CH_POS_W:0] a_index;
   logic  [    CH_POS_W-1:0] a_left_r;
   logic  [    CH_POS_W-1:0] a_right_r;
   logic                     a_has_left_r;
   logic                     a_has_right_r;
   logic                     a_good_r;
+  logic                     a_forward;
+  logic                     a_backward;
+  logic                     a_good_after_next;
   kind_e                    a_kind;
   beat_t                    a_out;
-  logic                     a_wr_en;
+  logic                     a_write;
+  logic                     a_fetch_cur;
+  logic                     a_fetch_next;
+  logic                     a_step;
   logic                     a_rd_en;
+  logic  [    CH_POS_W-1:0] a_rd_x;
   logic  [  BUF_ADDR_W-1:0] a_rd_addr;
 
   always_ff @(posedge i_clk) begin
@@ -217,6 +225,7 @@ module rdg_health_repair
     enter_right = find_one(enter_above, 1'b0);
   end
 
+
   always_ff @(posedge i_clk) begin
     if (enter) begin
       a_left_r      <= enter_left;
@@ -238,9 +247,19 @@ module rdg_health_repair
     end
   end
 
-  assign a_pos   = a_beat_r.tag.pos;
-  assign a_x     = a_pos[CH_POS_W-1:0];
-  assign a_upper = (a_pos >= POS_W'(NUM_CH));
+  assign a_pos             = a_beat_r.tag.pos;
+  assign a_x               = a_pos[CH_POS_W-1:0];
+  assign a_upper           = (a_pos >= POS_W'(NUM_CH));
+
+  // Good neighbours of the position, taken from the registered position to
+  // keep them off the search path from i_tag. Bit x + 1 of good_below is
+  // channel x - 1 and bit x + 1 of good_above is channel x + 1.
+  assign good_above        = {2'b00, i_good};
+  assign good_below        = {i_good, 2'b00};
+  assign a_index           = {1'b0, a_x};
+  assign a_forward         = good_below[a_index] && good_below[a_index+1];
+  assign a_backward        = good_above[a_index+1] && good_above[a_index+2];
+  assign a_good_after_next = good_above[a_index+2];
 
   always_comb begin
     a_out = a_beat_r;
@@ -258,6 +277,8 @@ module rdg_health_repair
       a_out.tag.last = 1'b0;
       if (a_good_r) begin
         a_kind = KIND_GOOD;
+      end else if (a_forward || a_backward) begin
+        a_kind = KIND_ESTIMATE;
       end else if (a_has_right_r) begin
         a_kind = a_has_left_r ? KIND_INTERP : KIND_COPY_B;
       end else if (a_has_left_r) begin
@@ -268,19 +289,42 @@ module rdg_health_repair
     end
   end
 
-  lanes_t b_buffer;
+  // ---------------------------------------------------------------------------
+  // Buffer of elements and phases
+  // ---------------------------------------------------------------------------
+  // Every step of the output reads position x + 2 into the window of its
+  // slot. When x + 2 is masked its value is never used, so the read goes to
+  // the nearest good position above instead, which the interpolation needs
+  // exactly when x + 1 and x + 2 are both masked. Positions 0 and 1 are
+  // fetched while the strip fills.
+  assign a_write = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
+  assign a_fetch_cur = a_write && (a_x == CH_POS_W'(FETCH_POS));
+  assign a_fetch_next = a_write && (a_x == CH_POS_W'(FETCH_POS + 1));
+  assign a_step = a_valid_r && a_repair_r && a_upper;
+  assign a_rd_en = a_fetch_cur || a_fetch_next || (a_step && (a_good_after_next || a_has_right_r));
 
-  assign a_wr_en = a_valid_r && a_repair_r && !a_upper && !a_drain_r;
-  assign a_rd_en   = a_valid_r && ((a_kind == KIND_GOOD) || (a_kind == KIND_COPY_B) ||
-                                   (a_kind == KIND_INTERP));
-  assign a_rd_addr = {(a_kind == KIND_GOOD) ? a_x : a_right_r, a_slot_r};
+  always_comb begin
+    if (a_fetch_cur) begin
+      a_rd_x = '0;
+    end else if (a_fetch_next) begin
+      a_rd_x = CH_POS_W'(1);
+    end else if (a_good_after_next) begin
+      a_rd_x = a_x + CH_POS_W'(2);
+    end else begin
+      a_rd_x = a_right_r;
+    end
+  end
+
+  assign a_rd_addr = {a_rd_x, a_slot_r};
+
+  lanes_t b_buffer;
 
   rdg_ram_2p #(
       .WIDTH($bits(lanes_t)),
       .DEPTH(BUF_DEPTH)
   ) u_buffer (
       .i_clk    (i_clk),
-      .i_wr_en  (a_wr_en),
+      .i_wr_en  (a_write),
       .i_wr_addr({a_x, a_slot_r}),
       .i_wdata  (a_beat_r.data),
       .i_rd_en  (a_rd_en),
@@ -288,128 +332,270 @@ module rdg_health_repair
       .o_rdata  (b_buffer)
   );
 
-  // ---------------------------------------------------------------------------
-  // Stage B: weight and difference
-  // ---------------------------------------------------------------------------
-  logic                      b_valid_r;
-  kind_e                     b_kind_r;
-  logic   [INTERLEAVE_W-1:0] b_slot_r;
-  beat_t                     b_beat_r;
-  logic   [    CH_POS_W-1:0] b_gap_r;
-  logic   [    CH_POS_W-1:0] b_offset_r;
-  lanes_t                    last_good_r[INTERLEAVE];
-  lanes_t                    b_left;
+  // The phases are written when the CORDIC has found them
+  phases_t                    write_phase;
+  phases_t                    b_phase;
+  logic    [VECTOR_DELAY-1:0] phase_wr_r;
+  logic    [  BUF_ADDR_W-1:0] phase_addr_r[VECTOR_DELAY];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_vector
+    rdg_health_vector u_vector (
+        .i_clk  (i_clk),
+        .i_data (a_beat_r.data[lane]),
+        .o_phase(write_phase[lane])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      b_valid_r <= 1'b0;
+      phase_wr_r <= '0;
     end else begin
-      b_valid_r <= a_valid_r && (a_kind != KIND_NONE);
+      phase_wr_r <= {phase_wr_r[VECTOR_DELAY-2:0], a_write};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    b_kind_r   <= a_kind;
-    b_slot_r   <= a_slot_r;
-    b_beat_r   <= a_out;
-    b_gap_r    <= a_right_r - a_left_r;
-    b_offset_r <= a_x - a_left_r;
-  end
-
-  assign b_left = last_good_r[b_slot_r];
-
-  always_ff @(posedge i_clk) begin
-    if (b_valid_r && (b_kind_r == KIND_GOOD)) begin
-      last_good_r[b_slot_r] <= b_buffer;
+    phase_addr_r[0] <= {a_x, a_slot_r};
+    for (int k = 1; k < VECTOR_DELAY; k++) begin
+      phase_addr_r[k] <= phase_addr_r[k-1];
     end
   end
 
-  logic                                         c_valid_r;
-  kind_e                                        c_kind_r;
-  beat_t                                        c_beat_r;
-  logic        [   WEIGHT_W:0]                  c_weight_r;
-  lanes_t                                       c_left_r;
-  logic signed [NUM_LANES-1:0][1:0][DIFF_W-1:0] c_diff_r;
+  rdg_ram_2p #(
+      .WIDTH($bits(phases_t)),
+      .DEPTH(BUF_DEPTH)
+  ) u_phase (
+      .i_clk    (i_clk),
+      .i_wr_en  (phase_wr_r[VECTOR_DELAY-1]),
+      .i_wr_addr(phase_addr_r[VECTOR_DELAY-1]),
+      .i_wdata  (write_phase),
+      .i_rd_en  (a_rd_en),
+      .i_rd_addr(a_rd_addr),
+      .o_rdata  (b_phase)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage B: window of each slot
+  // ---------------------------------------------------------------------------
+  logic                     b_valid_r;
+  logic                     b_fetch_cur_r;
+  logic                     b_fetch_next_r;
+  logic                     b_step_r;
+  kind_e                    b_kind_r;
+  logic                     b_forward_r;
+  logic                     b_backward_r;
+  logic                     b_right_next_r;
+  logic  [INTERLEAVE_W-1:0] b_slot_r;
+  beat_t                    b_beat_r;
+  logic  [    CH_POS_W-1:0] b_gap_r;
+  logic  [    CH_POS_W-1:0] b_offset_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      c_valid_r <= 1'b0;
+      b_valid_r      <= 1'b0;
+      b_fetch_cur_r  <= 1'b0;
+      b_fetch_next_r <= 1'b0;
+      b_step_r       <= 1'b0;
     end else begin
-      c_valid_r <= b_valid_r;
+      b_valid_r      <= a_valid_r && (a_kind != KIND_NONE);
+      b_fetch_cur_r  <= a_fetch_cur;
+      b_fetch_next_r <= a_fetch_next;
+      b_step_r       <= a_step;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c_kind_r   <= b_kind_r;
-    c_left_r   <= b_left;
-    c_weight_r <= (WEIGHT_W + 1)'(b_offset_r * RECIP[b_gap_r]);
-    c_beat_r   <= b_beat_r;
-    unique case (b_kind_r)
-      KIND_GOOD, KIND_COPY_B: c_beat_r.data <= b_buffer;
-      KIND_COPY_A:            c_beat_r.data <= b_left;
-      KIND_ZERO, KIND_INTERP: c_beat_r.data <= '0;
-      default:                c_beat_r.data <= b_beat_r.data;
-    endcase
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      c_diff_r[lane][0] <= DIFF_W'(b_buffer[lane].re) - DIFF_W'(b_left[lane].re);
-      c_diff_r[lane][1] <= DIFF_W'(b_buffer[lane].im) - DIFF_W'(b_left[lane].im);
-    end
+    b_kind_r       <= a_kind;
+    b_forward_r    <= a_forward;
+    b_backward_r   <= a_backward;
+    b_right_next_r <= (a_right_r == a_x + CH_POS_W'(1));
+    b_slot_r       <= a_slot_r;
+    b_beat_r       <= a_out;
+    b_gap_r        <= a_right_r - a_left_r;
+    b_offset_r     <= a_x - a_left_r;
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage C: products
-  // ---------------------------------------------------------------------------
-  logic                                         d_valid_r;
-  kind_e                                        d_kind_r;
-  beat_t                                        d_beat_r;
-  lanes_t                                       d_left_r;
-  logic signed [NUM_LANES-1:0][1:0][PROD_W-1:0] d_prod_r;
+  // Elements x - 1 and x to x + 1 of every line with their phases, the phase
+  // of x - 2 and the last good element
+  lanes_t  cur_r         [INTERLEAVE];
+  phases_t cur_phase_r   [INTERLEAVE];
+  lanes_t  next_r        [INTERLEAVE];
+  phases_t next_phase_r  [INTERLEAVE];
+  lanes_t  prev_r        [INTERLEAVE];
+  phases_t prev_phase_r  [INTERLEAVE];
+  phases_t before_phase_r[INTERLEAVE];
+  lanes_t  last_good_r   [INTERLEAVE];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      d_valid_r <= 1'b0;
-    end else begin
-      d_valid_r <= c_valid_r;
+    if (b_fetch_cur_r) begin
+      cur_r[b_slot_r]       <= b_buffer;
+      cur_phase_r[b_slot_r] <= b_phase;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    d_kind_r <= c_kind_r;
-    d_beat_r <= c_beat_r;
-    d_left_r <= c_left_r;
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      for (int part = 0; part < 2; part++) begin
-        d_prod_r[lane][part] <=
-            PROD_W'($signed(c_diff_r[lane][part]) * $signed({1'b0, c_weight_r}));
+    if (b_fetch_next_r) begin
+      next_r[b_slot_r]       <= b_buffer;
+      next_phase_r[b_slot_r] <= b_phase;
+    end
+    if (b_step_r) begin
+      before_phase_r[b_slot_r] <= prev_phase_r[b_slot_r];
+      prev_r[b_slot_r]         <= cur_r[b_slot_r];
+      prev_phase_r[b_slot_r]   <= cur_phase_r[b_slot_r];
+      cur_r[b_slot_r]          <= next_r[b_slot_r];
+      cur_phase_r[b_slot_r]    <= next_phase_r[b_slot_r];
+      next_r[b_slot_r]         <= b_buffer;
+      next_phase_r[b_slot_r]   <= b_phase;
+      if (b_kind_r == KIND_GOOD) begin
+        last_good_r[b_slot_r] <= cur_r[b_slot_r];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Stage D: interpolated value
-  // ---------------------------------------------------------------------------
-  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (WEIGHT_W - 1));
+  lanes_t  b_here;
+  lanes_t  b_left;
+  lanes_t  b_right;
+  phases_t forward_step;
+  phases_t backward_step;
 
-  beat_t d_out;
+  assign b_here  = cur_r[b_slot_r];
+  assign b_left  = last_good_r[b_slot_r];
+  assign b_right = b_right_next_r ? next_r[b_slot_r] : b_buffer;
 
-  // The step lies within the difference, so its upper bits are not needed
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [PROD_W-1:0] rounded;
-    /* verilator lint_on UNUSEDSIGNAL */
-    rounded = '0;
-    d_out   = d_beat_r;
-    if (d_kind_r == KIND_INTERP) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      forward_step[lane]  = prev_phase_r[b_slot_r][lane] - before_phase_r[b_slot_r][lane];
+      backward_step[lane] = next_phase_r[b_slot_r][lane] - b_phase[lane];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase-step estimates
+  // ---------------------------------------------------------------------------
+  // Partial products of both estimates, [lane][forward, backward][part]
+  rep_part_t partial_re[NUM_LANES][2][REP_GAIN_PARTS];
+  rep_part_t partial_im[NUM_LANES][2][REP_GAIN_PARTS];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
+    rdg_health_rotate u_forward (
+        .i_clk  (i_clk),
+        .i_data (b_forward_r ? prev_r[b_slot_r][lane] : '0),
+        .i_phase(forward_step[lane]),
+        .o_re   (partial_re[lane][0]),
+        .o_im   (partial_im[lane][0])
+    );
+
+    rdg_health_rotate u_backward (
+        .i_clk  (i_clk),
+        .i_data (b_backward_r ? next_r[b_slot_r][lane] : '0),
+        .i_phase(backward_step[lane]),
+        .o_re   (partial_re[lane][1]),
+        .o_im   (partial_im[lane][1])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Delay line and linear interpolation
+  // ---------------------------------------------------------------------------
+  pipe_t             pipe_r       [TAIL];
+  logic   [TAIL-1:0] pipe_valid_r;
+  pipe_t             pipe_in;
+  lanes_t            interp;
+
+  always_comb begin
+    pipe_in.kind     = b_kind_r;
+    pipe_in.forward  = b_forward_r;
+    pipe_in.backward = b_backward_r;
+    pipe_in.beat     = b_beat_r;
+    unique case (b_kind_r)
+      KIND_GOOD:                             pipe_in.beat.data = b_here;
+      KIND_COPY_B:                           pipe_in.beat.data = b_right;
+      KIND_COPY_A:                           pipe_in.beat.data = b_left;
+      KIND_ZERO, KIND_INTERP, KIND_ESTIMATE: pipe_in.beat.data = '0;
+      default:                               pipe_in.beat.data = b_beat_r.data;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pipe_valid_r <= '0;
+    end else begin
+      pipe_valid_r <= {pipe_valid_r[TAIL-2:0], b_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pipe_r[0] <= pipe_in;
+    for (int k = 1; k < TAIL; k++) begin
+      pipe_r[k] <= pipe_r[k-1];
+    end
+    if (pipe_r[LINEAR_DONE-1].kind == KIND_INTERP) begin
+      pipe_r[LINEAR_DONE].beat.data <= interp;
+    end
+  end
+
+  rdg_health_linear #(
+      .NUM_LANES(NUM_LANES)
+  ) u_linear (
+      .i_clk   (i_clk),
+      .i_valid (b_valid_r && (b_kind_r == KIND_INTERP)),
+      .i_gap   (b_gap_r),
+      .i_offset(b_offset_r),
+      .i_left  (b_left),
+      .i_right (b_right),
+      .o_value (interp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Mean of the estimates
+  // ---------------------------------------------------------------------------
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  logic  ahead_both;
+  pipe_t last;
+  beat_t out_beat;
+  sum_t  sum_r   [NUM_LANES][2];
+
+  assign ahead_both = pipe_r[TAIL-2].forward && pipe_r[TAIL-2].backward;
+  assign last = pipe_r[TAIL-1];
+
+  // An estimate that does not exist enters its rotator as zero and comes out
+  // as zero, so the sum needs no select. The mean of two estimates drops one
+  // bit more than a single one.
+  function automatic sum_t total(input rep_part_t parts[2][REP_GAIN_PARTS], input logic both);
+    sum_t value;
+    value = both ? sum_t'(1 << (SUM_SHIFT - 1)) : sum_t'(1 << (SUM_SHIFT - 2));
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < REP_GAIN_PARTS; k++) begin
+        value += sum_t'(parts[side][k]) <<< (k * REP_GAIN_SPLIT);
+      end
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      sum_r[lane][0] <= total(partial_re[lane], ahead_both);
+      sum_r[lane][1] <= total(partial_im[lane], ahead_both);
+    end
+  end
+
+  function automatic logic signed [SAMPLE_W-1:0] limit(input sum_t sum, input logic both);
+    sum_t value;
+    value = both ? (sum >>> SUM_SHIFT) : (sum >>> (SUM_SHIFT - 1));
+    if (value > sum_t'(32767)) return 16'sh7FFF;
+    if (value < -sum_t'(32768)) return 16'sh8000;
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  always_comb begin
+    out_beat = last.beat;
+    if (last.kind == KIND_ESTIMATE) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        rounded = $signed(d_prod_r[lane][0]) + ROUND_HALF;
-        d_out.data[lane].re = d_left_r[lane].re + rounded[WEIGHT_W+:SAMPLE_W];
-        rounded = $signed(d_prod_r[lane][1]) + ROUND_HALF;
-        d_out.data[lane].im = d_left_r[lane].im + rounded[WEIGHT_W+:SAMPLE_W];
+        out_beat.data[lane].re = limit(sum_r[lane][0], last.forward && last.backward);
+        out_beat.data[lane].im = limit(sum_r[lane][1], last.forward && last.backward);
       end
     end
   end
 
-  assign stage_valid = {d_valid_r, c_valid_r, b_valid_r, a_valid_r};
+  assign stage_valid = {pipe_valid_r, b_valid_r, a_valid_r};
 
   // ---------------------------------------------------------------------------
   // Output queue
@@ -427,8 +613,8 @@ module rdg_health_repair
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (d_valid_r),
-      .i_wdata(d_out),
+      .i_push (pipe_valid_r[TAIL-1]),
+      .i_wdata(out_beat),
       .o_full (fifo_full),
       .i_pop  (o_valid && i_ready),
       .o_rdata(fifo_head),
@@ -443,9 +629,30 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // A phase reaches the buffer VECTOR_DELAY + 1 cycles after its element, and
+  // position 0 of a slot is fetched FETCH_POS interleave groups later.
+  if (FETCH_POS * INTERLEAVE <= VECTOR_DELAY + 1) begin : g_bad_fetch
+    $error("rdg_health_repair: positions 0 and 1 fetched before their phases are written");
+  end
+
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) d_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   pipe_valid_r[TAIL-1] |-> !fifo_full)
   else $error("%m: output queue overflow");
+
+  // A read of the nearest good position may overtake the phase write of
+  // position 63, but that phase is never used
+  a_phase_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   (a_fetch_cur || a_fetch_next || (a_step && a_good_after_next)) &&
+                   phase_wr_r[VECTOR_DELAY-1] |-> (a_rd_addr != phase_addr_r[VECTOR_DELAY-1]))
+  else $error("%m: phase read in the cycle it is written");
+
+  a_estimate_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   pipe_valid_r[TAIL-1] && (last.kind == KIND_ESTIMATE) |->
+                   (last.forward || last.backward))
+  else $error("%m: estimate without a source");
 
   // Position of the last beat taken, for the check below only
   logic [POS_W-1:0] taken_pos_r;

@@ -136,6 +136,87 @@ class rdg_health_model;
   // ---------------------------------------------------------------------------
   // Pass-2 channel repair
   // ---------------------------------------------------------------------------
+  localparam int CORDIC_STEPS = 14;
+  localparam int PHASE_W      = 12;
+  localparam int GAIN_INVERSE = 39797;
+
+  static const int ATAN[CORDIC_STEPS] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+  static function longint sat16(longint value);
+    return (value > 32767) ? 32767 : ((value < -32768) ? -32768 : value);
+  endfunction
+
+  // Phase in 2^-12 turn by vectoring, 0 for the zero element
+  static function int phase(rdg_mig_model::cint_t v);
+    longint x;
+    longint y;
+    longint z;
+    if (v.re == 0 && v.im == 0) return 0;
+    if (v.re >= 0) begin
+      x = 16 * v.re;
+      y = 16 * v.im;
+      z = 0;
+    end else begin
+      x = -16 * v.re;
+      y = -16 * v.im;
+      z = 64'sd1 <<< 15;
+    end
+    for (int i = 0; i < CORDIC_STEPS; i++) begin
+      longint x_next;
+      if (y >= 0) begin
+        x_next = x + (y >>> i);
+        y      = y - (x >>> i);
+        z      = z + ATAN[i];
+      end else begin
+        x_next = x - (y >>> i);
+        y      = y + (x >>> i);
+        z      = z - ATAN[i];
+      end
+      x = x_next;
+    end
+    return int'(((z + 8) >>> 4) & ((64'sd1 <<< PHASE_W) - 1));
+  endfunction
+
+  // Element turned by a 12-bit phase, in units of 2^-20
+  static function rdg_mig_model::cint_t rotation(rdg_mig_model::cint_t u, int d);
+    rdg_mig_model::cint_t product;
+    longint x;
+    longint y;
+    longint z;
+    int     e;
+    if (d[11:10] == 2'd1 || d[11:10] == 2'd2) begin
+      x = -16 * u.re;
+      y = -16 * u.im;
+      e = (d + (1 << 11)) % (1 << PHASE_W);
+    end else begin
+      x = 16 * u.re;
+      y = 16 * u.im;
+      e = d;
+    end
+    z = (e < (1 << 11)) ? 16 * e : 16 * e - (64'sd1 <<< 16);
+    for (int i = 0; i < CORDIC_STEPS; i++) begin
+      longint x_next;
+      if (z >= 0) begin
+        x_next = x - (y >>> i);
+        y      = y + (x >>> i);
+        z      = z - ATAN[i];
+      end else begin
+        x_next = x + (y >>> i);
+        y      = y - (x >>> i);
+        z      = z + ATAN[i];
+      end
+      x = x_next;
+    end
+    product.re = GAIN_INVERSE * x;
+    product.im = GAIN_INVERSE * y;
+    return product;
+  endfunction
+
+  // Rotation of v[near] by the phase step from v[far] to v[near]
+  static function rdg_mig_model::cint_t step_estimate(rdg_mig_model::cint_t near, rdg_mig_model::cint_t far);
+    return rotation(near, (phase(near) - phase(far)) & ((1 << PHASE_W) - 1));
+  endfunction
+
   static function longint reciprocal(int d);
     return ((64'sd1 <<< 17) + longint'(d)) / (2 * longint'(d));
   endfunction
@@ -145,26 +226,54 @@ class rdg_health_model;
     return low + ((w * (high - low) + (64'sd1 <<< 15)) >>> 16);
   endfunction
 
-  // Replaces every position of the channel axis that is not good
+  // Linear interpolation between the nearest good positions, or the nearest
+  // one at an edge
+  static function rdg_mig_model::cint_t interpolate(rdg_mig_model::cint_t source[NUM_CH], bit [63:0] good, int x);
+    rdg_mig_model::cint_t value;
+    int a = -1;
+    int b = -1;
+    for (int p = x - 1; p >= 0 && a < 0; p--) if (good[p]) a = p;
+    for (int p = x + 1; p < NUM_CH && b < 0; p++) if (good[p]) b = p;
+    if (a >= 0 && b >= 0) begin
+      value.re = between(source[a].re, source[b].re, b - a, x - a);
+      value.im = between(source[a].im, source[b].im, b - a, x - a);
+    end else if (b >= 0) begin
+      value = source[b];
+    end else if (a >= 0) begin
+      value = source[a];
+    end else begin
+      value.re = 0;
+      value.im = 0;
+    end
+    return value;
+  endfunction
+
+  // Replaces every position of the channel axis that is not good from the
+  // good elements as received
   static function void repair(ref rdg_mig_model::cint_t line[], input bit [63:0] good);
     rdg_mig_model::cint_t source[NUM_CH];
     for (int x = 0; x < NUM_CH; x++) source[x] = line[x];
     for (int x = 0; x < NUM_CH; x++) begin
-      int a = -1;
-      int b = -1;
+      bit                   forward;
+      bit                   backward;
+      rdg_mig_model::cint_t pf;
+      rdg_mig_model::cint_t pb;
       if (good[x]) continue;
-      for (int p = x - 1; p >= 0 && a < 0; p--) if (good[p]) a = p;
-      for (int p = x + 1; p < NUM_CH && b < 0; p++) if (good[p]) b = p;
-      if (a >= 0 && b >= 0) begin
-        line[x].re = between(source[a].re, source[b].re, b - a, x - a);
-        line[x].im = between(source[a].im, source[b].im, b - a, x - a);
-      end else if (b >= 0) begin
-        line[x] = source[b];
-      end else if (a >= 0) begin
-        line[x] = source[a];
+      forward  = x >= 2 && good[x-1] && good[x-2];
+      backward = x <= NUM_CH - 3 && good[x+1] && good[x+2];
+      if (forward) pf = step_estimate(source[x-1], source[x-2]);
+      if (backward) pb = step_estimate(source[x+1], source[x+2]);
+      if (forward && backward) begin
+        line[x].re = sat16((pf.re + pb.re + (64'sd1 <<< 20)) >>> 21);
+        line[x].im = sat16((pf.im + pb.im + (64'sd1 <<< 20)) >>> 21);
+      end else if (forward) begin
+        line[x].re = sat16((pf.re + (64'sd1 <<< 19)) >>> 20);
+        line[x].im = sat16((pf.im + (64'sd1 <<< 19)) >>> 20);
+      end else if (backward) begin
+        line[x].re = sat16((pb.re + (64'sd1 <<< 19)) >>> 20);
+        line[x].im = sat16((pb.im + (64'sd1 <<< 19)) >>> 20);
       end else begin
-        line[x].re = 0;
-        line[x].im = 0;
+        line[x] = interpolate(source, good, x);
       end
     end
   endfunction

@@ -1617,7 +1617,8 @@ task automatic run_test(string name);
     "random":            test_random();
     "health_model", "health_planted", "health_edges", "health_overranged", "health_blanking", "health_shadow",
         "health_abort",
-        "health_unusable", "health_random", "health_robust_points", "health_robust_speckle":
+        "health_unusable", "health_random", "health_robust_points", "health_robust_speckle",
+        "health_impulse_edges", "health_impulse_pairs", "health_impulse_large", "health_repair_phase":
       run_health_test(name);
     default:             run_grid_test(name);
   endcase

@@ -523,8 +523,391 @@ function automatic void print_marks(int index);
 endfunction
 
 // -----------------------------------------------------------------------------
+// Impulse rule cases
+// -----------------------------------------------------------------------------
+typedef int scene_t[][NUM_CH];
+
+// Largest same-branch departure D / 2 of the scene from sample first on
+function automatic int scene_deviation(int first = 0);
+  int worst = 0;
+  for (int n = first + 2; n < health_scene.size() - 2; n++)
+    for (int c = 0; c < NUM_CH; c++) begin
+      int d = 2 * int'(scene_sample(n, c)) + int'(scene_sample(n - 2, c)) + int'(scene_sample(n + 2, c));
+      d = (d < 0) ? -d : d;
+      worst = (d / 2 > worst) ? d / 2 : worst;
+    end
+  return worst;
+endfunction
+
+// Threshold above the echoes. The margin of 192 includes the step of up to
+// 64 in D / 2 that a full-scale spike leaves through the DC tracker.
+function automatic int scene_threshold(int first = 0);
+  return scene_deviation(first) * 5 / 4 + 192;
+endfunction
+
+// A spike that departs from the scene sample by size after clipping, of the
+// given sign or a random one (0), turned over where clipping would shorten it
+function automatic void add_spike(int n, int c, int size, int sign = 0);
+  int clean = int'(scene_sample(n, c));
+  if (sign == 0) sign = ($urandom_range(1, 0) != 0) ? 1 : -1;
+  if (clean + sign * size > 8191 || clean + sign * size < -8192) sign = -sign;
+  health_scene[n][c] += sign * size;
+endfunction
+
+function automatic int spike_size(int low, int high = 8191);
+  return $urandom_range(high, (low < high) ? low : high);
+endfunction
+
+// Scene of fs/4 echoes with Gaussian envelopes of 12 to 17 samples, three
+// per channel, and the instant of each echo peak
+function automatic void echo_scene(int len, int amplitude, output int peaks[NUM_CH][3]);
+  health_scene = new[AFE_PHASES * len];
+  foreach (health_scene[n, c]) health_scene[n][c] = $urandom_range(16, 0) - 8;
+  for (int c = 0; c < NUM_CH; c++)
+    for (int k = 0; k < 3; k++) begin
+      int   center = (k + 1) * AFE_PHASES * len / 4 + $urandom_range(16, 0) - 8;
+      real  width = $urandom_range(17, 12);
+      real  size = $urandom_range(amplitude, amplitude / 2);
+      real  phase = $urandom_range(3, 0) * 3.14159265 / 2.0 + 0.4;
+      real  best = 0.0;
+      for (int n = center - 60; n <= center + 60; n++) begin
+        real value = size * $exp(-0.5 * (n - center) * (n - center) / (width * width)) *
+                     $cos(3.14159265 * n / 2.0 + phase);
+        health_scene[n][c] += int'(value);
+        if (value * value > best) begin
+          best = value * value;
+          peaks[c][k] = n;
+        end
+      end
+    end
+endfunction
+
+// Back to the reset state between two parts of a test
+task automatic health_restart();
+  env.reset(4);
+  acq.reset();
+  forget_predictions();
+  env.afe.pending.delete();
+  env.release_cycle = ctl.cycle;
+  env.sb.clear_windows();
+  env.sb.forget('0, '1);
+endtask
+
+// The queued records of a part, a job on each, then counters and image
+task automatic run_impulse_records(int records, int first_index, int max_cycles);
+  predict();
+  for (int r = 0; r < records; r++)
+    $display("HEALTH impulse record %0d: %0d replaced, %0d flagged", r, total_impulses(r), results[r].marks.flagged);
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  check_health_counters();
+
+  setup_jobs(32);
+  for (int r = 0; r < records; r++)
+    add_health_job(job_desc(first_index + r, 16'(r), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(max_cycles);
+  check_jobs();
+endtask
+
+// Spikes on the first and last two tested samples of the record, alone, in
+// pairs and beside a spike on the next sample of their branch, once without
+// blanking and once with an odd blanking that holds spikes of its own
+task automatic test_health_impulse_edges();
+  int len = 64;
+  int last = AFE_PHASES * len - 1;
+  for (int part = 0; part < 2; part++) begin
+    int     blank = (part == 0) ? 0 : 21;
+    int     threshold = 0;
+    scene_t scenes[2];
+    if (part > 0) health_restart();
+    health_ring(len, 4);
+    acq.acq_blank = blank;
+    env.apb.write(REG_ACQ_BLANK, 32'(blank));
+
+    // Clean scenes and one threshold above both
+    foreach (scenes[r]) begin
+      smooth_scene(len, 1500);
+      scenes[r] = health_scene;
+      threshold = (scene_threshold(blank) > threshold) ? scene_threshold(blank) : threshold;
+    end
+
+    // Edge patterns by channel, shifted between the records
+    foreach (scenes[r]) begin
+      health_scene = scenes[r];
+      for (int c = 0; c < NUM_CH; c++) begin
+        int low = threshold + 200;
+        case ((c + 3 * r) % 8)
+          1: add_spike(blank, c, spike_size(low));
+          2: add_spike(blank + 1, c, spike_size(low));
+          3: begin
+            add_spike(blank, c, spike_size(low));
+            add_spike(blank + 1, c, spike_size(low));
+          end
+          4: add_spike(last, c, spike_size(low));
+          5: add_spike(last - 1, c, spike_size(low));
+          6: begin
+            add_spike(blank, c, spike_size(low));
+            add_spike(blank + 2, c, spike_size(low));
+          end
+          7: begin
+            add_spike(blank + 1, c, spike_size(low));
+            add_spike(last, c, spike_size(low));
+            add_spike(last - 2, c, spike_size(low));
+          end
+          default: ;
+        endcase
+        if (blank > 0 && c % 2 == 1) begin
+          add_spike(blank - 1, c, spike_size(low));
+          add_spike(blank - 2, c, spike_size(low));
+        end
+      end
+      scenes[r] = health_scene;
+    end
+
+    write_health(health_params(threshold, 0, 0, 0));
+    env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+    foreach (scenes[r]) begin
+      health_scene = scenes[r];
+      queue_health_scene();
+    end
+    $display("HEALTH edges: blanking %0d, threshold %0d", blank, threshold);
+    run_impulse_records(2, 4 * part, 150_000);
+  end
+endtask
+
+// Two spikes on one branch two and four samples apart, of the same and of
+// opposite sign, beside an adjacent pair and a run of three
+task automatic test_health_impulse_pairs();
+  int     len = 64;
+  int     threshold = 0;
+  scene_t scenes[3];
+  health_ring(len, 4);
+  foreach (scenes[r]) begin
+    smooth_scene(len, 1500);
+    scenes[r] = health_scene;
+    threshold = (scene_threshold() > threshold) ? scene_threshold() : threshold;
+  end
+
+  // Two patterns per channel, well away from each other and from the ends
+  foreach (scenes[r]) begin
+    health_scene = scenes[r];
+    for (int c = 0; c < NUM_CH; c++)
+      for (int k = 0; k < 2; k++) begin
+        int n = $urandom_range(AFE_PHASES * len / 2 - 20, 12) + k * AFE_PHASES * len / 2;
+        int low = threshold + 200;
+        int size = spike_size(low);
+        case ((c + 5 * r + 3 * k) % 8)
+          0: begin
+            add_spike(n, c, size, 1);
+            add_spike(n + 2, c, spike_size(low), 1);
+          end
+          1: begin
+            add_spike(n, c, size, -1);
+            add_spike(n + 2, c, spike_size(low), 1);
+          end
+          2: begin
+            add_spike(n, c, size, 1);
+            add_spike(n + 4, c, spike_size(low), 1);
+          end
+          3: begin
+            add_spike(n, c, size, 1);
+            add_spike(n + 4, c, spike_size(low), -1);
+          end
+          4: begin
+            add_spike(n, c, spike_size(threshold / 2, threshold));
+            add_spike(n + 2, c, size);
+          end
+          5: begin
+            add_spike(n, c, size);
+            add_spike(n + 1, c, spike_size(low));
+          end
+          6: begin
+            add_spike(n, c, size);
+            add_spike(n + 2, c, spike_size(low));
+            add_spike(n + 4, c, spike_size(low));
+          end
+          default: ;
+        endcase
+      end
+    scenes[r] = health_scene;
+  end
+
+  write_health(health_params(threshold, 0, 0, 0));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  foreach (scenes[r]) begin
+    health_scene = scenes[r];
+    queue_health_scene();
+  end
+  $display("HEALTH pairs: threshold %0d", threshold);
+  run_impulse_records(3, 0, 200_000);
+endtask
+
+// Spikes above twice the threshold on echo peaks and one to four samples
+// beside them, a few between T and 2T for contrast
+task automatic test_health_impulse_large();
+  int     len = 64;
+  int     threshold = 0;
+  int     peaks[2][NUM_CH][3];
+  scene_t scenes[2];
+  health_ring(len, 4);
+  foreach (scenes[r]) begin
+    echo_scene(len, 6000, peaks[r]);
+    scenes[r] = health_scene;
+    threshold = (scene_threshold() > threshold) ? scene_threshold() : threshold;
+  end
+
+  foreach (scenes[r]) begin
+    health_scene = scenes[r];
+    for (int c = 0; c < NUM_CH; c++)
+      for (int k = 0; k < 3; k++) begin
+        int n = peaks[r][c][k];
+        int low = 2 * threshold + 100;
+        case ((c + 7 * r + k) % 8)
+          0: add_spike(n, c, spike_size(low));
+          1: add_spike(n + 1, c, spike_size(low));
+          2: add_spike(n - 2, c, spike_size(low));
+          3: add_spike(n + 3, c, spike_size(low));
+          4: add_spike(n - 4, c, spike_size(low));
+          5: begin
+            add_spike(n, c, spike_size(low));
+            add_spike(n + 2, c, spike_size(low));
+          end
+          6: add_spike(n + 2, c, spike_size(threshold + 50, 2 * threshold - 50));
+          default: ;
+        endcase
+      end
+    scenes[r] = health_scene;
+  end
+
+  write_health(health_params(threshold, 0, 0, 0));
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  foreach (scenes[r]) begin
+    health_scene = scenes[r];
+    queue_health_scene();
+  end
+  $display("HEALTH large: threshold %0d, echo departure %0d", threshold, (threshold - 192) * 4 / 5);
+  run_impulse_records(2, 0, 150_000);
+endtask
+
+// -----------------------------------------------------------------------------
+// Phase-step repair
+// -----------------------------------------------------------------------------
+// A plane wave crossing the aperture at the given angle, with the carrier
+// phase stepping from channel to channel, under a slow common envelope
+function automatic void plane_scene(int len, int amplitude, real degrees);
+  real pitch = 5033.0 / 16777216.0;
+  real adc_rate = 19531.0 * 1024.0;
+  real step = pitch * $sin(degrees * 3.14159265 / 180.0) / 1540.0 * adc_rate;
+  real phase = $urandom_range(1000, 0) / 1000.0 * 6.2832;
+  health_scene = new[AFE_PHASES * len];
+  foreach (health_scene[n, c]) begin
+    real t = n - c * step;
+    real envelope = 0.6 + 0.4 * $sin(6.2832 * t / 97.0);
+    health_scene[n][c] = int'(amplitude * envelope * $cos(3.14159265 * t / 2.0 + phase)) +
+                         $urandom_range(40, 0) - 20;
+  end
+endfunction
+
+// Worst pixel error of one image against another, in dB below the peak of
+// the second
+function automatic real image_distance(rdg_mig_model model, rdg_mig_model reference);
+  real peak = 0.0;
+  real worst = 0.0;
+  foreach (reference.image[i]) begin
+    real rr = reference.image[i].re;
+    real ri = reference.image[i].im;
+    real er = model.image[i].re - rr;
+    real ei = model.image[i].im - ri;
+    peak  = (rr * rr + ri * ri > peak) ? rr * rr + ri * ri : peak;
+    worst = (er * er + ei * ei > worst) ? er * er + ei * ei : worst;
+  end
+  if (worst == 0.0) return 200.0;
+  return 10.0 * $log10(peak / worst);
+endfunction
+
+function automatic bit [63:0] channel_set(int channels[$]);
+  bit [63:0] set = '0;
+  foreach (channels[i]) set[channels[i]] = 1'b1;
+  return set;
+endfunction
+
+// The model image of the same job with every channel good
+function automatic rdg_mig_model unmasked_image(rdg_job_model::desc_t desc, int num);
+  rdg_mig_model reference = new();
+  cplx16_t      record[NUM_CH][$];
+  reference.compound_en = BUILD_COMPOUND_EN;
+  reference.sinc_en     = BUILD_SINC_EN;
+  desc.ch_mask = '1;
+  reference.set_job(desc);
+  reference.flagged = '0;
+  reference.out_exp = out_exp_reg;
+  if (record_of(num, record)) reference.run(record);
+  return reference;
+endfunction
+
+// Plane waves at four angles, phase steps of 0 to about 175 degrees per
+// channel, with masked channels at both ends, adjacent ones, and ones whose
+// second neighbour is masked too, the last of them by a dead mark. The
+// distance from the unmasked image is printed for the records without one.
+task automatic test_health_repair_phase();
+  int        len = 64;
+  real       degrees[4] = '{0.0, 10.0, -20.0, 30.0};
+  bit [63:0] masked[4] = '{channel_set('{0, 63, 20, 21, 40, 42}), channel_set('{0, 1, 62, 63, 30, 32}),
+                           channel_set('{1, 62, 10, 11, 12, 50, 52, 54}), channel_set('{0, 63, 25, 26, 44})};
+  bit [63:0] dead = 64'd1 << 46;
+  rdg_health_model::marks_t trial;
+  health_ring(len, 4);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  foreach (degrees[r]) begin
+    plane_scene(len, 3000, degrees[r]);
+    if (r == 0) begin
+      trial = trial_marks(health_params(0, 0, 0, 0));
+      write_health(health_params(0, trial.median / 64, 64, 0));
+    end
+    if (r == 3) plant_dead(dead);
+    queue_health_scene();
+  end
+  predict();
+  for (int r = 0; r < 3; r++) check_marks(r, '0, '0, $sformatf("repair %0d", r));
+  check_marks(3, dead, '0, "repair 3");
+  env.afe.drain();
+  settle_acquisitions();
+
+  setup_jobs(32);
+  foreach (degrees[r]) begin
+    rdg_job_model::desc_t desc = job_desc(r, 16'(r), 16'(int'($floor(degrees[r] / 360.0 * 65536.0 + 0.5))), 1'b1,
+                                          1'b1, 1'b1, 1'b1);
+    rdg_mig_model reference;
+    desc.ch_mask = ~masked[r];
+    add_health_job(desc);
+    if (results[r].marks.dead != '0) continue;
+    reference = unmasked_image(desc, r);
+    $display("HEALTH repair %.0f deg: masked %h, image %.1f dB below peak from the unmasked image", degrees[r],
+             ~desc.ch_mask, image_distance(mig, reference));
+  end
+  start_jobs();
+  wait_jobs(200_000);
+  check_jobs();
+  check_health_counters();
+endtask
+
+// -----------------------------------------------------------------------------
 // Model cases from the arithmetic document, without the block
 // -----------------------------------------------------------------------------
+function automatic rdg_mig_model::cint_t cint(longint re, longint im);
+  rdg_mig_model::cint_t value;
+  value.re = re;
+  value.im = im;
+  return value;
+endfunction
+
+function automatic bit same(rdg_mig_model::cint_t a, rdg_mig_model::cint_t b);
+  return a.re == b.re && a.im == b.im;
+endfunction
+
 task automatic test_health_model();
   int e[$];
   int unsigned energies[NUM_CH];
@@ -569,16 +952,46 @@ task automatic test_health_model();
   if (rdg_health_model::median(energies, 50, above) != 101 || above != 54) fail("health model: median with a floor");
   if (rdg_health_model::median(energies, 1000, above) != 0 || above != 0) fail("health model: median of nothing");
 
-  // Repair weights: an edge takes its neighbour, a gap of three interpolates
+  // Phases and rotations on the axes and diagonals, and one of each off them
+  if (rdg_health_model::phase(cint(0, 0)) != 0 || rdg_health_model::phase(cint(0, 1000)) != 1024 ||
+      rdg_health_model::phase(cint(-5, 0)) != 2048 || rdg_health_model::phase(cint(0, -1000)) != 3072 ||
+      rdg_health_model::phase(cint(3, 4)) != 604 || rdg_health_model::phase(cint(-3, -4)) != 2652 ||
+      rdg_health_model::phase(cint(-32768, -32768)) != 2560 || rdg_health_model::phase(cint(32767, -32768)) != 3584)
+    fail("health model: CORDIC phase");
+  if (!same(rdg_health_model::rotation(cint(1000, 0), 1024), cint(-119391, 1048690747)) ||
+      !same(rdg_health_model::rotation(cint(1000, 0), 0), cint(1048650950, 119391)) ||
+      !same(rdg_health_model::rotation(cint(1000, 0), 2048), cint(-1048690747, -119391)) ||
+      !same(rdg_health_model::rotation(cint(1000, 0), 512), cint(741418110, 741537501)) ||
+      !same(rdg_health_model::rotation(cint(-20000, 12345), 1500), cint(4343961941, -24258937899)))
+    fail("health model: CORDIC rotation");
+
+  // A ramp: each end and each side of a masked pair continues the phase of
+  // its two neighbours and keeps the magnitude of the nearer one
   line = new[LAT_SIZE];
-  foreach (line[x]) begin
-    line[x].re = 1000 * x;
-    line[x].im = -7 * x;
-  end
+  foreach (line[x]) line[x] = cint((x < NUM_CH) ? 500 * x : 0, (x < NUM_CH) ? -7 * x : 0);
   rdg_health_model::repair(line, ~((64'd1 << 0) | (64'd1 << 30) | (64'd1 << 31) | (64'd1 << 63)));
-  if (line[0].re != 1000 || line[63].re != 62000 || line[30].re != 30000 || line[31].re != 31000 ||
-      line[30].im != -210 || line[31].im != -217)
-    fail($sformatf("health model: repair gave %0d %0d %0d %0d", line[0].re, line[30].re, line[31].re, line[63].re));
+  if (!same(line[0], cint(500, -7)) || !same(line[30], cint(14500, -202)) || !same(line[31], cint(16000, -223)) ||
+      !same(line[63], cint(31000, -432)) || !same(line[29], cint(14500, -203)) || !same(line[64], cint(0, 0)))
+    fail($sformatf("health model: ramp repair gave %0d %0d %0d %0d", line[0].re, line[30].re, line[31].re,
+                   line[63].re));
+
+  // A plane wave of 120 degrees a channel with a zero element at 5: both
+  // estimates, one of them, the zero element as either neighbour, and the
+  // linear fallback between the nearest good positions
+  foreach (line[x]) begin
+    real angle = 0.3 + 2.1 * x;
+    line[x] = (x < NUM_CH) ? cint(int'(10000.0 * $cos(angle)), int'(10000.0 * $sin(angle))) : cint(0, 0);
+  end
+  line[5] = cint(0, 0);
+  if (!same(line[10], cint(-7705, 6374)) || !same(line[49], cint(-8904, 4552)))
+    fail("health model: plane wave stimulus");
+  rdg_health_model::repair(line, ~channel_set('{1, 3, 6, 10, 20, 22, 40, 41, 47, 49, 50, 51}));
+  if (!same(line[1], cint(3723, -3410)) || !same(line[3], cint(1201, -9927)) || !same(line[6], cint(4722, 1644)) ||
+      !same(line[10], cint(-7711, 6367)) || !same(line[20], cint(-1112, -9938)) ||
+      !same(line[22], cint(-8117, 5840)) || !same(line[40], cint(-8664, 4993)) ||
+      !same(line[41], cint(63, -10000)) || !same(line[47], cint(399, -9992)) || !same(line[49], cint(4073, 5141)) ||
+      !same(line[50], cint(-277, 4895)) || !same(line[51], cint(8331, 5530)))
+    fail("health model: plane wave repair");
   if (rdg_health_model::reciprocal(3) != 21845 || rdg_health_model::reciprocal(63) != 1040)
     fail("health model: reciprocal table");
 endtask
@@ -755,6 +1168,10 @@ task automatic run_health_test(string name);
     "health_abort":           test_health_abort();
     "health_unusable":        test_health_unusable();
     "health_random":          test_health_random();
+    "health_impulse_edges":   test_health_impulse_edges();
+    "health_impulse_pairs":   test_health_impulse_pairs();
+    "health_impulse_large":   test_health_impulse_large();
+    "health_repair_phase":    test_health_repair_phase();
     "health_robust_points":   test_health_robust("points", len);
     "health_robust_speckle":  test_health_robust("speckle", len);
     default:                  test_not_modelled(name);

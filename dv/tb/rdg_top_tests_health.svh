@@ -962,7 +962,7 @@ task automatic test_health_model();
       !same(rdg_health_model::rotation(cint(1000, 0), 0), cint(1048650950, 119391)) ||
       !same(rdg_health_model::rotation(cint(1000, 0), 2048), cint(-1048690747, -119391)) ||
       !same(rdg_health_model::rotation(cint(1000, 0), 512), cint(741418110, 741537501)) ||
-      !same(rdg_health_model::rotation(cint(-20000, 12345), 1500), cint(4343961941, -24258937899)))
+      !same(rdg_health_model::rotation(cint(-20000, 12345), 1500), cint(64'sd4343961941, -64'sd24258937899)))
     fail("health model: CORDIC rotation");
 
   // A ramp: each end and each side of a masked pair continues the phase of

@@ -52,21 +52,70 @@ class rdg_health_model;
   // ---------------------------------------------------------------------------
   // Impulse detector
   // ---------------------------------------------------------------------------
+  // Mixer sign of sample n, which the branch values leave out
+  static function longint branch_sign(int n);
+    return (n % 4 < 2) ? 1 : -1;
+  endfunction
+
+  static function longint middle(longint values[$]);
+    values.sort();
+    return values[values.size()/2];
+  endfunction
+
+  static function longint magnitude(longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
   // Replaces impulses in the corrected samples of one channel and returns the
   // number replaced. The samples of an aborted record stop where they stop,
-  // so the last two that arrived are never tested.
+  // and the later neighbours that never arrived are substituted as past the
+  // end of the record.
   static function int replace_impulses(ref int e[$], input int blank, input int len, input int threshold);
-    int count = 0;
-    int last = (4 * len - 3 < e.size() - 3) ? 4 * len - 3 : e.size() - 3;
-    int source[$] = e;
+    int     count = 0;
+    int     delivered = (e.size() < 4 * len) ? e.size() : 4 * len;
+    int     source[$] = e;
+    longint limit = threshold;
     if (threshold == 0) return 0;
-    for (int n = blank + 2; n <= last; n++) begin
-      longint d = 2 * longint'(source[n]) + longint'(e[n-2]) + longint'(source[n+2]);
-      if (d > 2 * longint'(threshold) || -d > 2 * longint'(threshold)) begin
-        longint mean = (-(longint'(e[n-2]) + longint'(source[n+2]))) >>> 1;
-        e[n] = int'((mean > 8191) ? 8191 : mean);
-        count++;
+    for (int n = blank; n < delivered; n++) begin
+      longint z = branch_sign(n) * source[n];
+      longint h[4];
+      longint f[4];
+      longint q[$];
+      longint m;
+      longint p;
+      longint choice;
+      longint y;
+      bit     u1;
+      bit     u2;
+
+      // Neighbours, with those outside the record substituted
+      for (int k = 1; k <= 3; k++) h[k] = (n - 2 * k >= blank) ? branch_sign(n - 2 * k) * e[n-2*k] : 0;
+      for (int k = 1; k <= 3; k++)
+        f[k] = (n + 2 * k < delivered) ? branch_sign(n + 2 * k) * source[n+2*k] : ((n - 2 >= blank) ? h[1] : 0);
+      if (n - 2 < blank) begin
+        h[1] = middle('{f[1], f[2], f[3]});
+        h[2] = h[1];
+        h[3] = h[1];
+      end else begin
+        if (n - 4 < blank) h[2] = h[1];
+        if (n - 6 < blank) h[3] = h[2];
       end
+
+      // Predictions of 16 z
+      q = '{11 * h[3] - 23 * h[2] + 28 * h[1], -8 * h[2] + 24 * h[1], -6 * h[2] + 15 * h[1] + 7 * f[1],
+            -9 * h[2] + 20 * h[1] + 5 * f[2], -9 * h[2] + 22 * h[1] + 3 * f[3]};
+      m = middle(q);
+      p = 12 * (h[1] + f[1]) - 4 * (h[2] + f[2]);
+
+      // Test and replacement
+      if (magnitude(16 * z - m) <= 16 * limit) continue;
+      u1 = magnitude(3 * f[1] - h[1] - 2 * f[2]) > 3 * limit;
+      u2 = magnitude(2 * f[2] - f[1] - f[3]) > 2 * limit;
+      choice = (!u1 && !u2) ? p : (!u1 ? q[2] : (!u2 ? q[3] : m));
+      y = (magnitude(choice - m) <= 16 * limit) ? choice : m;
+      y = branch_sign(n) * (y >>> 4);
+      e[n] = int'((y > 8191) ? 8191 : ((y < -8192) ? -8192 : y));
+      count++;
     end
     return count;
   endfunction

@@ -904,6 +904,18 @@ function automatic rdg_mig_model::cint_t cint(longint re, longint im);
   return value;
 endfunction
 
+// A constant echo at fs/4, one value for each sample of its period
+function automatic void carrier_samples(ref int e[$], input int period[4]);
+  e.delete();
+  for (int n = 0; n < 256; n++) e.push_back(period[n%4]);
+endfunction
+
+// Branch values 20 n after the mixer sign, zero below blank
+function automatic void ramp_samples(ref int e[$], input int blank);
+  e.delete();
+  for (int n = 0; n < 256; n++) e.push_back((n < blank) ? 0 : int'(rdg_health_model::branch_sign(n)) * 20 * n);
+endfunction
+
 function automatic bit same(rdg_mig_model::cint_t a, rdg_mig_model::cint_t b);
   return a.re == b.re && a.im == b.im;
 endfunction
@@ -916,36 +928,68 @@ task automatic test_health_model();
   rdg_mig_model::cint_t line[];
 
   // A full-scale echo at fs/4 is constant in each branch: nothing replaced
-  for (int n = 0; n < 256; n++) e.push_back((n % 4 == 0) ? 8191 : ((n % 4 == 1) ? -5000 : ((n % 4 == 2) ? -8191 : 5000)));
+  carrier_samples(e, '{8191, -5000, -8191, 5000});
   count = rdg_health_model::replace_impulses(e, 0, 64, 1);
   if (count != 0) fail($sformatf("health model: %0d samples of an fs/4 echo replaced", count));
 
-  // A lone spike within twice the threshold is removed, a larger one also
-  // moves the branch sample before it
+  // A lone spike and a pair two apart on silence are both removed
   e.delete();
   repeat (256) e.push_back(0);
   e[100] = 6000;
-  count = rdg_health_model::replace_impulses(e, 0, 64, 4096);
-  if (count != 1 || e[100] != 0 || e[98] != 0) fail("health model: spike within twice the threshold not removed");
-  e[98]  = 0;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 1000);
+  if (count != 1 || e[100] != 0) fail("health model: lone spike not removed");
   e[100] = 6000;
-  count = rdg_health_model::replace_impulses(e, 0, 64, 2560);
-  if (count != 2 || e[98] != -3000 || e[100] != 1500)
-    fail($sformatf("health model: spike above twice the threshold gave %0d, %0d after %0d replacements", e[98],
-                   e[100], count));
+  e[102] = 6000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 1000);
+  if (count != 2 || e[100] != 0 || e[102] != 0) fail("health model: spike pair not removed");
 
-  // Edges and blanking are never tested, and the one value out of range is limited
-  e.delete();
-  repeat (256) e.push_back(0);
-  e[1] = 8000;
-  e[254] = 8000;
-  e[41] = 8000;
-  e[43] = -8192;
-  e[45] = 0;
-  e[47] = -8192;
-  count = rdg_health_model::replace_impulses(e, 42, 64, 100);
-  if (e[1] != 8000 || e[254] != 8000 || e[41] != 8000 || e[43] != -8192) fail("health model: an untested sample was replaced");
-  if (e[45] != 8191) fail($sformatf("health model: replacement between two -8192 samples is %0d", e[45]));
+  // Branch values rising by 40 a branch sample: single spikes of either
+  // mixer sign take the four-tap value, a pair two apart takes the median
+  // and a pair four apart the prediction without the suspect neighbour
+  ramp_samples(e, 0);
+  e[100] += 3000;
+  e[150] -= 3000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 500);
+  if (count != 2 || e[100] != 2000 || e[150] != -3000)
+    fail($sformatf("health model: ramp spikes gave %0d, %0d after %0d replacements", e[100], e[150], count));
+  ramp_samples(e, 0);
+  e[120] += 3000;
+  e[122] += 3000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 500);
+  if (count != 2 || e[120] != 2380 || e[122] != -2425)
+    fail($sformatf("health model: pair two apart gave %0d, %0d after %0d", e[120], e[122], count));
+  ramp_samples(e, 0);
+  e[120] += 3000;
+  e[124] -= 4000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 500);
+  if (count != 2 || e[120] != 2380 || e[124] != 2485)
+    fail($sformatf("health model: pair four apart gave %0d, %0d after %0d", e[120], e[124], count));
+
+  // Spikes on the first two samples after blanking and on the last two of
+  // the record, from substituted neighbours
+  ramp_samples(e, 42);
+  e[42]  += 3000;
+  e[43]  -= 2500;
+  e[254] += 2500;
+  e[255] += 3000;
+  count = rdg_health_model::replace_impulses(e, 42, 64, 500);
+  if (count != 4 || e[42] != -890 || e[43] != -910 || e[254] != -5050 || e[255] != -5070)
+    fail($sformatf("health model: edge spikes gave %0d %0d %0d %0d after %0d", e[42], e[43], e[254], e[255], count));
+
+  // An aborted record tests its last samples as the end of a record
+  ramp_samples(e, 0);
+  e = e[0:199];
+  e[196] -= 3000;
+  e[199] += 3000;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 500);
+  if (count != 2 || e[196] != 3950 || e[199] != -3950)
+    fail($sformatf("health model: aborted record gave %0d, %0d after %0d", e[196], e[199], count));
+
+  // The one replacement out of range is limited
+  carrier_samples(e, '{8191, 100, -8192, -100});
+  e[100] = -8192;
+  count = rdg_health_model::replace_impulses(e, 0, 64, 500);
+  if (count != 1 || e[100] != 8191) fail($sformatf("health model: limited replacement is %0d", e[100]));
 
   // Median of the channels at or above the floor, lower middle, ties kept
   foreach (energies[c]) energies[c] = (c < 10) ? 5 : 100 + c % 3;

@@ -547,11 +547,14 @@ endfunction
 
 // A spike that departs from the scene sample by size after clipping, of the
 // given sign or a random one (0), turned over where clipping would shorten it
+int spikes_added;
+
 function automatic void add_spike(int n, int c, int size, int sign = 0);
   int clean = int'(scene_sample(n, c));
   if (sign == 0) sign = ($urandom_range(1, 0) != 0) ? 1 : -1;
   if (clean + sign * size > 8191 || clean + sign * size < -8192) sign = -sign;
   health_scene[n][c] += sign * size;
+  if (n >= acq.acq_blank) spikes_added++;
 endfunction
 
 function automatic int spike_size(int low, int high = 8191);
@@ -594,10 +597,11 @@ task automatic health_restart();
 endtask
 
 // The queued records of a part, a job on each, then counters and image
-task automatic run_impulse_records(int records, int first_index, int max_cycles);
+task automatic run_impulse_records(int records, int first_index, int max_cycles, int planted[]);
   predict();
   for (int r = 0; r < records; r++)
-    $display("HEALTH impulse record %0d: %0d replaced, %0d flagged", r, total_impulses(r), results[r].marks.flagged);
+    $display("HEALTH impulse record %0d: %0d spikes planted after blanking, %0d replaced, %0d flagged", r, planted[r],
+             total_impulses(r), results[r].marks.flagged);
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);
@@ -621,6 +625,7 @@ task automatic test_health_impulse_edges();
   for (int part = 0; part < 2; part++) begin
     int     blank = (part == 0) ? 0 : 21;
     int     threshold = 0;
+    int     planted[] = new[2];
     scene_t scenes[2];
     if (part > 0) health_restart();
     health_ring(len, 4);
@@ -637,6 +642,7 @@ task automatic test_health_impulse_edges();
     // Edge patterns by channel, shifted between the records
     foreach (scenes[r]) begin
       health_scene = scenes[r];
+      spikes_added = 0;
       for (int c = 0; c < NUM_CH; c++) begin
         int low = threshold + 200;
         case ((c + 3 * r) % 8)
@@ -665,6 +671,7 @@ task automatic test_health_impulse_edges();
         end
       end
       scenes[r] = health_scene;
+      planted[r] = spikes_added;
     end
 
     write_health(health_params(threshold, 0, 0, 0));
@@ -674,7 +681,7 @@ task automatic test_health_impulse_edges();
       queue_health_scene();
     end
     $display("HEALTH edges: blanking %0d, threshold %0d", blank, threshold);
-    run_impulse_records(2, 4 * part, 150_000);
+    run_impulse_records(2, 4 * part, 150_000, planted);
   end
 endtask
 
@@ -683,6 +690,7 @@ endtask
 task automatic test_health_impulse_pairs();
   int     len = 64;
   int     threshold = 0;
+  int     planted[] = new[3];
   scene_t scenes[3];
   health_ring(len, 4);
   foreach (scenes[r]) begin
@@ -694,6 +702,7 @@ task automatic test_health_impulse_pairs();
   // Two patterns per channel, well away from each other and from the ends
   foreach (scenes[r]) begin
     health_scene = scenes[r];
+    spikes_added = 0;
     for (int c = 0; c < NUM_CH; c++)
       for (int k = 0; k < 2; k++) begin
         int n = $urandom_range(AFE_PHASES * len / 2 - 20, 12) + k * AFE_PHASES * len / 2;
@@ -733,6 +742,7 @@ task automatic test_health_impulse_pairs();
         endcase
       end
     scenes[r] = health_scene;
+    planted[r] = spikes_added;
   end
 
   write_health(health_params(threshold, 0, 0, 0));
@@ -742,7 +752,7 @@ task automatic test_health_impulse_pairs();
     queue_health_scene();
   end
   $display("HEALTH pairs: threshold %0d", threshold);
-  run_impulse_records(3, 0, 200_000);
+  run_impulse_records(3, 0, 200_000, planted);
 endtask
 
 // Spikes above twice the threshold on echo peaks and one to four samples
@@ -750,6 +760,7 @@ endtask
 task automatic test_health_impulse_large();
   int     len = 64;
   int     threshold = 0;
+  int     planted[] = new[2];
   int     peaks[2][NUM_CH][3];
   scene_t scenes[2];
   health_ring(len, 4);
@@ -761,6 +772,7 @@ task automatic test_health_impulse_large();
 
   foreach (scenes[r]) begin
     health_scene = scenes[r];
+    spikes_added = 0;
     for (int c = 0; c < NUM_CH; c++)
       for (int k = 0; k < 3; k++) begin
         int n = peaks[r][c][k];
@@ -780,6 +792,7 @@ task automatic test_health_impulse_large();
         endcase
       end
     scenes[r] = health_scene;
+    planted[r] = spikes_added;
   end
 
   write_health(health_params(threshold, 0, 0, 0));
@@ -789,7 +802,7 @@ task automatic test_health_impulse_large();
     queue_health_scene();
   end
   $display("HEALTH large: threshold %0d, echo departure %0d", threshold, (threshold - 192) * 4 / 5);
-  run_impulse_records(2, 0, 150_000);
+  run_impulse_records(2, 0, 150_000, planted);
 endtask
 
 // -----------------------------------------------------------------------------

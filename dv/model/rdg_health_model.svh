@@ -261,9 +261,9 @@ class rdg_health_model;
     return product;
   endfunction
 
-  // Rotation of v[near] by the phase step from v[far] to v[near]
-  static function rdg_mig_model::cint_t step_estimate(rdg_mig_model::cint_t near, rdg_mig_model::cint_t far);
-    return rotation(near, (phase(near) - phase(far)) & ((1 << PHASE_W) - 1));
+  // The nearer good element turned by its phase step from the farther one
+  static function rdg_mig_model::cint_t step_estimate(rdg_mig_model::cint_t nearer, rdg_mig_model::cint_t farther);
+    return rotation(nearer, (phase(nearer) - phase(farther)) & ((1 << PHASE_W) - 1));
   endfunction
 
   static function longint reciprocal(int d);

@@ -11,6 +11,9 @@ concrete cases through the plan step by step and reported only faults that they
 could show with a failing case. A second review of the plan added five cases,
 and the review of the changed plan (2N source grid, rotations on the lane
 inputs, impulse detection before the FIR, area budgets) added rows 17 to 21.
+Rows 22 and 23 were not found by a review. They come from the robustness
+measurement of the health units, split by fault class, and changed the impulse
+rule and the channel repair.
 Each finding below gives the case, its severity, the change made and the test
 or run that covers it. Where no test exists yet, the row says so. The tests named are those of
 ``make test`` (unit tests in ``dv/units``, top-level tests in ``dv/tests``)
@@ -69,9 +72,9 @@ The following table holds the findings of both reviews.
 10 The layout build is not reduced where the cells  Medium   The layout build is stated as about 150,000      make synth reports cells per unit for the
    are: the DDC's 128 multipliers, the corner turns          cells and 1.4 Mbit of macros, and the corner     default build. The layout build has not
    and the per-lane RAM all remain.                          turns may use two-port macros.                   been synthesized whole.
-11 The SRAM figure counted bits, not macro          Low      Both figures are budgeted. The RAM wrapper maps  make synth reports the macros used. The
-   capacity. 36-bit words waste most of a 64-bit             each array and the specification lists the       RAM table of the specification is not
-   row, so the full build needs about 2.7 Mbit.              macros.                                          written yet.
+11 The SRAM figure counted bits, not macro          Low      Both figures are budgeted. The RAM wrapper maps  make synth reports the macros used, and
+   capacity. 36-bit words waste most of a 64-bit             each array and the specification lists the       the RAM table of the interface
+   row, so the full build needs about 2.7 Mbit.              macros.                                          datasheet (section 11) lists them.
 12 With L = N = 512 an echo at sample 384 turns its High     The source spectrum is sampled on a 2N grid.     top: grid_512 and layout_grid_512 (L = N
    spectrum by -270 degrees per bin, which                   Pass 1 transforms every channel twice, the       = 512, bit-exact); make test-long: the
    interpolation cannot tell from +90 degrees, so            second time with its input rotated by half a     model_acc_points cases at 512 samples
@@ -92,11 +95,13 @@ The following table holds the findings of both reviews.
    still filling. The writer later sets it FILLED            discard flag. The writer frees the slot after    job_discard.
    behind the ring, and a later acquisition is               its last response, and it never becomes FILLED.
    dropped with no record queued.
-17 Impulses compared with adjacent ADC samples      High     Each I or Q sample is compared with the mean of  unit: health_impulse_echo (full-scale
-   cannot be told from echoes. A 5 MHz echo at 20            its two same-branch neighbours two ADC samples   fs/4 echo, nothing replaced; impulses
-   MS/s reads 3000, 0, -3000, 0, so every echo               away and replaced by that mean (health           inside and outside echoes replaced); top:
-   sample departs from the mean of its neighbours            arithmetic).                                     health_robust_points,
-   by its full value.                                                                                         health_robust_speckle.
+17 Impulses compared with adjacent ADC samples      High     Each I or Q sample is compared with the median   unit: health_impulse_echo (full-scale
+   cannot be told from echoes. A 5 MHz echo at 20            of five same-branch predictions from neighbours  fs/4 echo, nothing replaced; impulses
+   MS/s reads 3000, 0, -3000, 0, so every echo               two, four and six ADC samples away, whose        inside and outside echoes replaced),
+   sample departs from the mean of its neighbours            weights sum to 16 so such an echo leaves no      health_impulse_cases; top:
+   by its full value.                                        residual (health arithmetic).                    health_impulse_large,
+                                                                                                              health_robust_points,
+                                                                                                              health_robust_speckle.
 18 The line-exponent tables hold 1,024 entries, but High     Both tables hold 2 N_max entries (FFT            unit: the fft tests of 2,048-line passes;
    pass 2 of N = 1,024 with B = 1,536 has 1,536              arithmetic).                                     make test-long: grid_1024_long (N =
    lines, so later lines lose their exponents.                                                                1,024, B = 1,536, bit-exact).
@@ -113,4 +118,19 @@ The following table holds the findings of both reviews.
    live channels are marked hot, the dead ones are           and a record with more than half of its channels silent channels), health_overranged
    not, and the job reports done.                            flagged is unusable, which ends its job with     (every channel overranged past blanking).
                                                              ERR_UNUSABLE (health arithmetic, interface 6.1).
+22 The rule of two same-branch neighbours misses   High     Every unblanked sample is tested. Missing        unit: health_impulse_cases (edges with
+   spikes in the first and last two samples of a             neighbours at the record ends are substituted,   and without blanking, pairs two and four
+   record, misses two spikes two samples apart, and          the decision takes the median of five            apart, spikes above 2T at echo peaks);
+   a spike above 2T moves the sample before it, so           predictions that each use at most one later      top: health_impulse_edges,
+   the threshold had to be half of full scale.               input, and suspect later inputs are left out of  health_impulse_pairs,
+   With 1% spikes the image error from spikes alone          the four-tap replacement (health arithmetic).    health_impulse_large,
+   was 12 to 24 dB below peak.                                                                                health_model_*_impulses (43 to
+                                                                                                              54 dB below peak, make test-long).
+23 The pitch is about one wavelength, so linear     Medium   A masked channel is estimated by continuing the  unit: health_repair_cases (plane waves
+   interpolation between neighbours cannot rebuild           phase step of the two good channels on either    with steps up to 330 degrees);
+   an oblique wavefront. With four dead and two hot          side, by CORDIC phases and rotation, with the    top: health_repair_phase,
+   channels it does worse than zeroing them on               linear interpolation as the fallback (health     health_robust_* (points at 64 x 512
+   speckle.                                                  arithmetic). The target stays missed for         32.4 dB, target 35 dB, known issue).
+                                                             speckle and at 64 x 64, where no estimate from
+                                                             neighbours can rebuild the wavefront.
 == ================================================ ======== ================================================ =========================================

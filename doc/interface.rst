@@ -844,6 +844,7 @@ Instance                                                           Words x bits 
 ``u_engine.u_dma_rd.u_rob.u_ram``                                  128 x 256    2P    8 x 256x32               1
 ``u_engine.u_align.g_table[*].g_bank[*].u_bank``                   1024 x 8     1P    1 x 1024x8               4
 ``u_engine.u_ch_mask.g_repair.u_repair.u_buffer``                  256 x 128    2P    4 x 256x32               1
+``u_engine.u_ch_mask.g_repair.u_repair.u_phase``                   256 x 48     2P    3 x 256x16               1
 ``u_engine.u_stolt.g_lane[*].u_lane.u_window.g_quarter[*].u_bank`` 2048 x 32    2P    2 x 1024x32              16
 ``u_engine.u_fft.g_delay[0].g_shared.u_delay``                     1024 x 288   1P    4 x 1024x64, 1 x 1024x32 1
 ``u_engine.u_fft.g_delay[1].g_shared.u_delay``                     512 x 288    1P    4 x 512x64, 1 x 512x32   1
@@ -874,9 +875,9 @@ logic.
 ======= ========= ========= ================ =================
 Build   1P macros 2P macros Macro area (mm2) RAM register bits
 ======= ========= ========= ================ =================
-default 48        68        17.93            4,544
+default 48        71        18.10            4,544
 noopt   48        56        16.78            4,544
-layout  30        50        10.76            1,984
+layout  30        51        10.91            1,984
 ======= ========= ========= ================ =================
 
 11.2 Other builds
@@ -893,7 +894,7 @@ banks, and its shared FFT delay lines and output buffer banks are 144 bits
 wide. Its FFT has nine stages, whose delay lines have the depths of stages 0
 to 8 of the default build. The following table lists its FFT RAMs that differ
 from the default build. Its repair buffer holds 512 x 64 bits in 2 x 512x32
-macros.
+macros and its phase buffer 512 x 24 bits in one 512x32 macro.
 
 ================================================== ============ ========================
 Instance                                           Words x bits Mapping
@@ -927,7 +928,7 @@ Instance                                            Words x bits Count
 ``u_axi_mgr.u_wr.g_pend[*].u_pend``                 4 x 49       4
 ``u_axi_mgr.u_rd.u_arq``                            2 x 51       1
 ``u_engine.u_align.u_fifo``                         4 x 278      1
-``u_engine.u_ch_mask.g_repair.u_repair.u_out_fifo`` 8 x 150      1
+``u_engine.u_ch_mask.g_repair.u_repair.u_out_fifo`` 24 x 150     1
 ``u_engine.u_steer.u_out_fifo``                     4 x 154      1
 ``u_engine.u_stolt.u_out_fifo``                     4 x 149      1
 ``u_engine.u_fft.u_in_fifo``                        2 x 150      1

@@ -79,17 +79,24 @@ module rdg_regs
   logic         [         APB_DATA_W-1:0]                rdata_r;
   logic         [         APB_DATA_W-1:0]                rdata_nxt;
   reg_addr_t                                             addr_r;
-  logic         [           CH_CNT_W-1:0]                window_r;
-  logic         [           CH_CNT_W-1:0]                window_nxt;
+  logic         [         APB_DATA_W-1:0]                table_r;
+  logic         [         APB_DATA_W-1:0]                table_nxt;
+  logic         [          NUM_CHCNT-1:0]                window_sel_r;
+  logic         [          NUM_CHCNT-1:0]                window_sel_nxt;
+  logic         [          NUM_CHCNT-1:0][ CH_CNT_W-1:0] window_r;
+  logic         [           CH_CNT_W-1:0]                window_word;
   logic                                                  slverr_r;
   logic                                                  slverr_nxt;
 
   logic         [         APB_DATA_W-1:0]                strobe_mask;
   logic         [         APB_DATA_W-1:0]                ones_written;
   logic         [         APB_DATA_W-1:0]                read_value;
+  logic         [         APB_DATA_W-1:0]                table_value;
   logic                                                  addr_mapped;
   logic                                                  addr_read_only;
   logic                                                  addr_ring;
+  logic                                                  case_mapped;
+  logic                                                  case_read_only;
   logic                                                  word_aligned;
   logic                                                  fir_hit;
   logic                                                  sched_hit;
@@ -163,7 +170,7 @@ module rdg_regs
 
   // Ready is forced low in the cycles in which reset is sampled low
   assign o_apb_pready  = held_r & i_rst_n;
-  assign o_apb_prdata  = rdata_r | APB_DATA_W'(window_r);
+  assign o_apb_prdata  = rdata_r | table_r | APB_DATA_W'(window_word);
   assign o_apb_pslverr = slverr_r;
 
   always_comb begin
@@ -199,195 +206,220 @@ module rdg_regs
       (i_apb_paddr[WORD_LSB+:CHCNT_IDX_W] != '0) &&
       (chcnt_index < CHCNT_IDX_W'(NUM_CHCNT));
 
+  // Indexed tables, each a range that the named registers do not use
+  always_comb begin
+    table_value = '0;
+    if (fir_hit) begin
+      table_value[COEF_W-1:0] = acq_live_r.fir[fir_index];
+    end
+    if (sched_hit) begin
+      table_value[SCHED_W-1:0] = sched_r[pass_index];
+    end
+    if (gcnt_hit) begin
+      table_value = gcnt[gcnt_index];
+    end
+  end
+
+  // Named registers
   always_comb begin
     read_value     = '0;
-    addr_mapped    = 1'b1;
-    addr_read_only = 1'b0;
+    case_mapped    = 1'b1;
+    case_read_only = 1'b0;
     addr_ring      = 1'b0;
 
-    if (fir_hit) begin
-      read_value[COEF_W-1:0] = acq_live_r.fir[fir_index];
-    end else if (sched_hit) begin
-      read_value[SCHED_W-1:0] = sched_r[pass_index];
-    end else if (gcnt_hit) begin
-      read_value     = gcnt[gcnt_index];
-      addr_read_only = 1'b1;
-    end else if (chcnt_hit) begin
-      addr_read_only = 1'b1;
-    end else begin
-      unique case (i_apb_paddr)
-        ADDR_ID: begin
-          read_value     = ID_VALUE;
-          addr_read_only = 1'b1;
-        end
-        ADDR_BUILD: begin
-          read_value     = BUILD_VALUE;
-          addr_read_only = 1'b1;
-        end
-        ADDR_CTRL: begin
-          read_value[CTRL_SEQ_EN_BIT] = seq_en_r;
-          read_value[CTRL_ACQ_EN_BIT] = acq_en_r;
-        end
-        ADDR_STATUS: begin
-          read_value[STATUS_BUSY_BIT]               = i_status.seq_busy;
-          read_value[STATUS_STOPPED_BIT]            = i_status.seq_stopped;
-          read_value[STATUS_ACQ_BIT]                = i_status.acq_active;
-          read_value[STATUS_PASS_LSB+:PASS_NUM_W]   = i_status.pass;
-          read_value[STATUS_ACQ_NUM_LSB+:ACQ_NUM_W] = i_status.job_acq_num;
-          addr_read_only                            = 1'b1;
-        end
-        ADDR_IRQ_STATUS: begin
-          read_value[NUM_IRQ-1:0] = irq_status_r;
-        end
-        ADDR_IRQ_ENABLE: begin
-          read_value[NUM_IRQ-1:0] = irq_enable_r;
-        end
-        ADDR_DESC_BASE_LO: begin
-          read_value[ADDR_HI_LSB-1:DESC_ALIGN] = desc_base_r[ADDR_HI_LSB-1:DESC_ALIGN];
-        end
-        ADDR_DESC_BASE_HI: begin
-          read_value[ADDR_HI_W-1:0] = desc_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
-        end
-        ADDR_DESC_COUNT: begin
-          read_value[DESC_IDX_W-1:0] = desc_count_r;
-        end
-        ADDR_DESC_HEAD: begin
-          read_value[DESC_IDX_W-1:0] = i_status.desc_head;
-          addr_read_only             = 1'b1;
-        end
-        ADDR_DESC_TAIL: begin
-          read_value[DESC_IDX_W-1:0] = desc_tail_r;
-        end
-        ADDR_RING_BASE_LO: begin
-          read_value[ADDR_HI_LSB-1:RING_ALIGN] = ring_base_r[ADDR_HI_LSB-1:RING_ALIGN];
-          addr_ring                            = 1'b1;
-        end
-        ADDR_RING_BASE_HI: begin
-          read_value[ADDR_HI_W-1:0] = ring_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
-          addr_ring                 = 1'b1;
-        end
-        ADDR_RING_STRIDE: begin
-          read_value[STRIDE_W-1:RING_ALIGN] = ring_stride_r;
-          addr_ring                         = 1'b1;
-        end
-        ADDR_RING_SLOTS: begin
-          read_value[RING_SLOTS_W-1:0] = ring_slots_r;
-          addr_ring                    = 1'b1;
-        end
-        ADDR_ACQ_LEN: begin
-          read_value[LEN_W-1:0] = acq_live_r.len;
-        end
-        ADDR_ACQ_BLANK: begin
-          read_value[BLANK_W-1:0] = acq_live_r.blank;
-        end
-        ADDR_ACQ_DC_SHIFT: begin
-          read_value[DC_SHIFT_W-1:0] = acq_live_r.dc_shift;
-        end
-        ADDR_ACQ_NEXT_NUM: begin
-          read_value[ACQ_NUM_W-1:0] = i_status.acq_next_num;
-          addr_read_only            = 1'b1;
-        end
-        ADDR_SLOT_STATE: begin
-          read_value     = i_status.slot_state;
-          addr_read_only = 1'b1;
-        end
-        ADDR_ARRAY_PITCH: begin
-          read_value[PITCH_W-1:0] = geom_r.pitch;
-        end
-        ADDR_ADC_RATE: begin
-          read_value[RATE_W-1:0] = geom_r.adc_rate;
-        end
-        ADDR_HEALTH_DEAD: begin
-          read_value[HEALTH_W-1:0] = acq_live_r.health_dead;
-        end
-        ADDR_HEALTH_HOT: begin
-          read_value[HEALTH_W-1:0] = acq_live_r.health_hot;
-        end
-        ADDR_HEALTH_OVR: begin
-          read_value[HEALTH_W-1:0] = acq_live_r.health_ovr;
-        end
-        ADDR_HEALTH_FLOOR: begin
-          read_value[FLOOR_W-1:0] = acq_live_r.health_floor;
-        end
-        ADDR_HEALTH_IMPULSE: begin
-          read_value[HEALTH_W-1:0] = acq_live_r.health_impulse;
-        end
-        ADDR_DET_GAIN: begin
-          read_value[DET_W-1:0] = det_live_r.gain;
-        end
-        ADDR_DET_RANGE: begin
-          read_value[DET_W-1:0] = det_live_r.range;
-        end
-        ADDR_CPLX_SHIFT: begin
-          read_value[CPLX_SHIFT_W-1:0] = det_live_r.cplx_shift;
-        end
-        ADDR_OUT_EXP: begin
-          read_value[EXP_W-1:0] = det_live_r.out_exp;
-        end
-        ADDR_JOB_CYCLES: begin
-          read_value     = i_status.job_cycles;
-          addr_read_only = 1'b1;
-        end
-        ADDR_LAST_STATUS_LO: begin
-          read_value     = i_status.last_status[APB_DATA_W-1:0];
-          addr_read_only = 1'b1;
-        end
-        ADDR_LAST_STATUS_HI: begin
-          read_value     = i_status.last_status[2*APB_DATA_W-1:APB_DATA_W];
-          addr_read_only = 1'b1;
-        end
-        ADDR_FATAL_STATUS: begin
-          read_value[FATAL_CODE_W-1:0]            = i_status.fatal_code;
-          read_value[FATAL_INDEX_LSB+:DESC_IDX_W] = i_status.fatal_index;
-          addr_read_only                          = 1'b1;
-        end
-        ADDR_CH_SEL: begin
-          read_value[CH_W-1:0] = ch_sel_r;
-        end
-        default: begin
-          addr_mapped = 1'b0;
-        end
-      endcase
-    end
+    unique case (i_apb_paddr)
+      ADDR_ID: begin
+        read_value     = ID_VALUE;
+        case_read_only = 1'b1;
+      end
+      ADDR_BUILD: begin
+        read_value     = BUILD_VALUE;
+        case_read_only = 1'b1;
+      end
+      ADDR_CTRL: begin
+        read_value[CTRL_SEQ_EN_BIT] = seq_en_r;
+        read_value[CTRL_ACQ_EN_BIT] = acq_en_r;
+      end
+      ADDR_STATUS: begin
+        read_value[STATUS_BUSY_BIT]               = i_status.seq_busy;
+        read_value[STATUS_STOPPED_BIT]            = i_status.seq_stopped;
+        read_value[STATUS_ACQ_BIT]                = i_status.acq_active;
+        read_value[STATUS_PASS_LSB+:PASS_NUM_W]   = i_status.pass;
+        read_value[STATUS_ACQ_NUM_LSB+:ACQ_NUM_W] = i_status.job_acq_num;
+        case_read_only                            = 1'b1;
+      end
+      ADDR_IRQ_STATUS: begin
+        read_value[NUM_IRQ-1:0] = irq_status_r;
+      end
+      ADDR_IRQ_ENABLE: begin
+        read_value[NUM_IRQ-1:0] = irq_enable_r;
+      end
+      ADDR_DESC_BASE_LO: begin
+        read_value[ADDR_HI_LSB-1:DESC_ALIGN] = desc_base_r[ADDR_HI_LSB-1:DESC_ALIGN];
+      end
+      ADDR_DESC_BASE_HI: begin
+        read_value[ADDR_HI_W-1:0] = desc_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
+      end
+      ADDR_DESC_COUNT: begin
+        read_value[DESC_IDX_W-1:0] = desc_count_r;
+      end
+      ADDR_DESC_HEAD: begin
+        read_value[DESC_IDX_W-1:0] = i_status.desc_head;
+        case_read_only             = 1'b1;
+      end
+      ADDR_DESC_TAIL: begin
+        read_value[DESC_IDX_W-1:0] = desc_tail_r;
+      end
+      ADDR_RING_BASE_LO: begin
+        read_value[ADDR_HI_LSB-1:RING_ALIGN] = ring_base_r[ADDR_HI_LSB-1:RING_ALIGN];
+        addr_ring                            = 1'b1;
+      end
+      ADDR_RING_BASE_HI: begin
+        read_value[ADDR_HI_W-1:0] = ring_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
+        addr_ring                 = 1'b1;
+      end
+      ADDR_RING_STRIDE: begin
+        read_value[STRIDE_W-1:RING_ALIGN] = ring_stride_r;
+        addr_ring                         = 1'b1;
+      end
+      ADDR_RING_SLOTS: begin
+        read_value[RING_SLOTS_W-1:0] = ring_slots_r;
+        addr_ring                    = 1'b1;
+      end
+      ADDR_ACQ_LEN: begin
+        read_value[LEN_W-1:0] = acq_live_r.len;
+      end
+      ADDR_ACQ_BLANK: begin
+        read_value[BLANK_W-1:0] = acq_live_r.blank;
+      end
+      ADDR_ACQ_DC_SHIFT: begin
+        read_value[DC_SHIFT_W-1:0] = acq_live_r.dc_shift;
+      end
+      ADDR_ACQ_NEXT_NUM: begin
+        read_value[ACQ_NUM_W-1:0] = i_status.acq_next_num;
+        case_read_only            = 1'b1;
+      end
+      ADDR_SLOT_STATE: begin
+        read_value     = i_status.slot_state;
+        case_read_only = 1'b1;
+      end
+      ADDR_ARRAY_PITCH: begin
+        read_value[PITCH_W-1:0] = geom_r.pitch;
+      end
+      ADDR_ADC_RATE: begin
+        read_value[RATE_W-1:0] = geom_r.adc_rate;
+      end
+      ADDR_HEALTH_DEAD: begin
+        read_value[HEALTH_W-1:0] = acq_live_r.health_dead;
+      end
+      ADDR_HEALTH_HOT: begin
+        read_value[HEALTH_W-1:0] = acq_live_r.health_hot;
+      end
+      ADDR_HEALTH_OVR: begin
+        read_value[HEALTH_W-1:0] = acq_live_r.health_ovr;
+      end
+      ADDR_HEALTH_FLOOR: begin
+        read_value[FLOOR_W-1:0] = acq_live_r.health_floor;
+      end
+      ADDR_HEALTH_IMPULSE: begin
+        read_value[HEALTH_W-1:0] = acq_live_r.health_impulse;
+      end
+      ADDR_DET_GAIN: begin
+        read_value[DET_W-1:0] = det_live_r.gain;
+      end
+      ADDR_DET_RANGE: begin
+        read_value[DET_W-1:0] = det_live_r.range;
+      end
+      ADDR_CPLX_SHIFT: begin
+        read_value[CPLX_SHIFT_W-1:0] = det_live_r.cplx_shift;
+      end
+      ADDR_OUT_EXP: begin
+        read_value[EXP_W-1:0] = det_live_r.out_exp;
+      end
+      ADDR_JOB_CYCLES: begin
+        read_value     = i_status.job_cycles;
+        case_read_only = 1'b1;
+      end
+      ADDR_LAST_STATUS_LO: begin
+        read_value     = i_status.last_status[APB_DATA_W-1:0];
+        case_read_only = 1'b1;
+      end
+      ADDR_LAST_STATUS_HI: begin
+        read_value     = i_status.last_status[2*APB_DATA_W-1:APB_DATA_W];
+        case_read_only = 1'b1;
+      end
+      ADDR_FATAL_STATUS: begin
+        read_value[FATAL_CODE_W-1:0]            = i_status.fatal_code;
+        read_value[FATAL_INDEX_LSB+:DESC_IDX_W] = i_status.fatal_index;
+        case_read_only                          = 1'b1;
+      end
+      ADDR_CH_SEL: begin
+        read_value[CH_W-1:0] = ch_sel_r;
+      end
+      default: begin
+        case_mapped = 1'b0;
+      end
+    endcase
   end
 
   // ---------------------------------------------------------------------------
   // Transfer capture
   // ---------------------------------------------------------------------------
-  // The channel window has its own read register, so its 64-way select does not
-  // pass through the main read mux. The two registers are ORed at the port.
+  // The named registers, the indexed tables and the channel window each have
+  // their own read register, ORed at the port, so no select waits for another
+  // decode. All six window words are held in the setup phase and the word is
+  // picked after the register, because the address decode in front of the
+  // 64-way channel select was the late path.
+  assign addr_mapped    = case_mapped || fir_hit || sched_hit || gcnt_hit || chcnt_hit;
+  assign addr_read_only = case_read_only || gcnt_hit || chcnt_hit;
+
   always_comb begin
-    rdata_nxt  = '0;
-    window_nxt = '0;
-    slverr_nxt = 1'b0;
+    rdata_nxt      = '0;
+    table_nxt      = '0;
+    window_sel_nxt = '0;
+    slverr_nxt     = 1'b0;
     if (apb_capture) begin
       slverr_nxt = !addr_mapped ||
           (i_apb_pwrite && addr_read_only) ||
           (i_apb_pwrite && addr_ring && acq_en_r);
-      if (!i_apb_pwrite && addr_mapped) begin
+      if (!i_apb_pwrite) begin
         rdata_nxt = read_value;
+        table_nxt = table_value;
       end
       for (int kind = 0; kind < NUM_CHCNT; kind++) begin
-        if (!i_apb_pwrite && chcnt_hit && (chcnt_index == CHCNT_IDX_W'(kind))) begin
-          window_nxt = ch_window[kind];
-        end
+        window_sel_nxt[kind] = !i_apb_pwrite && chcnt_hit && (chcnt_index == CHCNT_IDX_W'(kind));
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r   <= 1'b0;
-      addr_r   <= '0;
-      rdata_r  <= '0;
-      window_r <= '0;
-      slverr_r <= 1'b0;
+      held_r       <= 1'b0;
+      addr_r       <= '0;
+      rdata_r      <= '0;
+      table_r      <= '0;
+      window_sel_r <= '0;
+      slverr_r     <= 1'b0;
     end else begin
-      held_r   <= apb_capture;
-      addr_r   <= apb_capture ? i_apb_paddr : addr_r;
-      rdata_r  <= rdata_nxt;
-      window_r <= window_nxt;
-      slverr_r <= slverr_nxt;
+      held_r       <= apb_capture;
+      addr_r       <= apb_capture ? i_apb_paddr : addr_r;
+      rdata_r      <= rdata_nxt;
+      table_r      <= table_nxt;
+      window_sel_r <= window_sel_nxt;
+      slverr_r     <= slverr_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (apb_capture) begin
+      window_r <= ch_window;
+    end
+  end
+
+  always_comb begin
+    window_word = '0;
+    for (int kind = 0; kind < NUM_CHCNT; kind++) begin
+      window_word |= window_r[kind] & {CH_CNT_W{window_sel_r[kind]}};
     end
   end
 

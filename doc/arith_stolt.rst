@@ -334,7 +334,7 @@ o_sat_inc           out     4              Saturations of the beat taken one cyc
 =================== ======= ============== =================================================
 
 The unit computes 1 element per lane per cycle. An element accepted at the
-input is offered at the output 15 cycles later when nothing stalls. The NCO
+input is offered at the output 16 cycles later when nothing stalls. The NCO
 sets up its lane bases in the eight cycles after ``i_start``, so the first
 input beat is accepted in the ninth cycle. The pass ends after strip 7 in
 pass 1, strip ``2 P2_HALF_STRIPS - 1`` in pass 2 and strip ``N/16 - 1`` in
@@ -694,7 +694,10 @@ one further stage per chunk of about 20 bits. The sine and cosine generator
 uses one such multiply-add for each output. The square root and the
 reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
 two halves, which the line queue and the free-running set-up registers allow.
-None of this changes the arithmetic of sections 4 to 8.
+Its lane bases keep the carry of the low half apart and add it at the next
+step or when the base is read. The steering unit registers the sine and
+cosine after the half-grid select, one stage before the rotators. None of
+this changes the arithmetic of sections 4 to 8.
 
 Synthesis at the slow corner gives the figures in the following table. Each
 unit was synthesized alone by ``make synth`` with ``SYNTH_TOP`` set to it,
@@ -706,10 +709,11 @@ synthesis at 12.5 ns. The generator and rotator rows are the instances inside
 ======================== ======= ========= ========================================
 Module                   Cells   Slack     Worst path
 ======================== ======= ========= ========================================
-rdg_steer, 4 lanes       91,779  +0.84 ns  half-grid select to a rotator product
-rdg_sincos, one          7,691             (9,877 with the 1,025-entry table)
-rdg_rotator, one         9,364
-rdg_nco                  15,482
+rdg_steer, 4 lanes       91,524  +1.22 ns  generator angle register to a correction
+                                           product
+rdg_sincos, one          7,708             (9,877 with the 1,025-entry table)
+rdg_rotator, one         8,836
+rdg_nco                  15,837
 rdg_job_const            9,920   +0.30 ns  step register, through the result select, to
                                            the Horner register
 ======================== ======= ========= ========================================

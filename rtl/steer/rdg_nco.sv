@@ -65,10 +65,10 @@ module rdg_nco
   phase_t                        first_add_r;
   phase_t                        start_step_r;
   phase_t                        inc_step_r;
-  phase_t                        lane_start_r  [NUM_LANES];
-  phase_t                        lane_inc_r    [NUM_LANES];
-  phase_t                        lane_first_r  [NUM_LANES];
-  phase_t                        lane_jump_r   [NUM_LANES];
+  split_t                        lane_start_r  [NUM_LANES];
+  split_t                        lane_inc_r    [NUM_LANES];
+  split_t                        lane_first_r  [NUM_LANES];
+  split_t                        lane_jump_r   [NUM_LANES];
   logic   [NCO_SETUP_CYCLES-1:0] setup_r;
   logic                          step;
 
@@ -90,6 +90,23 @@ module rdg_nco
 
   function automatic phase_t joined(input split_t value);
     return {value.high, value.low[HALF-1:0]};
+  endfunction
+
+  // A lane base steps as two halves, and the carry of the low half joins the
+  // high half at the next step or when the base is read
+  function automatic split_t split_step(input split_t base, input phase_t add);
+    split_t result;
+    result.low  = {1'b0, base.low[HALF-1:0]} + {1'b0, add[HALF-1:0]};
+    result.high = base.high + add[PHASE_W-1:HALF] + HALF'(base.low[HALF]);
+    return result;
+  endfunction
+
+  function automatic phase_t settled(input split_t value);
+    return {value.high + HALF'(value.low[HALF]), value.low[HALF-1:0]};
+  endfunction
+
+  function automatic split_t unsplit(input phase_t value);
+    return '{low: {1'b0, value[HALF-1:0]}, high: value[PHASE_W-1:HALF]};
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -169,15 +186,15 @@ module rdg_nco
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
       if (setup_r[NCO_SETUP_CYCLES-1]) begin
-        lane_start_r[l] <= joined(start_sum_r[l]);
-        lane_inc_r[l]   <= joined(inc_sum_r[l]);
-        lane_first_r[l] <= joined(first_sum_r[l]);
-        lane_jump_r[l]  <= joined(jump_sum_r[l]);
+        lane_start_r[l] <= unsplit(joined(start_sum_r[l]));
+        lane_inc_r[l]   <= unsplit(joined(inc_sum_r[l]));
+        lane_first_r[l] <= unsplit(joined(first_sum_r[l]));
+        lane_jump_r[l]  <= unsplit(joined(jump_sum_r[l]));
       end else if (step && i_first) begin
-        lane_start_r[l] <= lane_start_r[l] + start_add_r;
-        lane_inc_r[l]   <= lane_inc_r[l] + inc_add_r;
-        lane_first_r[l] <= lane_first_r[l] + first_add_r;
-        lane_jump_r[l]  <= lane_jump_r[l] + joined(jump_step_r);
+        lane_start_r[l] <= split_step(lane_start_r[l], start_add_r);
+        lane_inc_r[l]   <= split_step(lane_inc_r[l], inc_add_r);
+        lane_first_r[l] <= split_step(lane_first_r[l], first_add_r);
+        lane_jump_r[l]  <= split_step(lane_jump_r[l], joined(jump_step_r));
       end
     end
   end
@@ -209,10 +226,9 @@ module rdg_nco
         acc_r[l][SLOTS-2] <= {tail_r[l].high + HALF'(tail_r[l].low[HALF]), tail_r[l].low[HALF-1:0]};
 
         if (i_first) begin
-          tail_r[l].low      <= {1'b0, lane_first_r[l][HALF-1:0]};
-          tail_r[l].high     <= lane_first_r[l][PHASE_W-1:HALF];
-          inc_r[l][SLOTS-1]  <= lane_inc_r[l];
-          jump_r[l][SLOTS-1] <= lane_jump_r[l];
+          tail_r[l]          <= lane_first_r[l];
+          inc_r[l][SLOTS-1]  <= settled(lane_inc_r[l]);
+          jump_r[l][SLOTS-1] <= settled(lane_jump_r[l]);
         end else begin
           tail_r[l] <= split_add(acc_r[l][0], i_before_jump ? jump_r[l][0] : inc_r[l][0], 1'b0);
           inc_r[l][SLOTS-1] <= inc_r[l][0];
@@ -225,7 +241,7 @@ module rdg_nco
   always_ff @(posedge i_clk) begin
     if (i_en) begin
       for (int l = 0; l < NUM_LANES; l++) begin
-        phase_r[l] <= i_first ? lane_start_r[l] : acc_r[l][0];
+        phase_r[l] <= i_first ? settled(lane_start_r[l]) : acc_r[l][0];
       end
     end
   end

@@ -40,9 +40,10 @@ module rdg_steer
 );
 
   localparam int SINCOS_LAT = 7;
+  localparam int TRIG_LAT = SINCOS_LAT + 1;
   localparam int SETUP_CYCLES = NCO_SETUP_CYCLES;
   localparam int ROT_LAT = 5;
-  localparam int PIPE_LAT = 1 + SINCOS_LAT + ROT_LAT;
+  localparam int PIPE_LAT = 1 + TRIG_LAT + ROT_LAT;
   localparam int FIFO_DEPTH = 4;
   localparam int META_W = STRIP_W + LINE_W + POS_W + 1;
   localparam int ELEM_W = NUM_LANES * 2 * SAMPLE_W;
@@ -230,8 +231,8 @@ module rdg_steer
   cplx16_t [NUM_LANES-1:0]      rot_out;
   trig_t   [NUM_LANES-1:0]      gen_cos;
   trig_t   [NUM_LANES-1:0]      gen_sin;
-  trig_t   [NUM_LANES-1:0]      lane_cos;
-  trig_t   [NUM_LANES-1:0]      lane_sin;
+  trig_t   [NUM_LANES-1:0]      lane_cos_r;
+  trig_t   [NUM_LANES-1:0]      lane_sin_r;
   logic    [NUM_LANES-1:0][1:0] lane_sat;
   logic                         half;
   logic                         unit_d;
@@ -260,12 +261,18 @@ module rdg_steer
         .o_sin  (gen_sin[l])
     );
 
-    assign lane_cos[l] = unit_d ? UNIT_COS : gen_cos[l];
-    assign lane_sin[l] = unit_d ? '0 : gen_sin[l];
+    // The unit select is registered before the rotator, because its fan-out
+    // in front of the multipliers was the late path of the unit
+    always_ff @(posedge i_clk) begin
+      if (en) begin
+        lane_cos_r[l] <= unit_d ? UNIT_COS : gen_cos[l];
+        lane_sin_r[l] <= unit_d ? '0 : gen_sin[l];
+      end
+    end
 
     rdg_en_delay #(
         .WIDTH(2 * SAMPLE_W),
-        .DEPTH(SINCOS_LAT)
+        .DEPTH(TRIG_LAT)
     ) u_data_delay (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -278,8 +285,8 @@ module rdg_steer
         .i_clk      (i_clk),
         .i_en       (en),
         .i_data     (rot_in[l]),
-        .i_cos      (lane_cos[l]),
-        .i_sin      (lane_sin[l]),
+        .i_cos      (lane_cos_r[l]),
+        .i_sin      (lane_sin_r[l]),
         .i_half     (half),
         .o_data     (rot_out[l]),
         .o_sat_count(lane_sat[l])

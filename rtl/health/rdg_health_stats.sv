@@ -51,14 +51,14 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Beats are at least two cycles apart, so one squarer per lane takes the
   // real part in the cycle after a beat and the imaginary part in the next.
-  logic                                    beat_valid_r;
-  logic                                    beat_first_r;
-  logic    [  PHASE_W-1:0]                 beat_phase_r;
-  cplx16_t [AFE_LANES-1:0]                 beat_data_r;
-  logic                                    imag_r;
-  logic    [AFE_LANES-1:0][AFE_PHASES-1:0] square_write_r;
-  logic    [AFE_LANES-1:0]                 square_load_r;
-  logic    [AFE_LANES-1:0][   POWER_W-1:0] square_r;
+  localparam int BYTE_W = SAMPLE_W / 2;
+
+  logic                                 beat_valid_r;
+  logic                                 beat_first_r;
+  logic [  PHASE_W-1:0]                 beat_phase_r;
+  logic                                 imag_r;
+  logic [AFE_LANES-1:0][AFE_PHASES-1:0] square_write_r;
+  logic [AFE_LANES-1:0]                 square_load_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,9 +74,6 @@ module rdg_health_stats
     if (i_smp_valid) begin
       beat_first_r <= (i_smp_index == '0);
       beat_phase_r <= i_smp_phase;
-      for (int lane = 0; lane < AFE_LANES; lane++) begin
-        beat_data_r[lane] <= i_smp_data[lane];
-      end
     end
   end
 
@@ -95,11 +92,38 @@ module rdg_health_stats
     end
   end
 
-  // Each square is formed from byte products over two stages. The real part
-  // is taken from the input in the cycle of the beat, and the imaginary part
-  // from the beat register in the next, so the squares keep their cycles.
-  localparam int BYTE_W = SAMPLE_W / 2;
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      square_load_r[lane] <= beat_valid_r && beat_first_r;
+    end
+  end
 
+  // Sample registers
+  // The samples are taken every cycle, without an enable, because they and
+  // i_smp_valid arrive late from the pace queue. The imaginary parts are
+  // held one cycle more for the second square.
+  logic [AFE_LANES-1:0][SAMPLE_W-1:0] sample_re_r;
+  logic [AFE_LANES-1:0][SAMPLE_W-1:0] sample_im_r;
+  logic [AFE_LANES-1:0][SAMPLE_W-1:0] imag_hold_r;
+  logic [AFE_LANES-1:0]               imag_select_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      sample_re_r[lane] <= i_smp_data[lane].re;
+      sample_im_r[lane] <= i_smp_data[lane].im;
+      imag_hold_r[lane] <= sample_im_r[lane];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      imag_select_r <= '0;
+    end else begin
+      imag_select_r <= {AFE_LANES{beat_valid_r}};
+    end
+  end
+
+  // Byte products, added into the accumulators in the next stage
   logic signed [  2*BYTE_W:0] square_cross_r[AFE_LANES];
   logic        [2*BYTE_W-1:0] square_high_r [AFE_LANES];
   logic        [2*BYTE_W-1:0] square_low_r  [AFE_LANES];
@@ -109,21 +133,12 @@ module rdg_health_stats
     logic signed [  BYTE_W-1:0] high;
     logic        [  BYTE_W-1:0] low;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      part = i_smp_valid ? i_smp_data[lane].re : beat_data_r[lane].im;
+      part = imag_select_r[lane] ? imag_hold_r[lane] : sample_re_r[lane];
       high = part[SAMPLE_W-1:BYTE_W];
       low  = part[BYTE_W-1:0];
       square_high_r[lane]  <= (2 * BYTE_W)'(high * high);
       square_cross_r[lane] <= high * $signed({1'b0, low});
       square_low_r[lane]   <= low * low;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      square_r[lane]      <= (POWER_W'(square_high_r[lane]) << (2 * BYTE_W)) +
-                             (POWER_W'(square_cross_r[lane]) <<< (BYTE_W + 1)) +
-                             POWER_W'(square_low_r[lane]);
-      square_load_r[lane] <= beat_valid_r && beat_first_r;
     end
   end
 
@@ -133,9 +148,15 @@ module rdg_health_stats
   // The first sample of a channel loads its accumulator, so nothing of an
   // earlier record, complete or not, is carried over. Each accumulator adds
   // its lower half in one cycle and its upper half with the carry in the
-  // next, so the two squares of a beat meet in different halves.
+  // next, so the two squares of a beat meet in different halves. The square
+  // is not summed on its own: the bits of the byte products below the split
+  // join the lower half, which can then carry up to 3, and the bits above it
+  // join the upper half, where the cross product adds with its sign.
   localparam int ACC_LOW_W = ENERGY_ACC_W / 2;
   localparam int ACC_HIGH_W = ENERGY_ACC_W - ACC_LOW_W;
+  localparam int HIGH_SPLIT = ACC_LOW_W - 2 * BYTE_W;
+  localparam int CROSS_SPLIT = ACC_LOW_W - (BYTE_W + 1);
+  localparam int LOW_SUM_W = ACC_LOW_W + 2;
 
   typedef logic [ACC_LOW_W-1:0] acc_low_t;
   typedef logic [ACC_HIGH_W-1:0] acc_high_t;
@@ -145,9 +166,9 @@ module rdg_health_stats
   acc_t                                      acc_r         [AFE_LANES][AFE_PHASES];
   logic      [AFE_LANES-1:0][AFE_PHASES-1:0] high_write_r;
   logic      [AFE_LANES-1:0]                 high_load_r;
-  logic      [AFE_LANES-1:0]                 high_carry_r;
+  logic      [AFE_LANES-1:0][           1:0] high_carry_r;
   acc_high_t [AFE_LANES-1:0]                 high_square_r;
-  logic      [AFE_LANES-1:0][   ACC_LOW_W:0] low_sum;
+  logic      [AFE_LANES-1:0][ LOW_SUM_W-1:0] low_sum;
   acc_high_t [AFE_LANES-1:0]                 high_sum;
 
   // One adder per half and lane, its operand picked by the one-hot enables
@@ -161,8 +182,10 @@ module rdg_health_stats
         low_previous |= acc_low_r[lane][phase] & {ACC_LOW_W{square_write_r[lane][phase]}};
         high_previous |= acc_high_r[lane][phase] & {ACC_HIGH_W{high_write_r[lane][phase]}};
       end
-      low_sum[lane] = (ACC_LOW_W + 1)'(square_load_r[lane] ? '0 : low_previous) +
-                      (ACC_LOW_W + 1)'(square_r[lane][ACC_LOW_W-1:0]);
+      low_sum[lane] = LOW_SUM_W'(square_load_r[lane] ? '0 : low_previous) +
+                      (LOW_SUM_W'(square_high_r[lane][HIGH_SPLIT-1:0]) << (2 * BYTE_W)) +
+                      (LOW_SUM_W'(square_cross_r[lane][CROSS_SPLIT-1:0]) << (BYTE_W + 1)) +
+                      LOW_SUM_W'(square_low_r[lane]);
       high_sum[lane] = (high_load_r[lane] ? '0 : high_previous) + high_square_r[lane] +
                        ACC_HIGH_W'(high_carry_r[lane]);
     end
@@ -178,9 +201,10 @@ module rdg_health_stats
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      high_load_r[lane]   <= square_load_r[lane];
-      high_carry_r[lane]  <= low_sum[lane][ACC_LOW_W];
-      high_square_r[lane] <= ACC_HIGH_W'(square_r[lane][POWER_W-1:ACC_LOW_W]);
+      high_load_r[lane] <= square_load_r[lane];
+      high_carry_r[lane] <= low_sum[lane][LOW_SUM_W-1:ACC_LOW_W];
+      high_square_r[lane] <= ACC_HIGH_W'(square_high_r[lane] >> HIGH_SPLIT) +
+                             ACC_HIGH_W'(square_cross_r[lane] >>> CROSS_SPLIT);
       for (int phase = 0; phase < AFE_PHASES; phase++) begin
         if (square_write_r[lane][phase]) begin
           acc_low_r[lane][phase] <= low_sum[lane][ACC_LOW_W-1:0];
@@ -569,6 +593,10 @@ module rdg_health_stats
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  if ((HIGH_SPLIT < 1) || (CROSS_SPLIT < 1)) begin : g_bad_split
+    $error("rdg_health_stats: the accumulator halves must split above the byte products");
+  end
+
   a_close_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> (state_r == MARK_IDLE))
   else $error("%m: record closed while the marks of the last one are being made");

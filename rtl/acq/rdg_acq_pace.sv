@@ -56,20 +56,10 @@ module rdg_acq_pace
     acq_flags_t              flags;
   } entry_t;
 
-  entry_t                       push_entry;
-  entry_t                       head;
-  logic                         push;
-  logic                         pop;
-  logic                         empty;
-  // The FIFO itself asserts that nothing is pushed while it is full
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Occupancy is not needed, the queue cannot fill at the DDC's beat rate
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [$clog2(DEPTH+1)-1:0] count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         beat_last_r;
+  entry_t push_entry;
+  logic   push;
+  logic   pop;
+  logic   beat_last_r;
 
   always_comb begin
     push_entry       = '0;
@@ -91,25 +81,48 @@ module rdg_acq_pace
 
   assign push = i_acq_start || i_smp_valid || i_acq_end || i_acq_abort;
 
-  rdg_fifo #(
-      .WIDTH($bits(entry_t)),
-      .DEPTH(DEPTH)
-  ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (push),
-      .i_wdata(push_entry),
-      .o_full (full),
-      .i_pop  (pop),
-      .o_rdata(head),
-      .o_empty(empty),
-      .o_count(count)
-  );
+  // ---------------------------------------------------------------------------
+  // Queue
+  // ---------------------------------------------------------------------------
+  // The entries shift toward entry 0 on a pop, so the head is always a
+  // register and the writer and the health squarers see no read select. An
+  // entry pushed into an empty queue is the head in the next cycle, as in a
+  // plain queue.
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+
+  entry_t               entry_r    [DEPTH];
+  logic   [COUNT_W-1:0] count_r;
+  logic   [COUNT_W-1:0] push_place;
+  entry_t               head;
+
+  assign head       = entry_r[0];
+  assign push_place = count_r - COUNT_W'(pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= push_place + COUNT_W'(push);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      for (int e = 0; e < DEPTH - 1; e++) begin
+        entry_r[e] <= entry_r[e+1];
+      end
+    end
+    for (int e = 0; e < DEPTH; e++) begin
+      if (push && (push_place == COUNT_W'(e))) begin
+        entry_r[e] <= push_entry;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Pacing
   // ---------------------------------------------------------------------------
-  assign pop = !empty && !(beat_last_r && (head.kind == KIND_BEAT));
+  assign pop = (count_r != '0) && !(beat_last_r && (head.kind == KIND_BEAT));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,6 +150,11 @@ module rdg_acq_pace
       {i_acq_start, i_smp_valid, i_acq_end, i_acq_abort}
   ))
   else $error("%m: two record events in one cycle");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (push && !pop) |-> (count_r < COUNT_W'(DEPTH)))
+  else $error("%m: more than %0d record events waiting", DEPTH);
 
   a_beats_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_smp_valid |=> !o_smp_valid)

@@ -195,14 +195,15 @@ module rdg_acq_writer
   // ---------------------------------------------------------------------------
   // Slot address
   // ---------------------------------------------------------------------------
-  // base + slot * stride in KiB units, over two stages: partial products of
-  // the four slot bits, then the sum
+  // base + slot * stride in KiB units, one two-input sum per stage: partial
+  // products of the four slot bits, their sum, the base, then the first group
   kib_addr_t       base_kib_r;
   kib_addr_t       stride_kib_r;
   slot_t           addr_slot_r;
-  logic      [2:0] addr_stage_r;
+  logic      [3:0] addr_stage_r;
   kib_addr_t       part_low_r;
   kib_addr_t       part_high_r;
+  kib_addr_t       offset_kib_r;
   kib_addr_t       slot_kib_r;
   kib_addr_t       group_kib_r;
   logic            group_done;
@@ -211,7 +212,7 @@ module rdg_acq_writer
     if (!i_rst_n) begin
       addr_stage_r <= '0;
     end else begin
-      addr_stage_r <= {addr_stage_r[1:0], claim};
+      addr_stage_r <= {addr_stage_r[2:0], claim};
     end
   end
 
@@ -228,8 +229,13 @@ module rdg_acq_writer
                      (addr_slot_r[3] ? stride_kib_r << 3 : '0);
     end
     if (addr_stage_r[1]) begin
-      slot_kib_r  <= base_kib_r + part_low_r + part_high_r;
-      group_kib_r <= base_kib_r + part_low_r + part_high_r + kib_addr_t'(1);
+      offset_kib_r <= part_low_r + part_high_r;
+    end
+    if (addr_stage_r[2]) begin
+      slot_kib_r <= base_kib_r + offset_kib_r;
+    end
+    if (addr_stage_r[3]) begin
+      group_kib_r <= slot_kib_r + kib_addr_t'(1);
     end else if (group_done) begin
       group_kib_r <= group_kib_r + kib_addr_t'(1);
     end

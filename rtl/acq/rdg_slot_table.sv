@@ -47,6 +47,8 @@ module rdg_slot_table
   slot_t                       last_slot;
   logic                        ring_changed;
   logic                        keep;
+  logic                        newest_free;
+  logic                        first_free;
   slot_t                       oldest;
   slot_t                       newest;
   count_t                      used;
@@ -74,10 +76,14 @@ module rdg_slot_table
   // ---------------------------------------------------------------------------
   // Start decision
   // ---------------------------------------------------------------------------
-  assign keep = (i_ring_slots != '0) && (slots_r[newest].state == SLOT_FREE);
+  // The state is read at the registered pointer and at slot 0 and picked
+  // afterwards, so the ring size compare does not reach the read select
+  assign newest_free  = (slots_r[newest_r].state == SLOT_FREE);
+  assign first_free   = (slots_r[0].state == SLOT_FREE);
+  assign keep         = (i_ring_slots != '0) && (ring_changed ? first_free : newest_free);
   assign o_start_keep = keep;
-  assign o_newest = newest;
-  assign release_ok = i_release && (used != '0);
+  assign o_newest     = newest;
+  assign release_ok   = i_release && (used != '0);
 
   // ---------------------------------------------------------------------------
   // Entry and pointer update

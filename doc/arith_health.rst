@@ -329,7 +329,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  8,051   2,865     0      0.189 mm2 -1.48 ns    +0.003 ns
-rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
+rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   22,479  3,213     4      0.722 mm2 -1.28 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 

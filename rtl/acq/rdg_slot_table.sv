@@ -88,55 +88,77 @@ module rdg_slot_table
   // ---------------------------------------------------------------------------
   // Entry and pointer update
   // ---------------------------------------------------------------------------
+  // Each entry applies the rows of the change table to its own state, so no
+  // row reads another entry through a slot select. The release of a slot
+  // whose outcome arrives in the same cycle sees it as no longer FILLING.
   always_comb begin
-    slots_nxt  = slots_r;
+    logic marks_hit;
+    logic outcome_hit;
+    logic release_hit;
+    logic start_hit;
+
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      marks_hit = i_marks && (i_marks_slot == slot_t'(s)) &&
+          (slots_r[s].state == SLOT_FILLING) && (slots_r[s].acq_num == i_marks_num);
+      outcome_hit = i_outcome && (i_outcome_slot == slot_t'(s));
+      release_hit = release_ok && (oldest == slot_t'(s));
+      start_hit = i_start && keep && (newest == slot_t'(s));
+
+      slots_nxt[s] = slots_r[s];
+
+      // Health marks, only while the record still fills its own slot
+      if (marks_hit) begin
+        slots_nxt[s].unusable = i_marks_unusable;
+        slots_nxt[s].flagged  = i_marks_flagged;
+      end
+
+      // Outcome from the writer
+      if (outcome_hit) begin
+        slots_nxt[s].flags = slots_r[s].flags | i_outcome_flags;
+        if (slots_r[s].discard) begin
+          slots_nxt[s].state   = SLOT_FREE;
+          slots_nxt[s].discard = 1'b0;
+        end else if (i_outcome_damaged) begin
+          slots_nxt[s].state = SLOT_DAMAGED;
+        end else begin
+          slots_nxt[s].state = SLOT_FILLED;
+        end
+      end
+
+      // Release by the sequencer
+      if (release_hit) begin
+        if ((slots_r[s].state == SLOT_FILLING) && !outcome_hit) begin
+          slots_nxt[s].discard = 1'b1;
+        end else begin
+          slots_nxt[s].state   = SLOT_FREE;
+          slots_nxt[s].discard = 1'b0;
+        end
+      end
+
+      // Kept start
+      if (start_hit) begin
+        slots_nxt[s].state    = SLOT_FILLING;
+        slots_nxt[s].discard  = 1'b0;
+        slots_nxt[s].acq_num  = next_num_r;
+        slots_nxt[s].rec_len  = i_start_len;
+        slots_nxt[s].flags    = '0;
+        slots_nxt[s].unusable = 1'b0;
+        slots_nxt[s].flagged  = '0;
+      end
+    end
+  end
+
+  always_comb begin
     oldest_nxt = oldest;
     newest_nxt = newest;
     used_nxt   = used;
-
-    // Health marks, only while the record still fills its own slot
-    if (i_marks && (slots_r[i_marks_slot].state == SLOT_FILLING) &&
-        (slots_r[i_marks_slot].acq_num == i_marks_num)) begin
-      slots_nxt[i_marks_slot].unusable = i_marks_unusable;
-      slots_nxt[i_marks_slot].flagged  = i_marks_flagged;
-    end
-
-    // Outcome from the writer
-    if (i_outcome) begin
-      slots_nxt[i_outcome_slot].flags = slots_r[i_outcome_slot].flags | i_outcome_flags;
-      if (slots_r[i_outcome_slot].discard) begin
-        slots_nxt[i_outcome_slot].state   = SLOT_FREE;
-        slots_nxt[i_outcome_slot].discard = 1'b0;
-      end else if (i_outcome_damaged) begin
-        slots_nxt[i_outcome_slot].state = SLOT_DAMAGED;
-      end else begin
-        slots_nxt[i_outcome_slot].state = SLOT_FILLED;
-      end
-    end
-
-    // Release by the sequencer
     if (release_ok) begin
-      if (slots_nxt[oldest].state == SLOT_FILLING) begin
-        slots_nxt[oldest].discard = 1'b1;
-      end else begin
-        slots_nxt[oldest].state   = SLOT_FREE;
-        slots_nxt[oldest].discard = 1'b0;
-      end
       oldest_nxt = step(oldest, last_slot);
       used_nxt   = used_nxt - count_t'(1);
     end
-
-    // Kept start
     if (i_start && keep) begin
-      slots_nxt[newest].state    = SLOT_FILLING;
-      slots_nxt[newest].discard  = 1'b0;
-      slots_nxt[newest].acq_num  = next_num_r;
-      slots_nxt[newest].rec_len  = i_start_len;
-      slots_nxt[newest].flags    = '0;
-      slots_nxt[newest].unusable = 1'b0;
-      slots_nxt[newest].flagged  = '0;
-      newest_nxt                 = step(newest, last_slot);
-      used_nxt                   = used_nxt + count_t'(1);
+      newest_nxt = step(newest, last_slot);
+      used_nxt   = used_nxt + count_t'(1);
     end
   end
 

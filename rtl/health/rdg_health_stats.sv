@@ -99,9 +99,9 @@ module rdg_health_stats
   end
 
   // Sample registers
-  // The samples are taken every cycle, without an enable, because they and
-  // i_smp_valid arrive late from the pace queue. The imaginary parts are
-  // held one cycle more for the second square.
+  // The samples are registered every cycle, without an enable, so that no
+  // input reaches a multiplier and i_smp_valid drives no data register. The
+  // imaginary parts are held one cycle more for the second square.
   logic [AFE_LANES-1:0][SAMPLE_W-1:0] sample_re_r;
   logic [AFE_LANES-1:0][SAMPLE_W-1:0] sample_im_r;
   logic [AFE_LANES-1:0][SAMPLE_W-1:0] imag_hold_r;

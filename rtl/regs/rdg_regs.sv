@@ -368,8 +368,8 @@ module rdg_regs
   // The named registers, the indexed tables and the channel window each have
   // their own read register, ORed at the port, so no select waits for another
   // decode. All six window words are held in the setup phase and the word is
-  // picked after the register, because the address decode in front of the
-  // 64-way channel select was the late path.
+  // picked after the register, because the address decode and the 64-way
+  // channel select do not fit in the setup cycle together.
   assign addr_mapped    = case_mapped || fir_hit || sched_hit || gcnt_hit || chcnt_hit;
   assign addr_read_only = case_read_only || gcnt_hit || chcnt_hit;
 

@@ -261,8 +261,8 @@ module rdg_steer
         .o_sin  (gen_sin[l])
     );
 
-    // The unit select is registered before the rotator, because its fan-out
-    // in front of the multipliers was the late path of the unit
+    // The half-grid select is registered before the rotator, because its
+    // fan-out and the multipliers behind it do not fit in one cycle
     always_ff @(posedge i_clk) begin
       if (en) begin
         lane_cos_r[l] <= unit_d ? UNIT_COS : gen_cos[l];

@@ -474,25 +474,23 @@ The following points are known and accepted for this revision.
 * A masked channel is estimated from good channels only, so a masked channel
   next to another masked channel is continued from one side, and one with
   no two good channels on either side is interpolated linearly.
-* The robustness target of 35 dB is still missed. A float64 study of the
-  planted channels 5, 13, 22, 41, 47 and 58 (no impulses) put the worst pixel
-  of points 34.2 and 31.7 dB below peak at 64 x 512 (25.9 and 22.1 dB by
-  linear interpolation) and 18.3 and 15.6 dB at 64 x 64, and that of speckle
-  only 12.7 to 15.5 dB, which is near the bound that the channel axis sets
-  for speckle. The integer arithmetic of section 9, applied to the same data
-  with every frequency row scaled to 15 bits, gave the same figures to within
-  0.1 dB. The top-level tests ``health_robust_points`` and
-  ``health_robust_speckle`` give figures for this repair only once the
-  top-level health model follows section 9.
+* The robustness target of 35 dB is still missed. With the planted dead and
+  hot channels alone (no impulses) the worst pixel of the repaired image lies
+  34.1 dB below peak for points and 15.5 dB for speckle at 64 x 512, and 18.3
+  and 13.6 dB at 64 x 64 (``make test-long``, ``health_model_*_channels``).
+  Linear interpolation gave about 26 dB for the same points at 64 x 512.
+  With the pitch near one wavelength the channel axis is undersampled for
+  oblique arrivals, so no estimate from neighbouring channels can rebuild a
+  speckle field or the wide-angle echoes of a shallow record.
 * Positions 0 and 1 of every line are fetched from the buffer at the entry
   of positions 6 and 7, by which time their phases have been written. A read
   of the nearest good position above can still overtake the phase write of
   position 63, whose phase is then not used.
-* The statistics unit misses the clock before layout repair by 2.34 ns and
-  meets it with 0.07 ns to spare in the layout estimate of section 12. Its
-  worst path has shifted between registers of large fan-out (the real or
-  imaginary select of the 16 squarers) and the 33-bit ratio products and
-  limits as these were split up. The repair meets the clock with 0.13 ns to
+* The statistics unit meets the clock with 1.85 ns to spare before layout
+  repair and 0.91 ns in the layout estimate of section 12, after its samples
+  were registered before the squarers and the byte products were added
+  straight into the accumulator halves. The 33-bit ratio products and
+  limits were split up earlier. The repair meets the clock with 0.13 ns to
   spare both before layout repair and in the layout estimate, on the search
   for the nearest good channels, which starts at the input tag and so
   carries the input delay of 40 % of the clock. Neither unit has been
@@ -519,7 +517,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  88,043  17,216    0      1.519 mm2 -2.00 ns    +0.07 ns
-rdg_health_stats    41,765  7,083     0      0.659 mm2 -2.34 ns    +0.07 ns
+rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   120,211 22,931    7      2.634 mm2 +0.13 ns    +0.13 ns
 =================== ======= ========= ====== ========= =========== ===========
 

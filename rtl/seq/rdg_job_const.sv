@@ -38,8 +38,8 @@ module rdg_job_const
   localparam int QUARTER_A_W = MUL_A_W / 4;
   localparam int ACC_LOW_W = PROD_W / 2;
   localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
-  localparam int D0_LOW_W = MUL_A_W / 2;
-  localparam int D0_HIGH_W = MUL_A_W - D0_LOW_W;
+  localparam int DIFF_LOW_W = MUL_A_W / 2;
+  localparam int DIFF_HIGH_W = MUL_A_W - DIFF_LOW_W;
   localparam int CNT_W = 4;
   localparam logic [CNT_W-1:0] MUL_LAST = CNT_W'(10);
   localparam int MSB_W = 6;
@@ -362,6 +362,7 @@ module rdg_job_const
   wide_t                                 mul_a_r;
   logic signed [            MUL_B_W-1:0] mul_b_r;
   logic        [                    6:0] shift_r;
+  logic                                  mul_first;
   logic signed [              DIGIT_W:0] digit;
   logic signed [              DIGIT_W:0] digit_r;
   logic                                  digit_valid_r;
@@ -394,6 +395,8 @@ module rdg_job_const
     acc   = compress(first.sum, first.carry, part_r.carry);
   end
 
+  assign mul_first = (state_r == ST_MUL_WAIT) && (mul_cnt_r == '0);
+
   always_comb begin
     unique case (mul_cnt_r[1:0])
       2'd0: digit = (DIGIT_W + 1)'($signed(mul_b_r[MUL_B_W-1-:DIGIT_W]));
@@ -403,11 +406,16 @@ module rdg_job_const
     endcase
   end
 
+  // The a operand is first multiplied two cycles after the issue, so it is
+  // loaded one cycle late, which leaves the issue cycle to finish the Horner
+  // difference of the step before
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ISSUE) begin
-      mul_a_r <= mul_a;
       mul_b_r <= mul_b;
       shift_r <= shift;
+    end
+    if (mul_first) begin
+      mul_a_r <= mul_a;
     end
   end
 
@@ -556,61 +564,84 @@ module rdg_job_const
 
   assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
 
-  // D0 difference in halves
-  // The difference is finished in the cycle after its step, which is early
-  // enough because the first step that reads d0_r is two steps later.
-  logic [  MUL_A_W-1:0] d0_minuend;
-  logic [  MUL_A_W-1:0] d0_base_r;
-  logic [  MUL_A_W-1:0] d0_subtrahend;
-  logic [   D0_LOW_W:0] d0_low_r;
-  logic [D0_HIGH_W-1:0] d0_high_r;
-  logic                 d0_pend_r;
+  // Horner and D0 differences in halves
+  // A 48-bit subtraction does not fit the cycle in which the product is
+  // written, so the halves are registered with the low borrow and joined in
+  // the next cycle. The Horner value is first read by the multiplier two
+  // cycles after that, and d0_r two steps later.
+  logic                   horner_step;
+  logic [    MUL_A_W-1:0] horner_coef;
+  logic [    MUL_A_W-1:0] diff_minuend;
+  logic [    MUL_A_W-1:0] diff_subtrahend;
+  logic [    MUL_A_W-1:0] diff_joined;
+  logic [    MUL_A_W-1:0] d0_base_r;
+  logic [   DIFF_LOW_W:0] diff_low_r;
+  logic [DIFF_HIGH_W-1:0] diff_high_r;
+  logic                   horner_pend_r;
+  logic                   d0_pend_r;
 
-  assign d0_minuend = d0_base_r;
+  always_comb begin
+    horner_step = 1'b1;
+    horner_coef = COS_C3;
+    unique case (step_r)
+      STEP_COS3: horner_coef = COS_C3;
+      STEP_COS2: horner_coef = COS_C2;
+      STEP_COS1: horner_coef = COS_C1;
+      STEP_SIN3: horner_coef = SIN_T3;
+      STEP_SIN2: horner_coef = SIN_T2;
+      STEP_SIN1: horner_coef = SIN_T1;
+      STEP_SIN0: horner_coef = SIN_T0;
+      default:   horner_step = 1'b0;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SETUP) begin
       d0_base_r <= MUL_A_W'((wide_t'(i_rec_len) <<< 33) + (wide_t'(i_time_offset) <<< 28));
     end
   end
-  assign d0_subtrahend = MUL_A_W'(wide_t'(result_r));
+
+  assign diff_minuend = (step_r == STEP_D0) ? d0_base_r : horner_coef;
+  assign diff_subtrahend = MUL_A_W'(wide_t'(result_r));
+  assign diff_joined = {
+    diff_high_r - DIFF_HIGH_W'(diff_low_r[DIFF_LOW_W]), diff_low_r[DIFF_LOW_W-1:0]
+  };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      d0_pend_r <= 1'b0;
+      horner_pend_r <= 1'b0;
+      d0_pend_r     <= 1'b0;
     end else begin
-      d0_pend_r <= mul_done && (step_r == STEP_D0);
+      horner_pend_r <= mul_done && horner_step;
+      d0_pend_r     <= mul_done && (step_r == STEP_D0);
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (mul_done && (horner_step || (step_r == STEP_D0))) begin
+      diff_low_r  <= (DIFF_LOW_W + 1)'(diff_minuend[DIFF_LOW_W-1:0]) -
+                     (DIFF_LOW_W + 1)'(diff_subtrahend[DIFF_LOW_W-1:0]);
+      diff_high_r <= diff_minuend[MUL_A_W-1:DIFF_LOW_W] - diff_subtrahend[MUL_A_W-1:DIFF_LOW_W];
+    end
+    if (horner_pend_r) begin
+      horner_r <= wide_t'(diff_joined);
+    end
     if (d0_pend_r) begin
-      d0_r <= wide_t'({d0_high_r - D0_HIGH_W'(d0_low_r[D0_LOW_W]), d0_low_r[D0_LOW_W-1:0]});
+      d0_r <= wide_t'(diff_joined);
     end
   end
+
   assign rcp_done = (state_r == ST_RCP_WAIT) && i_rcp_valid;
 
   always_ff @(posedge i_clk) begin
     if (mul_done) begin
       unique case (step_r)
         STEP_SQ:         w_r <= MUL_B_W'(result_r);
-        STEP_COS3:       horner_r <= COS_C3 - wide_t'(result_r);
-        STEP_COS2:       horner_r <= COS_C2 - wide_t'(result_r);
-        STEP_COS1:       horner_r <= COS_C1 - wide_t'(result_r);
         STEP_COS0:       cs_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(result_r));
-        STEP_SIN3:       horner_r <= SIN_T3 - wide_t'(result_r);
-        STEP_SIN2:       horner_r <= SIN_T2 - wide_t'(result_r);
-        STEP_SIN1:       horner_r <= SIN_T1 - wide_t'(result_r);
-        STEP_SIN0:       horner_r <= SIN_T0 - wide_t'(result_r);
         STEP_SIN:        sn_r <= MUL_B_W'(result_r);
         STEP_PR:         pr_r <= wide_t'(result_r);
         STEP_RHO:        rho_r <= wide_t'(result_r);
         STEP_D:          d_r <= wide_t'(result_r);
-        STEP_D0: begin
-          d0_low_r  <= (D0_LOW_W + 1)'(d0_minuend[D0_LOW_W-1:0]) -
-                       (D0_LOW_W + 1)'(d0_subtrahend[D0_LOW_W-1:0]);
-          d0_high_r <= d0_minuend[MUL_A_W-1:D0_LOW_W] - d0_subtrahend[MUL_A_W-1:D0_LOW_W];
-        end
         STEP_INC0:       o_const.p2_inc0 <= PHASE_W'(result_r);
         STEP_START0:     o_const.p2_start0 <= PHASE_W'(result_r);
         STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(result_r);
@@ -621,7 +652,8 @@ module rdg_job_const
         STEP_T2:         t2_r <= MUL_B_W'(result_r);
         STEP_B:          o_const.b_factor <= B_W'(result_r);
         STEP_T3:         t3_r <= wide_t'(result_r);
-        default:         o_const.p4_slope <= PHASE_W'(result_r);
+        STEP_SLOPE:      o_const.p4_slope <= PHASE_W'(result_r);
+        default:         ;
       endcase
     end
 
@@ -673,6 +705,9 @@ module rdg_job_const
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_ISSUE && !step_is_rcp) |-> (shift < 7'd64));
+
+  a_difference_joined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_first |-> !horner_pend_r && !d0_pend_r);
 
   a_no_stray_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcp_valid |-> o_busy);

@@ -112,24 +112,35 @@ module rdg_desc_fetch
   // ---------------------------------------------------------------------------
   // Address and data
   // ---------------------------------------------------------------------------
-  // The offset covers only the low bits of the address, so the upper bits
-  // take the base or its increment by the carry of the low sum
+  // Entry address, one cycle ahead
+  // The low sum and both candidates for the upper bits are registered before
+  // the launch, which then only selects by the carry. The head never moves in
+  // the cycle before a launch, because the fetch is still busy in that cycle.
+  // A base written in the cycle before a launch takes effect from the next
+  // fetch.
   localparam int ENTRY_LOW_W = DESC_IDX_W + DESC_SHIFT;
   localparam int ENTRY_HIGH_W = AXI_ADDR_W - ENTRY_LOW_W;
 
-  logic [ENTRY_LOW_W:0] entry_low;
-  logic [ENTRY_HIGH_W-1:0] base_high;
-  logic [ENTRY_HIGH_W-1:0] base_high_inc;
+  logic [   ENTRY_LOW_W:0] entry_low;
+  logic [   ENTRY_LOW_W:0] entry_low_r;
+  logic [ENTRY_HIGH_W-1:0] base_high_r;
+  logic [ENTRY_HIGH_W-1:0] base_high_inc_r;
 
-  assign entry_low     = (ENTRY_LOW_W + 1)'(i_desc_base[ENTRY_LOW_W-1:0]) +
-                         ((ENTRY_LOW_W + 1)'(head_r) << DESC_SHIFT);
-  assign base_high = i_desc_base[AXI_ADDR_W-1:ENTRY_LOW_W];
-  assign base_high_inc = base_high + ENTRY_HIGH_W'(1);
+  assign entry_low = (ENTRY_LOW_W + 1)'(i_desc_base[ENTRY_LOW_W-1:0]) +
+                     ((ENTRY_LOW_W + 1)'(head_r) << DESC_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    entry_low_r     <= entry_low;
+    base_high_r     <= i_desc_base[AXI_ADDR_W-1:ENTRY_LOW_W];
+    base_high_inc_r <= i_desc_base[AXI_ADDR_W-1:ENTRY_LOW_W] + ENTRY_HIGH_W'(1);
+  end
 
   always_ff @(posedge i_clk) begin
     if (launch) begin
       index_r <= head_r;
-      entry_r <= {entry_low[ENTRY_LOW_W] ? base_high_inc : base_high, entry_low[ENTRY_LOW_W-1:0]};
+      entry_r <= {
+        entry_low_r[ENTRY_LOW_W] ? base_high_inc_r : base_high_r, entry_low_r[ENTRY_LOW_W-1:0]
+      };
     end
     if ((state_r == FETCH_DATA) && i_r_valid) begin
       raw_r[beat_r*AXI_DATA_W+:AXI_DATA_W] <= i_r.data;
@@ -214,6 +225,10 @@ module rdg_desc_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ar_valid |-> (o_ar.addr[DESC_SHIFT-1:0] == '0))
   else $error("%m: descriptor entry not aligned to its size");
+
+  a_entry_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> $stable(head_r))
+  else $error("%m: fetch launched in the cycle after the head moved");
 
   a_outcome_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r && fatal_r))

@@ -149,6 +149,14 @@ the barrier before the next pass reads. The next pass is set up two cycles
 after the end pulse and started one cycle later. Pass 1 reads the record
 twice, so the slot is released after the second reading (section 2.3).
 
+Pass 4 of a job that writes nothing in it is empty (interface datasheet,
+section 6.6). The sequencer decides this from the buffers that the checks
+found in use: the pass is empty when neither BMODE nor CPLX is used and the
+job does not write the accumulator (LAST set, or no compounder). The empty
+pass is set up and its configuration loaded as usual, but neither the engine
+nor the compounder is started. Both are taken as done in the setup cycle, so
+the pass ends in the cycle after it and ``PASS`` reads 4.
+
 2.6 Status write
 ----------------
 
@@ -172,6 +180,11 @@ and then stops the sequencer (section 3.4).
 
 ``SAT`` is set when any saturation count of the job's units is non-zero in a
 cycle between the start of the job and its status response.
+
+A job that ends DONE presents its status write three cycles after the later
+of the engine's end pulse and the compounder's ``o_done`` of pass 4. With an
+empty pass 4 it is presented five cycles after the end pulse of pass 3,
+whose last event is the last write response of the tiled DMA.
 
 3. Errors
 =========
@@ -474,6 +487,10 @@ seq_enable             no fetch while SEQ_EN is 0
 seq_nosinc_jobs        the clean jobs in a build without SINC_EN, SINC forced to 0
 seq_wide_band          L = 1,024 with B = 2,048 (2,048 pass-2 lines), then a
                        32-bin window at the lower edge of the grid
+seq_no_output          a single angle and the last angle of a frame with
+                       neither image (three engine starts, no compounder start,
+                       status five cycles after pass 3), and the first angle
+                       of that frame (status three cycles after pass 4)
 seq_engine_passes      four passes of a 128-sample record through ``rdg_engine``
 seq_engine_masked      the same with every channel masked, 60% memory ready and
                        50% row ready, pass-2 output must be all zero
@@ -489,12 +506,7 @@ reports idle in the cycle of its last response.
 The engine tests (``tb_engine``) run the real units of the engine with the
 tiled DMA's memory model, derive the constants with ``rdg_job_const`` on the
 engine's shared units and drive the four pass configurations of section 2.5
-with a band window of ``B = N``. They fail at present and are listed as known
-issues, because the FFT output buffer still delivers ``N`` positions per
-pass-1 line instead of the ``B / 2`` of the band window, and the aligner and
-the Stolt interpolator take one element per lane, so element 1 of a paired
-pass-3 beat is not carried past the tiled DMA.
-They check that every pass ends, that every burst lies in the matrix of its
+with a band window of ``B = N``. They check that every pass ends, that every burst lies in the matrix of its
 pass, that the engine is idle after each pass, the number of pass-4 row beats,
 and that the outputs are not all zero (or all zero when every channel is
 masked). They do not check element values, which the top-level tests compare

@@ -670,24 +670,34 @@ Code   Name              Meaning
 0x41   FATAL_STATUS      Error response on a status write
 ====== ================= ==================================================
 
-6.6 Errors and the end bound
-----------------------------
+6.6 End bound and errors
+------------------------
+
+A job that runs its passes presents its status write on AXI within 512
+cycles (``JOB_END_BOUND``) of the last response of its other memory traffic,
+whether it ends DONE or with an error, at every record length and in every
+build. A job that completes ends DONE once the last write response of its
+last pass has arrived. The job ends when the status write's response
+arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in that cycle, and the
+counters and interrupt follow the event timing of section 3.
+
+Pass 4 is empty for a job that writes nothing in it, which is a job with LAST
+set and both BMODE_EN and CPLX_EN clear, or, in a build without
+``COMPOUND_EN``, any job with CPLX_EN clear. An empty pass 4 reads neither M3
+nor the accumulator and no unit runs in it, so it adds nothing to the
+saturation counters or to the SAT bit of the job. The status word still
+reports PASS 4, and the job ends DONE after the last write response of pass 3.
 
 On an error response to the job's traffic, a guard fault or an abort, the
 sequencer stops issuing the job's requests, waits for every outstanding
-response of the job, clears the engine's control state and writes the status.
-The status write is presented on AXI within 512 cycles (``JOB_END_BOUND``) of
-the last response of the job's other traffic. A job rejected by its checks or
-by pairing writes its status within 512 cycles of the later of the last beat
-of its descriptor fetch, the pairing decision and the end of the job before it
-(a descriptor prefetched during pass 4 waits for the running job). An abort
-that arrives while the per-job constants are computed takes effect when they
-are complete, at most 453 cycles later, because the shared square root,
-reciprocal and sine units must not answer a flushed requester. The job ends
-when the status
-write's response arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in
-that cycle, and the counters and interrupt follow the event timing of
-section 3.
+response of the job, clears the engine's control state and writes the status
+within the same bound. A job rejected by its checks or by pairing writes its
+status within 512 cycles of the later of the last beat of its descriptor
+fetch, the pairing decision and the end of the job before it (a descriptor
+prefetched during pass 4 waits for the running job). An abort that arrives
+while the per-job constants are computed takes effect when they are
+complete, at most 453 cycles later, because the shared square root,
+reciprocal and sine units must not answer a flushed requester.
 
 An error response on a descriptor fetch or on a status write is final. Its
 code and descriptor index go into ``FATAL_STATUS``, the SEQ_STOP interrupt is

@@ -343,9 +343,16 @@ module rdg_seq
   // Job state machine
   // ===========================================================================
   logic pass_complete;
+  logic pass_empty;
   logic status_b;
   logic fatal_status;
 
+  // Pass 4 of a job that writes nothing in it is empty: neither the engine nor
+  // the compounder is started and the pass ends after its setup. Otherwise the
+  // pass would still read M3 and the accumulator and end long after the job's
+  // last memory response.
+  assign pass_empty = (pass_r == pass_num_t'(PASS_LAST)) && !job_check_r.used[BUF_BMODE] &&
+                      !job_check_r.used[BUF_CPLX] && !(COMPOUND_EN && !job_desc_r.last_angle);
   assign pass_complete = eng_done_seen_r && ((pass_r != pass_num_t'(PASS_LAST)) || comp_done_seen_r);
   assign status_b = (state_r == JOB_STATUS_B) && i_b_valid;
   assign fatal_status = status_b && (i_b.resp != AXI_RESP_OKAY);
@@ -501,8 +508,8 @@ module rdg_seq
         end
 
         JOB_SETUP: begin
-          eng_done_seen_r  <= 1'b0;
-          comp_done_seen_r <= 1'b0;
+          eng_done_seen_r  <= pass_empty;
+          comp_done_seen_r <= pass_empty;
         end
 
         JOB_PASS: begin
@@ -630,8 +637,8 @@ module rdg_seq
       comp_start_r <= 1'b0;
       flush_r      <= 1'b0;
     end else begin
-      eng_start_r <= (state_r == JOB_SETUP);
-      comp_start_r <= (state_r == JOB_SETUP) && (pass_r == pass_num_t'(PASS_LAST));
+      eng_start_r <= (state_r == JOB_SETUP) && !pass_empty;
+      comp_start_r <= (state_r == JOB_SETUP) && (pass_r == pass_num_t'(PASS_LAST)) && !pass_empty;
       flush_r <= ((state_nxt == JOB_DRAIN) && (state_r != JOB_DRAIN)) || (state_r == JOB_CLEAR);
     end
   end
@@ -700,6 +707,11 @@ module rdg_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_eng_start || o_comp_start) |-> !stop_r)
   else $error("%m: pass started during containment");
+
+  a_empty_pass_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_eng_start || o_comp_start) |-> !pass_empty)
+  else $error("%m: empty pass 4 started the engine or the compounder");
 
   a_const_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) const_start_r |-> !const_busy)

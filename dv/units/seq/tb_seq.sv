@@ -17,6 +17,8 @@ module tb_seq #(
   localparam int GUARD_WINS = rdg_axi_pkg::GUARD_WINS;
   localparam int WATCHDOG = 400_000;
   localparam int BOUND = JOB_END_BOUND;
+  localparam int EMPTY_PASS_GAP = 5;
+  localparam int PASS4_GAP = 3;
 
   localparam logic [AXI_ADDR_W-1:0] DESC_BASE = 40'h00_1000_0000;
   localparam logic [AXI_ADDR_W-1:0] RING_BASE = 40'h00_2000_0000;
@@ -669,11 +671,16 @@ module tb_seq #(
   int empty_events = 0;
   int frame_starts = 0;
   int releases = 0;
+  int comp_starts = 0;
+  int pass_done_cycle = 0;
+  int comp_done_cycle = 0;
+  int aw_cycle = 0;
   bit aw_was_valid = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (aw_valid && !aw_was_valid) begin
+        aw_cycle = cycle;
         if (cycle - last_event > max_gap) max_gap = cycle - last_event;
         if (cycle - last_event > BOUND)
           fail($sformatf("status write %0d cycles after the last event", cycle - last_event));
@@ -686,6 +693,9 @@ module tb_seq #(
       if (events.desc_empty) empty_events++;
       if (frame_start) frame_starts++;
       if (slot_release) releases++;
+      if (comp_start) comp_starts++;
+      if (eng_pass_done) pass_done_cycle = cycle;
+      if (comp_done) comp_done_cycle = cycle;
       if (acq_start || acq_outcome || abort) last_event = cycle;
     end else begin
       aw_was_valid <= 1'b0;
@@ -1414,6 +1424,49 @@ module tb_seq #(
     expect_code(1, ST_ERR_DEMOD, 0);
   endtask
 
+  // Jobs that write nothing in pass 4 run it empty: a single angle and the
+  // last angle of a frame with neither image. The first angle of that frame
+  // writes the accumulator, so its pass 4 runs.
+  task automatic test_no_output();
+    tb_desc_t d;
+    int starts;
+    int comps;
+    for (int k = 0; k < 3; k++) begin
+      bit first = (k != 2);
+      bit last = (k != 1);
+      acq_fill(128 + 64 * k, slot, number);
+      d = make_desc(number, 128 + 64 * k, first, last);
+      if (last) begin
+        d.bmode_en = 1'b0;
+        d.cplx_en  = 1'b0;
+      end
+      starts = pass_seen;
+      comps  = comp_starts;
+      push_desc(d);
+      wait_status(k + 1);
+      expect_code(k, ST_DONE, 4);
+      if (last) begin
+        if (pass_seen - starts != 3 || comp_starts != comps)
+          fail($sformatf("job %0d: %0d engine and %0d compounder starts, expected 3 and 0", k,
+                         pass_seen - starts, comp_starts - comps));
+        if (aw_cycle - pass_done_cycle != EMPTY_PASS_GAP)
+          fail($sformatf("job %0d: status write %0d cycles after the last engine pass end, expected %0d",
+                         k, aw_cycle - pass_done_cycle, EMPTY_PASS_GAP));
+        cfg_log.delete();
+        win_log.delete();
+      end else begin
+        if (comp_starts - comps != 1) fail($sformatf("job %0d: no pass-4 compounder start", k));
+        if (aw_cycle - ((comp_done_cycle > pass_done_cycle) ? comp_done_cycle : pass_done_cycle) !=
+            PASS4_GAP)
+          fail($sformatf("job %0d: status write %0d cycles after the end of pass 4, expected %0d", k,
+                         aw_cycle - ((comp_done_cycle > pass_done_cycle) ?
+                                     comp_done_cycle : pass_done_cycle), PASS4_GAP));
+        check_passes(d, slot);
+      end
+    end
+    if (job_done_events != 3) fail($sformatf("%0d job-done events", job_done_events));
+  endtask
+
   // Reset in the middle of a job, then a fetch in the first cycle after it
   task automatic test_reset();
     acq_fill(128, slot, number);
@@ -1492,6 +1545,7 @@ module tb_seq #(
       "prefetch":       test_prefetch();
       "reset":          test_reset();
       "seq_en":         test_seq_en();
+      "no_output":      test_no_output();
       default:          fail($sformatf("unknown test %s", test_name));
     endcase
 

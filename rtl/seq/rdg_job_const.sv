@@ -146,7 +146,6 @@ module rdg_job_const
   wide_t                     rho_r;
   wide_t                     d_r;
   wide_t                     d0_r;
-  wide_t                     u_r;
   logic signed [MUL_B_W-1:0] t1_r;
   logic signed [MUL_B_W-1:0] t2_r;
   wide_t                     t3_r;
@@ -170,7 +169,8 @@ module rdg_job_const
   logic signed [MUL_B_W-1:0] xref;
   wide_t                     v_term;
   wide_t                     g_term;
-  logic        [    U_W-1:0] u_sum;
+  logic        [    U_W-1:0] u_sum_r;
+  logic signed [MUL_B_W-1:0] cs_next_r;
 
   assign gd = $signed({i_demod, 1'b0}) - 17'sd16384;
   // The descriptor fields are static for the job, so the values derived from
@@ -302,7 +302,7 @@ module rdg_job_const
       end
       STEP_RCP_U: begin
         step_is_rcp = 1'b1;
-        rcp_x       = u_r;
+        rcp_x       = wide_t'(u_sum_r);
       end
       STEP_RCP_V: begin
         step_is_rcp = 1'b1;
@@ -559,10 +559,33 @@ module rdg_job_const
   logic mul_done;
   logic rcp_done;
 
-  // 1 + cos + sin^2 is below 3 * 2^26, so its sum is taken on U_W bits
-  assign u_sum = U_W'(v_term) + U_W'(result_r);
-
   assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
+
+  // Cosine and u sums
+  // Both sums are formed every cycle on their own adders, so no step select
+  // lies before them, and are used one cycle after their step. The cosine is
+  // then held in cs_r, and u is read from u_sum_r by the reciprocal step that
+  // follows at once. 1 + cos + sin^2 is below 3 * 2^26, so u is U_W bits wide.
+  logic cs_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    cs_next_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(result_r));
+    u_sum_r   <= U_W'(v_term) + U_W'(result_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cs_pend_r <= 1'b0;
+    end else begin
+      cs_pend_r <= mul_done && (step_r == STEP_COS0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cs_pend_r) begin
+      cs_r <= cs_next_r;
+    end
+  end
 
   // Horner and D0 differences in halves
   // A 48-bit subtraction does not fit the cycle in which the product is
@@ -571,7 +594,7 @@ module rdg_job_const
   // cycles after that, and d0_r two steps later.
   logic                   horner_step;
   logic [    MUL_A_W-1:0] horner_coef;
-  logic [    MUL_A_W-1:0] diff_minuend;
+  logic [    MUL_A_W-1:0] diff_minuend_r;
   logic [    MUL_A_W-1:0] diff_subtrahend;
   logic [    MUL_A_W-1:0] diff_joined;
   logic [    MUL_A_W-1:0] d0_base_r;
@@ -595,13 +618,17 @@ module rdg_job_const
     endcase
   end
 
+  // The minuend is chosen at the issue, so no step select lies before the
+  // subtraction
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SETUP) begin
       d0_base_r <= MUL_A_W'((wide_t'(i_rec_len) <<< 33) + (wide_t'(i_time_offset) <<< 28));
     end
+    if (state_r == ST_ISSUE) begin
+      diff_minuend_r <= (step_r == STEP_D0) ? d0_base_r : horner_coef;
+    end
   end
 
-  assign diff_minuend = (step_r == STEP_D0) ? d0_base_r : horner_coef;
   assign diff_subtrahend = MUL_A_W'(wide_t'(result_r));
   assign diff_joined = {
     diff_high_r - DIFF_HIGH_W'(diff_low_r[DIFF_LOW_W]), diff_low_r[DIFF_LOW_W-1:0]
@@ -619,9 +646,9 @@ module rdg_job_const
 
   always_ff @(posedge i_clk) begin
     if (mul_done && (horner_step || (step_r == STEP_D0))) begin
-      diff_low_r  <= (DIFF_LOW_W + 1)'(diff_minuend[DIFF_LOW_W-1:0]) -
+      diff_low_r  <= (DIFF_LOW_W + 1)'(diff_minuend_r[DIFF_LOW_W-1:0]) -
                      (DIFF_LOW_W + 1)'(diff_subtrahend[DIFF_LOW_W-1:0]);
-      diff_high_r <= diff_minuend[MUL_A_W-1:DIFF_LOW_W] - diff_subtrahend[MUL_A_W-1:DIFF_LOW_W];
+      diff_high_r <= diff_minuend_r[MUL_A_W-1:DIFF_LOW_W] - diff_subtrahend[MUL_A_W-1:DIFF_LOW_W];
     end
     if (horner_pend_r) begin
       horner_r <= wide_t'(diff_joined);
@@ -637,7 +664,6 @@ module rdg_job_const
     if (mul_done) begin
       unique case (step_r)
         STEP_SQ:         w_r <= MUL_B_W'(result_r);
-        STEP_COS0:       cs_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(result_r));
         STEP_SIN:        sn_r <= MUL_B_W'(result_r);
         STEP_PR:         pr_r <= wide_t'(result_r);
         STEP_RHO:        rho_r <= wide_t'(result_r);
@@ -646,7 +672,6 @@ module rdg_job_const
         STEP_START0:     o_const.p2_start0 <= PHASE_W'(result_r);
         STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(result_r);
         STEP_START_JUMP: o_const.p2_start_jump <= PHASE_W'(result_r);
-        STEP_U:          u_r <= wide_t'(u_sum);
         STEP_T1:         t1_r <= MUL_B_W'(result_r);
         STEP_A:          o_const.a <= A_W'(result_r);
         STEP_T2:         t2_r <= MUL_B_W'(result_r);
@@ -705,6 +730,12 @@ module rdg_job_const
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_ISSUE && !step_is_rcp) |-> (shift < 7'd64));
+
+  a_u_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_ISSUE && step_r == STEP_RCP_U) |-> $past(
+      mul_done
+  ));
 
   a_difference_joined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_first |-> !horner_pend_r && !d0_pend_r);

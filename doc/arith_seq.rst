@@ -40,7 +40,10 @@ no fetch or check is in progress, the sequencer is not stopped and either no
 job is running or the running job has started pass 4. The fetch is one 4-beat
 read burst on ``RD_ID_DESC`` at ``DESC_BASE + 128 DESC_HEAD``. The head moves
 to ``DESC_HEAD + 1``, or to 0 when that reaches ``DESC_COUNT``, in the cycle
-after the last beat, and only when every beat had an OKAY response.
+after the last beat, and only when every beat had an OKAY response. The
+address is formed from ``DESC_BASE`` and ``DESC_HEAD`` as they stood one cycle
+before the fetch starts, so a base written in that cycle applies from the
+next fetch.
 
 A descriptor fetched while a job runs waits, checked, until that job has
 written its status. At most one descriptor waits. The cycle count of a job
@@ -517,24 +520,36 @@ the shared units are modelled with fixed answers.
 8. Synthesis
 ============
 
-The sequencer was synthesized inside the whole design by
-``make synth BUILD=default`` and ``make synth BUILD=layout`` at the slow corner
-and 12.5 ns. The following table gives its figures, with the design's worst
-path under the layout estimate.
+The sequencer and two of its sub-units were synthesized
+alone at the slow corner and 12.5 ns, each by
+``make synth SYNTH_TOP=<module> SYNTH_LIST=rtl/seq/seq.f SYNTH_PARAMS=``. The
+following table gives their figures, with the worst endpoint of the timing
+report (``timing_ends.rpt``). Ports carry the input delay of the SDC, 40% of
+the period, so a path that starts at a port is charged 5 ns before it enters
+the module.
 
-======= ====== ========= ====== ========= =============================================
-Build   Cells  Registers Macros Area      Design's worst path, layout estimate
-======= ====== ========= ====== ========= =============================================
-default 31,669 5,523     0      0.514 mm2 -3.30 ns, per-job constants, ``result_r`` to
-                                          ``horner_r``
-layout  31,666 5,510     0      0.514 mm2 -3.20 ns, the same path
-======= ====== ========= ====== ========= =============================================
+============== ====== ========= ========= ==============================================
+Module         Cells  Registers Area      Worst endpoint
+============== ====== ========= ========= ==============================================
+rdg_seq        33,245 5,793     0.535 mm2 -1.09 ns, ``ring_bytes_r`` from the port
+                                          ``i_ring_cfg``
+rdg_job_const  11,081 1,925     0.182 mm2 +1.00 ns, ``fb_r`` from the port ``i_demod``,
+                                          +1.65 ns register to register (``shift_r``)
+rdg_desc_fetch 2,857  795       0.056 mm2 +0.02 ns, ``entry_r`` from the port
+                                          ``i_desc_count`` (launch enable)
+============== ====== ========= ========= ==============================================
 
-The Horner step subtracts a 48-bit product from its coefficient in the cycle
-that the product is written, and the descriptor address adds the ring offset
-to the 40-bit base in the launch cycle. Both are still late in the whole
-design. The channel-mask checks use a tree of pairs, the geometry product is
-formed from two byte products, the reciprocal operand is shifted a cycle after
-its leading one is found, the digit products are kept in carry-save form, and
-the status word takes the job's cycles from a counter.
+The 40 worst endpoints of ``rdg_seq`` all start at its register ports (the
+ring and descriptor registers, which are flops of the register file in the
+whole design). The sequencer has not been synthesized inside the whole
+design in its present form.
 
+The Horner and D0 differences of the constants are formed in halves, with
+the minuend registered at the issue and the halves joined in the next cycle,
+and the multiplier loads its a operand one cycle after the issue, when the
+joined value is ready. The cosine and u sums have their own adders outside
+the step select. The descriptor entry address is formed one cycle before the
+fetch launch. The channel-mask checks use a tree of pairs, the geometry
+product is formed from two byte products, the reciprocal operand is shifted a
+cycle after its leading one is found, the digit products are kept in
+carry-save form, and the status word takes the job's cycles from a counter.

@@ -520,8 +520,8 @@ the shared units are modelled with fixed answers.
 8. Synthesis
 ============
 
-The sequencer and two of its sub-units were synthesized
-alone at the slow corner and 12.5 ns, each by
+The sequencer and two of its sub-units were synthesized alone at the slow
+corner and 12.5 ns, each by
 ``make synth SYNTH_TOP=<module> SYNTH_LIST=rtl/seq/seq.f SYNTH_PARAMS=``. The
 following table gives their figures, with the worst endpoint of the timing
 report (``timing_ends.rpt``). Ports carry the input delay of the SDC, 40% of

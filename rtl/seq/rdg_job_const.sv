@@ -590,8 +590,8 @@ module rdg_job_const
   // Horner and D0 differences in halves
   // A 48-bit subtraction does not fit the cycle in which the product is
   // written, so the halves are registered with the low borrow and joined in
-  // the next cycle. The Horner value is first read by the multiplier two
-  // cycles after that, and d0_r two steps later.
+  // the next cycle. The multiplier loads the joined Horner value one cycle
+  // after the join, and d0_r is first read two steps later.
   logic                   horner_step;
   logic [    MUL_A_W-1:0] horner_coef;
   logic [    MUL_A_W-1:0] diff_minuend_r;

@@ -228,14 +228,22 @@ module rdg_seq
 
   // Buffer ends come from the checks, whose adders are split over two
   // stages, so no adder lies between the descriptor and a guard window. The
-  // entry end is an increment of the 128-byte entry number.
+  // entry end is an increment of the 128-byte entry number, formed every
+  // cycle while the descriptor waits, because the entry is held from the
+  // fetch launch until after the take.
+  end_t entry_end_next_r;
+
+  always_ff @(posedge i_clk) begin
+    entry_end_next_r <= (end_t'(fetch_entry[AXI_ADDR_W-1:DESC_SHIFT]) + end_t'(1)) << DESC_SHIFT;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_buf_end_r   <= '{default: '0};
       job_entry_end_r <= '0;
     end else if (take) begin
       job_buf_end_r   <= check_buf_end;
-      job_entry_end_r <= (end_t'(fetch_entry[AXI_ADDR_W-1:DESC_SHIFT]) + end_t'(1)) << DESC_SHIFT;
+      job_entry_end_r <= entry_end_next_r;
     end
   end
 
@@ -712,6 +720,10 @@ module rdg_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_eng_start || o_comp_start) |-> !pass_empty)
   else $error("%m: empty pass 4 started the engine or the compounder");
+
+  a_entry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> $stable(fetch_entry))
+  else $error("%m: descriptor entry changed in the cycle before the take");
 
   a_const_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) const_start_r |-> !const_busy)

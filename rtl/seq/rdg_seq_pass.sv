@@ -50,16 +50,22 @@ module rdg_seq_pass
   // ===========================================================================
   // Record base of the taken slot
   // ===========================================================================
-  logic  [STRIDE_W+SLOT_W-1:0] slot_ofs_r;
-  logic  [STRIDE_W+SLOT_W-1:0] slot_ofs_q_r;
-  addr_t                       record_base_r;
+  localparam int STRIDE_LOW_W = STRIDE_W / 2;
+  localparam int SLOT_OFS_W = STRIDE_W + SLOT_W;
 
-  // The product has stable operands and is retimed over the two registers
-  // that follow it
+  logic  [         STRIDE_LOW_W+SLOT_W-1:0] slot_part_low_r;
+  logic  [STRIDE_W-STRIDE_LOW_W+SLOT_W-1:0] slot_part_high_r;
+  logic  [                SLOT_OFS_W-1:0] slot_ofs_q_r;
+  addr_t                                  record_base_r;
+
+  // The product is formed from two half-stride products, registered before
+  // they are added, so the multiply spans two stages
   always_ff @(posedge i_clk) begin
-    slot_ofs_r    <= i_ring_stride * i_slot;
-    slot_ofs_q_r  <= slot_ofs_r;
-    record_base_r <= i_ring_base + addr_t'(slot_ofs_q_r) + addr_t'(SLOT_HDR_BYTES);
+    slot_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_slot;
+    slot_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_slot;
+    slot_ofs_q_r     <= (SLOT_OFS_W'(slot_part_high_r) << STRIDE_LOW_W) +
+                        SLOT_OFS_W'(slot_part_low_r);
+    record_base_r    <= i_ring_base + addr_t'(slot_ofs_q_r) + addr_t'(SLOT_HDR_BYTES);
   end
 
   // ===========================================================================

@@ -52,20 +52,27 @@ module rdg_seq_queue
   // ===========================================================================
   // Raw-record ring extent
   // ===========================================================================
-  // The product has operands that are stable for many cycles and is retimed
-  // over the two registers that follow it
-  logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_r;
-  logic [STRIDE_W+RING_SLOTS_W-1:0] ring_bytes_q_r;
+  // The product is formed from two half-stride products, registered before
+  // they are added, so the multiply spans two stages
+  localparam int STRIDE_LOW_W = STRIDE_W / 2;
+  localparam int RING_BYTES_W = STRIDE_W + RING_SLOTS_W;
+
+  logic [         STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_low_r;
+  logic [STRIDE_W-STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_high_r;
+  logic [                      RING_BYTES_W-1:0] ring_bytes_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_bytes_r   <= '0;
-      ring_bytes_q_r <= '0;
-      o_ring_end     <= '0;
+      ring_part_low_r  <= '0;
+      ring_part_high_r <= '0;
+      ring_bytes_q_r   <= '0;
+      o_ring_end       <= '0;
     end else begin
-      ring_bytes_r   <= i_ring_stride * i_ring_slots;
-      ring_bytes_q_r <= ring_bytes_r;
-      o_ring_end     <= end_t'(i_ring_base) + end_t'(ring_bytes_q_r);
+      ring_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_ring_slots;
+      ring_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_ring_slots;
+      ring_bytes_q_r   <= (RING_BYTES_W'(ring_part_high_r) << STRIDE_LOW_W) +
+                          RING_BYTES_W'(ring_part_low_r);
+      o_ring_end       <= end_t'(i_ring_base) + end_t'(ring_bytes_q_r);
     end
   end
 

@@ -531,7 +531,7 @@ the module.
 ============== ====== ========= ========= ==============================================
 Module         Cells  Registers Area      Worst endpoint
 ============== ====== ========= ========= ==============================================
-rdg_seq        33,245 5,793     0.535 mm2 -1.09 ns, ``ring_bytes_r`` from the port
+rdg_seq        33,318 5,836     0.537 mm2 -0.95 ns, ``o_ring_end`` from the port
                                           ``i_ring_cfg``
 rdg_job_const  11,081 1,925     0.182 mm2 +1.00 ns, ``fb_r`` from the port ``i_demod``,
                                           +1.65 ns register to register (``shift_r``)
@@ -549,7 +549,9 @@ the minuend registered at the issue and the halves joined in the next cycle,
 and the multiplier loads its a operand one cycle after the issue, when the
 joined value is ready. The cosine and u sums have their own adders outside
 the step select. The descriptor entry address is formed one cycle before the
-fetch launch. The channel-mask checks use a tree of pairs, the geometry
+fetch launch, and the end of the entry while the descriptor waits. The ring
+extent and the record offset are each formed from two half-stride products
+over two stages. The channel-mask checks use a tree of pairs, the geometry
 product is formed from two byte products, the reciprocal operand is shifted a
 cycle after its leading one is found, the digit products are kept in
 carry-save form, and the status word takes the job's cycles from a counter.

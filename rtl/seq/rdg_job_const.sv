@@ -738,7 +738,8 @@ module rdg_job_const
   ));
 
   a_difference_joined :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mul_first |-> !horner_pend_r && !d0_pend_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mul_first |-> !horner_pend_r && !d0_pend_r);
 
   a_no_stray_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcp_valid |-> o_busy);

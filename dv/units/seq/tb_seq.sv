@@ -1431,6 +1431,7 @@ module tb_seq #(
     tb_desc_t d;
     int starts;
     int comps;
+    int pass4_end;
     for (int k = 0; k < 3; k++) begin
       bit first = (k != 2);
       bit last = (k != 1);
@@ -1450,17 +1451,16 @@ module tb_seq #(
           fail($sformatf("job %0d: %0d engine and %0d compounder starts, expected 3 and 0", k,
                          pass_seen - starts, comp_starts - comps));
         if (aw_cycle - pass_done_cycle != EMPTY_PASS_GAP)
-          fail($sformatf("job %0d: status write %0d cycles after the last engine pass end, expected %0d",
+          fail($sformatf("job %0d: status write %0d cycles after the end of pass 3, expected %0d",
                          k, aw_cycle - pass_done_cycle, EMPTY_PASS_GAP));
         cfg_log.delete();
         win_log.delete();
       end else begin
         if (comp_starts - comps != 1) fail($sformatf("job %0d: no pass-4 compounder start", k));
-        if (aw_cycle - ((comp_done_cycle > pass_done_cycle) ? comp_done_cycle : pass_done_cycle) !=
-            PASS4_GAP)
-          fail($sformatf("job %0d: status write %0d cycles after the end of pass 4, expected %0d", k,
-                         aw_cycle - ((comp_done_cycle > pass_done_cycle) ?
-                                     comp_done_cycle : pass_done_cycle), PASS4_GAP));
+        pass4_end = (comp_done_cycle > pass_done_cycle) ? comp_done_cycle : pass_done_cycle;
+        if (aw_cycle - pass4_end != PASS4_GAP)
+          fail($sformatf("job %0d: status write %0d cycles after the end of pass 4, expected %0d",
+                         k, aw_cycle - pass4_end, PASS4_GAP));
         check_passes(d, slot);
       end
     end

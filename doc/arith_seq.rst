@@ -40,7 +40,10 @@ no fetch or check is in progress, the sequencer is not stopped and either no
 job is running or the running job has started pass 4. The fetch is one 4-beat
 read burst on ``RD_ID_DESC`` at ``DESC_BASE + 128 DESC_HEAD``. The head moves
 to ``DESC_HEAD + 1``, or to 0 when that reaches ``DESC_COUNT``, in the cycle
-after the last beat, and only when every beat had an OKAY response.
+after the last beat, and only when every beat had an OKAY response. The
+address is formed from ``DESC_BASE`` and ``DESC_HEAD`` as they stood one cycle
+before the fetch starts, so a base written in that cycle applies from the
+next fetch.
 
 A descriptor fetched while a job runs waits, checked, until that job has
 written its status. At most one descriptor waits. The cycle count of a job
@@ -149,6 +152,14 @@ the barrier before the next pass reads. The next pass is set up two cycles
 after the end pulse and started one cycle later. Pass 1 reads the record
 twice, so the slot is released after the second reading (section 2.3).
 
+Pass 4 of a job that writes nothing in it is empty (interface datasheet,
+section 6.6). The sequencer decides this from the buffers that the checks
+found in use: the pass is empty when neither BMODE nor CPLX is used and the
+job does not write the accumulator (LAST set, or no compounder). The empty
+pass is set up and its configuration loaded as usual, but neither the engine
+nor the compounder is started. Both are taken as done in the setup cycle, so
+the pass ends in the cycle after it and ``PASS`` reads 4.
+
 2.6 Status write
 ----------------
 
@@ -172,6 +183,11 @@ and then stops the sequencer (section 3.4).
 
 ``SAT`` is set when any saturation count of the job's units is non-zero in a
 cycle between the start of the job and its status response.
+
+A job that ends DONE presents its status write three cycles after the later
+of the engine's end pulse and the compounder's ``o_done`` of pass 4. With an
+empty pass 4 it is presented five cycles after the end pulse of pass 3,
+whose last event is the last write response of the tiled DMA.
 
 3. Errors
 =========
@@ -474,6 +490,10 @@ seq_enable             no fetch while SEQ_EN is 0
 seq_nosinc_jobs        the clean jobs in a build without SINC_EN, SINC forced to 0
 seq_wide_band          L = 1,024 with B = 2,048 (2,048 pass-2 lines), then a
                        32-bin window at the lower edge of the grid
+seq_no_output          a single angle and the last angle of a frame with
+                       neither image (three engine starts, no compounder start,
+                       status five cycles after pass 3), and the first angle
+                       of that frame (status three cycles after pass 4)
 seq_engine_passes      four passes of a 128-sample record through ``rdg_engine``
 seq_engine_masked      the same with every channel masked, 60% memory ready and
                        50% row ready, pass-2 output must be all zero
@@ -489,12 +509,7 @@ reports idle in the cycle of its last response.
 The engine tests (``tb_engine``) run the real units of the engine with the
 tiled DMA's memory model, derive the constants with ``rdg_job_const`` on the
 engine's shared units and drive the four pass configurations of section 2.5
-with a band window of ``B = N``. They fail at present and are listed as known
-issues, because the FFT output buffer still delivers ``N`` positions per
-pass-1 line instead of the ``B / 2`` of the band window, and the aligner and
-the Stolt interpolator take one element per lane, so element 1 of a paired
-pass-3 beat is not carried past the tiled DMA.
-They check that every pass ends, that every burst lies in the matrix of its
+with a band window of ``B = N``. They check that every pass ends, that every burst lies in the matrix of its
 pass, that the engine is idle after each pass, the number of pass-4 row beats,
 and that the outputs are not all zero (or all zero when every channel is
 masked). They do not check element values, which the top-level tests compare
@@ -505,24 +520,38 @@ the shared units are modelled with fixed answers.
 8. Synthesis
 ============
 
-The sequencer was synthesized inside the whole design by
-``make synth BUILD=default`` and ``make synth BUILD=layout`` at the slow corner
-and 12.5 ns. The following table gives its figures, with the design's worst
-path under the layout estimate.
+The sequencer and two of its sub-units were synthesized alone at the slow
+corner and 12.5 ns, each by
+``make synth SYNTH_TOP=<module> SYNTH_LIST=rtl/seq/seq.f SYNTH_PARAMS=``. The
+following table gives their figures, with the worst endpoint of the timing
+report (``timing_ends.rpt``). Ports carry the input delay of the SDC, 40% of
+the period, so a path that starts at a port is charged 5 ns before it enters
+the module.
 
-======= ====== ========= ====== ========= =============================================
-Build   Cells  Registers Macros Area      Design's worst path, layout estimate
-======= ====== ========= ====== ========= =============================================
-default 31,669 5,523     0      0.514 mm2 -3.30 ns, per-job constants, ``result_r`` to
-                                          ``horner_r``
-layout  31,666 5,510     0      0.514 mm2 -3.20 ns, the same path
-======= ====== ========= ====== ========= =============================================
+============== ====== ========= ========= ==============================================
+Module         Cells  Registers Area      Worst endpoint
+============== ====== ========= ========= ==============================================
+rdg_seq        33,318 5,836     0.537 mm2 -0.95 ns, ``o_ring_end`` from the port
+                                          ``i_ring_cfg``
+rdg_job_const  11,081 1,925     0.182 mm2 +1.00 ns, ``fb_r`` from the port ``i_demod``,
+                                          +1.65 ns register to register (``shift_r``)
+rdg_desc_fetch 2,857  795       0.056 mm2 +0.02 ns, ``entry_r`` from the port
+                                          ``i_desc_count`` (launch enable)
+============== ====== ========= ========= ==============================================
 
-The Horner step subtracts a 48-bit product from its coefficient in the cycle
-that the product is written, and the descriptor address adds the ring offset
-to the 40-bit base in the launch cycle. Both are still late in the whole
-design. The channel-mask checks use a tree of pairs, the geometry product is
-formed from two byte products, the reciprocal operand is shifted a cycle after
-its leading one is found, the digit products are kept in carry-save form, and
-the status word takes the job's cycles from a counter.
+The 40 worst endpoints of ``rdg_seq`` all start at its register ports (the
+ring and descriptor registers, which are flops of the register file in the
+whole design). The sequencer has not been synthesized inside the whole
+design in its present form.
 
+The Horner and D0 differences of the constants are formed in halves, with
+the minuend registered at the issue and the halves joined in the next cycle,
+and the multiplier loads its a operand one cycle after the issue, when the
+joined value is ready. The cosine and u sums have their own adders outside
+the step select. The descriptor entry address is formed one cycle before the
+fetch launch, and the end of the entry while the descriptor waits. The ring
+extent and the record offset are each formed from two half-stride products
+over two stages. The channel-mask checks use a tree of pairs, the geometry
+product is formed from two byte products, the reciprocal operand is shifted a
+cycle after its leading one is found, the digit products are kept in
+carry-save form, and the status word takes the job's cycles from a counter.

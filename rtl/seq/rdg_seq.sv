@@ -228,14 +228,22 @@ module rdg_seq
 
   // Buffer ends come from the checks, whose adders are split over two
   // stages, so no adder lies between the descriptor and a guard window. The
-  // entry end is an increment of the 128-byte entry number.
+  // entry end is an increment of the 128-byte entry number, formed every
+  // cycle while the descriptor waits, because the entry is held from the
+  // fetch launch until after the take.
+  end_t entry_end_next_r;
+
+  always_ff @(posedge i_clk) begin
+    entry_end_next_r <= (end_t'(fetch_entry[AXI_ADDR_W-1:DESC_SHIFT]) + end_t'(1)) << DESC_SHIFT;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_buf_end_r   <= '{default: '0};
       job_entry_end_r <= '0;
     end else if (take) begin
       job_buf_end_r   <= check_buf_end;
-      job_entry_end_r <= (end_t'(fetch_entry[AXI_ADDR_W-1:DESC_SHIFT]) + end_t'(1)) << DESC_SHIFT;
+      job_entry_end_r <= entry_end_next_r;
     end
   end
 
@@ -343,9 +351,16 @@ module rdg_seq
   // Job state machine
   // ===========================================================================
   logic pass_complete;
+  logic pass_empty;
   logic status_b;
   logic fatal_status;
 
+  // Pass 4 of a job that writes nothing in it is empty: neither the engine nor
+  // the compounder is started and the pass ends after its setup. Otherwise the
+  // pass would still read M3 and the accumulator and end long after the job's
+  // last memory response.
+  assign pass_empty = (pass_r == pass_num_t'(PASS_LAST)) && !job_check_r.used[BUF_BMODE] &&
+                      !job_check_r.used[BUF_CPLX] && !(COMPOUND_EN && !job_desc_r.last_angle);
   assign pass_complete = eng_done_seen_r && ((pass_r != pass_num_t'(PASS_LAST)) || comp_done_seen_r);
   assign status_b = (state_r == JOB_STATUS_B) && i_b_valid;
   assign fatal_status = status_b && (i_b.resp != AXI_RESP_OKAY);
@@ -501,8 +516,8 @@ module rdg_seq
         end
 
         JOB_SETUP: begin
-          eng_done_seen_r  <= 1'b0;
-          comp_done_seen_r <= 1'b0;
+          eng_done_seen_r  <= pass_empty;
+          comp_done_seen_r <= pass_empty;
         end
 
         JOB_PASS: begin
@@ -630,8 +645,8 @@ module rdg_seq
       comp_start_r <= 1'b0;
       flush_r      <= 1'b0;
     end else begin
-      eng_start_r <= (state_r == JOB_SETUP);
-      comp_start_r <= (state_r == JOB_SETUP) && (pass_r == pass_num_t'(PASS_LAST));
+      eng_start_r <= (state_r == JOB_SETUP) && !pass_empty;
+      comp_start_r <= (state_r == JOB_SETUP) && (pass_r == pass_num_t'(PASS_LAST)) && !pass_empty;
       flush_r <= ((state_nxt == JOB_DRAIN) && (state_r != JOB_DRAIN)) || (state_r == JOB_CLEAR);
     end
   end
@@ -700,6 +715,15 @@ module rdg_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_eng_start || o_comp_start) |-> !stop_r)
   else $error("%m: pass started during containment");
+
+  a_empty_pass_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_eng_start || o_comp_start) |-> !pass_empty)
+  else $error("%m: empty pass 4 started the engine or the compounder");
+
+  a_entry_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> $stable(fetch_entry))
+  else $error("%m: descriptor entry changed in the cycle before the take");
 
   a_const_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) const_start_r |-> !const_busy)

@@ -80,6 +80,7 @@ class rdg_mig_model;
   int       det_range   = 6550;
   int       cplx_shift;
   bit       compound_en = 1'b1;
+  bit       pass4_empty;
   /* verilator lint_on UNDRIVEN */
 
   // Accumulator of the open frame and the images, N x 128 row-major
@@ -694,6 +695,7 @@ class rdg_mig_model;
     // Pass 4: lateral correction, inverse lateral FFT, alignment to OUT_EXP
     align_exp[3] = exp3[0];
     foreach (exp3[q]) if (exp3[q] > align_exp[3]) align_exp[3] = exp3[q];
+    if (pass4_empty) return;
     shifts     = ones_below(sched[3], LOG2_LAT);
     image_peak = 0;
     for (int z = 0; z < size; z++) begin
@@ -711,8 +713,10 @@ class rdg_mig_model;
           v.re = sat(rnd_even(v.re, d), SAMPLE_W, align_sat);
           v.im = sat(rnd_even(v.im, d), SAMPLE_W, align_sat);
         end else begin
-          v.re = sat(v.re <<< -d, SAMPLE_W, align_sat);
-          v.im = sat(v.im <<< -d, SAMPLE_W, align_sat);
+          // A row component is below 2^17, so any shift past 17 saturates
+          // the same way and the product stays within 64 bits
+          v.re = sat(v.re <<< ((-d > 20) ? 20 : -d), SAMPLE_W, align_sat);
+          v.im = sat(v.im <<< ((-d > 20) ? 20 : -d), SAMPLE_W, align_sat);
         end
         image[z*lat+x] = v;
         width = bits_of(v.re) > bits_of(v.im) ? bits_of(v.re) : bits_of(v.im);
@@ -729,11 +733,14 @@ class rdg_mig_model;
   // Sets out_exp so that the image peak fills 15 bits. The first run keeps
   // two bits of headroom, which an 18-bit row cannot exceed after alignment.
   function void pick_out_exp(cplx16_t record[NUM_CH][$]);
+    bit empty = pass4_empty;
+    pass4_empty = 1'b0;
     out_exp = 127;
     run(record);
     out_exp = pass4_exponent() + 2;
     run(record);
     out_exp = out_exp + image_peak - 15;
+    pass4_empty = empty;
   endfunction
 
   function int saturations();
@@ -790,6 +797,11 @@ class rdg_mig_model;
     if (log_table[255] == 0) build_log_table();
     comp_sat = 0;
     det_sat  = 0;
+    if (pass4_empty) begin
+      bmode = new[0];
+      cplx  = new[0];
+      return;
+    end
 
     // Without the compounder every angle writes its pass-4 rows unchanged
     if (!compound_en) begin
@@ -849,6 +861,8 @@ class rdg_mig_model;
     time_offset = int'(desc.time_offset);
     sinc        = desc.sinc && sinc_en;
     ch_mask     = desc.ch_mask;
+    // A job that writes nothing in pass 4 leaves the pass empty
+    pass4_empty = compound_en ? (desc.last && !desc.bmode_en && !desc.cplx_en) : !desc.cplx_en;
   endfunction
 
   // M1 and M3 share SCRATCH_A, so every word is queued behind earlier ones

@@ -78,8 +78,8 @@ and 104 of every record that gets a header. The health registers of each
 acquisition are those in force at its start, and a test that rewrites them
 gives the model the values of each earlier acquisition. In pass 2 the
 migration model replaces every channel that is outside ``CH_MASK`` or flagged
-in the record by the interpolation of ``doc/arith_health.rst`` section 9,
-after the input alignment. Without channel health the model writes 0 into
+in the record by the phase-step estimates of ``doc/arith_health.rst``
+section 9, after the input alignment. Without channel health the model writes 0 into
 the health words and zeroes the channels outside ``CH_MASK``.
 
 The job model follows the job through the descriptor checks, pairing with
@@ -210,11 +210,12 @@ job_bfp_step            Two one-angle frames of one scene at amplitudes within 2
                         model. Both images are exact, and the mean B-mode change between
                         the frames is within 2 levels of the change that the amplitude
                         ratio gives
-health_model            The health model against cases of ``doc/arith_health.rst``: an
-                        fs/4 echo at full scale replaces nothing, a spike within twice
-                        the threshold is removed, one above it also moves the branch
-                        sample before it, edge, blanked and limited samples, median with
-                        ties and a floor, repair at an edge and across two channels
+health_model            The health model against hand-worked cases of
+                        ``doc/arith_health.rst``: an fs/4 echo at full scale replaces
+                        nothing, single spikes, pairs, edges with blanking, an aborted
+                        record and the clamp, median with ties and a floor, the CORDIC
+                        phase and rotation, a 120-degree plane wave with both, one and
+                        no estimate, and the linear fallback
 health_planted          Three dead and two hot channels and 1% spikes on a smooth fs/4
                         echo with unit-gain taps: the marks name exactly the planted
                         channels, record, header and all 64 ``CH_IMPULSE``, ``CH_DEAD``
@@ -245,11 +246,18 @@ health_random           Three records with random dead, hot and overranged chann
                         spikes and blanking, each under random health registers written
                         before its start, then a job each with a random ``CH_MASK``,
                         two seeds
+health_impulse_edges    Spikes in the first and last two samples of records, with and
+                        without blanking: records, headers and counters exact
+health_impulse_pairs    Two spikes on one branch two and four samples apart
+health_impulse_large    Spikes above twice the threshold beside and on echo peaks
+health_repair_phase     A plane wave at several steering angles with masked channels at
+                        both array edges, two adjacent masked channels and one whose
+                        second neighbour is masked: the repaired job exact
 health_robust_*         The robustness target (section 3.2)
 noopt_health_edges      ``health_edges`` without channel health: channels outside
                         ``CH_MASK`` are zeroed, the health words and counters are 0
-layout_health_*         ``health_planted`` and ``health_edges`` on the layout build, whose
-                        repair interleaves eight lines per lane
+layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
+                        the layout build, whose repair interleaves eight lines per lane
 noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
                         ``job_frame_3``, in which every angle writes its own complex image
                         and no accumulator is touched
@@ -307,16 +315,13 @@ The ``health_robust_*`` tests take a point or speckle frame from
 scene is synthesized at the ADC on the register-encoded geometry at 0
 degrees. Channels 5, 22, 41 and 58 are dead (a few LSB of noise), channels 13
 and 47 are hot (broadband noise at 64 times the median energy of the clean
-channels), and 1% of all samples carry a spike of 4,996 to 8,191 LSB. The
-block acquires the faulty frame with ``ACQ_DC_SHIFT`` 15, ``HEALTH_IMPULSE``
-4,096, ``HEALTH_FLOOR`` 1,024, ``HEALTH_DEAD`` 128 (half the median) and
-``HEALTH_HOT`` 1,024 (four times), and migrates it in one job. The threshold
-is half of full scale, because a spike above twice the threshold also moves
-the branch sample before it (``health_model``), and the dead ratio is high
-because the first and last two samples of a record are never tested. A
-spike there stays in its record, and it brought one dead channel of the
-points frame at L = 512 to 0.36 of the median, against 0.56 for the weakest
-live channel of the four frames.
+channels), and 1% of all samples carry a spike from the impulse threshold to
+full scale, clipped at full scale. The block acquires the faulty frame with
+``ACQ_DC_SHIFT`` 15, ``HEALTH_FLOOR`` 1,024, ``HEALTH_DEAD`` 128 (half the
+median) and ``HEALTH_HOT`` 1,024 (four times), and migrates it in one job.
+``HEALTH_IMPULSE`` is 1.25 times the largest residual of the clean frame under
+the rule of ``doc/arith_health.rst`` section 3 plus 64 LSB (2,058 to 2,733 LSB
+on these frames), so no clean sample is replaced.
 
 The test checks that the marks of the first acquisition name exactly the
 planted channels, that the block's record, header, counters and job are
@@ -327,59 +332,32 @@ from the clean ADC samples. The metric is the largest pixel error magnitude
 in dB below the peak of the reference, after the model image is divided by
 the real gain that fits it best to the reference. The RMS error is printed
 beside it. With ``+MODEL_ONLY`` the test leaves the block idle and measures
-the model alone. The figures in the following table were printed that way,
-by the simulator run by hand on the lines of ``dv/tests/top.list`` and
-``dv/tests/long/top_long.list``. The same lines under ``make test`` and
-``make test-long`` print the same model figure before the block runs.
+the model alone, and ``+PLANT`` plants only the faulty channels, only the
+spikes, or nothing. The ``health_model_*`` lines of
+``dv/tests/long/top_long.list`` run every frame that way. The figures in the
+following table were printed by those lines and, for the four full runs, by
+the block tests, which were bit-exact and printed the same figures.
 
-====================================== ====== =========== ========= ===============
-Test                                   Target Worst pixel RMS error List run by
-====================================== ====== =========== ========= ===============
-health_robust_points (64 x 64)         35 dB  17.8 dB     not rerun ``make test``
-health_robust_speckle (64 x 64)        35 dB  11.0 dB     not rerun ``make test``
-health_robust_points_long (64 x 512)   35 dB  25.8 dB     not rerun ``make test-long``
-health_robust_speckle_long (64 x 512)  35 dB  14.7 dB     not rerun ``make test-long``
-====================================== ====== =========== ========= ===============
+======================= ====== ================= ================= =================
+Frame                   Target All faults        Channels only     Spikes only
+======================= ====== ================= ================= =================
+Points, 64 x 64         35 dB  18.2 dB (36.9)    18.3 dB (36.9)    48.4 dB (68.4)
+Speckle, 64 x 64        35 dB  13.6 dB (28.6)    13.6 dB (28.7)    43.0 dB (59.9)
+Points, 64 x 512        35 dB  32.4 dB (55.9)    34.1 dB (56.5)    53.9 dB (77.5)
+Speckle, 64 x 512       35 dB  15.7 dB (31.3)    15.5 dB (31.3)    45.6 dB (60.5)
+======================= ====== ================= ================= =================
 
-The reference image is the float64 migration of the clean data on the band
-window of the job the test runs. The option ``+PLANT`` of the test plants
-only the faulty channels, only the spikes, or nothing. The following table
-gives the worst pixel error of the model at 64 x 64 for each, measured the
-same way before the migration moved to the 2N source grid. Without faults the chain
-from the ADC to the image is within 61 dB of the float image, so the figures
-above measure the faults and their repair.
-
-============ ========= ============= =========== =========
-Frame        No fault  Channels only Spikes only All
-============ ========= ============= =========== =========
-Points       63.9 dB   19.1 dB       20.6 dB     19.0 dB
-Speckle      61.2 dB   11.8 dB       10.5 dB     9.4 dB
-============ ========= ============= =========== =========
-
-A float64 rerun of the impulse rule on the same frames, written apart from
-the model, gave the same two figures and shows three kinds of residue. A
-spike in the first or last two samples of a record is never tested. Two
-spikes on one branch two samples apart hide each other: in channel 62 of
-the points frame, -7,619 and +7,408 LSB on samples 129 and 131 give ``D``
-of -7,830 and 7,197, inside ``2 T`` = 8,192, so both stay. A spike next to
-such a pair is replaced by a mean that contains a spike. Restoring the
-first and last two samples of every channel raised the speckle figure from
-10.5 to 16.2 dB.
-
-Against the health RTL the block was bit-exact on both frames at 64 x 64
-and at 64 x 512 (record, header, counters, M1 to M3 and the images), and the
-tests printed the figures of the table again, so they fail on the figure
-alone. Every frame misses the target. The miss comes from the
-repair itself and not from the fixed-point arithmetic. Linear interpolation
-of the complex baseband between the neighbours of a channel is exact only
-for a wavefront that reaches the array at normal incidence. At 5 MHz the
-element pitch is about one wavelength, so an echo arriving at 10 degrees
-turns by about 61 degrees from one element to the next, and the channel
-interpolated between its two neighbours keeps less than half of its
-amplitude. A float64 check of the same frames outside the testbench, with
-the six channels interpolated from the clean data and nothing else changed,
-gave 19.7 dB (points, L = 64), 12.4 dB (speckle, L = 64) and 23.0 dB
-(points, L = 512) at the worst pixel.
+Each entry is the worst pixel error with the RMS error in parentheses, both
+below peak. The 64 x 64 frames run in ``make test`` (``health_robust_points``
+and ``health_robust_speckle``), the 64 x 512 frames in ``make test-long``.
+Every frame misses the target, and the miss comes from the dead and hot
+channels. The impulse rule alone leaves the image 43 to 54 dB below peak. The
+element pitch is about one wavelength at 5 MHz, so the channel axis is
+undersampled for oblique arrivals. The phase-step repair rebuilds an echo
+that crosses the array as one local plane wave (the points at 64 x 512), but
+no estimate from neighbouring channels can rebuild a speckle field or the
+wide-angle echoes of a 64-sample record. Before the phase-step repair and the
+present impulse rule the same frames gave 17.8, 11.0, 25.8 and 14.7 dB.
 
 3.3 Random tests and Verilator
 ------------------------------
@@ -464,7 +442,15 @@ The following gaps remain in this plan.
   1,024 in ``make test-long``. The build without options and the layout build
   run a few tests each.
 * The planted-health test keeps its spikes out of the first and last two
-  samples of a record, which the impulse rule leaves untested (section 3.2).
+  samples of a record. Those samples are covered by ``health_impulse_edges``.
+* A spike pair on an echo peak also replaces echo samples next to it, and the
+  block tests replace slightly more samples than they plant (for example 250
+  against 240 in ``health_impulse_pairs``). The replaced samples are exact
+  against the model, so this is a property of the rule, not a mismatch.
+* A masked channel with fewer than two good channels on either side is
+  interpolated linearly, which a probe of ``health_repair_phase`` at steps of
+  60 to 120 degrees per channel measured at only 2.7 and 4.5 dB from the
+  unmasked image, against 30.0 dB for an adjacent pair in the middle.
 * The health tests do not catch faults in the carry-save ratio-limit
   arithmetic of the statistics unit: dropping its rounding carry or its middle
   carry still passed.
@@ -480,7 +466,7 @@ The following gaps remain in this plan.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
 * ``JOB_END_BOUND`` is checked on every status write of every top-level test
-  by the bus monitor.
+  by the bus monitor, for DONE endings as for errors.
 * The interface states that a slot becomes DAMAGED "at once" after lost
   sync, without a cycle count. The 512-cycle bound of ``job_strobe_stop`` is
   the test's own, half the duration of a 64-sample record.
@@ -504,9 +490,8 @@ Test                         Failure
 model_acc_time_offset        The deepest point (row 119.04 of 128) peaks at row 118 in the
                              model and in the float64 migration, 1.04 rows off
 health_robust_*              Repaired image below the 35 dB target (section 3.2)
-rand_no_output               A last angle with neither image writes its DONE status about
-                             1,400 cycles after its last memory response. The interface
-                             states ``JOB_END_BOUND`` for error and rejected endings only
+health_model_*_all,          The same target for the model alone at 64 x 64 and 64 x 512
+health_model_*_channels      (section 3.2)
 model_acc_points_30_*_long   One point peaks 2 columns off, as in the float64 migration
 throughput_middle_long       99,999 cycles, target 90,000 (pass 4 is bound by its
                              accumulator reads)

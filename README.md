@@ -37,11 +37,14 @@ clock and has one AXI4 manager, one APB4 register file and one interrupt.
   transmit-bang blanking, per-channel DC tracking and overrange counts.
 - DDC with fs/4 mixing and a programmable 32-tap decimate-by-4 FIR per lane,
   16+16-bit output at 5 MS/s.
-- Channel health (option): impulse replacement after DC tracking and the fs/4
-  mixing, per-channel record energy, an absolute energy floor, the median of
-  the channels above it by a radix select, dead and hot marks, unusable
-  records, the marks in the slot header and slot table, and repair of every
-  masked channel in pass 2 by linear interpolation along the channel axis.
+- Channel health (option): impulse detection after DC tracking and the fs/4
+  mixing on the median of five same-branch predictions, with a four-tap
+  replacement, per-channel record energy, an absolute energy floor, the
+  median of the channels above it by a radix select, dead and hot marks,
+  unusable records, the marks in the slot header and slot table, and repair of
+  every masked channel in pass 2 by continuing the phase step of its good
+  neighbours (CORDIC phases and rotation), with linear interpolation where
+  neither side has two good channels.
 - Acquisition writer into a ring of raw-record slots with acquisition numbers,
   an on-chip slot table, drops on a full ring and damage on any bus error.
 - Descriptor ring with field checks, record pairing by acquisition number,
@@ -110,7 +113,8 @@ it, against the requirements' figures in the following table.
 | Image error at 64 x 128, points at 0 and 30 degrees and speckle at 10 degrees | 68.3 to 77.7 dB below peak | 60 dB | `make test` (model_acc_*) |
 | Point peaks against their true positions | within one pixel at 0 and 10 degrees and with the time offset at 512 samples; one point 2 columns off at 30 degrees and one 1.04 rows off at 128 samples (both in the float64 migration too) | one pixel | `make test-long`, `make test` (model_acc_*) |
 | Dead, hot and impulse channels flagged in the first acquisition (4 dead, 2 hot, 1% impulses) | every bad channel flagged | every channel | `make test` (health_robust_*) |
-| Repaired image against the float64 image of the clean data, worst pixel | 17.8 dB (points) and 11.0 dB (speckle) at 64 x 64, 25.8 and 14.7 dB at 64 x 512 | 35 dB | `make test`, `make test-long` (health_robust_*) |
+| Repaired image against the float64 image of the clean data, worst pixel | 18.2 dB (points) and 13.6 dB (speckle) at 64 x 64, 32.4 and 15.7 dB at 64 x 512 | 35 dB | `make test`, `make test-long` (health_robust_*) |
+| The same with the spikes alone planted | 48.4 and 43.0 dB at 64 x 64, 53.9 and 45.6 dB at 64 x 512 | 35 dB | `make test-long` (health_model_*_impulses) |
 
 The accuracy figures compare the bit-exact reference model with a float64
 f-k migration of the same record on the 2N source grid. The RTL matches the
@@ -167,14 +171,23 @@ with its reason.
 - Area: the default build is 41.74 mm2 against the 35 mm2 budget and the
   layout build 906,337 cells against 800,000. 21.9 mm2 of the default build
   is SRAM macros (Stolt column buffers 8.5 mm2, FFT 7.2 mm2).
-- Robustness: the repaired image misses the 35 dB target (17.8 and 11.0 dB at
-  64 x 64, 25.8 and 14.7 dB at 64 x 512, worst pixel, `health_robust_*`). A
-  float64 check gives the same order, because linear interpolation between
-  neighbours across a pitch near one wavelength cannot rebuild a wavefront
-  that is not at normal incidence. The impulse rule also leaves spikes in the
-  first and last two samples of a record, lets a spike above twice the
-  threshold move the branch sample before it, and misses two spikes on one
-  branch two samples apart.
+- Robustness: the repaired image misses the 35 dB target, after a second
+  design of the impulse rule and the channel repair. The best figures are
+  18.2 and 13.6 dB (points and speckle) at 64 x 64 and 32.4 and 15.7 dB at
+  64 x 512, worst pixel (`health_robust_*`). The spikes alone now leave 43 to
+  54 dB, so the miss comes from the dead and hot channels. The element pitch
+  is about one wavelength, so the channel axis is undersampled for oblique
+  arrivals, and no estimate from neighbouring channels can rebuild a speckle
+  field or the wide-angle echoes of a short record. Every bad channel is
+  flagged in the first acquisition.
+- Channel health area: the impulse detector takes 1.52 mm2 and the repair
+  2.63 mm2 when synthesized alone (0.19 and 0.72 mm2 before the second
+  design). A spike pair on an echo peak also replaces a few echo samples, and
+  a masked channel with fewer than two good channels on either side falls
+  back to linear interpolation, which a probe measured at 2.7 to 4.5 dB from
+  the unmasked image at steep phase steps. Runs of the float stimulus on
+  other seeds, outside the test suite, put 4 of 16 frames below 35 dB for the
+  spikes alone (an opposite-sign spike on an echo peak is missed).
 - Throughput: the middle angle of a frame with an acquisition running takes
   99,999 cycles against 90,000, because pass 4 is bound by its accumulator
   reads (`make test-long`, throughput_middle_long). One angle at a band of
@@ -184,9 +197,6 @@ with its reason.
   the deepest point peaks 1.04 rows off. The float64 migration places them
   the same way, so the cause is the steered exploding-reflector mapping and
   the pixel grid, not the arithmetic.
-- A last angle with neither image writes its DONE status about 1,400 cycles
-  after its last memory response (`rand_no_output`). The interface states
-  `JOB_END_BOUND` (512 cycles) for error and rejected endings only.
 - The default schedules of passes 1 and 3 (0x3E0 and 0x3F8) trade headroom
   for accuracy: a coherent full-scale line (a tone over the whole record) can
   saturate there, which `CNT_FFT_SAT` counts. 0x3FC restores the guarantee.
@@ -201,9 +211,6 @@ with its reason.
   and the Stolt window has no mutant rows, because the drawing script adds
   rows only for units without any. M004 and M020 left the table with their
   lines.
-- The specification has no RAM table for the whole block. The arrays of the
-  FFT engine and their macros are listed in `doc/arith_fft.rst` section 11,
-  and the other units name their macros in their own documents only.
 - The health tests do not catch faults in the carry-save ratio-limit
   arithmetic of the statistics unit, and the top-level memory model stores
   unknown write data as 0 without a failure.

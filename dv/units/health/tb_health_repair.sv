@@ -295,6 +295,11 @@ module tb_health_repair #(
   localparam int CONTENT_PLANE = 1;
   localparam int CONTENT_ZEROS = 2;
   localparam int CONTENT_MIXED = 3;
+  localparam int CONTENT_AXIS = 4;
+  localparam int CONTENT_NEAR_AXIS = 5;
+
+  // Next imaginary part of the sweep along re = 0, from -32768 up
+  int axis_next = 0;
 
   // Phase steps of the plane waves in degrees, one per line of a strip
   localparam int PLANE_STEP[LINES_IN_FLIGHT] = '{
@@ -337,6 +342,32 @@ module tb_health_repair #(
       for (int c = 0; c < NUM_CH; c++) begin
         re[c] = clip16(amplitude * $cos(start + step * c));
         im[c] = clip16(amplitude * $sin(start + step * c));
+      end
+    end else if (kind == CONTENT_AXIS || kind == CONTENT_NEAR_AXIS) begin
+      // Elements under test at every fourth position, each the farther
+      // neighbour of a masked position whose nearer neighbour is above half
+      // scale. A phase off by one step then moves the estimate by more than
+      // 10 LSB, far beyond the rounding of the rotation.
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (c % 4 == 0 && kind == CONTENT_AXIS) begin
+          re[c] = 0;
+          im[c] = axis_next - 32768;
+          axis_next++;
+        end else if (c % 4 == 0) begin
+          re[c] = $urandom_range(1) ? int'($urandom_range(4)) - 2 :
+              int'($urandom_range(65535)) - 32768;
+          im[c] = $urandom_range(65535) - 32768;
+        end else if (c % 2 == 1) begin
+          real angle;
+          int  size;
+          size  = $urandom_range(32767, 16384);
+          angle = 2.0 * 3.14159265358979 * $urandom_range(65535) / 65536.0;
+          re[c] = clip16(size * $cos(angle));
+          im[c] = clip16(size * $sin(angle));
+        end else begin
+          re[c] = $urandom_range(65535) - 32768;
+          im[c] = $urandom_range(65535) - 32768;
+        end
       end
     end else begin
       for (int c = 0; c < NUM_CH; c++) begin
@@ -538,6 +569,14 @@ module tb_health_repair #(
       end
       run_pass("flush in the second strip", mask, 3, 1'b1, 700);
       run_pass("pass after the flush", {$urandom, $urandom}, 2, 1'b1);
+    end else if (test_name == "phase") begin
+      mask = '1;
+      for (int c = 2; c < NUM_CH; c += 4) mask[c] = 1'b0;
+      while (axis_next < 65536) begin
+        run_pass($sformatf("real part 0, imaginary from %0d", axis_next - 32768), mask, 4, 1'b1, -1,
+                 CONTENT_AXIS);
+      end
+      run_pass("near the imaginary axis", mask, 4, 1'b1, -1, CONTENT_NEAR_AXIS);
     end else begin
       for (int k = 0; k < 8; k++) begin
         if (k % 2 == 0) mask = {$urandom, $urandom} | {$urandom, $urandom};

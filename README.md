@@ -128,9 +128,9 @@ health_robust_points, health_robust_speckle and rand_no_output). `.ci/run`
 takes about 7 minutes on 8 cores. `make formal` proves the read and write
 corner turns (now in SRAM macros) and the read reorder buffer lose, duplicate
 or misplace no element, by bounded proofs to depths 48, 80 and 36 (outside
-CI). The mutant table `dv/mutants.tsv` holds 34 deliberate one-line faults,
-and `make mutants` kills 29 of them. Two are proved equivalent and three are
-waived as equivalent by reading.
+CI). The mutant table `dv/mutants.tsv` holds 43 deliberate one-line faults,
+and `make mutants` kills 36 of them. Six are proved equivalent by the scripts
+`formal/mutant_m*.sh` and one is waived as equivalent by reading.
 
 The testbenches also build under Verilator (`make test-verilator`). Every unit
 test and the top-level self-test pass there. The top-level testbench builds
@@ -205,12 +205,10 @@ with its reason.
   Verilator only a subset of the top-level tests has run, and line and branch
   coverage has been collected for one unit only. The formal proofs are
   bounded and shallow.
-- Mutants M018, M031 and M035 are waived as equivalent by reading, not by a
-  tool. M022 and M025 are proved equivalent by the Yosys scripts in `formal/`,
-  run by hand, not in CI. The new code of the 2N grid, the sinc interpolation
-  and the Stolt window has no mutant rows, because the drawing script adds
-  rows only for units without any. M004 and M020 left the table with their
-  lines.
+- Mutant M031 is waived as equivalent by reading, not by a tool. M018, M022,
+  M025, M035, M040 and M045 are proved equivalent by the Yosys and SymbiYosys
+  scripts in `formal/`, run by hand, not in CI. M004, M020 and M033 left the
+  table with their lines.
 - The health tests do not catch faults in the carry-save ratio-limit
   arithmetic of the statistics unit, and the top-level memory model stores
   unknown write data as 0 without a failure.

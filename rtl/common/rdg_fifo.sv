@@ -69,7 +69,13 @@ module rdg_fifo #(
 
     assign o_empty = (count_r == '0);
     assign pop     = i_pop && !o_empty;
-    assign o_rdata = mem_r[rd_ptr_r];
+    if ((1 << PTR_W) == DEPTH) begin : g_read_full
+      assign o_rdata = mem_r[rd_ptr_r];
+    end else begin : g_read_clamp
+      // The pointers wrap at DEPTH, so the clamp only removes reads past the
+      // last entry that never happen
+      assign o_rdata = mem_r[(rd_ptr_r > LAST_PTR) ? LAST_PTR : rd_ptr_r];
+    end
 
     always_comb begin
       wr_ptr_nxt = wr_ptr_r;

@@ -162,9 +162,9 @@ module rdg_health_repair
   logic  [      NUM_CH-1:0] enter_above;
   logic  [    CH_POS_W-1:0] enter_left;
   logic  [    CH_POS_W-1:0] enter_right;
-  logic  [      NUM_CH+1:0] good_above;
-  logic  [      NUM_CH+1:0] good_below;
-  logic  [      CH_POS_W:0] a_index;
+  logic  [      NUM_CH-1:0] forward_ok;
+  logic  [      NUM_CH-1:0] backward_ok;
+  logic  [      NUM_CH-1:0] good_after_next;
   logic  [    CH_POS_W-1:0] a_left_r;
   logic  [    CH_POS_W-1:0] a_right_r;
   logic                     a_has_left_r;
@@ -252,14 +252,14 @@ module rdg_health_repair
   assign a_upper           = (a_pos >= POS_W'(NUM_CH));
 
   // Good neighbours of the position, taken from the registered position to
-  // keep them off the search path from i_tag. Bit x + 1 of good_below is
-  // channel x - 1 and bit x + 1 of good_above is channel x + 1.
-  assign good_above        = {2'b00, i_good};
-  assign good_below        = {i_good, 2'b00};
-  assign a_index           = {1'b0, a_x};
-  assign a_forward         = good_below[a_index] && good_below[a_index+1];
-  assign a_backward        = good_above[a_index+1] && good_above[a_index+2];
-  assign a_good_after_next = good_above[a_index+2];
+  // keep them off the search path from i_tag. Bit x of each mask belongs to
+  // position x, and channels beyond either edge count as masked.
+  assign forward_ok        = (i_good << 1) & (i_good << 2);
+  assign backward_ok       = (i_good >> 1) & (i_good >> 2);
+  assign good_after_next   = i_good >> 2;
+  assign a_forward         = forward_ok[a_x];
+  assign a_backward        = backward_ok[a_x];
+  assign a_good_after_next = good_after_next[a_x];
 
   always_comb begin
     a_out = a_beat_r;

@@ -375,9 +375,9 @@ Sample beat (slot with s = 3)      10
 ================================== ===============================
 
 In the build with channel health the impulse detector sits between the ingest
-and the DDC and delays the slot stream by 29 cycles (``doc/arith_health.rst``
+and the DDC and delays the slot stream by 30 cycles (``doc/arith_health.rst``
 section 3.3), so every DDC output of the table except the DC saturation and
-sync pulses is 29 cycles later at the top level. The unit testbench runs the
+sync pulses is 30 cycles later at the top level. The unit testbench runs the
 ingest and the DDC without it.
 
 9. Reset

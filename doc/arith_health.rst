@@ -125,9 +125,9 @@ never counted.
 -----------------------
 
 Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
-detector delays the slot stream and every record event of the ingest by 29
+detector delays the slot stream and every record event of the ingest by 30
 cycles, so in the build with channel health every DDC output of
-``doc/arith_ddc.rst`` section 8.2 is 29 cycles later. It runs at the full
+``doc/arith_ddc.rst`` section 8.2 is 30 cycles later. It runs at the full
 rate of 16 lanes per cycle and has no backpressure.
 
 3.4 Threshold
@@ -457,11 +457,11 @@ The following points are known and accepted for this revision.
   scenes with impulses only, met the 35 dB target with the stimulus seed of
   the tests but fell below it on some scenes drawn with other seeds. It has
   not been run through the simulator on those seeds.
-* The detector keeps a window of 28 slots (the latest later neighbour, 24
-  slots ahead of the center, to the end of the four stages) and its own
-  side-band delay line of 29 slots, so the DDC input sees the slot stream 29
+* The detector keeps a window of 29 slots (the latest later neighbour, 24
+  slots ahead of the center, to the end of the five stages) and its own
+  side-band delay line of 30 slots, so the DDC input sees the slot stream 30
   cycles late. It reads the output of the sample two before the center from
-  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 1, registered once)
+  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 0, registered once)
   and keeps the two older outputs in a line of 16 slots of its own, so the
   two units must stay together. The unit testbench uses the DDC lane for
   that delay.

@@ -193,7 +193,7 @@ module rdg_health_impulse
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: neighbours and predictions
+  // Stage 1: neighbours
   // ---------------------------------------------------------------------------
   // Values are taken with the sign of the center branch, so the neighbours
   // one and three branch steps away are negated. Every decision below is
@@ -206,36 +206,18 @@ module rdg_health_impulse
     return (c < low) ? low : (c > high) ? high : c;
   endfunction
 
-  // Weights of h1, h2, h3 and of the one later input of each prediction
-  localparam int NUM_PRED = 5;
+  value_t [AFE_LANES-1:0] earlier_s1_r[3];
+  value_t [AFE_LANES-1:0] later_s1_r  [3];
+  logic                   tested_s1_r;
 
-  typedef pred_t weights_t[4];
-
-  localparam weights_t PRED_WEIGHTS[NUM_PRED] = '{
-      '{28, -23, 11, 0},
-      '{24, -8, 0, 0},
-      '{15, -6, 0, 7},
-      '{20, -9, 0, 5},
-      '{22, -9, 0, 3}
-  };
-
-  pred_t [AFE_LANES-1:0] pred_s1_r   [NUM_PRED];
-  pred_t [AFE_LANES-1:0] interp_s1_r;
-  diff_t [AFE_LANES-1:0] check1_s1_r;
-  diff_t [AFE_LANES-1:0] check2_s1_r;
-  logic                  tested_s1_r;
-
-  pred_t [AFE_LANES-1:0] pred        [NUM_PRED];
-  pred_t [AFE_LANES-1:0] interp;
-  diff_t [AFE_LANES-1:0] check1;
-  diff_t [AFE_LANES-1:0] check2;
+  value_t [AFE_LANES-1:0] earlier_in  [3];
+  value_t [AFE_LANES-1:0] later_in    [3];
 
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       value_t later  [3];
       value_t earlier[3];
       value_t fill;
-      pred_t h1, h2, h3, f1, f2, f3;
 
       // Neighbours with the branch sign of the center
       later[0] = -value_t'(window_r[CENTER-STEP][lane]);
@@ -262,17 +244,61 @@ module rdg_health_impulse
         earlier[2] = earlier[1];
       end
 
+      for (int k = 0; k < 3; k++) begin
+        earlier_in[k][lane] = earlier[k];
+        later_in[k][lane]   = later[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    earlier_s1_r <= earlier_in;
+    later_s1_r   <= later_in;
+    tested_s1_r  <= tested;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: predictions
+  // ---------------------------------------------------------------------------
+  // Weights of h1, h2, h3 and of the one later input of each prediction
+  localparam int NUM_PRED = 5;
+
+  typedef pred_t weights_t[4];
+
+  localparam weights_t PRED_WEIGHTS[NUM_PRED] = '{
+      '{28, -23, 11, 0},
+      '{24, -8, 0, 0},
+      '{15, -6, 0, 7},
+      '{20, -9, 0, 5},
+      '{22, -9, 0, 3}
+  };
+
+  pred_t [AFE_LANES-1:0] pred_s2_r   [NUM_PRED];
+  pred_t [AFE_LANES-1:0] interp_s2_r;
+  diff_t [AFE_LANES-1:0] check1_s2_r;
+  diff_t [AFE_LANES-1:0] check2_s2_r;
+  logic                  tested_s2_r;
+
+  pred_t [AFE_LANES-1:0] pred        [NUM_PRED];
+  pred_t [AFE_LANES-1:0] interp;
+  diff_t [AFE_LANES-1:0] check1;
+  diff_t [AFE_LANES-1:0] check2;
+
+  always_comb begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      pred_t h1, h2, h3, f1, f2, f3;
+
       // Predictions of 16 z
-      h1 = pred_t'(earlier[0]);
-      h2 = pred_t'(earlier[1]);
-      h3 = pred_t'(earlier[2]);
-      f1 = pred_t'(later[0]);
-      f2 = pred_t'(later[1]);
-      f3 = pred_t'(later[2]);
+      h1 = pred_t'(earlier_s1_r[0][lane]);
+      h2 = pred_t'(earlier_s1_r[1][lane]);
+      h3 = pred_t'(earlier_s1_r[2][lane]);
+      f1 = pred_t'(later_s1_r[0][lane]);
+      f2 = pred_t'(later_s1_r[1][lane]);
+      f3 = pred_t'(later_s1_r[2][lane]);
       for (int i = 0; i < NUM_PRED; i++) begin
         pred[i][lane] = PRED_WEIGHTS[i][0] * h1 + PRED_WEIGHTS[i][1] * h2 + PRED_WEIGHTS[i][2] * h3;
         if (i >= 2) begin
-          pred[i][lane] = pred[i][lane] + PRED_WEIGHTS[i][3] * pred_t'(later[i-2]);
+          pred[i][lane] = pred[i][lane] + PRED_WEIGHTS[i][3] * pred_t'(later_s1_r[i-2][lane]);
         end
       end
       interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
@@ -282,34 +308,34 @@ module rdg_health_impulse
   end
 
   always_ff @(posedge i_clk) begin
-    pred_s1_r   <= pred;
-    interp_s1_r <= interp;
-    check1_s1_r <= check1;
-    check2_s1_r <= check2;
-    tested_s1_r <= tested;
+    pred_s2_r   <= pred;
+    interp_s2_r <= interp;
+    check1_s2_r <= check1;
+    check2_s2_r <= check2;
+    tested_s2_r <= tested_s1_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: first half of the median, suspect neighbours
+  // Stage 3: first half of the median, suspect neighbours
   // ---------------------------------------------------------------------------
   // The smaller of the two pair minima among the first four predictions is
   // never the median of five and is dropped. The median is then the second
   // smallest of the remaining four, of which the pair kept whole is ordered.
-  pred_t [   AFE_LANES-1:0] other_s2_r;
-  pred_t [   AFE_LANES-1:0] pair_low_s2_r;
-  pred_t [   AFE_LANES-1:0] pair_high_s2_r;
-  pred_t [   AFE_LANES-1:0] fifth_s2_r;
-  pred_t [   AFE_LANES-1:0] choice_s2_r;
-  logic  [   AFE_LANES-1:0] choice_median_s2_r;
-  logic                     tested_s2_r;
+  pred_t [   AFE_LANES-1:0] other_s3_r;
+  pred_t [   AFE_LANES-1:0] pair_low_s3_r;
+  pred_t [   AFE_LANES-1:0] pair_high_s3_r;
+  pred_t [   AFE_LANES-1:0] fifth_s3_r;
+  pred_t [   AFE_LANES-1:0] choice_s3_r;
+  logic  [   AFE_LANES-1:0] choice_median_s3_r;
+  logic                     tested_s3_r;
 
-  logic  [IMP_THRESH_W-1:0] threshold_s1;
+  logic  [IMP_THRESH_W-1:0] threshold_s2;
   diff_t                    limit3;
   diff_t                    limit2;
 
-  assign threshold_s1 = param_r[CENTER+1].threshold;
-  assign limit2       = diff_t'({threshold_s1, 1'b0});
-  assign limit3       = limit2 + diff_t'(threshold_s1);
+  assign threshold_s2 = param_r[CENTER+2].threshold;
+  assign limit2       = diff_t'({threshold_s2, 1'b0});
+  assign limit3       = limit2 + diff_t'(threshold_s2);
 
   function automatic logic beyond(input diff_t value, input diff_t limit);
     return value[IMP_DIFF_W-1] ? (~value >= limit) : (value > limit);
@@ -320,62 +346,62 @@ module rdg_health_impulse
       pred_t low1, high1, low2, high2;
       logic suspect1, suspect2;
 
-      low1  = (pred_s1_r[0][lane] < pred_s1_r[1][lane]) ? pred_s1_r[0][lane] : pred_s1_r[1][lane];
-      high1 = (pred_s1_r[0][lane] < pred_s1_r[1][lane]) ? pred_s1_r[1][lane] : pred_s1_r[0][lane];
-      low2  = (pred_s1_r[2][lane] < pred_s1_r[3][lane]) ? pred_s1_r[2][lane] : pred_s1_r[3][lane];
-      high2 = (pred_s1_r[2][lane] < pred_s1_r[3][lane]) ? pred_s1_r[3][lane] : pred_s1_r[2][lane];
+      low1  = (pred_s2_r[0][lane] < pred_s2_r[1][lane]) ? pred_s2_r[0][lane] : pred_s2_r[1][lane];
+      high1 = (pred_s2_r[0][lane] < pred_s2_r[1][lane]) ? pred_s2_r[1][lane] : pred_s2_r[0][lane];
+      low2  = (pred_s2_r[2][lane] < pred_s2_r[3][lane]) ? pred_s2_r[2][lane] : pred_s2_r[3][lane];
+      high2 = (pred_s2_r[2][lane] < pred_s2_r[3][lane]) ? pred_s2_r[3][lane] : pred_s2_r[2][lane];
       if (low1 < low2) begin
-        other_s2_r[lane]     <= high1;
-        pair_low_s2_r[lane]  <= low2;
-        pair_high_s2_r[lane] <= high2;
+        other_s3_r[lane]     <= high1;
+        pair_low_s3_r[lane]  <= low2;
+        pair_high_s3_r[lane] <= high2;
       end else begin
-        other_s2_r[lane]     <= high2;
-        pair_low_s2_r[lane]  <= low1;
-        pair_high_s2_r[lane] <= high1;
+        other_s3_r[lane]     <= high2;
+        pair_low_s3_r[lane]  <= low1;
+        pair_high_s3_r[lane] <= high1;
       end
-      fifth_s2_r[lane] <= pred_s1_r[4][lane];
+      fifth_s3_r[lane] <= pred_s2_r[4][lane];
 
-      suspect1 = beyond(check1_s1_r[lane], limit3);
-      suspect2 = beyond(check2_s1_r[lane], limit2);
-      choice_s2_r[lane] <= !suspect1 && !suspect2 ? interp_s1_r[lane] :
-                           !suspect1 ? pred_s1_r[2][lane] : pred_s1_r[3][lane];
-      choice_median_s2_r[lane] <= suspect1 && suspect2;
-    end
-    tested_s2_r <= tested_s1_r;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 3: median
-  // ---------------------------------------------------------------------------
-  pred_t [AFE_LANES-1:0] median_s3_r;
-  pred_t [AFE_LANES-1:0] choice_s3_r;
-  logic  [AFE_LANES-1:0] choice_median_s3_r;
-  logic                  tested_s3_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      pred_t low, high;
-      low  = (other_s2_r[lane] < fifth_s2_r[lane]) ? other_s2_r[lane] : fifth_s2_r[lane];
-      high = (other_s2_r[lane] < fifth_s2_r[lane]) ? fifth_s2_r[lane] : other_s2_r[lane];
-      if (low < pair_low_s2_r[lane]) begin
-        median_s3_r[lane] <= (high < pair_low_s2_r[lane]) ? high : pair_low_s2_r[lane];
-      end else begin
-        median_s3_r[lane] <= (pair_high_s2_r[lane] < low) ? pair_high_s2_r[lane] : low;
-      end
-      choice_s3_r[lane]        <= choice_s2_r[lane];
-      choice_median_s3_r[lane] <= choice_median_s2_r[lane];
+      suspect1 = beyond(check1_s2_r[lane], limit3);
+      suspect2 = beyond(check2_s2_r[lane], limit2);
+      choice_s3_r[lane] <= !suspect1 && !suspect2 ? interp_s2_r[lane] :
+                           !suspect1 ? pred_s2_r[2][lane] : pred_s2_r[3][lane];
+      choice_median_s3_r[lane] <= suspect1 && suspect2;
     end
     tested_s3_r <= tested_s2_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: test and replacement
+  // Stage 4: median
+  // ---------------------------------------------------------------------------
+  pred_t [AFE_LANES-1:0] median_s4_r;
+  pred_t [AFE_LANES-1:0] choice_s4_r;
+  logic  [AFE_LANES-1:0] choice_median_s4_r;
+  logic                  tested_s4_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      pred_t low, high;
+      low  = (other_s3_r[lane] < fifth_s3_r[lane]) ? other_s3_r[lane] : fifth_s3_r[lane];
+      high = (other_s3_r[lane] < fifth_s3_r[lane]) ? fifth_s3_r[lane] : other_s3_r[lane];
+      if (low < pair_low_s3_r[lane]) begin
+        median_s4_r[lane] <= (high < pair_low_s3_r[lane]) ? high : pair_low_s3_r[lane];
+      end else begin
+        median_s4_r[lane] <= (pair_high_s3_r[lane] < low) ? pair_high_s3_r[lane] : low;
+      end
+      choice_s4_r[lane]        <= choice_s3_r[lane];
+      choice_median_s4_r[lane] <= choice_median_s3_r[lane];
+    end
+    tested_s4_r <= tested_s3_r;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: test and replacement
   // ---------------------------------------------------------------------------
   // The branch value is the sample times s, so flooring it is a floor for
   // s = +1 and a ceiling of the sample value for s = -1.
   localparam int ROUND_BITS = 4;
 
-  logic    [IMP_THRESH_W-1:0] threshold_s3;
+  logic    [IMP_THRESH_W-1:0] threshold_s4;
   diff_t                      limit16;
   logic                       negative_branch;
   logic    [   AFE_LANES-1:0] hit;
@@ -383,10 +409,10 @@ module rdg_health_impulse
   sample_t [   AFE_LANES-1:0] data_out;
   sample_t [   AFE_LANES-1:0] data_r;
 
-  assign threshold_s3    = param_r[CENTER+3].threshold;
-  assign limit16         = diff_t'({threshold_s3, 4'b0});
-  assign negative_branch = side_r[CENTER+3].step[1];
-  assign data_pass       = window_r[CENTER+3];
+  assign threshold_s4    = param_r[CENTER+4].threshold;
+  assign limit16         = diff_t'({threshold_s4, 4'b0});
+  assign negative_branch = side_r[CENTER+4].step[1];
+  assign data_pass       = window_r[CENTER+4];
 
   function automatic sample_t rounded(input pred_t value, input logic ceiling);
     pred_t biased;
@@ -407,14 +433,14 @@ module rdg_health_impulse
       diff_t   spread;
       sample_t from_choice;
       sample_t from_median;
-      departure = (diff_t'(data_pass[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
-      spread = diff_t'(choice_s3_r[lane]) - diff_t'(median_s3_r[lane]);
-      hit[lane] = tested_s3_r && beyond(departure, limit16);
-      from_choice = rounded(choice_s3_r[lane], negative_branch);
-      from_median = rounded(median_s3_r[lane], negative_branch);
+      departure = (diff_t'(data_pass[lane]) <<< ROUND_BITS) - diff_t'(median_s4_r[lane]);
+      spread = diff_t'(choice_s4_r[lane]) - diff_t'(median_s4_r[lane]);
+      hit[lane] = tested_s4_r && beyond(departure, limit16);
+      from_choice = rounded(choice_s4_r[lane], negative_branch);
+      from_median = rounded(median_s4_r[lane], negative_branch);
       if (!hit[lane]) begin
         data_out[lane] = data_pass[lane];
-      end else if (choice_median_s3_r[lane] || beyond(spread, limit16)) begin
+      end else if (choice_median_s4_r[lane] || beyond(spread, limit16)) begin
         data_out[lane] = from_median;
       end else begin
         data_out[lane] = from_choice;
@@ -433,7 +459,7 @@ module rdg_health_impulse
       for (int lane = 0; lane < AFE_LANES; lane++) begin
         for (int phase = 0; phase < AFE_PHASES; phase++) begin
           o_impulse[AFE_PHASES*lane+phase] <= hit[lane] &&
-                                              (side_r[CENTER+3].phase == PHASE_W'(phase));
+                                              (side_r[CENTER+4].phase == PHASE_W'(phase));
         end
       end
     end
@@ -462,16 +488,16 @@ module rdg_health_impulse
   else $error("%m: sample tested outside a slot");
 
   a_no_hit_untested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_impulse != '0) |-> $past(tested_s3_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_impulse != '0) |-> $past(tested_s4_r))
   else $error("%m: impulse counted on an untested sample");
 
   a_stage_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tested_s3_r |-> side_r[CENTER+3].valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tested_s4_r |-> side_r[CENTER+4].valid)
   else $error("%m: test stage out of step with the side band");
 
   a_untested_unchanged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (side_r[OUT].valid && !$past(
-      tested_s3_r
+      tested_s4_r
   )) |-> (o_slot_data == $past(
       data_pass
   )))

@@ -15,7 +15,7 @@ package rdg_health_pkg;
   localparam int IMP_REACH = 3;
   localparam int IMP_STEP = 2 * AFE_PHASES;
   localparam int IMP_CENTER = IMP_REACH * IMP_STEP;
-  localparam int IMP_STAGES = 4;
+  localparam int IMP_STAGES = 5;
   localparam int IMP_OUT = IMP_CENTER + IMP_STAGES;
   localparam int IMP_VALUE_W = ADC_W + 1;
   localparam int IMP_PRED_W = ADC_W + 7;

@@ -12,7 +12,7 @@ module tb_health_impulse #(
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = 29;
+  localparam int LATENCY = rdg_health_pkg::IMP_OUT + 1;
   localparam int MAX_N = 4 * REC_LEN_MAX;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
 

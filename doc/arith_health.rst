@@ -464,7 +464,8 @@ The following points are known and accepted for this revision.
   the DDC delay line (``o_history`` of ``rdg_ddc``, tap 0, registered once)
   and keeps the two older outputs in a line of 16 slots of its own, so the
   two units must stay together. The unit testbench uses the DDC lane for
-  that delay.
+  that delay. Tap 0 is the first tap of the line, so a sixth stage would
+  need the delay line read without the register.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
@@ -516,7 +517,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  88,043  17,216    0      1.519 mm2 -2.00 ns    +0.07 ns
+rdg_health_impulse  83,412  19,474    0      1.582 mm2 +1.65 ns    +2.23 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   120,211 22,931    7      2.634 mm2 +0.13 ns    +0.13 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -540,14 +541,23 @@ Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns.
 
-The worst path of the detector runs from the registered neighbour flags through
-the edge substitution, with its median of three, into the five predictions.
-Registers take 55 % of the detector area. Most of them are in the window of
-28 slots, the 16 slots of older outputs and the two stages that hold the
-predictions and the median candidates of all 16 lanes. Taking the two older
-outputs from further taps of the DDC delay line, which holds them already,
-would remove the 16-slot line (3,584 registers) but widens the history port
-between the two units.
+The detector registers the substituted neighbours before the predictions,
+and each prediction is written as one sum of signed-digit terms of its
+weights. The median of five is taken by rank from ten compares that are made
+side by side on the registered predictions, so no compare waits for a select,
+and the departure and the spread are compared with ``16 T`` in the stage that
+selects the median. The worst path runs from the registered compares through
+the median select and the spread into the choice of the replacement.
+
+With four stages the detector had 88,043 cells, 17,216 registers and 1.519
+mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the
+layout estimate), from the window through the edge substitution, the median of
+three and the predictions. Registers now take 60 % of the detector area. Most
+of them are in the window of 29 slots, the 16 slots of older outputs and the
+stages that hold the neighbours, the predictions and their compares for all 16
+lanes. Taking the two older outputs from further taps of the DDC delay line,
+which holds them already, would remove the 16-slot line (3,584 registers) but
+widens the history port between the two units.
 
 Inside the whole design, ``make synth BUILD=default`` gave the figures of the
 following table for the health units (the statistics are counted with the

@@ -198,12 +198,14 @@ module rdg_health_impulse
   // Values are taken with the sign of the center branch, so the neighbours
   // one and three branch steps away are negated. Every decision below is
   // unchanged by a common sign, and only the final rounding depends on it.
+
+  // Three compares side by side, none behind a select
   function automatic value_t median3(input value_t a, input value_t b, input value_t c);
-    value_t low;
-    value_t high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    return (c < low) ? low : (c > high) ? high : c;
+    logic ab, ac, bc;
+    ab = a < b;
+    ac = a < c;
+    bc = b < c;
+    return (ab == bc) ? b : (ab != ac) ? a : c;
   endfunction
 
   value_t [AFE_LANES-1:0] earlier_s1_r[3];
@@ -217,17 +219,24 @@ module rdg_health_impulse
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       value_t later  [3];
       value_t earlier[3];
+      value_t own    [3];
       value_t fill;
 
       // Neighbours with the branch sign of the center
-      later[0] = -value_t'(window_r[CENTER-STEP][lane]);
-      later[1] = value_t'(window_r[CENTER-2*STEP][lane]);
-      later[2] = -value_t'(window_r[CENTER-3*STEP][lane]);
+      later[0]   = -value_t'(window_r[CENTER-STEP][lane]);
+      later[1]   = value_t'(window_r[CENTER-2*STEP][lane]);
+      later[2]   = -value_t'(window_r[CENTER-3*STEP][lane]);
       earlier[0] = -value_t'(older_r[lane]);
       earlier[1] = value_t'(history_r[STEP-1][lane]);
       earlier[2] = -value_t'(history_r[2*STEP-1][lane]);
 
       // Edge substitution
+      // The median is used only when h1 is missing, and then every missing
+      // later input is zero. It is formed with zeros directly, to keep the
+      // earlier output off its path.
+      for (int k = 0; k < 3; k++) begin
+        own[k] = later_ok[k] ? later[k] : '0;
+      end
       fill = earlier_ok[0] ? earlier[0] : '0;
       for (int k = 0; k < 3; k++) begin
         if (!later_ok[k]) begin
@@ -235,7 +244,7 @@ module rdg_health_impulse
         end
       end
       if (!earlier_ok[0]) begin
-        earlier[0] = median3(later[0], later[1], later[2]);
+        earlier[0] = median3(own[0], own[1], own[2]);
       end
       if (!earlier_ok[1]) begin
         earlier[1] = earlier[0];
@@ -263,7 +272,7 @@ module rdg_health_impulse
   // Weights of h1, h2, h3 and of the one later input of each prediction
   localparam int NUM_PRED = 5;
 
-  typedef pred_t weights_t[4];
+  typedef int weights_t[4];
 
   localparam weights_t PRED_WEIGHTS[NUM_PRED] = '{
       '{28, -23, 11, 0},
@@ -272,6 +281,30 @@ module rdg_health_impulse
       '{20, -9, 0, 5},
       '{22, -9, 0, 3}
   };
+
+  // Product by a constant, as shifted terms with digits of -1, 0 and +1 and
+  // no two adjacent nonzero digits. Synthesis then builds each prediction as
+  // one sum of at most eight terms, where plain products by the weights gave
+  // a chain of adders behind the multiples.
+  function automatic pred_t times(input pred_t value, input int weight);
+    pred_t sum;
+    int    magnitude;
+    logic  negative;
+    sum       = '0;
+    negative  = weight < 0;
+    magnitude = negative ? -weight : weight;
+    for (int shift = 0; shift < IMP_PRED_W; shift++) begin
+      if (magnitude % 4 == 1) begin
+        sum       = negative ? sum - (value <<< shift) : sum + (value <<< shift);
+        magnitude = magnitude - 1;
+      end else if (magnitude % 4 == 3) begin
+        sum       = negative ? sum + (value <<< shift) : sum - (value <<< shift);
+        magnitude = magnitude + 1;
+      end
+      magnitude = magnitude / 2;
+    end
+    return sum;
+  endfunction
 
   pred_t [AFE_LANES-1:0] pred_s2_r   [NUM_PRED];
   pred_t [AFE_LANES-1:0] interp_s2_r;
@@ -296,9 +329,10 @@ module rdg_health_impulse
       f2 = pred_t'(later_s1_r[1][lane]);
       f3 = pred_t'(later_s1_r[2][lane]);
       for (int i = 0; i < NUM_PRED; i++) begin
-        pred[i][lane] = PRED_WEIGHTS[i][0] * h1 + PRED_WEIGHTS[i][1] * h2 + PRED_WEIGHTS[i][2] * h3;
+        pred[i][lane] = times(h1, PRED_WEIGHTS[i][0]) + times(h2, PRED_WEIGHTS[i][1]) +
+            times(h3, PRED_WEIGHTS[i][2]);
         if (i >= 2) begin
-          pred[i][lane] = pred[i][lane] + PRED_WEIGHTS[i][3] * pred_t'(later_s1_r[i-2][lane]);
+          pred[i][lane] = pred[i][lane] + times(pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);
         end
       end
       interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
@@ -316,22 +350,29 @@ module rdg_health_impulse
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: first half of the median, suspect neighbours
+  // Stage 3: median compares, choice
   // ---------------------------------------------------------------------------
-  // The smaller of the two pair minima among the first four predictions is
-  // never the median of five and is dropped. The median is then the second
-  // smallest of the remaining four, of which the pair kept whole is ordered.
-  pred_t [   AFE_LANES-1:0] other_s3_r;
-  pred_t [   AFE_LANES-1:0] pair_low_s3_r;
-  pred_t [   AFE_LANES-1:0] pair_high_s3_r;
-  pred_t [   AFE_LANES-1:0] fifth_s3_r;
-  pred_t [   AFE_LANES-1:0] choice_s3_r;
-  logic  [   AFE_LANES-1:0] choice_median_s3_r;
-  logic                     tested_s3_r;
+  // The median of five is taken by rank. Below bit (i, j), for i < j, is set
+  // when prediction j is less than prediction i, and equal predictions are
+  // ordered by index, so exactly one prediction has two others before it.
+  // All ten compares are made on the registered predictions and nothing is
+  // selected before them.
+  localparam int NUM_PAIRS = NUM_PRED * (NUM_PRED - 1) / 2;
+  localparam int MEDIAN_RANK = (NUM_PRED - 1) / 2;
 
-  logic  [IMP_THRESH_W-1:0] threshold_s2;
-  diff_t                    limit3;
-  diff_t                    limit2;
+  function automatic int pair_index(input int i, input int j);
+    return i * (2 * NUM_PRED - i - 1) / 2 + j - i - 1;
+  endfunction
+
+  pred_t [   AFE_LANES-1:0]                pred_s3_r          [NUM_PRED];
+  logic  [   AFE_LANES-1:0][NUM_PAIRS-1:0] below_s3_r;
+  pred_t [   AFE_LANES-1:0]                choice_s3_r;
+  logic  [   AFE_LANES-1:0]                choice_median_s3_r;
+  logic                                    tested_s3_r;
+
+  logic  [IMP_THRESH_W-1:0]                threshold_s2;
+  diff_t                                   limit3;
+  diff_t                                   limit2;
 
   assign threshold_s2 = param_r[CENTER+2].threshold;
   assign limit2       = diff_t'({threshold_s2, 1'b0});
@@ -342,24 +383,16 @@ module rdg_health_impulse
   endfunction
 
   always_ff @(posedge i_clk) begin
+    pred_s3_r   <= pred_s2_r;
+    tested_s3_r <= tested_s2_r;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      pred_t low1, high1, low2, high2;
       logic suspect1, suspect2;
 
-      low1  = (pred_s2_r[0][lane] < pred_s2_r[1][lane]) ? pred_s2_r[0][lane] : pred_s2_r[1][lane];
-      high1 = (pred_s2_r[0][lane] < pred_s2_r[1][lane]) ? pred_s2_r[1][lane] : pred_s2_r[0][lane];
-      low2  = (pred_s2_r[2][lane] < pred_s2_r[3][lane]) ? pred_s2_r[2][lane] : pred_s2_r[3][lane];
-      high2 = (pred_s2_r[2][lane] < pred_s2_r[3][lane]) ? pred_s2_r[3][lane] : pred_s2_r[2][lane];
-      if (low1 < low2) begin
-        other_s3_r[lane]     <= high1;
-        pair_low_s3_r[lane]  <= low2;
-        pair_high_s3_r[lane] <= high2;
-      end else begin
-        other_s3_r[lane]     <= high2;
-        pair_low_s3_r[lane]  <= low1;
-        pair_high_s3_r[lane] <= high1;
+      for (int i = 0; i < NUM_PRED; i++) begin
+        for (int j = i + 1; j < NUM_PRED; j++) begin
+          below_s3_r[lane][pair_index(i, j)] <= pred_s2_r[j][lane] < pred_s2_r[i][lane];
+        end
       end
-      fifth_s3_r[lane] <= pred_s2_r[4][lane];
 
       suspect1 = beyond(check1_s2_r[lane], limit3);
       suspect2 = beyond(check2_s2_r[lane], limit2);
@@ -367,52 +400,14 @@ module rdg_health_impulse
                            !suspect1 ? pred_s2_r[2][lane] : pred_s2_r[3][lane];
       choice_median_s3_r[lane] <= suspect1 && suspect2;
     end
-    tested_s3_r <= tested_s2_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: median
-  // ---------------------------------------------------------------------------
-  pred_t [AFE_LANES-1:0] median_s4_r;
-  pred_t [AFE_LANES-1:0] choice_s4_r;
-  logic  [AFE_LANES-1:0] choice_median_s4_r;
-  logic                  tested_s4_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      pred_t low, high;
-      low  = (other_s3_r[lane] < fifth_s3_r[lane]) ? other_s3_r[lane] : fifth_s3_r[lane];
-      high = (other_s3_r[lane] < fifth_s3_r[lane]) ? fifth_s3_r[lane] : other_s3_r[lane];
-      if (low < pair_low_s3_r[lane]) begin
-        median_s4_r[lane] <= (high < pair_low_s3_r[lane]) ? high : pair_low_s3_r[lane];
-      end else begin
-        median_s4_r[lane] <= (pair_high_s3_r[lane] < low) ? pair_high_s3_r[lane] : low;
-      end
-      choice_s4_r[lane]        <= choice_s3_r[lane];
-      choice_median_s4_r[lane] <= choice_median_s3_r[lane];
-    end
-    tested_s4_r <= tested_s3_r;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: test and replacement
+  // Stage 4: median and test
   // ---------------------------------------------------------------------------
   // The branch value is the sample times s, so flooring it is a floor for
   // s = +1 and a ceiling of the sample value for s = -1.
   localparam int ROUND_BITS = 4;
-
-  logic    [IMP_THRESH_W-1:0] threshold_s4;
-  diff_t                      limit16;
-  logic                       negative_branch;
-  logic    [   AFE_LANES-1:0] hit;
-  sample_t [   AFE_LANES-1:0] data_pass;
-  sample_t [   AFE_LANES-1:0] data_out;
-  sample_t [   AFE_LANES-1:0] data_r;
-
-  assign threshold_s4    = param_r[CENTER+4].threshold;
-  assign limit16         = diff_t'({threshold_s4, 4'b0});
-  assign negative_branch = side_r[CENTER+4].step[1];
-  assign data_pass       = window_r[CENTER+4];
 
   function automatic sample_t rounded(input pred_t value, input logic ceiling);
     pred_t biased;
@@ -427,23 +422,76 @@ module rdg_health_impulse
     return sample_t'(shifted);
   endfunction
 
+  pred_t   [   AFE_LANES-1:0] median_s4_r;
+  sample_t [   AFE_LANES-1:0] from_choice_s4_r;
+  logic    [   AFE_LANES-1:0] use_median_s4_r;
+  logic    [   AFE_LANES-1:0] hit_s4_r;
+  logic                       tested_s4_r;
+
+  logic    [IMP_THRESH_W-1:0] threshold_s3;
+  diff_t                      limit16;
+  sample_t [   AFE_LANES-1:0] data_s3;
+
+  assign threshold_s3 = param_r[CENTER+3].threshold;
+  assign limit16      = diff_t'({threshold_s3, 4'b0});
+  assign data_s3      = window_r[CENTER+3];
+
+  always_ff @(posedge i_clk) begin
+    tested_s4_r <= tested_s3_r;
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      logic  [NUM_PRED-1:0] middle;
+      pred_t                median;
+      diff_t                departure;
+      diff_t                spread;
+
+      // Rank of each prediction
+      for (int k = 0; k < NUM_PRED; k++) begin
+        int rank;
+        rank = 0;
+        for (int i = 0; i < k; i++) begin
+          rank += int'(!below_s3_r[lane][pair_index(i, k)]);
+        end
+        for (int j = k + 1; j < NUM_PRED; j++) begin
+          rank += int'(below_s3_r[lane][pair_index(k, j)]);
+        end
+        middle[k] = rank == MEDIAN_RANK;
+      end
+
+      median = '0;
+      for (int k = 0; k < NUM_PRED; k++) begin
+        median |= middle[k] ? pred_s3_r[k][lane] : '0;
+      end
+
+      // Departure and spread
+      departure = (diff_t'(data_s3[lane]) <<< ROUND_BITS) - diff_t'(median);
+      spread = diff_t'(choice_s3_r[lane]) - diff_t'(median);
+
+      median_s4_r[lane]      <= median;
+      hit_s4_r[lane]         <= tested_s3_r && beyond(departure, limit16);
+      use_median_s4_r[lane]  <= choice_median_s3_r[lane] || beyond(spread, limit16);
+      from_choice_s4_r[lane] <= rounded(choice_s3_r[lane], side_r[CENTER+3].step[1]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 5: replacement
+  // ---------------------------------------------------------------------------
+  logic                    negative_branch;
+  sample_t [AFE_LANES-1:0] data_pass;
+  sample_t [AFE_LANES-1:0] data_out;
+  sample_t [AFE_LANES-1:0] data_r;
+
+  assign negative_branch = side_r[CENTER+4].step[1];
+  assign data_pass       = window_r[CENTER+4];
+
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      diff_t   departure;
-      diff_t   spread;
-      sample_t from_choice;
-      sample_t from_median;
-      departure = (diff_t'(data_pass[lane]) <<< ROUND_BITS) - diff_t'(median_s4_r[lane]);
-      spread = diff_t'(choice_s4_r[lane]) - diff_t'(median_s4_r[lane]);
-      hit[lane] = tested_s4_r && beyond(departure, limit16);
-      from_choice = rounded(choice_s4_r[lane], negative_branch);
-      from_median = rounded(median_s4_r[lane], negative_branch);
-      if (!hit[lane]) begin
+      if (!hit_s4_r[lane]) begin
         data_out[lane] = data_pass[lane];
-      end else if (choice_median_s4_r[lane] || beyond(spread, limit16)) begin
-        data_out[lane] = from_median;
+      end else if (use_median_s4_r[lane]) begin
+        data_out[lane] = rounded(median_s4_r[lane], negative_branch);
       end else begin
-        data_out[lane] = from_choice;
+        data_out[lane] = from_choice_s4_r[lane];
       end
     end
   end
@@ -458,7 +506,7 @@ module rdg_health_impulse
     end else begin
       for (int lane = 0; lane < AFE_LANES; lane++) begin
         for (int phase = 0; phase < AFE_PHASES; phase++) begin
-          o_impulse[AFE_PHASES*lane+phase] <= hit[lane] &&
+          o_impulse[AFE_PHASES*lane+phase] <= hit_s4_r[lane] &&
                                               (side_r[CENTER+4].phase == PHASE_W'(phase));
         end
       end
@@ -490,6 +538,10 @@ module rdg_health_impulse
   a_no_hit_untested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_impulse != '0) |-> $past(tested_s4_r))
   else $error("%m: impulse counted on an untested sample");
+
+  a_hit_tested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_s4_r != '0) |-> tested_s4_r)
+  else $error("%m: replacement chosen for an untested sample");
 
   a_stage_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tested_s4_r |-> side_r[CENTER+4].valid)

@@ -125,9 +125,9 @@ never counted.
 -----------------------
 
 Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
-detector delays the slot stream and every record event of the ingest by 29
+detector delays the slot stream and every record event of the ingest by 30
 cycles, so in the build with channel health every DDC output of
-``doc/arith_ddc.rst`` section 8.2 is 29 cycles later. It runs at the full
+``doc/arith_ddc.rst`` section 8.2 is 30 cycles later. It runs at the full
 rate of 16 lanes per cycle and has no backpressure.
 
 3.4 Threshold
@@ -457,14 +457,15 @@ The following points are known and accepted for this revision.
   scenes with impulses only, met the 35 dB target with the stimulus seed of
   the tests but fell below it on some scenes drawn with other seeds. It has
   not been run through the simulator on those seeds.
-* The detector keeps a window of 28 slots (the latest later neighbour, 24
-  slots ahead of the center, to the end of the four stages) and its own
-  side-band delay line of 29 slots, so the DDC input sees the slot stream 29
+* The detector keeps a window of 29 slots (the latest later neighbour, 24
+  slots ahead of the center, to the end of the five stages) and its own
+  side-band delay line of 30 slots, so the DDC input sees the slot stream 30
   cycles late. It reads the output of the sample two before the center from
-  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 1, registered once)
+  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 0, registered once)
   and keeps the two older outputs in a line of 16 slots of its own, so the
   two units must stay together. The unit testbench uses the DDC lane for
-  that delay.
+  that delay. Tap 0 is the first tap of the line, so a sixth stage would
+  need the delay line read without the register.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
@@ -516,7 +517,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  88,043  17,216    0      1.519 mm2 -2.00 ns    +0.07 ns
+rdg_health_impulse  83,412  19,474    0      1.582 mm2 +1.65 ns    +2.23 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   120,211 22,931    7      2.634 mm2 +0.13 ns    +0.13 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -540,14 +541,23 @@ Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns.
 
-The worst path of the detector runs from the registered neighbour flags through
-the edge substitution, with its median of three, into the five predictions.
-Registers take 55 % of the detector area. Most of them are in the window of
-28 slots, the 16 slots of older outputs and the two stages that hold the
-predictions and the median candidates of all 16 lanes. Taking the two older
-outputs from further taps of the DDC delay line, which holds them already,
-would remove the 16-slot line (3,584 registers) but widens the history port
-between the two units.
+The detector registers the substituted neighbours before the predictions,
+and each prediction is written as one sum of signed-digit terms of its
+weights. The median of five is taken by rank from ten compares that are made
+side by side on the registered predictions, so no compare waits for a select,
+and the departure and the spread are compared with ``16 T`` in the stage that
+selects the median. The worst path runs from the registered compares through
+the median select and the spread into the choice of the replacement.
+
+With four stages the detector had 88,043 cells, 17,216 registers and 1.519
+mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the
+layout estimate), from the window through the edge substitution, the median of
+three and the predictions. Registers now take 60 % of the detector area. Most
+of them are in the window of 29 slots, the 16 slots of older outputs and the
+stages that hold the neighbours, the predictions and their compares for all 16
+lanes. Taking the two older outputs from further taps of the DDC delay line,
+which holds them already, would remove the 16-slot line (3,584 registers) but
+widens the history port between the two units.
 
 Inside the whole design, ``make synth BUILD=default`` gave the figures of the
 following table for the health units (the statistics are counted with the

@@ -129,7 +129,7 @@ takes about 7 minutes on 8 cores. `make formal` proves the read and write
 corner turns (now in SRAM macros) and the read reorder buffer lose, duplicate
 or misplace no element, by bounded proofs to depths 48, 80 and 36 (outside
 CI). The mutant table `dv/mutants.tsv` holds 43 deliberate one-line faults,
-and `make mutants` kills 36 of them. Six are proved equivalent by the scripts
+and `make mutants` kills 37 of them. Five are proved equivalent by the scripts
 `formal/mutant_m*.sh` and one is waived as equivalent by reading.
 
 The testbenches also build under Verilator (`make test-verilator`). Every unit
@@ -180,7 +180,7 @@ with its reason.
   arrivals, and no estimate from neighbouring channels can rebuild a speckle
   field or the wide-angle echoes of a short record. Every bad channel is
   flagged in the first acquisition.
-- Channel health area: the impulse detector takes 1.52 mm2 and the repair
+- Channel health area: the impulse detector takes 1.58 mm2 and the repair
   2.63 mm2 when synthesized alone (0.19 and 0.72 mm2 before the second
   design). A spike pair on an echo peak also replaces a few echo samples, and
   a masked channel with fewer than two good channels on either side falls
@@ -206,9 +206,9 @@ with its reason.
   coverage has been collected for one unit only. The formal proofs are
   bounded and shallow.
 - Mutant M031 is waived as equivalent by reading, not by a tool. M018, M022,
-  M025, M035, M040 and M045 are proved equivalent by the Yosys and SymbiYosys
-  scripts in `formal/`, run by hand, not in CI. M004, M020 and M033 left the
-  table with their lines.
+  M025, M035 and M040 are proved equivalent by the Yosys and SymbiYosys
+  scripts in `formal/`, run by hand, not in CI. M004, M020, M033 and M045 left
+  the table with their lines.
 - The health tests do not catch faults in the carry-save ratio-limit
   arithmetic of the statistics unit, and the top-level memory model stores
   unknown write data as 0 without a failure.

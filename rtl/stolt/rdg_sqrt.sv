@@ -29,6 +29,7 @@ module rdg_sqrt #(
     logic [OUT_W-1:0] root_nxt;
     logic [REM_W-1:0] shifted;
     logic [REM_W-1:0] trial;
+    logic [  REM_W:0] difference;
 
     // The remainder is at most twice the root found so far, so it has one bit
     // more than the root. The mask lets synthesis drop the register bits
@@ -53,13 +54,17 @@ module rdg_sqrt #(
       root_nxt = root_in;
       shifted  = '0;
       trial    = '0;
+      difference = '0;
       for (int k = 0; k < ITER_PER_STAGE; k++) begin
         if (s * ITER_PER_STAGE + k < OUT_W) begin
           shifted = {rem_nxt[REM_W-3:0], rad_nxt[IN_W-1-:2]};
-          trial   = {1'b0, root_nxt, 2'b01};
+          trial = {1'b0, root_nxt, 2'b01};
           rad_nxt = rad_nxt << 2;
-          if (shifted >= trial) begin
-            rem_nxt  = shifted - trial;
+
+          // The borrow of the one subtraction decides the digit
+          difference = {1'b0, shifted} - {1'b0, trial};
+          if (!difference[REM_W]) begin
+            rem_nxt  = difference[REM_W-1:0];
             root_nxt = {root_nxt[OUT_W-2:0], 1'b1};
           end else begin
             rem_nxt  = shifted;

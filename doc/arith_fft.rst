@@ -587,21 +587,30 @@ tree and port buffers. The area includes the SRAM macros.
 ==================== ================ ================ ============== ====================
 Figure               Engine, default  Engine, layout   Aligner        Clock of 12.5 ns
 ==================== ================ ================ ============== ====================
-Cells                228,224          116,586          10,452
-Registers            25,618           13,150           1,728
+Cells                228,224          116,586          12,150
+Registers            25,618           13,150           2,314
 SRAM macros          44               26               4
-Area                 8.95 mm2         4.56 mm2         0.36 mm2
-Worst slack          -0.20 ns         +1.04 ns         -0.30 ns
-Layout estimate      +0.86 ns         +2.10 ns         +0.46 ns       met by all three
+Area                 8.95 mm2         4.56 mm2         0.40 mm2
+Worst slack          -0.20 ns         +1.04 ns         +1.25 ns
+Layout estimate      +0.86 ns         +2.10 ns         +0.48 ns       met by all three
 ==================== ================ ================ ============== ====================
 
 In the default build the worst path before repair, which is also the latest
 path of the layout estimate, runs from the size setting of the output buffer
 to its in-band flag. In the layout build both lie inside a twiddle multiplier,
-from its partial products to a product register. In the aligner the worst path before repair runs from
-the shift amount register, which drives the rounding shifters of every lane,
-into the output FIFO, and the buffering of the layout estimate brings it
-within the clock. Neither module has been placed and routed.
+from its partial products to a product register. In the aligner the latest
+path of the layout estimate runs from the read pointer of the output FIFO to
+``o_pos``, and the worst path between registers from an exponent macro to the
+stage-2 difference register (+1.74 ns in the estimate). Neither module has
+been placed and routed.
+
+The aligner had 10,452 cells, 1,728 registers and a worst slack of -0.30 ns
+(+0.46 ns in the layout estimate) while the clamp, the rounding shift and the
+rounding add of every lane followed the shift amount register in one cycle
+and wrote the output FIFO directly. The clamp now follows the difference
+register, and the shift and sticky bit are registered ahead of the rounding
+add. The extra stage takes one more FIFO entry (five instead of four) so a
+stream of one beat per cycle is not stalled. No result bit changes.
 
 12.1 Area
 ---------

@@ -937,7 +937,7 @@ Instance                                            Words x bits Count
 ``u_axi_mgr.u_wr.u_wq``                             2 x 289      1
 ``u_axi_mgr.u_wr.g_pend[*].u_pend``                 4 x 49       4
 ``u_axi_mgr.u_rd.u_arq``                            2 x 51       1
-``u_engine.u_align.u_fifo``                         4 x 278      1
+``u_engine.u_align.u_fifo``                         5 x 278      1
 ``u_engine.u_ch_mask.g_repair.u_repair.u_out_fifo`` 24 x 150     1
 ``u_engine.u_steer.u_out_fifo``                     4 x 154      1
 ``u_engine.u_stolt.u_out_fifo``                     4 x 149      1

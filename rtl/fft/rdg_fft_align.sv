@@ -45,12 +45,17 @@ module rdg_fft_align
   localparam int DIFF_W = EXP_W + 1;
   localparam int MAX_SHIFT = SAMPLE_W;
   localparam int AMOUNT_W = $clog2(MAX_SHIFT + 1);
-  localparam int FIFO_DEPTH = 4;
+  localparam int FIFO_DEPTH = 5;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int PAIR_W = $bits(cplx16_pair_t);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] truncated;
+    logic                       round_up;
+  } rounding_t;
 
   typedef struct packed {
     logic [STRIP_W-1:0] strip;
@@ -188,21 +193,28 @@ module rdg_fft_align
   // ---------------------------------------------------------------------------
   logic                            stage1_valid_r;
   logic                            stage2_valid_r;
+  logic                            stage3_valid_r;
   logic                            stage1_table_r;
-  logic                            stage1_shifted_r[        2];
-  logic                            stage1_bank_r   [        2];
-  logic                            shifted         [        2];
-  logic                            source_bank     [        2];
+  logic                            stage1_shifted_r   [        2];
+  logic                            stage1_bank_r      [        2];
+  logic                            shifted            [        2];
+  logic                            source_bank        [        2];
   beat_info_t                      stage1_info_r;
   beat_info_t                      stage2_info_r;
-  cplx16_pair_t                    stage1_data_r   [NUM_LANES];
-  cplx16_pair_t                    stage2_data_r   [NUM_LANES];
-  logic         [    AMOUNT_W-1:0] stage2_amount_r [        2];
-  logic         [    AMOUNT_W-1:0] amount          [        2];
-  diff_t                           difference      [        2];
-  exp_t                            source_exp      [        2];
-  cplx16_pair_t                    aligned         [NUM_LANES];
+  beat_info_t                      stage3_info_r;
+  cplx16_pair_t                    stage1_data_r      [NUM_LANES];
+  cplx16_pair_t                    stage2_data_r      [NUM_LANES];
+  diff_t                           stage2_difference_r[        2];
+  logic         [    AMOUNT_W-1:0] amount             [        2];
+  diff_t                           difference         [        2];
+  rounding_t                       rounding           [NUM_LANES] [2][2];
+  rounding_t                       stage3_rounding_r  [NUM_LANES] [2][2];
+  exp_t                            source_exp         [        2];
+  cplx16_pair_t                    aligned            [NUM_LANES];
   logic         [FIFO_COUNT_W-1:0] fifo_count;
+  logic         [FIFO_COUNT_W-1:0] occupancy_r;
+  logic         [FIFO_COUNT_W-1:0] occupancy_nxt;
+  logic                            pop;
   logic                            fifo_empty;
   logic                            fifo_full;
   logic         [      FIFO_W-1:0] fifo_wdata;
@@ -211,21 +223,23 @@ module rdg_fft_align
   beat_info_t                      out_info;
 
   // Round half to even: keep one guard bit, OR the bits below it into a sticky
-  // bit, and round up on a guard bit above a nonzero sticky bit or an odd result
-  function automatic logic signed [SAMPLE_W-1:0] round_shift(logic signed [SAMPLE_W-1:0] value,
-                                                             logic [AMOUNT_W-1:0] shift);
+  // bit, and round up on a guard bit above a nonzero sticky bit or an odd result.
+  // The increment is left to the next stage. It cannot carry out of SAMPLE_W
+  // bits, so adding it to the truncated value alone gives the same result.
+  function automatic rounding_t shift_sticky(logic signed [SAMPLE_W-1:0] value,
+                                             logic [AMOUNT_W-1:0] shift);
     logic signed [SAMPLE_W:0] wide;
     logic signed [SAMPLE_W:0] halved;
     logic signed [SAMPLE_W:0] below;
     logic                     sticky;
     if (shift == '0) begin
-      return value;
+      return '{truncated: value, round_up: 1'b0};
     end
     wide   = (SAMPLE_W + 1)'(value);
     halved = wide >>> (shift - 1);
     below  = ~('1 << (shift - 1));
     sticky = |(wide & below);
-    return SAMPLE_W'((halved >>> 1) + (SAMPLE_W + 1)'(halved[0] && (sticky || halved[1])));
+    return '{truncated: SAMPLE_W'(halved >>> 1), round_up: halved[0] && (sticky || halved[1])};
   endfunction
 
   assign accept  = o_ready && i_valid;
@@ -266,27 +280,21 @@ module rdg_fft_align
     end
   end
 
-  // Stage 2: shift amounts
-  for (genvar k = 0; k < 2; k++) begin : g_amount
+  // Stage 2: exponent differences
+  // The clamp to a shift amount waits for stage 3 because the exponent macros
+  // answer late in the cycle.
+  for (genvar k = 0; k < 2; k++) begin : g_difference
     assign source_exp[k] = bank_rdata[stage1_table_r][stage1_bank_r[k]];
     assign difference[k] = diff_t'(align_exp_r) - diff_t'(source_exp[k]);
-
-    always_comb begin
-      if (!stage1_shifted_r[k] || (difference[k] <= 0)) begin
-        amount[k] = '0;
-      end else if (difference[k] >= diff_t'(MAX_SHIFT)) begin
-        amount[k] = AMOUNT_W'(MAX_SHIFT);
-      end else begin
-        amount[k] = AMOUNT_W'(difference[k]);
-      end
-    end
   end
 
   always_ff @(posedge i_clk) begin
     if (stage1_valid_r) begin
-      stage2_info_r   <= stage1_info_r;
-      stage2_data_r   <= stage1_data_r;
-      stage2_amount_r <= amount;
+      stage2_info_r <= stage1_info_r;
+      stage2_data_r <= stage1_data_r;
+      for (int k = 0; k < 2; k++) begin
+        stage2_difference_r[k] <= stage1_shifted_r[k] ? difference[k] : '0;
+      end
     end
   end
 
@@ -294,27 +302,62 @@ module rdg_fft_align
     if (!i_rst_n) begin
       stage1_valid_r <= 1'b0;
       stage2_valid_r <= 1'b0;
+      stage3_valid_r <= 1'b0;
     end else if (i_flush) begin
       stage1_valid_r <= 1'b0;
       stage2_valid_r <= 1'b0;
+      stage3_valid_r <= 1'b0;
     end else begin
       stage1_valid_r <= accept;
       stage2_valid_r <= stage1_valid_r;
+      stage3_valid_r <= stage2_valid_r;
     end
   end
 
-  // Stage 3: rounding shift into the FIFO
+  // Stage 3: clamped shift amounts
+  for (genvar k = 0; k < 2; k++) begin : g_amount
+    always_comb begin
+      if (stage2_difference_r[k] <= 0) begin
+        amount[k] = '0;
+      end else if (stage2_difference_r[k] >= diff_t'(MAX_SHIFT)) begin
+        amount[k] = AMOUNT_W'(MAX_SHIFT);
+      end else begin
+        amount[k] = AMOUNT_W'(stage2_difference_r[k]);
+      end
+    end
+  end
+
+  // Stage 3: shift and sticky bit
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int k = 0; k < 2; k++) begin
-        aligned[l][k].re = round_shift(stage2_data_r[l][k].re, stage2_amount_r[k]);
-        aligned[l][k].im = round_shift(stage2_data_r[l][k].im, stage2_amount_r[k]);
+        rounding[l][k][0] = shift_sticky(stage2_data_r[l][k].re, amount[k]);
+        rounding[l][k][1] = shift_sticky(stage2_data_r[l][k].im, amount[k]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage2_valid_r) begin
+      stage3_info_r     <= stage2_info_r;
+      stage3_rounding_r <= rounding;
+    end
+  end
+
+  // Stage 4: rounding add into the FIFO
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int k = 0; k < 2; k++) begin
+        aligned[l][k].re = stage3_rounding_r[l][k][0].truncated +
+            SAMPLE_W'(stage3_rounding_r[l][k][0].round_up);
+        aligned[l][k].im = stage3_rounding_r[l][k][1].truncated +
+            SAMPLE_W'(stage3_rounding_r[l][k][1].round_up);
       end
     end
   end
 
   always_comb begin
-    fifo_wdata = FIFO_W'(stage2_info_r);
+    fifo_wdata = FIFO_W'(stage3_info_r);
     for (int l = 0; l < NUM_LANES; l++) begin
       fifo_wdata[$bits(beat_info_t)+l*PAIR_W+:PAIR_W] = aligned[l];
     end
@@ -326,17 +369,41 @@ module rdg_fft_align
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n && !i_flush),
-      .i_push (stage2_valid_r),
+      .i_push (stage3_valid_r),
       .i_wdata(fifo_wdata),
       .o_full (fifo_full),
-      .i_pop  (o_valid && i_ready),
+      .i_pop  (pop),
       .o_rdata(fifo_rdata),
       .o_empty(fifo_empty),
       .o_count(fifo_count)
   );
 
-  assign o_ready = i_rst_n &&
-      ((32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r)) < FIFO_DEPTH);
+  // Beats held in the stages and the FIFO
+  // Every beat in the three stages holds a FIFO entry, and one entry more than
+  // the stages keeps a stream of one beat per cycle from stalling. The count is
+  // kept in its own register so o_ready leaves from a short compare.
+  assign pop = o_valid && i_ready;
+
+  always_comb begin
+    occupancy_nxt = occupancy_r;
+    if (accept && !pop) begin
+      occupancy_nxt = occupancy_r + FIFO_COUNT_W'(1);
+    end else if (pop && !accept) begin
+      occupancy_nxt = occupancy_r - FIFO_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupancy_r <= '0;
+    end else if (i_flush) begin
+      occupancy_r <= '0;
+    end else begin
+      occupancy_r <= occupancy_nxt;
+    end
+  end
+
+  assign o_ready = i_rst_n && (occupancy_r < FIFO_COUNT_W'(FIFO_DEPTH));
   assign o_valid = i_rst_n && !fifo_empty;
   assign out_info = fifo_rdata[$bits(beat_info_t)-1:0];
   assign o_strip = out_info.strip;
@@ -352,12 +419,18 @@ module rdg_fft_align
   // Assertions
   // ---------------------------------------------------------------------------
   a_fifo_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage3_valid_r |-> !fifo_full)
   else $error("%m: output FIFO overflow");
+
+  a_occupancy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(occupancy_r) == 32'(fifo_count) +
+      32'(stage1_valid_r) + 32'(stage2_valid_r) + 32'(stage3_valid_r))
+  else $error("%m: beat count disagrees with the stages and the FIFO");
 
   a_swap_between_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start |-> !i_exp_valid && !stage1_valid_r && !stage2_valid_r && fifo_empty)
+      i_start |-> !i_exp_valid && !stage1_valid_r && !stage2_valid_r && !stage3_valid_r &&
+      fifo_empty)
   else $error("%m: exponent tables swapped during a pass");
 
   a_output_stable :

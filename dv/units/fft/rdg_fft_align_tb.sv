@@ -200,6 +200,13 @@ module rdg_fft_align_tb #(
           in_last  = ((beat % strip_beats) == strip_beats - 1);
           #1;
           accepted = in_valid && in_ready;
+
+          // Full rate without stalls
+          if ((stall_in == 0) && (stall_out == 0) && in_valid && !in_ready) begin
+            error($sformatf(
+                  "pass %0d beat %0d: input refused with the output always ready", pass_number, beat
+                  ));
+          end
           if (accepted) begin
             sent_beat_t record;
             for (int l = 0; l < NUM_LANES; l++) begin

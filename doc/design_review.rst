@@ -69,9 +69,9 @@ The following table holds the findings of both reviews.
    acquisition and undercounted fill and drain. A            fetched and checked during pass 4.               and throughput_middle_long.
    middle angle with an acquisition running takes
    about 88,000 cycles, not 83,000.
-10 The layout build is not reduced where the cells  Medium   The layout build is stated as about 150,000      make synth reports cells per unit for the
-   are: the DDC's 128 multipliers, the corner turns          cells and 1.4 Mbit of macros, and the corner     default build. The layout build has not
-   and the per-lane RAM all remain.                          turns may use two-port macros.                   been synthesized whole.
+10 The layout build is not reduced where the cells  Medium   The layout build is stated as about 150,000      make synth BUILD=layout synthesizes it
+   are: the DDC's 128 multipliers, the corner turns          cells and 1.4 Mbit of macros, and the corner     whole and reports cells per unit. It is
+   and the per-lane RAM all remain.                          turns may use two-port macros.                   far above 150,000 cells (README).
 11 The SRAM figure counted bits, not macro          Low      Both figures are budgeted. The RAM wrapper maps  make synth reports the macros used, and
    capacity. 36-bit words waste most of a 64-bit             each array and the specification lists the       the RAM table of the interface
    row, so the full build needs about 2.7 Mbit.              macros.                                          datasheet (section 11) lists them.

@@ -830,7 +830,9 @@ Reset with bursts outstanding                  Abandoned; the memory is reset wi
 ========
 
 Every RAM of the block is an instance of the one-port wrapper ``rdg_ram_1p``
-or the two-port wrapper ``rdg_ram_2p``. A wrapper builds an array of up to
+or the two-port wrapper ``rdg_ram_2p``, except the banks of the DMA corner
+turns, which place one 64x32 two-port macro each through the macro layer of
+the wrapper (``rdg_ram_2p_macro``) and use 32 of its words. A wrapper builds an array of up to
 4,096 bits from flip-flops and tiles a larger one from the SG13G2 SRAM macro
 shape of smallest total area. A user may lower the flip-flop limit for one
 instance. A one-port instance with ``SPLIT`` set may divide its row into a high
@@ -852,6 +854,8 @@ Instance                                                           Words x bits 
 ================================================================== ============ ===== ======================== =====
 ``u_acq_writer.u_collect.g_bank[*].u_bank``                        256 x 32     2P    1 x 256x32               8
 ``u_engine.u_dma_rd.u_rob.u_ram``                                  128 x 256    2P    8 x 256x32               1
+``u_engine.u_dma_rd.g_turn[*].u_turn.g_bank[*].u_bank``            32 x 32      2P    1 x 64x32                32
+``u_engine.u_dma_wr.u_turn.g_bank[*].u_bank``                      32 x 32      2P    1 x 64x32                16
 ``u_engine.u_align.g_table[*].g_bank[*].u_bank``                   1024 x 8     1P    1 x 1024x8               4
 ``u_engine.u_ch_mask.g_repair.u_repair.u_buffer``                  256 x 128    2P    4 x 256x32               1
 ``u_engine.u_ch_mask.g_repair.u_repair.u_phase``                   256 x 48     2P    3 x 256x16               1
@@ -885,9 +889,9 @@ logic.
 ======= ========= ========= ================ =================
 Build   1P macros 2P macros Macro area (mm2) RAM register bits
 ======= ========= ========= ================ =================
-default 48        71        18.10            4,544
-noopt   48        56        16.78            4,544
-layout  30        51        10.91            1,984
+default 48        119       20.63            4,544
+noopt   48        104       19.31            4,544
+layout  30        99        13.44            1,984
 ======= ========= ========= ================ =================
 
 11.2 Other builds

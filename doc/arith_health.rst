@@ -501,8 +501,6 @@ The following points are known and accepted for this revision.
   CORDIC phase units, the delay line of the element stream beside them and
   the 24-entry output queue, which covers every beat in flight because the
   pipeline cannot stall.
-* The top-level build has not been synthesized with the health units, so
-  their cost inside it is known only from the runs of section 12.
 
 12. Synthesis
 =============
@@ -559,25 +557,20 @@ lanes. Taking the two older outputs from further taps of the DDC delay line,
 which holds them already, would remove the 16-slot line (3,584 registers) but
 widens the history port between the two units.
 
-Inside the whole design, ``make synth BUILD=default`` gave the figures of the
-following table for the health units (the statistics are counted with the
-writer, ``u_acq_writer``). The run was made before the phase-step repair, so
-the ``u_repair`` row is that of the linear interpolation, and the whole
-design has not been synthesized since. The design misses 12.5 ns by 3.30 ns under the
-layout estimate, on the Horner step of the per-job constants, and the layout
-build (``make synth BUILD=layout``) by 3.20 ns on the same path.
+Inside the whole design, ``make synth BUILD=default`` gives the figures of
+the following table for the health units (the statistics are counted with the
+writer, ``u_acq_writer``). The design misses 12.5 ns by 0.87 ns under the
+layout estimate, on a CORDIC step of the repair's backward rotator, and the
+layout build (``make synth BUILD=layout``) by 0.18 ns outside the health
+units.
 
 =================== ======= ========= ====== =========
 Instance            Cells   Registers Macros Area
 =================== ======= ========= ====== =========
-u_acq_writer        79,777  13,728    8      2.040 mm2
-u_health_impulse    7,711   2,819     0      0.185 mm2
-u_repair            21,337  3,195     4      0.711 mm2
+u_acq_writer        78,188  13,871    8      2.039 mm2
+u_health_impulse    83,310  19,322    0      1.573 mm2
+u_repair            119,473 22,835    7      2.626 mm2
 =================== ======= ========= ====== =========
-
-The ``u_health_impulse`` row is that of the previous detector, with a window
-of ten slots and the rule of two neighbours. The whole design has not been
-synthesized with the present one.
 
 The ratio products are kept in carry-save form and the limits are added in
 two halves, the squares are formed from byte products over two stages, and the

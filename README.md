@@ -145,14 +145,15 @@ budget.
 
 | Build | Cells | Registers | SRAM macros | Area | Worst slack, layout estimate | Budget | Make target |
 |---|---|---|---|---|---|---|---|
-| default | 1,290,262 | 196,124 | 248 | 41.74 mm2 | -3.30 ns (per-job constants, Horner step) | 35 mm2 | `make synth BUILD=default` |
-| layout | 906,337 | 148,054 | 166 | 28.36 mm2 | -3.20 ns (the same path) | 800,000 cells | `make synth BUILD=layout` |
+| default | 1,370,534 | 210,820 | 167 | 41.97 mm2 | -0.87 ns (a CORDIC step of the repair's rotators) | 35 mm2 | `make synth BUILD=default` |
+| layout | 983,385 | 163,020 | 129 | 29.24 mm2 | -0.18 ns (the AXI write output register) | 800,000 cells | `make synth BUILD=layout` |
 
 `make synth` writes the cells, registers, macros and area of every top-level
 unit instance (the engine by its sub-units) into `cells_per_instance.txt`. In
-the default build the Stolt interpolator takes 14.1 mm2 (8.5 mm2 of it in 32
-two-port macros), the FFT engine 11.6 mm2, the DMA 3.6 mm2, the DDC 3.1 mm2
-and the compounder 2.6 mm2.
+the default build the Stolt interpolator takes 13.8 mm2 (8.5 mm2 of it in 32
+two-port macros), the FFT engine 8.9 mm2, the DMA 3.6 mm2, the DDC 3.0 mm2,
+the compounder 2.6 mm2, the channel repair 2.6 mm2 and the impulse detector
+1.6 mm2.
 
 ## Known issues
 
@@ -160,17 +161,18 @@ Each line gives a failing test, a missed target or a feature not yet built,
 with its reason.
 
 - Timing: neither build meets 12.5 ns in synthesis with the layout estimate
-  (`make synth`). After five rounds of fixes the worst slack is -3.30 ns
-  (default) and -3.20 ns (layout), both in the Horner step of the per-job
-  constants (a 48-bit subtract in one cycle). The best rounds reached
-  -1.93 ns and -2.15 ns before later changes brought new paths. Still late:
-  the descriptor address of the sequencer, the tile address adder of the DMA
-  read walk, the DC path of AFE ingest, the write walk's half base, the
-  compounder CORDIC, and the interpolation products of the channel repair,
-  which are also single-stage multiplies against the two-stage rule.
-- Area: the default build is 41.74 mm2 against the 35 mm2 budget and the
-  layout build 906,337 cells against 800,000. 21.9 mm2 of the default build
-  is SRAM macros (Stolt column buffers 8.5 mm2, FFT 7.2 mm2).
+  (`make synth`). After six rounds of fixes the worst slack is -0.87 ns
+  (default, a CORDIC step of the channel repair's rotators) and -0.18 ns
+  (layout, the AXI write output register, with the DDC half-band sums next).
+  Also late in the default build: the write walk's half base of the DMA
+  (-0.75 ns) and a geometry product of the descriptor checks (-0.43 ns).
+  Which path is worst moves between runs by up to about 1 ns, because
+  synthesis relaxes the whole clock while one path misses.
+- Area: the default build is 41.97 mm2 against the 35 mm2 budget and the
+  layout build 983,385 cells against 800,000. 20.6 mm2 of the default build
+  is SRAM macros (Stolt column buffers 8.5 mm2). The second design of channel
+  health added about 3.3 mm2, and the FFT delay lines and output buffers in
+  shared macros saved about 2.7 mm2.
 - Robustness: the repaired image misses the 35 dB target, after a second
   design of the impulse rule and the channel repair. The best figures are
   18.2 and 13.6 dB (points and speckle) at 64 x 64 and 32.4 and 15.7 dB at

@@ -35,8 +35,9 @@ First and last   no               no                B-mode and complex from the 
 ================ ================ ================= ==================================
 
 The B-mode image is written when ``BMODE_EN`` is set and the complex image
-when ``CPLX_EN`` is set. A last angle with neither still reads the
-accumulator and writes nothing.
+when ``CPLX_EN`` is set. A last angle with neither has an empty pass 4
+(interface datasheet, section 6.6), so the compounder is not started for it
+and the accumulator is neither read nor written.
 
 Without the compounder option (``COMPOUND_EN = 0``) the output unit
 ``rdg_img_out`` takes its place (section 10).

@@ -84,6 +84,23 @@ package rdg_health_pkg;
 
   typedef logic [REP_PHASE_W-1:0] rep_phase_t;
   typedef logic signed [REP_PART_W-1:0] rep_part_t;
+  typedef logic signed [REP_COORD_W-1:0] rep_coord_t;
+  typedef logic [REP_ANGLE_W-1:0] rep_angle_t;
+
+  // One CORDIC step i, anticlockwise when ccw is set; the angle wraps
+  function automatic void rep_cordic_step(
+      input rep_coord_t x, input rep_coord_t y, input rep_angle_t z, input int i, input logic ccw,
+      output rep_coord_t x_next, output rep_coord_t y_next, output rep_angle_t z_next);
+    if (ccw) begin
+      x_next = x - (y >>> i);
+      y_next = y + (x >>> i);
+      z_next = z - REP_ATAN[i];
+    end else begin
+      x_next = x + (y >>> i);
+      y_next = y - (x >>> i);
+      z_next = z + REP_ATAN[i];
+    end
+  endfunction
 
 endpackage
 // verilator lint_on UNUSEDPARAM

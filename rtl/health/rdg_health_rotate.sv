@@ -64,15 +64,7 @@ module rdg_health_rotate
       for (int k = 0; k < REP_STEPS_PER_STAGE; k++) begin
         int i;
         i = stage * REP_STEPS_PER_STAGE + k;
-        if (!z[k][REP_ANGLE_W-1]) begin
-          x[k+1] = x[k] - (y[k] >>> i);
-          y[k+1] = y[k] + (x[k] >>> i);
-          z[k+1] = z[k] - $signed(REP_ATAN[i]);
-        end else begin
-          x[k+1] = x[k] + (y[k] >>> i);
-          y[k+1] = y[k] - (x[k] >>> i);
-          z[k+1] = z[k] + $signed(REP_ATAN[i]);
-        end
+        rep_cordic_step(x[k], y[k], z[k], i, !z[k][REP_ANGLE_W-1], x[k+1], y[k+1], z[k+1]);
       end
     end
 

@@ -122,10 +122,10 @@ model bit for bit in every top-level job, grid and health test, in all three
 builds, and at 64 x 1,024 with a band of 1,536 bins (`make test-long`,
 grid_1024_long), but the accuracy cases themselves run on the model.
 
-`make test` runs 342 unit, top-level and random tests: 338 pass, and four
+`make test` runs 353 unit, top-level and random tests: 350 pass, and three
 known issues fail for the reasons below (model_acc_time_offset,
-health_robust_points, health_robust_speckle and rand_no_output). `.ci/run`
-takes about 7 minutes on 8 cores. `make formal` proves the read and write
+health_robust_points and health_robust_speckle). `.ci/run` takes about
+10 minutes on 8 cores. `make formal` proves the read and write
 corner turns (now in SRAM macros) and the read reorder buffer lose, duplicate
 or misplace no element, by bounded proofs to depths 48, 80 and 36 (outside
 CI). The mutant table `dv/mutants.tsv` holds 43 deliberate one-line faults,

@@ -105,9 +105,9 @@ it, against the requirements' figures in the following table.
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
-| One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready | 85,889 cycles | 90,000 | `make test-long` (throughput_single_long) |
+| One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready | 86,038 cycles | 90,000 | `make test-long` (throughput_single_long) |
 | The same at a band of 1,024 bins | 98,937 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
-| Middle angle of a frame with an acquisition running, band of 768 bins | 99,999 cycles | 90,000 | `make test-long` (throughput_middle_long) |
+| Middle angle of a frame with an acquisition running, band of 768 bins | 100,419 cycles | 90,000 | `make test-long` (throughput_middle_long) |
 | Image error of the specified arithmetic at 64 x 512, points at 0, 10 and 30 degrees, linear and sinc | 67.9 to 75.7 dB below peak | 60 dB | `make test-long` (model_acc_points_*_long) |
 | Image error at 64 x 512, speckle at 0, 10 and 30 degrees, linear and sinc | 61.2 to 67.9 dB below peak | 60 dB | `make test-long` (model_acc_speckle_*_long) |
 | Image error at 64 x 128, points at 0 and 30 degrees and speckle at 10 degrees | 68.3 to 77.7 dB below peak | 60 dB | `make test` (model_acc_*) |
@@ -191,7 +191,7 @@ with its reason.
   other seeds, outside the test suite, put 4 of 16 frames below 35 dB for the
   spikes alone (an opposite-sign spike on an echo peak is missed).
 - Throughput: the middle angle of a frame with an acquisition running takes
-  99,999 cycles against 90,000, because pass 4 is bound by its accumulator
+  100,419 cycles against 90,000, because pass 4 is bound by its accumulator
   reads (`make test-long`, throughput_middle_long). One angle at a band of
   1,024 bins takes 98,937 cycles; the budget holds up to about 830 bins.
 - Peak positions: at 30 degrees one point of the 512-sample case peaks 2
@@ -214,6 +214,10 @@ with its reason.
 - The health tests do not catch faults in the carry-save ratio-limit
   arithmetic of the statistics unit, and the top-level memory model stores
   unknown write data as 0 without a failure.
+- The acquisition queue ahead of the writer has no unit test of its own and
+  is exercised by the top-level tests only. The row split of the one-port RAM
+  wrapper (used by the FFT delay lines) is not in the wrapper's random
+  checker, only in the FFT unit and top-level tests.
 - A guard fault cannot be provoked through the ports, because every buffer that
   passes the descriptor checks lies inside its window. The guard is tested in
   the AXI manager and sequencer unit tests only.

@@ -495,7 +495,7 @@ health_model_*_channels      (section 3.2)
 model_acc_points_30_*_long   One point peaks 2 columns off, as in the float64 migration
 throughput_middle_long       100,419 cycles, target 90,000 (pass 4 is bound by its
                              accumulator reads)
-throughput_single_b1024_long 98,937 cycles at a band of 1,024 bins, beyond the band of
+throughput_single_b1024_long 98,752 cycles at a band of 1,024 bins, beyond the band of
                              about 830 bins up to which the budget holds
 ============================ =============================================================
 

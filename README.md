@@ -106,7 +106,7 @@ it, against the requirements' figures in the following table.
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
 | One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready | 86,038 cycles | 90,000 | `make test-long` (throughput_single_long) |
-| The same at a band of 1,024 bins | 98,937 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
+| The same at a band of 1,024 bins | 98,752 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
 | Middle angle of a frame with an acquisition running, band of 768 bins | 100,419 cycles | 90,000 | `make test-long` (throughput_middle_long) |
 | Image error of the specified arithmetic at 64 x 512, points at 0, 10 and 30 degrees, linear and sinc | 67.9 to 75.7 dB below peak | 60 dB | `make test-long` (model_acc_points_*_long) |
 | Image error at 64 x 512, speckle at 0, 10 and 30 degrees, linear and sinc | 61.2 to 67.9 dB below peak | 60 dB | `make test-long` (model_acc_speckle_*_long) |
@@ -193,7 +193,7 @@ with its reason.
 - Throughput: the middle angle of a frame with an acquisition running takes
   100,419 cycles against 90,000, because pass 4 is bound by its accumulator
   reads (`make test-long`, throughput_middle_long). One angle at a band of
-  1,024 bins takes 98,937 cycles; the budget holds up to about 830 bins.
+  1,024 bins takes 98,752 cycles; the budget holds up to about 830 bins.
 - Peak positions: at 30 degrees one point of the 512-sample case peaks 2
   columns from its true position, and at 128 samples with the time offset
   the deepest point peaks 1.04 rows off. The float64 migration places them

@@ -14,11 +14,10 @@ module rdg_health_rotate
     output rep_part_t  o_im   [REP_GAIN_PARTS]
 );
 
-  typedef logic signed [REP_COORD_W-1:0] coord_t;
   typedef logic signed [REP_ANGLE_W-1:0] angle_t;
 
-  coord_t     x_r     [REP_STAGES+1];
-  coord_t     y_r     [REP_STAGES+1];
+  rep_coord_t x_r     [REP_STAGES+1];
+  rep_coord_t y_r     [REP_STAGES+1];
   angle_t     z_r     [REP_STAGES+1];
 
   // ---------------------------------------------------------------------------
@@ -28,8 +27,8 @@ module rdg_health_rotate
   // multiplexers and the phase subtraction behind the buffer.
   cplx16_t    data_r;
   rep_phase_t phase_r;
-  coord_t     re_in;
-  coord_t     im_in;
+  rep_coord_t re_in;
+  rep_coord_t im_in;
   logic       flip;
   rep_phase_t rest;
 
@@ -38,8 +37,8 @@ module rdg_health_rotate
     phase_r <= i_phase;
   end
 
-  assign re_in = coord_t'(data_r.re) <<< REP_GUARD;
-  assign im_in = coord_t'(data_r.im) <<< REP_GUARD;
+  assign re_in = rep_coord_t'(data_r.re) <<< REP_GUARD;
+  assign im_in = rep_coord_t'(data_r.im) <<< REP_GUARD;
   assign flip  = phase_r[REP_PHASE_W-1] ^ phase_r[REP_PHASE_W-2];
   assign rest  = {phase_r[REP_PHASE_W-1] ^ flip, phase_r[REP_PHASE_W-2:0]};
 
@@ -53,8 +52,8 @@ module rdg_health_rotate
   // Rotation steps
   // ---------------------------------------------------------------------------
   for (genvar stage = 0; stage < REP_STAGES; stage++) begin : g_stage
-    coord_t x[REP_STEPS_PER_STAGE+1];
-    coord_t y[REP_STEPS_PER_STAGE+1];
+    rep_coord_t x[REP_STEPS_PER_STAGE+1];
+    rep_coord_t y[REP_STEPS_PER_STAGE+1];
     angle_t z[REP_STEPS_PER_STAGE+1];
 
     always_comb begin

@@ -11,32 +11,30 @@ module rdg_health_vector
     output rep_phase_t o_phase
 );
 
-  typedef logic signed [REP_COORD_W-1:0] coord_t;
-  typedef logic [REP_ANGLE_W-1:0] angle_t;
 
   // Only the angle of the last stage is read
   /* verilator lint_off UNUSEDSIGNAL */
-  coord_t x_r   [REP_STAGES+1];
-  coord_t y_r   [REP_STAGES+1];
+  rep_coord_t x_r   [REP_STAGES+1];
+  rep_coord_t y_r   [REP_STAGES+1];
   /* verilator lint_on UNUSEDSIGNAL */
-  angle_t z_r   [REP_STAGES+1];
+  rep_angle_t z_r   [REP_STAGES+1];
   logic   zero_r[REP_STAGES+1];
 
   // ---------------------------------------------------------------------------
   // Right half-plane
   // ---------------------------------------------------------------------------
-  coord_t re_in;
-  coord_t im_in;
+  rep_coord_t re_in;
+  rep_coord_t im_in;
 
-  assign re_in = coord_t'(i_data.re) <<< REP_GUARD;
-  assign im_in = coord_t'(i_data.im) <<< REP_GUARD;
+  assign re_in = rep_coord_t'(i_data.re) <<< REP_GUARD;
+  assign im_in = rep_coord_t'(i_data.im) <<< REP_GUARD;
 
   always_ff @(posedge i_clk) begin
     zero_r[0] <= (i_data.re == '0) && (i_data.im == '0);
     if (i_data.re < 0) begin
       x_r[0] <= -re_in;
       y_r[0] <= -im_in;
-      z_r[0] <= angle_t'(1 << (REP_ANGLE_W - 1));
+      z_r[0] <= rep_angle_t'(1 << (REP_ANGLE_W - 1));
     end else begin
       x_r[0] <= re_in;
       y_r[0] <= im_in;
@@ -48,9 +46,9 @@ module rdg_health_vector
   // Vectoring steps
   // ---------------------------------------------------------------------------
   for (genvar stage = 0; stage < REP_STAGES; stage++) begin : g_stage
-    coord_t x[REP_STEPS_PER_STAGE+1];
-    coord_t y[REP_STEPS_PER_STAGE+1];
-    angle_t z[REP_STEPS_PER_STAGE+1];
+    rep_coord_t x[REP_STEPS_PER_STAGE+1];
+    rep_coord_t y[REP_STEPS_PER_STAGE+1];
+    rep_angle_t z[REP_STEPS_PER_STAGE+1];
 
     always_comb begin
       x[0] = x_r[stage];
@@ -78,7 +76,7 @@ module rdg_health_vector
   // adding the top guard bit to the phase bits
   localparam int DROP = REP_ANGLE_W - REP_PHASE_W;
 
-  angle_t last;
+  rep_angle_t last;
 
   assign last    = z_r[REP_STAGES];
   assign o_phase = zero_r[REP_STAGES] ? '0 :

@@ -437,18 +437,24 @@ For a valid bin, per component:
 7.5 Column buffer and order
 ---------------------------
 
-Each lane holds its ``I = 16 / NUM_LANES`` source columns in an even bank
-and an odd bank of ``I N_max`` 32-bit words. Each bank is split by row bit 1
-into two quarter banks, so that row ``r`` of slot ``s`` sits in quarter bank
-``r mod 4`` at address ``s N_max / 2 + (r >> 2)``. Every quarter bank is a
-two-port RAM that takes one load write and one interpolation read per cycle,
-and any four consecutive rows sit in four different quarter banks. A quarter
-bank holds ``I N_max / 2`` words, 2,048 in both the default and the layout
-build, and maps to two 1024 x 32 two-port macros, so the default build uses 32
-macros and the layout build 16. An input
-beat at position ``i`` writes row ``2 i`` from ``data[lane][0]`` and row ``2 i
-+ 1`` from ``data[lane][1]``. The beats of a strip arrive position-major and
-slot-minor, positions ``0`` to ``B/2 - 1``.
+Each lane holds its ``I = 16 / NUM_LANES`` source columns in four one-port
+banks of 64-bit words. Word ``w`` of slot ``s`` holds rows ``2 w`` (low half)
+and ``2 w + 1`` (high half) and sits in bank ``(w + s) mod 4`` at address
+``s N_max / 4 + (w >> 2)``. An input beat at position ``i`` fills word ``i``
+of its slot, row ``2 i`` from ``data[lane][0]`` and row ``2 i + 1`` from
+``data[lane][1]``. The beats of a strip arrive position-major and slot-minor,
+positions ``0`` to ``B/2 - 1``, so successive beats go to different banks,
+and any four consecutive rows of a slot lie in at most three words in three
+different banks. A bank holds ``I N_max / 4`` words, 1,024 in both the default
+and the layout build, and maps to one 1024 x 64 one-port macro, so the default
+build uses 16 macros and the layout build 8.
+
+A bank takes one read or one write per cycle. Reads have the port, and every
+beat waits in a four-entry queue of its bank until a cycle in which the bank
+is not read. The load stops while the queue of the next beat's bank is full
+in any lane. Each lane reports its front, the oldest beat that it has not yet
+written (or the next beat of the load when its queues are empty), through a
+register.
 
 Every slot keeps a window of the rows around its current source position in
 registers, six rows for the sinc and two for linear interpolation. A valid bin
@@ -465,8 +471,8 @@ Two rules keep one buffer enough.
   interpolation of strip ``g`` has passed output position ``k`` with ``i + D/2
   + 2 < k``, or has issued all its reads. Every later read of strip ``g`` is
   at a row of at least ``2 k - D - 3``.
-* A valid bin of strip ``g`` and slot ``s`` is read only when strip ``g`` has
-  been loaded beyond the position that holds the highest row that it reads
+* A valid bin of strip ``g`` and slot ``s`` is read only when the front of
+  every lane has passed the beat that holds the highest row that it reads
   (row ``min(r0 + 3, B - 1)`` for the sinc, ``min(r0 + 1, B - 1)`` for linear
   interpolation). An invalid bin reads nothing and never waits, so a column
   whose bins are all invalid (an entirely evanescent column, or one pushed off
@@ -474,8 +480,9 @@ Two rules keep one buffer enough.
 
 Because invalid bins never wait, the interpolation can finish strips, and
 even the whole pass, before they are loaded. A beat of a strip whose reads
-have all been issued is always accepted, and the pass ends only when the last
-output has left and the last input beat has been written.
+have all been issued is accepted as soon as its bank's queue has room, and the
+pass ends only when the last output has left and the last input beat has been
+written into its bank.
 
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
@@ -484,7 +491,7 @@ An output position is offered at the output 85 cycles after it is issued when
 nothing stalls. A shared reciprocal request returns its result 27 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
-grid (``B = 2048``) takes 33,388 cycles with linear interpolation and 33,740
+grid (``B = 2048``) takes 33,391 cycles with linear interpolation and 33,748
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
 ``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
 at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output

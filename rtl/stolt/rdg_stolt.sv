@@ -66,6 +66,7 @@ module rdg_stolt
   localparam int ELEM_W = NUM_LANES * 2 * SAMPLE_W;
   localparam int FIFO_W = ELEM_W + META_W + SAT_W;
   localparam int FLOOR_MARGIN = 2;
+  localparam int TAG_W = LOAD_STRIP_W + POS_W + LINE_SLOT_W;
   localparam logic [STRIP_CNT_W-1:0] END_STRIP = STRIP_CNT_W'(STRIPS);
 
   // ---------------------------------------------------------------------------
@@ -120,11 +121,12 @@ module rdg_stolt
   // The pass ends when its last output beat has left and every input beat has
   // been loaded. Columns with no valid bin never wait for their samples, so the
   // output can finish while the input still arrives.
-  logic out_end_r;
-  logic load_end;
-  logic pass_end;
+  logic                 out_end_r;
+  logic                 load_end;
+  logic                 pass_end;
+  logic [NUM_LANES-1:0] lane_idle;
 
-  assign pass_end = active_r && (out_end_r || pop_end) && load_end;
+  assign pass_end = active_r && (out_end_r || pop_end) && load_end && (&lane_idle);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -156,6 +158,9 @@ module rdg_stolt
   logic [        POS_W:0] ld_floor;
   logic                   load_free;
   logic                   beat;
+  logic [ LOAD_BANKS-1:0] lane_full [NUM_LANES];
+  logic [ LOAD_BANKS-1:0] load_full;
+  logic [  TAG_W-1:0]     load_tag;
 
   // A position of the next strip is free once every later read of the current
   // strip lies above it. A strip whose reads have all been issued is free.
@@ -164,7 +169,19 @@ module rdg_stolt
   assign load_free = (ld_strip_r <= rd_strip_r)
       || ((ld_strip_r == rd_strip_r + STRIP_CNT_W'(1)) && (ld_floor < (POS_W + 1)'(rd_pos_r)));
   assign load_end = (ld_strip_r == END_STRIP);
-  assign o_ready = active_r && !load_end && load_free;
+  assign load_tag = {ld_strip_r, ld_pos_r, ld_slot_r};
+
+  // A beat goes to bank (position + slot) mod 4 in every lane, and waits for
+  // room in that bank's load queue in all of them
+  always_comb begin
+    load_full = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      load_full = load_full | lane_full[l];
+    end
+  end
+
+  assign o_ready = active_r && !load_end && load_free
+      && !load_full[$clog2(LOAD_BANKS)'(ld_pos_r + POS_W'(ld_slot_r))];
   assign beat = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -413,6 +430,7 @@ module rdg_stolt
   logic [  NUM_LANES-1:0] lane_valid_rd;
   logic [  NUM_LANES-1:0] lane_reload_rd;
   logic [      POS_W-1:0] lane_need_pos[NUM_LANES];
+  logic [      TAG_W-1:0] lane_front[NUM_LANES];
   logic                   prefetch_done_r;
   logic                   wait_load_r;
 
@@ -420,8 +438,9 @@ module rdg_stolt
   assign {strip_rd, pos_rd, slot_rd, last_strip_rd, last_pass_rd} = meta_rd_r;
 
   // The load wait is decided a cycle ahead for the token that will sit in the
-  // read stage, from load counters that can only have advanced since, so the
-  // read enables and the upstream enable start at registers.
+  // read stage, from the oldest beat that each lane has not yet written, which
+  // can only have advanced since, so the read enables and the upstream enable
+  // start at registers.
   logic                   next_v;
   logic [            2:0] next_strip;
   logic [LINE_SLOT_W-1:0] next_slot;
@@ -438,15 +457,8 @@ module rdg_stolt
       logic [POS_W-1:0] next_need;
       next_valid = en_up ? lane_valid_pre[l] : lane_valid_rd[l];
       next_need  = en_up ? lane_need_pre[l] : lane_need_pos[l];
-      if (next_v && next_valid) begin
-        if (ld_strip_r == {1'b0, next_strip}) begin
-          if ((ld_pos_r < next_need)
-              || ((ld_pos_r == next_need) && (ld_slot_r <= next_slot))) begin
-            wait_load_nxt = 1'b1;
-          end
-        end else if (ld_strip_r < {1'b0, next_strip}) begin
-          wait_load_nxt = 1'b1;
-        end
+      if (next_v && next_valid && (lane_front[l] <= {1'b0, next_strip, next_need, next_slot})) begin
+        wait_load_nxt = 1'b1;
       end
     end
   end
@@ -525,6 +537,7 @@ module rdg_stolt
     ) u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
+        .i_flush     (i_flush),
         .i_en_up     (en_up),
         .i_en_down   (en_down),
         .i_b_factor  (const_r.b_factor),
@@ -552,6 +565,10 @@ module rdg_stolt
         .i_wr_pos    (ld_pos_r),
         .i_wr_slot   (ld_slot_r),
         .i_wr_data   (i_data[l]),
+        .i_wr_tag    (load_tag),
+        .o_wr_front  (lane_front[l]),
+        .o_wr_full   (lane_full[l]),
+        .o_wr_idle   (lane_idle[l]),
         .i_share_sel ((l == 0) && !active_r),
         .i_share_mant(share_mant_r),
         .o_recip     (lane_recip[l]),

@@ -14,10 +14,12 @@ module rdg_stolt_lane
     localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),
     localparam int Q_W            = RADICAND_W - 1,
-    localparam int BAND_W          = FFT_MAX_LOG2 + 2
+    localparam int BAND_W          = FFT_MAX_LOG2 + 2,
+    localparam int TAG_W           = LOAD_STRIP_W + POS_W + LINE_SLOT_W
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
+    input  logic                          i_flush,
     input  logic                          i_en_up,
     input  logic                          i_en_down,
     // Constants
@@ -54,6 +56,10 @@ module rdg_stolt_lane
     input  logic        [      POS_W-1:0] i_wr_pos,
     input  logic        [LINE_SLOT_W-1:0] i_wr_slot,
     input  cplx16_t     [            1:0] i_wr_data,
+    input  logic        [      TAG_W-1:0] i_wr_tag,
+    output logic        [      TAG_W-1:0] o_wr_front,
+    output logic        [ LOAD_BANKS-1:0] o_wr_full,
+    output logic                          o_wr_idle,
     // Shared reciprocal
     input  logic                          i_share_sel,
     input  logic        [     MANT_W-1:0] i_share_mant,
@@ -246,6 +252,7 @@ module rdg_stolt_lane
   ) u_window (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
       .i_en_up    (i_en_up),
       .i_en_down  (i_en_down),
       .i_sinc     (i_sinc),
@@ -264,6 +271,10 @@ module rdg_stolt_lane
       .i_wr_pos   (i_wr_pos),
       .i_wr_slot  (i_wr_slot),
       .i_wr_data  (i_wr_data),
+      .i_wr_tag   (i_wr_tag),
+      .o_wr_front (o_wr_front),
+      .o_wr_full  (o_wr_full),
+      .o_wr_idle  (o_wr_idle),
       .o_taps     (taps)
   );
 

@@ -26,6 +26,8 @@ package rdg_stolt_pkg;
   localparam int RECIP_W = 26;
   localparam int NCO_SETUP_CYCLES = 8;
   localparam int HALF_STRIPS_W = 7;
+  localparam int LOAD_STRIP_W = $clog2(rdg_pkg::LAT_SIZE / rdg_pkg::LINES_IN_FLIGHT + 1);
+  localparam int LOAD_BANKS = 4;
 
   // ---------------------------------------------------------------------------
   // Stolt pipeline stages, counted from the issue of an output position

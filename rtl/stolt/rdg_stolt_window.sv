@@ -4,16 +4,20 @@
 
 module rdg_stolt_window
   import rdg_pkg::*;
+  import rdg_stolt_pkg::*;
 #(
     parameter  int NUM_LANES    = 4,
     parameter  int FFT_MAX_LOG2 = 10,
     parameter  int WIN          = 6,
     localparam int LINE_SLOTS   = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W  = $clog2(LINE_SLOTS),
-    localparam int BAND_W        = FFT_MAX_LOG2 + 2
+    localparam int BAND_W        = FFT_MAX_LOG2 + 2,
+    localparam int BANKS         = LOAD_BANKS,
+    localparam int TAG_W         = LOAD_STRIP_W + POS_W + LINE_SLOT_W
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
+    input  logic                             i_flush,
     input  logic                             i_en_up,
     input  logic                             i_en_down,
     input  logic                             i_sinc,
@@ -35,14 +39,21 @@ module rdg_stolt_window
     input  logic          [       POS_W-1:0] i_wr_pos,
     input  logic          [ LINE_SLOT_W-1:0] i_wr_slot,
     input  cplx16_t       [             1:0] i_wr_data,
+    input  logic          [       TAG_W-1:0] i_wr_tag,
+    output logic          [       TAG_W-1:0] o_wr_front,
+    output logic          [       BANKS-1:0] o_wr_full,
+    output logic                             o_wr_idle,
     // Taps, three stages after the read stage
     output cplx16_t       [         WIN-1:0] o_taps
 );
 
-  localparam int QUARTERS = 4;
-  localparam int HALF_W = FFT_MAX_LOG2 - 1;
-  localparam int ADDR_W = LINE_SLOT_W + HALF_W;
-  localparam int QUARTER_DEPTH = LINE_SLOTS << HALF_W;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int COLUMN_W = FFT_MAX_LOG2 - BANK_W;
+  localparam int ADDR_W = LINE_SLOT_W + COLUMN_W;
+  localparam int BANK_DEPTH = LINE_SLOTS << COLUMN_W;
+  localparam int READ_ROWS = 4;
+  localparam int QUEUE_DEPTH = 4;
+  localparam int ENTRY_W = LOAD_STRIP_W + ADDR_W + 4 * SAMPLE_W;
   localparam int SROW_W = BAND_W + 1;
   localparam int TOP_POS = WIN - 1;
   localparam int PREFETCH_TOP = 1;
@@ -130,43 +141,143 @@ module rdg_stolt_window
   // ---------------------------------------------------------------------------
   // A normal read fetches the rows that the window lacks, the highest ones.
   // The prefetch of a sinc reload fetches the two lowest rows a cycle ahead.
+  // A word holds an even row and the odd row above it, and word w of slot s
+  // sits in bank (w + s) mod 4, so the up to three words of a read and the
+  // words of successive beats of the load fall in different banks.
   logic                          read_normal;
   logic                          read_prefetch;
   logic signed [     SROW_W-1:0] read_top;
+  logic signed [     SROW_W-2:0] read_word;
   logic        [            2:0] read_count;
-  logic        [   QUARTERS-1:0] rd_en;
-  logic        [     ADDR_W-1:0] rd_addr       [QUARTERS];
-  cplx16_t     [   QUARTERS-1:0] rdata;
+  logic        [      BANKS-1:0] rd_en;
+  logic        [     ADDR_W-1:0] rd_addr       [BANKS];
+  cplx16_t     [      BANKS-1:0][1:0] rdata;
 
   assign read_normal   = i_en_up && i_v_rd && valid_rd_r;
   assign read_prefetch = i_prefetch && o_reload_rd;
   assign read_top      = read_prefetch ? ($signed({1'b0, top_rd_r}) - SROW_W'(SINC_RELOAD_ROWS))
                                        : $signed({1'b0, top_rd_r});
   assign read_count    = read_prefetch ? 3'(PREFETCH_ROWS) : count_rd_r;
+  assign read_word     = (SROW_W - 1)'(read_top >>> 1);
 
-  for (genvar q = 0; q < QUARTERS; q++) begin : g_quarter
-    logic        [         1:0] below;
-    logic signed [  SROW_W-1:0] row;
-    logic                       in_band;
+  always_comb begin
+    rd_en = '0;
+    for (int k = 0; k < READ_ROWS; k++) begin
+      logic signed [SROW_W-1:0] row;
+      logic        [BANK_W-1:0] bank;
+      row  = read_top - SROW_W'(k);
+      bank = BANK_W'((row >>> 1) + SROW_W'(slot_rd_r));
+      if ((read_normal || read_prefetch) && (3'(k) < read_count) && (row >= 0)
+          && (row <= $signed({2'b0, i_band_last}))) begin
+        rd_en[bank] = 1'b1;
+      end
+    end
+  end
 
-    assign below   = 2'(read_top) - 2'(q);
-    assign row     = read_top - SROW_W'(below);
-    assign in_band = (row >= 0) && (row <= $signed({2'b0, i_band_last}));
-    assign rd_en[q] = (read_normal || read_prefetch) && (3'(below) < read_count) && in_band;
-    assign rd_addr[q] = {slot_rd_r, HALF_W'(row >>> 2)};
+  // ---------------------------------------------------------------------------
+  // Load queues and banks
+  // ---------------------------------------------------------------------------
+  // The banks have one port, so a load write waits in its bank's queue until
+  // the bank is not read. The front is the oldest beat not yet written, and
+  // a read waits for the front to pass the beat that holds its highest row.
+  logic [ BANK_W-1:0] wr_bank;
+  logic [ ADDR_W-1:0] wr_addr;
+  logic [  BANKS-1:0] queue_empty;
+  logic [  BANKS-1:0] drain;
+  logic [  TAG_W-1:0] head_tag  [BANKS];
+  logic [LOAD_STRIP_W-1:0] head_strip[BANKS];
+  logic [ ADDR_W-1:0] head_addr [BANKS];
+  cplx16_t [      1:0] head_data [BANKS];
 
-    rdg_ram_2p #(
-        .WIDTH(2 * SAMPLE_W),
-        .DEPTH(QUARTER_DEPTH)
-    ) u_bank (
-        .i_clk    (i_clk),
-        .i_wr_en  (i_wr_en && (i_wr_pos[0] == 1'(q / 2))),
-        .i_wr_addr({i_wr_slot, HALF_W'(i_wr_pos >> 1)}),
-        .i_wdata  (i_wr_data[q%2]),
-        .i_rd_en  (rd_en[q]),
-        .i_rd_addr(rd_addr[q]),
-        .o_rdata  (rdata[q])
+  assign wr_bank = BANK_W'(i_wr_pos + POS_W'(i_wr_slot));
+  assign wr_addr = {i_wr_slot, COLUMN_W'(i_wr_pos >> BANK_W)};
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic signed [SROW_W-2:0] word;
+
+    assign word = read_word - (SROW_W - 1)'(BANK_W'(read_word + (SROW_W - 1)'(slot_rd_r)
+        - (SROW_W - 1)'(b)));
+    assign rd_addr[b] = {slot_rd_r, COLUMN_W'(word >>> BANK_W)};
+
+    rdg_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n && !i_flush),
+        .i_push (i_wr_en && (wr_bank == BANK_W'(b))),
+        .i_wdata({i_wr_tag[TAG_W-1-:LOAD_STRIP_W], wr_addr, i_wr_data}),
+        .o_full (o_wr_full[b]),
+        .i_pop  (drain[b]),
+        .o_rdata({head_strip[b], head_addr[b], head_data[b]}),
+        .o_empty(queue_empty[b]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .o_count()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
+
+    // The position and slot of a waiting beat follow from its address and bank
+    logic [LINE_SLOT_W-1:0] head_slot;
+
+    assign head_slot = head_addr[b][ADDR_W-1-:LINE_SLOT_W];
+    assign head_tag[b] = {
+      head_strip[b],
+      POS_W'({head_addr[b][COLUMN_W-1:0], BANK_W'(BANK_W'(b) - BANK_W'(head_slot))}),
+      head_slot
+    };
+
+    assign drain[b] = !queue_empty[b] && !rd_en[b];
+
+    rdg_ram_1p #(
+        .WIDTH(4 * SAMPLE_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (rd_en[b] || drain[b]),
+        .i_we   (!rd_en[b]),
+        .i_addr (rd_en[b] ? rd_addr[b] : head_addr[b]),
+        .i_wdata(head_data[b]),
+        .o_rdata(rdata[b])
+    );
+  end
+
+  assign o_wr_idle = &queue_empty;
+
+  // Oldest head, or the next beat of the load when every queue is empty. The
+  // front is registered, which only delays a read that waits for it. The
+  // tag of a new pass reaches it long before the first read of that pass.
+  logic [TAG_W-1:0] pair_tag  [2];
+  logic [      1:0] pair_pend;
+  logic [TAG_W-1:0] front;
+
+  for (genvar h = 0; h < 2; h++) begin : g_front_pair
+    always_comb begin
+      pair_pend[h] = !queue_empty[2*h] || !queue_empty[2*h+1];
+      if (queue_empty[2*h+1]
+          || (!queue_empty[2*h] && (head_tag[2*h] < head_tag[2*h+1]))) begin
+        pair_tag[h] = head_tag[2*h];
+      end else begin
+        pair_tag[h] = head_tag[2*h+1];
+      end
+    end
+  end
+
+  always_comb begin
+    if (!pair_pend[0] && !pair_pend[1]) begin
+      front = i_wr_tag;
+    end else if (!pair_pend[1] || (pair_pend[0] && (pair_tag[0] < pair_tag[1]))) begin
+      front = pair_tag[0];
+    end else begin
+      front = pair_tag[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_front <= '0;
+    end else begin
+      o_wr_front <= front;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -181,15 +292,15 @@ module rdg_stolt_window
   logic signed [SROW_W-1:0]   tok1_top_r;
   logic    [            2:0]  tok1_count_r;
   logic    [            2:0]  tok1_shift_r;
-  logic                       rd_d1_r;
+  logic    [       BANKS-1:0] rd_d1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tok1_v_r    <= 1'b0;
       tok1_real_r <= 1'b0;
-      rd_d1_r     <= 1'b0;
+      rd_d1_r     <= '0;
     end else begin
-      rd_d1_r <= |rd_en;
+      rd_d1_r <= rd_en;
       if (i_en_down) begin
         tok1_v_r    <= read_normal || read_prefetch;
         tok1_real_r <= read_normal;
@@ -228,22 +339,34 @@ module rdg_stolt_window
   // Read data
   // ---------------------------------------------------------------------------
   // The macro output is valid in the cycle after the read only, so it is held
-  // for a stall of the downstream stages.
-  cplx16_t [   QUARTERS-1:0] hold_r;
-  cplx16_t [   QUARTERS-1:0] word_r;
+  // for a stall of the downstream stages. The eight rows of the four bank
+  // words are indexed by twice the bank plus the row parity.
+  cplx16_t [BANKS-1:0][1:0]  hold_r;
+  cplx16_t [BANKS-1:0][1:0]  word_r;
+  cplx16_t [2*BANKS-1:0]     word_rows;
   logic                      tok2_v_r;
   logic                      tok2_real_r;
   logic    [LINE_SLOT_W-1:0] tok2_slot_r;
-  logic    [            1:0] tok2_base_r;
+  logic    [            2:0] tok2_base_r;
   logic    [            2:0] tok2_shift_r;
   logic    [        WIN-1:0] tok2_in_band_r;
   logic    [        WIN-1:0] tok2_write_r;
 
-  always_ff @(posedge i_clk) begin
-    if (rd_d1_r) begin
-      hold_r <= rdata;
+  for (genvar b = 0; b < BANKS; b++) begin : g_hold
+    always_ff @(posedge i_clk) begin
+      if (rd_d1_r[b]) begin
+        hold_r[b] <= rdata[b];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en_down) begin
+        word_r[b] <= rd_d1_r[b] ? rdata[b] : hold_r[b];
+      end
     end
   end
+
+  assign word_rows = word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,9 +380,8 @@ module rdg_stolt_window
 
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
-      word_r         <= rd_d1_r ? rdata : hold_r;
       tok2_slot_r    <= tok1_slot_r;
-      tok2_base_r    <= 2'(base_row);
+      tok2_base_r    <= 3'(base_row + SROW_W'({tok1_slot_r, 1'b0}));
       tok2_shift_r   <= tok1_shift_r;
       tok2_in_band_r <= in_band_pos;
       tok2_write_r   <= write_pos;
@@ -279,7 +401,7 @@ module rdg_stolt_window
     for (int p = 0; p < WIN; p++) begin
       window_nxt[p] = '0;
       if (tok2_write_r[p]) begin
-        window_nxt[p] = tok2_in_band_r[p] ? word_r[2'(tok2_base_r+2'(p))] : '0;
+        window_nxt[p] = tok2_in_band_r[p] ? word_rows[3'(tok2_base_r+3'(p))] : '0;
       end else if (i_sinc || (p >= WIN - LINEAR_ROWS)) begin
         for (int k = 0; k < WIN; k++) begin
           if ((p + k < WIN) && (tok2_shift_r == 3'(k))) begin
@@ -314,6 +436,10 @@ module rdg_stolt_window
 
   a_prefetch_sinc_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_prefetch |-> i_sinc);
+
+  a_queue_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_wr_en |-> !o_wr_full[wr_bank]);
 
   a_no_read_in_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

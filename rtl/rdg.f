@@ -66,6 +66,7 @@ rtl/health/rdg_health_linear.sv
 rtl/health/rdg_health_repair.sv
 rtl/engine/rdg_ch_mask.sv
 rtl/engine/rdg_engine.sv
+rtl/seq/rdg_job_mul.sv
 rtl/seq/rdg_job_const.sv
 rtl/seq/rdg_desc_fetch.sv
 rtl/seq/rdg_desc_check.sv

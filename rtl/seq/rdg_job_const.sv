@@ -34,10 +34,6 @@ module rdg_job_const
   localparam int MUL_A_W = 48;
   localparam int MUL_B_W = 28;
   localparam int PROD_W = MUL_A_W + MUL_B_W;
-  localparam int DIGIT_W = 7;
-  localparam int QUARTER_A_W = MUL_A_W / 4;
-  localparam int ACC_LOW_W = PROD_W / 2;
-  localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
   localparam int DIFF_LOW_W = MUL_A_W / 2;
   localparam int DIFF_HIGH_W = MUL_A_W - DIFF_LOW_W;
   localparam int CNT_W = 4;
@@ -50,19 +46,6 @@ module rdg_job_const
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic [MSB_W-1:0] msb_t;
-
-  typedef struct packed {
-    logic [PROD_W-1:0] sum;
-    logic [PROD_W-1:0] carry;
-  } save_t;
-
-  function automatic save_t compress(input logic [PROD_W-1:0] a, input logic [PROD_W-1:0] b,
-                                     input logic [PROD_W-1:0] c);
-    save_t result;
-    result.sum   = a ^ b ^ c;
-    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
-    return result;
-  endfunction
 
   // Taylor coefficients of cos and sin in w = ANGLE^2, 2pi/65536 folded in
   localparam wide_t COS_C1 = 48'sd43406979202188;
@@ -352,105 +335,33 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   // Digit-serial multiplier
   // ---------------------------------------------------------------------------
-  // The multiplier takes b in four 7-bit digits, most significant first, one
-  // partial product per cycle, and the sum shifts by one digit per step. Each
-  // 48 x 8 product is split into four 12 x 8 quarters that are registered
-  // before they are compressed, so the multiply spans two stages.
-  // The quarters, the partial product and the sum stay in carry-save form, and
-  // the sum is resolved over two cycles, low half first, because a 76-bit
-  // carry chain does not fit one cycle.
-  wide_t                                 mul_a_r;
-  logic signed [            MUL_B_W-1:0] mul_b_r;
-  logic        [                    6:0] shift_r;
-  logic                                  mul_first;
-  logic signed [              DIGIT_W:0] digit;
-  logic signed [              DIGIT_W:0] digit_r;
-  logic                                  digit_valid_r;
-  logic signed [QUARTER_A_W+DIGIT_W+1:0] prod_r        [4];
-  logic                                  prod_valid_r;
-  save_t                                 part;
-  save_t                                 part_r;
-  save_t                                 acc;
-  logic                                  part_valid_r;
-  logic        [             PROD_W-1:0] acc_sum_r;
-  logic        [             PROD_W-1:0] acc_carry_r;
-  logic        [             PROD_W-1:0] quarter       [4];
-  logic        [            ACC_LOW_W:0] acc_low_r;
-  logic        [         ACC_HIGH_W-1:0] acc_high_r;
-  prod_t                                 acc_r;
+  logic  mul_issue;
+  logic  mul_first;
+  logic  mul_digit_valid;
   // Every step result fits 48 bits after its shift in the supported ranges
   /* verilator lint_off UNUSEDSIGNAL */
-  prod_t                                 result_r;
+  prod_t product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Carry-save partial product and accumulate
-  always_comb begin
-    save_t first;
-    for (int q = 0; q < 4; q++) begin
-      quarter[q] = PROD_W'(prod_r[q]) << (q * QUARTER_A_W);
-    end
-    first = compress(quarter[0], quarter[1], quarter[2]);
-    part  = compress(first.sum, first.carry, quarter[3]);
-    first = compress(acc_sum_r << DIGIT_W, acc_carry_r << DIGIT_W, part_r.sum);
-    acc   = compress(first.sum, first.carry, part_r.carry);
-  end
+  assign mul_issue       = (state_r == ST_ISSUE);
+  assign mul_first       = (state_r == ST_MUL_WAIT) && (mul_cnt_r == '0);
+  assign mul_digit_valid = (state_r == ST_MUL_WAIT) && (mul_cnt_r < CNT_W'(4));
 
-  assign mul_first = (state_r == ST_MUL_WAIT) && (mul_cnt_r == '0);
-
-  always_comb begin
-    unique case (mul_cnt_r[1:0])
-      2'd0: digit = (DIGIT_W + 1)'($signed(mul_b_r[MUL_B_W-1-:DIGIT_W]));
-      2'd1: digit = $signed({1'b0, mul_b_r[2*DIGIT_W+:DIGIT_W]});
-      2'd2: digit = $signed({1'b0, mul_b_r[DIGIT_W+:DIGIT_W]});
-      default: digit = $signed({1'b0, mul_b_r[0+:DIGIT_W]});
-    endcase
-  end
-
-  // The a operand is first multiplied two cycles after the issue, so it is
-  // loaded one cycle late, which leaves the issue cycle to finish the Horner
-  // difference of the step before
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_ISSUE) begin
-      mul_b_r <= mul_b;
-      shift_r <= shift;
-    end
-    if (mul_first) begin
-      mul_a_r <= mul_a;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      digit_valid_r <= 1'b0;
-      prod_valid_r  <= 1'b0;
-      part_valid_r  <= 1'b0;
-    end else begin
-      digit_valid_r <= (state_r == ST_MUL_WAIT) && (mul_cnt_r < CNT_W'(4));
-      prod_valid_r  <= digit_valid_r;
-      part_valid_r  <= prod_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    digit_r <= digit;
-    for (int q = 0; q < 3; q++) begin
-      prod_r[q] <= $signed({1'b0, mul_a_r[q*QUARTER_A_W+:QUARTER_A_W]}) * digit_r;
-    end
-    prod_r[3] <= $signed(mul_a_r[MUL_A_W-1-:QUARTER_A_W]) * digit_r;
-    part_r <= part;
-    if (state_r == ST_ISSUE) begin
-      acc_sum_r   <= '0;
-      acc_carry_r <= '0;
-    end else if (part_valid_r) begin
-      acc_sum_r   <= acc.sum;
-      acc_carry_r <= acc.carry;
-    end
-    acc_low_r  <= (ACC_LOW_W + 1)'(acc_sum_r[ACC_LOW_W-1:0]) +
-                  (ACC_LOW_W + 1)'(acc_carry_r[ACC_LOW_W-1:0]);
-    acc_high_r <= acc_sum_r[PROD_W-1:ACC_LOW_W] + acc_carry_r[PROD_W-1:ACC_LOW_W];
-    acc_r <= {acc_high_r + ACC_HIGH_W'(acc_low_r[ACC_LOW_W]), acc_low_r[ACC_LOW_W-1:0]};
-    result_r <= acc_r >>> shift_r;
-  end
+  rdg_job_mul #(
+      .MUL_A_W(MUL_A_W),
+      .MUL_B_W(MUL_B_W)
+  ) u_mul (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_issue      (mul_issue),
+      .i_first      (mul_first),
+      .i_digit_valid(mul_digit_valid),
+      .i_digit_index(mul_cnt_r[1:0]),
+      .i_mul_a      (mul_a),
+      .i_mul_b      (mul_b),
+      .i_shift      (shift),
+      .o_result     (product)
+  );
 
   // ---------------------------------------------------------------------------
   // Reciprocal normalization
@@ -569,8 +480,8 @@ module rdg_job_const
   logic cs_pend_r;
 
   always_ff @(posedge i_clk) begin
-    cs_next_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(result_r));
-    u_sum_r   <= U_W'(v_term) + U_W'(result_r);
+    cs_next_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(product));
+    u_sum_r   <= U_W'(v_term) + U_W'(product);
   end
 
   always_ff @(posedge i_clk) begin
@@ -629,7 +540,7 @@ module rdg_job_const
     end
   end
 
-  assign diff_subtrahend = MUL_A_W'(wide_t'(result_r));
+  assign diff_subtrahend = MUL_A_W'(wide_t'(product));
   assign diff_joined = {
     diff_high_r - DIFF_HIGH_W'(diff_low_r[DIFF_LOW_W]), diff_low_r[DIFF_LOW_W-1:0]
   };
@@ -663,21 +574,21 @@ module rdg_job_const
   always_ff @(posedge i_clk) begin
     if (mul_done) begin
       unique case (step_r)
-        STEP_SQ:         w_r <= MUL_B_W'(result_r);
-        STEP_SIN:        sn_r <= MUL_B_W'(result_r);
-        STEP_PR:         pr_r <= wide_t'(result_r);
-        STEP_RHO:        rho_r <= wide_t'(result_r);
-        STEP_D:          d_r <= wide_t'(result_r);
-        STEP_INC0:       o_const.p2_inc0 <= PHASE_W'(result_r);
-        STEP_START0:     o_const.p2_start0 <= PHASE_W'(result_r);
-        STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(result_r);
-        STEP_START_JUMP: o_const.p2_start_jump <= PHASE_W'(result_r);
-        STEP_T1:         t1_r <= MUL_B_W'(result_r);
-        STEP_A:          o_const.a <= A_W'(result_r);
-        STEP_T2:         t2_r <= MUL_B_W'(result_r);
-        STEP_B:          o_const.b_factor <= B_W'(result_r);
-        STEP_T3:         t3_r <= wide_t'(result_r);
-        STEP_SLOPE:      o_const.p4_slope <= PHASE_W'(result_r);
+        STEP_SQ:         w_r <= MUL_B_W'(product);
+        STEP_SIN:        sn_r <= MUL_B_W'(product);
+        STEP_PR:         pr_r <= wide_t'(product);
+        STEP_RHO:        rho_r <= wide_t'(product);
+        STEP_D:          d_r <= wide_t'(product);
+        STEP_INC0:       o_const.p2_inc0 <= PHASE_W'(product);
+        STEP_START0:     o_const.p2_start0 <= PHASE_W'(product);
+        STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(product);
+        STEP_START_JUMP: o_const.p2_start_jump <= PHASE_W'(product);
+        STEP_T1:         t1_r <= MUL_B_W'(product);
+        STEP_A:          o_const.a <= A_W'(product);
+        STEP_T2:         t2_r <= MUL_B_W'(product);
+        STEP_B:          o_const.b_factor <= B_W'(product);
+        STEP_T3:         t3_r <= wide_t'(product);
+        STEP_SLOPE:      o_const.p4_slope <= PHASE_W'(product);
         default:         ;
       endcase
     end

@@ -124,8 +124,9 @@ module rdg_axi_wr_m018_fv
   // Register state compared between the copies
   // ---------------------------------------------------------------------------
   // Every register except act_fault_r must match, which makes the equality
-  // of the ports inductive. Registers that reset leaves alone (request stage,
-  // B payload, FIFO words) are part of it, so both copies power up alike.
+  // of the ports inductive. Registers that reset leaves alone (request and
+  // check stages, B payload, FIFO words) are part of it, so both copies power
+  // up alike.
   logic                    same_request;
   logic                    same_select;
   logic                    same_response;
@@ -141,7 +142,12 @@ module rdg_axi_wr_m018_fv
                         (u_gold.req_len_r == u_mutant.req_len_r) &&
                         (u_gold.req_last_r == u_mutant.req_last_r) &&
                         (u_gold.req_cross_r == u_mutant.req_cross_r) &&
-                        (u_gold.req_guard_r == u_mutant.req_guard_r);
+                        (u_gold.req_guard_r == u_mutant.req_guard_r) &&
+                        (u_gold.chk_valid_r == u_mutant.chk_valid_r) &&
+                        (u_gold.chk_client_r == u_mutant.chk_client_r) &&
+                        (u_gold.chk_addr_r == u_mutant.chk_addr_r) &&
+                        (u_gold.chk_len_r == u_mutant.chk_len_r) &&
+                        (u_gold.chk_ok_r == u_mutant.chk_ok_r);
 
   assign same_select = (u_gold.act_valid_r == u_mutant.act_valid_r) &&
                        (u_gold.act_client_r == u_mutant.act_client_r) &&

@@ -67,8 +67,9 @@ module rdg_axi_wr
   logic                                aw_fire;
 
   // A request waits one cycle in the guard stage, with the windows of its
-  // client. A client with a request there is not eligible, so a guard fault
-  // holds off its next burst in time.
+  // client, and one more in the check stage, with the verdict. A client with
+  // a request in either is not eligible, so a guard fault holds off its next
+  // burst in time.
   logic                                req_valid_r;
   client_t                             req_client_r;
   logic       [        AXI_ADDR_W-1:0] req_addr_r;
@@ -76,11 +77,16 @@ module rdg_axi_wr
   logic       [        PAGE_OFS_W-1:0] req_last_r;
   logic                                req_cross_r;
   guard_win_t                          req_guard_r  [  GUARD_WINS];
+  logic                                chk_valid_r;
+  client_t                             chk_client_r;
 
   always_comb begin
     staged = '0;
     if (req_valid_r) begin
       staged[req_client_r] = 1'b1;
+    end
+    if (chk_valid_r) begin
+      staged[chk_client_r] = 1'b1;
     end
   end
 
@@ -149,11 +155,15 @@ module rdg_axi_wr
   // ---------------------------------------------------------------------------
   // The last byte is compared against the limit, which equals comparing the
   // end address as long as the burst stays in its page. A burst that leaves
-  // its page fails.
+  // its page fails. The verdict is registered in the check stage, because
+  // the window compares and the counters behind them do not fit one cycle.
   logic [AXI_ADDR_W-1:0] req_last_addr;
   logic                  guard_pass;
-  logic                  req_pass;
-  logic                  req_fault;
+  logic [AXI_ADDR_W-1:0] chk_addr_r;
+  logic [ AXI_LEN_W-1:0] chk_len_r;
+  logic                  chk_ok_r;
+  logic                  chk_pass;
+  logic                  chk_fault;
 
   assign req_last_addr = {req_addr_r[AXI_ADDR_W-1:PAGE_OFS_W], req_last_r};
 
@@ -167,8 +177,28 @@ module rdg_axi_wr
     end
   end
 
-  assign req_pass  = req_valid_r && guard_pass && !req_cross_r;
-  assign req_fault = req_valid_r && !req_pass;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chk_valid_r  <= 1'b0;
+      chk_client_r <= '0;
+    end else begin
+      chk_valid_r <= req_valid_r;
+      if (req_valid_r) begin
+        chk_client_r <= req_client_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_valid_r) begin
+      chk_addr_r <= req_addr_r;
+      chk_len_r  <= req_len_r;
+      chk_ok_r   <= guard_pass && !req_cross_r;
+    end
+  end
+
+  assign chk_pass  = chk_valid_r && chk_ok_r;
+  assign chk_fault = chk_valid_r && !chk_ok_r;
 
   // ---------------------------------------------------------------------------
   // Pending bursts per client
@@ -181,10 +211,10 @@ module rdg_axi_wr
   logic    [NUM_WCLIENTS-1:0] pend_push;
   logic    [NUM_WCLIENTS-1:0] pend_pop;
 
-  assign pend_wdata = '{fault: !req_pass, addr: req_addr_r, len: req_len_r};
+  assign pend_wdata = '{fault: !chk_ok_r, addr: chk_addr_r, len: chk_len_r};
 
   for (genvar c = 0; c < NUM_WCLIENTS; c++) begin : g_pend
-    assign pend_push[c] = req_valid_r && (req_client_r == client_t'(c));
+    assign pend_push[c] = chk_valid_r && (chk_client_r == client_t'(c));
 
     rdg_fifo #(
         .WIDTH($bits(w_pend_t)),
@@ -379,14 +409,14 @@ module rdg_axi_wr
       end
     end else begin
       wr_out_r      <= wr_out_r + out_count_t'(aw_fire) - delivered;
-      guard_fault_r <= req_fault;
-      if (req_valid_r) begin
-        guard_client_r <= req_client_r;
+      guard_fault_r <= chk_fault;
+      if (chk_valid_r) begin
+        guard_client_r <= chk_client_r;
       end
       for (int c = 0; c < NUM_WCLIENTS; c++) begin
-        axi_out_r[c] <= axi_out_r[c] + out_count_t'(req_pass && (req_client_r == client_t'(c)))
+        axi_out_r[c] <= axi_out_r[c] + out_count_t'(chk_pass && (chk_client_r == client_t'(c)))
                         - out_count_t'(b_hit[c]);
-        if (req_fault && (req_client_r == client_t'(c))) begin
+        if (chk_fault && (chk_client_r == client_t'(c))) begin
           fault_hold_r[c] <= 1'b1;
         end else if (fault_send[c]) begin
           fault_hold_r[c] <= 1'b0;
@@ -440,8 +470,8 @@ module rdg_axi_wr
   else $error("%m: W selection pushed into a full AW queue");
 
   a_pend_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_valid_r |-> !pend_full[req_client_r])
-  else $error("%m: guard stage pushed into the full pending queue of client %0d", req_client_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chk_valid_r |-> !pend_full[chk_client_r])
+  else $error("%m: check stage pushed into the full pending queue of client %0d", chk_client_r);
 
   a_acq_reserve :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

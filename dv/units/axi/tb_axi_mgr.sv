@@ -308,6 +308,7 @@ module tb_axi_mgr;
   int      faults_seen    [NUM_WCLIENTS];
   bit      fault_waiting  [NUM_WCLIENTS];
   bit      aw_staged      [NUM_WCLIENTS];
+  bit      aw_checked     [NUM_WCLIENTS];
   bit      clients_on;
   bit      first_req;
 
@@ -379,7 +380,8 @@ module tb_axi_mgr;
           };
         end
         w_valid[c] <= 1'b0;
-        aw_staged[c] = 1'b0;
+        aw_staged[c]  = 1'b0;
+        aw_checked[c] = 1'b0;
       end else begin
         // Responses in order, before a new request of the same cycle
         if (b_valid[c]) begin
@@ -404,7 +406,8 @@ module tb_axi_mgr;
         end
 
         // Requests
-        aw_staged[c] = aw_valid[c] && aw_ready[c];
+        aw_checked[c] = aw_staged[c];
+        aw_staged[c]  = aw_valid[c] && aw_ready[c];
         if (aw_valid[c] && aw_ready[c]) begin
           wburst_t bt;
           bt = wpend[c].pop_front();
@@ -695,8 +698,9 @@ module tb_axi_mgr;
   // Protocol checks on the client side
   // ---------------------------------------------------------------------------
   // These run with the sampling of the DUT outputs, which are what the next
-  // rising edge will see. A write client whose request was accepted at the
-  // last rising edge sits in the guard stage and cannot be granted.
+  // rising edge will see. A write client whose request was accepted at one of
+  // the last two rising edges sits in the guard or check stage and cannot be
+  // granted.
   int tb_wr_out;
 
   always @(negedge clk) begin
@@ -716,7 +720,7 @@ module tb_axi_mgr;
       for (int c = 0; c < NUM_WCLIENTS; c++) begin
         if (aw_ready_dut[c]) begin
           for (int h = 0; h < c; h++) begin
-            if (aw_valid_pin[h] && !fault_waiting[h] && !aw_staged[h] &&
+            if (aw_valid_pin[h] && !fault_waiting[h] && !aw_staged[h] && !aw_checked[h] &&
                 wdata_q[h].size() < PEND_DEPTH &&
                 (h == WCLIENT_ACQ || tb_wr_out < MAX_OUTSTANDING - ACQ_RESERVE))
               fail($sformatf("write client %0d granted over client %0d", c, h));

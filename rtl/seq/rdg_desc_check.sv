@@ -11,24 +11,24 @@ module rdg_desc_check
     parameter int FFT_MAX_LOG2 = 10,
     parameter bit COMPOUND_EN  = 1'b1
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Descriptor, stable from i_valid until the next i_valid
-    input  logic                    i_valid,
-    input  desc_t                   i_desc,
-    input  logic   [  NUM_BUFS-1:0] i_addr_high,
-    input  geom_cfg_t               i_geom,
+    input  logic                       i_valid,
+    input  desc_t                      i_desc,
+    input  logic      [  NUM_BUFS-1:0] i_addr_high,
+    input  geom_cfg_t                  i_geom,
     // Rings
-    input  logic   [AXI_ADDR_W-1:0] i_desc_base,
-    input  logic   [DESC_IDX_W-1:0] i_desc_count,
-    input  logic   [AXI_ADDR_W-1:0] i_ring_base,
-    input  logic   [     END_W-1:0] i_ring_end,
+    input  logic      [AXI_ADDR_W-1:0] i_desc_base,
+    input  logic      [DESC_IDX_W-1:0] i_desc_count,
+    input  logic      [AXI_ADDR_W-1:0] i_ring_base,
+    input  logic      [     END_W-1:0] i_ring_end,
     // Result, stable until the next i_valid
-    output logic                    o_busy,
-    output logic                    o_valid,
-    output check_t                  o_result,
-    output geom_cfg_t               o_geom,
-    output logic   [     END_W-1:0] o_buf_end  [NUM_BUFS]
+    output logic                       o_busy,
+    output logic                       o_valid,
+    output check_t                     o_result,
+    output geom_cfg_t                  o_geom,
+    output logic      [     END_W-1:0] o_buf_end   [NUM_BUFS]
 );
 
   localparam int STAGES = 5;
@@ -39,8 +39,9 @@ module rdg_desc_check
   localparam int HIGH_W = END_W - LOW_W;
   localparam int PROD_W = $bits(i_geom.pitch) + $bits(i_geom.adc_rate);
   localparam int PITCH_W = $bits(i_geom.pitch);
-  localparam int GEOM_BYTE_W = 8;
-  localparam int GEOM_PART_W = PROD_W - GEOM_BYTE_W;
+  localparam int GEOM_DIGIT_W = 4;
+  localparam int GEOM_DIGITS = PITCH_W / GEOM_DIGIT_W;
+  localparam int GEOM_PART_W = PROD_W - PITCH_W + GEOM_DIGIT_W;
   localparam int SPEED_SHIFT_LO = 14;
   localparam int SPEED_SHIFT_HI = 18;
   localparam int LIMIT_W = 16 + SPEED_SHIFT_HI;
@@ -95,18 +96,18 @@ module rdg_desc_check
   // The buffer fields are copied before the end adders because the decode
   // drives them straight from the fetch buffer, whose wide fanout leaves no
   // room for a 41-bit add in the same cycle.
-  logic                   bad_len_r;
-  logic                   bad_angle_r;
-  logic                   bad_speed_r;
-  logic                   bad_demod_r;
-  logic                   bad_mask_r;
-  log2_t                  log2_n;
-  log2_t                  log2_n_r;
-  logic  [AXI_ADDR_W-1:0] buf_addr_r  [NUM_BUFS];
-  logic  [    SIZE_W-1:0] buf_size_r  [NUM_BUFS];
-  logic  [  NUM_BUFS-1:0] used_r;
-  logic  [  NUM_BUFS-1:0] addr_high_r;
-  logic  [GEOM_PART_W-1:0] geom_part_r [2];
+  logic                    bad_len_r;
+  logic                    bad_angle_r;
+  logic                    bad_speed_r;
+  logic                    bad_demod_r;
+  logic                    bad_mask_r;
+  log2_t                   log2_n;
+  log2_t                   log2_n_r;
+  logic  [ AXI_ADDR_W-1:0] buf_addr_r    [   NUM_BUFS];
+  logic  [     SIZE_W-1:0] buf_size_r    [   NUM_BUFS];
+  logic  [   NUM_BUFS-1:0] used_r;
+  logic  [   NUM_BUFS-1:0] addr_high_r;
+  logic  [GEOM_PART_W-1:0] geom_part_r   [GEOM_DIGITS];
   logic  [     PROD_W-1:0] geom_prod_q_r;
 
   always_comb begin
@@ -138,17 +139,26 @@ module rdg_desc_check
     end
   end
 
-  // Geometry product, the pitch taken a byte at a time in the first stage and
-  // the two partial products summed in the second
+  // Geometry product, the pitch taken four bits at a time in the first stage
+  // and the four partial products summed in the second
+  logic [PROD_W-1:0] geom_sum;
+
+  always_comb begin
+    geom_sum = '0;
+    for (int d = 0; d < GEOM_DIGITS; d++) begin
+      geom_sum += PROD_W'(geom_part_r[d]) << (d * GEOM_DIGIT_W);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (stage_r[0]) begin
-      geom_part_r[0] <= GEOM_PART_W'(o_geom.pitch[GEOM_BYTE_W-1:0]) *
-                        GEOM_PART_W'(o_geom.adc_rate);
-      geom_part_r[1] <= GEOM_PART_W'(o_geom.pitch[PITCH_W-1:GEOM_BYTE_W]) *
-                        GEOM_PART_W'(o_geom.adc_rate);
+      for (int d = 0; d < GEOM_DIGITS; d++) begin
+        geom_part_r[d] <= GEOM_PART_W'(o_geom.pitch[d*GEOM_DIGIT_W+:GEOM_DIGIT_W]) *
+                          GEOM_PART_W'(o_geom.adc_rate);
+      end
     end
     if (stage_r[1]) begin
-      geom_prod_q_r <= (PROD_W'(geom_part_r[1]) << GEOM_BYTE_W) + PROD_W'(geom_part_r[0]);
+      geom_prod_q_r <= geom_sum;
     end
   end
 
@@ -164,19 +174,19 @@ module rdg_desc_check
   logic signed [  BAND_W-1:0] band_lo;
   logic signed [  BAND_W-1:0] band_hi;
   logic        [NUM_BUFS-1:0] misaligned;
-  end_t                       buf_base    [NUM_BUFS];
-  end_t                       buf_span    [NUM_BUFS];
+  end_t                       buf_base     [NUM_BUFS];
+  end_t                       buf_span     [NUM_BUFS];
   end_t                       desc_start;
   end_t                       desc_span;
   high_t                      desc_high_r;
-  low_sum_t                   buf_low_r   [NUM_BUFS];
+  low_sum_t                   buf_low_r    [NUM_BUFS];
   low_sum_t                   desc_low_r;
 
-  assign axial_n   = BAND_W'(1) << log2_n_r;
-  assign band_lo   = BAND_W'(i_desc.band_lo);
-  assign band_hi   = BAND_W'(i_desc.band_hi);
+  assign axial_n = BAND_W'(1) << log2_n_r;
+  assign band_lo = BAND_W'(i_desc.band_lo);
+  assign band_hi = BAND_W'(i_desc.band_hi);
   assign desc_start = end_t'(i_desc_base);
-  assign desc_span  = end_t'(i_desc_count) << DESC_SHIFT;
+  assign desc_span = end_t'(i_desc_count) << DESC_SHIFT;
 
   always_comb begin
     for (int b = 0; b < NUM_BUFS; b++) begin
@@ -325,7 +335,7 @@ module rdg_desc_check
   assign o_buf_end = buf_end_r;
 
   assign o_valid = stage_r[STAGES-1];
-  assign o_busy  = (stage_r != '0);
+  assign o_busy = (stage_r != '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -235,13 +235,32 @@ module rdg_compounder
   logic                        quad_fire;
   logic                        unit_start;
   logic  [IBUF_SLOT_CNT_W-1:0] slots_free;
+  logic                        unit_alloc;
+  logic                        unit_alloc_r;
+  logic                        room_r;
 
   // A row group, or an accumulator burst, is only started with its image
   // buffer slots reserved, so nothing behind the adder ever stalls
   assign unit_start = write_back_r ? (quad_col[WORD_W-1:0] == '0) : (quad_col == '0);
   assign quad_ready = (state_r == COMP_RUN) && !stop && (!read_en_r || rd_beat_valid) &&
-                      (!unit_start || (slots_free >= IBUF_SLOT_CNT_W'(unit_slots_r)));
+                      (!unit_start || (room_r && !unit_alloc_r));
   assign quad_fire = quad_valid && quad_ready;
+  assign unit_alloc = quad_fire && unit_start && (unit_slots_r != '0);
+
+  // The room is compared a cycle ahead, because the free count and the
+  // compare do not fit the cycle of the wide row and read-beat enables. Freed
+  // slots are then seen a cycle late, which only understates the room, and a
+  // unit that would start in the cycle after an allocation waits for the
+  // count to take that allocation in.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      room_r       <= 1'b0;
+      unit_alloc_r <= 1'b0;
+    end else begin
+      room_r       <= (slots_free >= IBUF_SLOT_CNT_W'(unit_slots_r));
+      unit_alloc_r <= unit_alloc;
+    end
+  end
   assign rd_pop = quad_fire && read_en_r;
 
   rdg_comp_quad #(
@@ -532,7 +551,7 @@ module rdg_compounder
       .o_err(wr_err),
       .o_err_resp(wr_err_resp),
       .o_free(slots_free),
-      .i_alloc(quad_fire && unit_start && (unit_slots_r != '0)),
+      .i_alloc(unit_alloc),
       .i_alloc_slots(unit_slots_r),
       .i_wr_en(write_back_r ? back_write : pack_wr_en),
       .i_wr_addr(write_back_r ? back_addr_r : pack_wr_addr),

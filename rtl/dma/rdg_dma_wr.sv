@@ -270,28 +270,30 @@ module rdg_dma_wr
   burst_addr_t aw_strip_addr_r;
   burst_addr_t strip_step_r;
   burst_addr_t half_base_r;
+  burst_addr_t half_step_r;
   burst_addr_t next_strip_addr_r;
   logic        half_add_r;
-  logic        split_r;
 
   assign base        = i_wr_base[AXI_ADDR_W-1:BURST_SHIFT];
   assign line_bursts = burst_addr_t'(i_wr_cols) >> (BURST_SHIFT - TILE_W - 2);
 
   // The half base is loaded with the base at the start and moved by one line
   // length in the next cycle, so no adder sits behind the pass inputs. It is
-  // first needed after a whole tile has come in.
+  // first needed after a whole tile has come in. The line length is half the
+  // strip step with the split and the whole step without it, so its register
+  // leaves the split out of the add.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_add_r  <= 1'b0;
-      split_r     <= 1'b0;
       half_base_r <= '0;
+      half_step_r <= '0;
     end else if (start) begin
       half_add_r  <= 1'b1;
-      split_r     <= i_wr_split;
       half_base_r <= base;
+      half_step_r <= line_bursts;
     end else if (half_add_r) begin
       half_add_r  <= 1'b0;
-      half_base_r <= half_base_r + (split_r ? (strip_step_r >> 1) : strip_step_r);
+      half_base_r <= half_base_r + half_step_r;
     end
   end
 

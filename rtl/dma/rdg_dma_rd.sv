@@ -395,18 +395,18 @@ module rdg_dma_rd
   tile_t                    out_tile_r;
   logic   [     TILE_W-1:0] out_pos_r;
   logic   [LINE_SLOT_W-1:0] out_slot_r;
-  logic                     pad;
+  logic                     pad_r;
   logic                     out_take;
   logic                     out_fire;
   logic                     beat_end;
   logic                     line_end;
 
-  // Both tiles of a pair leave together
-  assign pad = (out_tile_r > ext_tiles_m1_r);
+  // Both tiles of a pair leave together. Padding is decided as the tile
+  // count moves, so no compare lies before the corner-turn read enables.
   assign o_valid = i_rst_n && (state_r == DMA_RUN) &&
-                   (pad || (ct_out_valid[0] && (ct_out_valid[1] || !pair_r)));
+                   (pad_r || (ct_out_valid[0] && (ct_out_valid[1] || !pair_r)));
   assign out_fire = o_valid && i_ready;
-  assign out_take = out_fire && !pad;
+  assign out_take = out_fire && !pad_r;
   assign ct_out_ready[0] = out_take;
   assign ct_out_ready[1] = out_take && pair_r;
   assign beat_end = (out_slot_r == LINE_SLOT_W'(SLOTS - 1));
@@ -420,12 +420,14 @@ module rdg_dma_rd
       out_tile_r  <= '0;
       out_pos_r   <= '0;
       out_slot_r  <= '0;
+      pad_r       <= 1'b0;
     end else if (out_fire) begin
       out_slot_r <= out_slot_r + 1'b1;
       if (beat_end) begin
         out_pos_r <= out_pos_r + 1'b1;
         if (out_pos_r == TILE_W'(TILE_DIM - 1)) begin
           out_tile_r <= line_end ? '0 : out_tile_r + 1'b1;
+          pad_r      <= !line_end && (out_tile_r >= ext_tiles_m1_r);
         end
       end
       if (line_end) begin
@@ -436,8 +438,8 @@ module rdg_dma_rd
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_data[l][0] = pad ? '0 : ct_out_data[0][l];
-      o_data[l][1] = (pad || !pair_r) ? '0 : ct_out_data[1][l];
+      o_data[l][0] = pad_r ? '0 : ct_out_data[0][l];
+      o_data[l][1] = (pad_r || !pair_r) ? '0 : ct_out_data[1][l];
     end
   end
 
@@ -456,6 +458,10 @@ module rdg_dma_rd
   a_base_align :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start |-> (i_rd_base[TILE_SHIFT-1:0] == '0));
+
+  a_pad_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == DMA_RUN) |-> (pad_r == (out_tile_r > ext_tiles_m1_r)));
 
   a_sizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -344,6 +344,12 @@ lies within a quarter turn either side of 0.
 ``39797 = round(2^16 / K)`` removes the gain ``K = 1.64676`` of the 14
 steps, and the factor 16 of the start gives the four guard bits of the sum.
 
+Every term is exact, so the RTL adds ``x`` and ``y`` of both estimates before
+one product by 39797, which gives the sums of section 9.1 unchanged. The
+remaining angle ``z`` before step ``i`` fits in 15, 14, 14, 13, 12, 11, 10, 9,
+8, 7, 6, 5, 4 and 3 signed bits for ``i = 0 .. 13`` over all 4096 phases, and
+each stage keeps only those bits.
+
 9.4 Linear interpolation
 ------------------------
 
@@ -496,7 +502,7 @@ The following points are known and accepted for this revision.
   for the nearest good channels, which starts at the input tag and so
   carries the input delay of 40 % of the clock. Neither unit has been
   through the router.
-* The repair is 3.6 times the area of the linear interpolation alone (2.63
+* The repair is 3.4 times the area of the linear interpolation alone (2.44
   against 0.72 mm2). Most of it lies in the eight CORDIC rotators, the four
   CORDIC phase units, the delay line of the element stream beside them and
   the 24-entry output queue, which covers every beat in flight because the
@@ -517,7 +523,7 @@ Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  83,412  19,474    0      1.582 mm2 +1.65 ns    +2.23 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
-rdg_health_repair   120,211 22,931    7      2.634 mm2 +0.13 ns    +0.13 ns
+rdg_health_repair   108,998 20,961    7      2.443 mm2 -0.11 ns    +0.73 ns
 =================== ======= ========= ====== ========= =========== ===========
 
 The repair area includes its seven two-port macros, four of 256 x 32 bits
@@ -527,17 +533,23 @@ given in the following table, from the same run.
 ==================================== ======= ========= ====== =========
 Part                                 Cells   Registers Macros Area
 ==================================== ======= ========= ====== =========
-Eight rotators (rdg_health_rotate)   46,240  8,328     0      0.793 mm2
-Four phase units (rdg_health_vector) 16,699  2,840     0      0.277 mm2
-Linear interpolation                 12,545  1,556     0      0.184 mm2
-Output queue                         13,189  3,615     0      0.260 mm2
-Buffers of elements and phases       1,577   374       7      0.586 mm2
-Window, delay line and control       29,954  6,218     0      0.533 mm2
+Eight rotators (rdg_health_rotate)   33,878  5,904     0      0.578 mm2
+Four phase units (rdg_health_vector) 16,734  2,840     0      0.277 mm2
+Linear interpolation                 11,912  1,044     0      0.157 mm2
+Output queue                         13,169  3,615     0      0.259 mm2
+Buffers of elements and phases       1,572   374       7      0.586 mm2
+Window, delay line and control       31,733  7,184     0      0.586 mm2
 ==================================== ======= ========= ====== =========
 
 Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
-repair by 1.28 ns.
+repair by 1.28 ns. With a gain product for each rotator and the full angle in
+every stage it had 120,211 cells and 2.634 mm2. The last CORDIC stage of both
+rotators of a lane now ends in the registered sum of the pair, the linear
+interpolation adds its step to the left value carried by the delay line, and
+the count of beats held for the credit is a register. The worst path before
+layout repair is the search for the nearest good channels, which starts at
+the input tag with the input delay of 40 % of the clock.
 
 The detector registers the substituted neighbours before the predictions,
 and each prediction is written as one sum of signed-digit terms of its

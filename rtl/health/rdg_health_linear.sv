@@ -15,14 +15,14 @@ module rdg_health_linear
     input  logic    [     CH_W-1:0] i_offset,
     input  cplx16_t [NUM_LANES-1:0] i_left,
     input  cplx16_t [NUM_LANES-1:0] i_right,
-    output cplx16_t [NUM_LANES-1:0] o_value
+    // Step from the left value, which the caller adds
+    output cplx16_t [NUM_LANES-1:0] o_step
 );
 
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
   localparam int OFFSET_SPLIT = CH_W / 2;
   localparam int WEIGHT_SPLIT = (WEIGHT_W + 2) / 2;
-  localparam int LEFT_DELAY = 5;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -53,16 +53,13 @@ module rdg_health_linear
   logic   [CH_W-1:0] gap_r;
   logic   [CH_W-1:0] offset_r;
   lanes_t            right_r;
-  lanes_t            left_r   [LEFT_DELAY];
+  lanes_t            left_r;
 
   always_ff @(posedge i_clk) begin
-    gap_r     <= i_gap;
-    offset_r  <= i_offset;
-    right_r   <= i_right;
-    left_r[0] <= i_left;
-    for (int k = 1; k < LEFT_DELAY; k++) begin
-      left_r[k] <= left_r[k-1];
-    end
+    gap_r    <= i_gap;
+    offset_r <= i_offset;
+    right_r  <= i_right;
+    left_r   <= i_left;
   end
 
   // k R[d] from two partial products
@@ -87,8 +84,8 @@ module rdg_health_linear
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      diff_r[0][lane][0] <= DIFF_W'(right_r[lane].re) - DIFF_W'(left_r[0][lane].re);
-      diff_r[0][lane][1] <= DIFF_W'(right_r[lane].im) - DIFF_W'(left_r[0][lane].im);
+      diff_r[0][lane][0] <= DIFF_W'(right_r[lane].re) - DIFF_W'(left_r[lane].re);
+      diff_r[0][lane][1] <= DIFF_W'(right_r[lane].im) - DIFF_W'(left_r[lane].im);
       for (int part = 0; part < 2; part++) begin
         diff_r[1][lane][part] <= diff_r[0][lane][part];
         prod_low_r[lane][part] <= prod_part_t'(diff_r[1][lane][part]) *
@@ -102,7 +99,7 @@ module rdg_health_linear
   end
 
   // ---------------------------------------------------------------------------
-  // Interpolated value
+  // Rounded step
   // ---------------------------------------------------------------------------
   // The step lies within the difference, so its upper bits are not needed
   localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (WEIGHT_W - 1));
@@ -111,12 +108,11 @@ module rdg_health_linear
     /* verilator lint_off UNUSEDSIGNAL */
     logic signed [PROD_W-1:0] rounded;
     /* verilator lint_on UNUSEDSIGNAL */
-    o_value = left_r[LEFT_DELAY-1];
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       rounded = prod_r[lane][0] + ROUND_HALF;
-      o_value[lane].re = left_r[LEFT_DELAY-1][lane].re + rounded[WEIGHT_W+:SAMPLE_W];
+      o_step[lane].re = rounded[WEIGHT_W+:SAMPLE_W];
       rounded = prod_r[lane][1] + ROUND_HALF;
-      o_value[lane].im = left_r[LEFT_DELAY-1][lane].im + rounded[WEIGHT_W+:SAMPLE_W];
+      o_step[lane].im = rounded[WEIGHT_W+:SAMPLE_W];
     end
   end
 

@@ -59,10 +59,15 @@ package rdg_health_pkg;
   localparam int REP_PROD_W = REP_COORD_W + REP_GAIN_W;
   localparam int REP_GAIN_PARTS = 4;
   localparam int REP_GAIN_SPLIT = REP_GAIN_W / REP_GAIN_PARTS;
-  localparam int REP_PART_W = REP_COORD_W + REP_GAIN_SPLIT + 1;
+  localparam int REP_PAIR_W = REP_COORD_W + 1;
+  localparam int REP_PART_W = REP_PAIR_W + REP_GAIN_SPLIT + 1;
 
   // round(2^16 / 1.6467602), the inverse gain of the 14 steps
   localparam logic [REP_GAIN_W-1:0] REP_GAIN_INV = 16'd39797;
+
+  // Bits of the remaining rotation angle before each step and after the last,
+  // the fewest that hold it for all 4096 phases
+  localparam int REP_TURN_W[REP_STEPS+1] = '{15, 14, 14, 13, 12, 11, 10, 9, 8, 7, 6, 5, 4, 3, 2};
 
   // round(2^16 atan(2^-i) / (2 pi))
   localparam logic [REP_ANGLE_W-1:0] REP_ATAN[REP_STEPS] = '{

@@ -91,16 +91,11 @@ module rdg_health_repair
   logic                     credit;
   logic [ FIFO_COUNT_W-1:0] fifo_count;
   logic [       STAGES-1:0] stage_valid;
-  logic [     CREDIT_W-1:0] in_flight;
+  logic [     CREDIT_W-1:0] held_r;
 
-  always_comb begin
-    in_flight = '0;
-    for (int s = 0; s < STAGES; s++) begin
-      in_flight += CREDIT_W'(stage_valid[s]);
-    end
-  end
-
-  assign credit = (CREDIT_W'(fifo_count) + in_flight) < CREDIT_W'(FIFO_DEPTH - 1);
+  // Beats held in the stages and the queue, counted in a register so that the
+  // search of the next stage does not wait for a sum of the stage flags
+  assign credit = held_r < CREDIT_W'(FIFO_DEPTH - 1);
   assign o_ready = i_rst_n && credit && !drain_r;
   assign take = i_valid && o_ready;
   assign drain_take = drain_r && credit;
@@ -469,26 +464,86 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Phase-step estimates
   // ---------------------------------------------------------------------------
-  // Partial products of both estimates, [lane][forward, backward][part]
-  rep_part_t partial_re[NUM_LANES][2][REP_GAIN_PARTS];
-  rep_part_t partial_im[NUM_LANES][2][REP_GAIN_PARTS];
+  // Rotated elements of both estimates before the last stage,
+  // [lane][forward, backward]
+  rep_coord_t rotated_re  [NUM_LANES][2];
+  rep_coord_t rotated_im  [NUM_LANES][2];
+  rep_angle_t rotated_turn[NUM_LANES][2];
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
     rdg_health_rotate u_forward (
         .i_clk  (i_clk),
         .i_data (b_forward_r ? prev_r[b_slot_r][lane] : '0),
         .i_phase(forward_step[lane]),
-        .o_re   (partial_re[lane][0]),
-        .o_im   (partial_im[lane][0])
+        .o_re   (rotated_re[lane][0]),
+        .o_im   (rotated_im[lane][0]),
+        .o_turn (rotated_turn[lane][0])
     );
 
     rdg_health_rotate u_backward (
         .i_clk  (i_clk),
         .i_data (b_backward_r ? next_r[b_slot_r][lane] : '0),
         .i_phase(backward_step[lane]),
-        .o_re   (partial_re[lane][1]),
-        .o_im   (partial_im[lane][1])
+        .o_re   (rotated_re[lane][1]),
+        .o_im   (rotated_im[lane][1]),
+        .o_turn (rotated_turn[lane][1])
     );
+  end
+
+  // Last stage and pair sum
+  // The gain is linear and every term is exact, so both estimates are added
+  // before their one gain product. The last stage of both rotators is taken
+  // here, to register the sum in its place.
+  typedef logic signed [REP_COORD_W:0] pair_t;
+
+  rep_coord_t last_re  [NUM_LANES] [2];
+  rep_coord_t last_im  [NUM_LANES] [2];
+  rep_angle_t last_turn[NUM_LANES] [2];
+  pair_t      pair_re_r[NUM_LANES];
+  pair_t      pair_im_r[NUM_LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int side = 0; side < 2; side++) begin
+        rep_coord_t x[REP_STEPS_PER_STAGE+1];
+        rep_coord_t y[REP_STEPS_PER_STAGE+1];
+        rep_angle_t z[REP_STEPS_PER_STAGE+1];
+        x[0] = rotated_re[lane][side];
+        y[0] = rotated_im[lane][side];
+        z[0] = rotated_turn[lane][side];
+        for (int k = 0; k < REP_STEPS_PER_STAGE; k++) begin
+          rep_cordic_step(x[k], y[k], z[k], (REP_STAGES - 1) * REP_STEPS_PER_STAGE + k,
+                          !z[k][REP_ANGLE_W-1], x[k+1], y[k+1], z[k+1]);
+        end
+        last_re[lane][side]   = x[REP_STEPS_PER_STAGE];
+        last_im[lane][side]   = y[REP_STEPS_PER_STAGE];
+        last_turn[lane][side] = z[REP_STEPS_PER_STAGE];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      pair_re_r[lane] <= pair_t'(last_re[lane][0]) + pair_t'(last_re[lane][1]);
+      pair_im_r[lane] <= pair_t'(last_im[lane][0]) + pair_t'(last_im[lane][1]);
+    end
+  end
+
+  // Gain correction
+  // The constant is split into nibbles, one partial product each, which the
+  // next stage adds
+  rep_part_t partial_re[NUM_LANES][REP_GAIN_PARTS];
+  rep_part_t partial_im[NUM_LANES][REP_GAIN_PARTS];
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int k = 0; k < REP_GAIN_PARTS; k++) begin
+        partial_re[lane][k] <= rep_part_t'(pair_re_r[lane]) *
+                               rep_part_t'({1'b0, REP_GAIN_INV[k*REP_GAIN_SPLIT+:REP_GAIN_SPLIT]});
+        partial_im[lane][k] <= rep_part_t'(pair_im_r[lane]) *
+                               rep_part_t'({1'b0, REP_GAIN_INV[k*REP_GAIN_SPLIT+:REP_GAIN_SPLIT]});
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -497,19 +552,20 @@ module rdg_health_repair
   pipe_t             pipe_r       [TAIL];
   logic   [TAIL-1:0] pipe_valid_r;
   pipe_t             pipe_in;
-  lanes_t            interp;
+  lanes_t            interp_step;
 
+  // An interpolated position carries its left value until the step is added
   always_comb begin
     pipe_in.kind     = b_kind_r;
     pipe_in.forward  = b_forward_r;
     pipe_in.backward = b_backward_r;
     pipe_in.beat     = b_beat_r;
     unique case (b_kind_r)
-      KIND_GOOD:                             pipe_in.beat.data = b_here;
-      KIND_COPY_B:                           pipe_in.beat.data = b_right;
-      KIND_COPY_A:                           pipe_in.beat.data = b_left;
-      KIND_ZERO, KIND_INTERP, KIND_ESTIMATE: pipe_in.beat.data = '0;
-      default:                               pipe_in.beat.data = b_beat_r.data;
+      KIND_GOOD:                pipe_in.beat.data = b_here;
+      KIND_COPY_B:              pipe_in.beat.data = b_right;
+      KIND_COPY_A, KIND_INTERP: pipe_in.beat.data = b_left;
+      KIND_ZERO, KIND_ESTIMATE: pipe_in.beat.data = '0;
+      default:                  pipe_in.beat.data = b_beat_r.data;
     endcase
   end
 
@@ -527,7 +583,12 @@ module rdg_health_repair
       pipe_r[k] <= pipe_r[k-1];
     end
     if (pipe_r[LINEAR_DONE-1].kind == KIND_INTERP) begin
-      pipe_r[LINEAR_DONE].beat.data <= interp;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        pipe_r[LINEAR_DONE].beat.data[lane].re <= pipe_r[LINEAR_DONE-1].beat.data[lane].re +
+                                                  interp_step[lane].re;
+        pipe_r[LINEAR_DONE].beat.data[lane].im <= pipe_r[LINEAR_DONE-1].beat.data[lane].im +
+                                                  interp_step[lane].im;
+      end
     end
   end
 
@@ -540,7 +601,7 @@ module rdg_health_repair
       .i_offset(b_offset_r),
       .i_left  (b_left),
       .i_right (b_right),
-      .o_value (interp)
+      .o_step  (interp_step)
   );
 
   // ---------------------------------------------------------------------------
@@ -559,13 +620,11 @@ module rdg_health_repair
   // An estimate that does not exist enters its rotator as zero and comes out
   // as zero, so the sum needs no select. The mean of two estimates drops one
   // bit more than a single one.
-  function automatic sum_t total(input rep_part_t parts[2][REP_GAIN_PARTS], input logic both);
+  function automatic sum_t total(input rep_part_t parts[REP_GAIN_PARTS], input logic both);
     sum_t value;
     value = both ? sum_t'(1 << (SUM_SHIFT - 1)) : sum_t'(1 << (SUM_SHIFT - 2));
-    for (int side = 0; side < 2; side++) begin
-      for (int k = 0; k < REP_GAIN_PARTS; k++) begin
-        value += sum_t'(parts[side][k]) <<< (k * REP_GAIN_SPLIT);
-      end
+    for (int k = 0; k < REP_GAIN_PARTS; k++) begin
+      value += sum_t'(parts[k]) <<< (k * REP_GAIN_SPLIT);
     end
     return value;
   endfunction
@@ -626,6 +685,20 @@ module rdg_health_repair
   assign o_data  = fifo_head.data;
   assign o_tag   = fifo_head.tag;
 
+  // Held beats: one more for each beat that enters, one fewer for each that
+  // stage A drops or the queue sends
+  logic a_drop;
+
+  assign a_drop = a_valid_r && (a_kind == KIND_NONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r + CREDIT_W'(enter) - CREDIT_W'(a_drop) - CREDIT_W'(o_valid && i_ready);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
@@ -633,6 +706,36 @@ module rdg_health_repair
   // position 0 of a slot is fetched FETCH_POS interleave groups later.
   if (FETCH_POS * INTERLEAVE <= VECTOR_DELAY + 1) begin : g_bad_fetch
     $error("rdg_health_repair: positions 0 and 1 fetched before their phases are written");
+  end
+
+  // Beats in the stages, for the check below only
+  logic [CREDIT_W-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int s = 0; s < STAGES; s++) begin
+      in_flight += CREDIT_W'(stage_valid[s]);
+    end
+  end
+
+  a_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                   held_r == CREDIT_W'(fifo_count) + in_flight)
+  else $error("%m: held beats differ from the stages and the queue");
+
+  // Every 12-bit phase is turned to within one unit of the angle
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check_turn
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      a_angle_converged :
+      assert property (@(posedge i_clk) !$isunknown(
+          last_turn[lane][side]
+      ) |-> ($signed(
+          last_turn[lane][side]
+      ) <= 1) && ($signed(
+          last_turn[lane][side]
+      ) >= -1))
+      else $error("%m: rotation angle not used up");
+    end
   end
 
   a_no_overflow :

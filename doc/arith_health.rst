@@ -521,7 +521,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  83,412  19,474    0      1.582 mm2 +1.65 ns    +2.23 ns
+rdg_health_impulse  82,517  17,522    0      1.490 mm2 +2.36 ns    +2.88 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   108,998 20,961    7      2.443 mm2 -0.11 ns    +0.73 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -553,18 +553,20 @@ the input tag with the input delay of 40 % of the clock.
 
 The detector registers the substituted neighbours before the predictions,
 and each prediction is written as one sum of signed-digit terms of its
-weights. The median of five is taken by rank from ten compares that are made
-side by side on the registered predictions, so no compare waits for a select,
-and the departure and the spread are compared with ``16 T`` in the stage that
-selects the median. The worst path runs from the registered compares through
-the median select and the spread into the choice of the replacement.
+weights. The two suspect tests are made beside the predictions, so only
+their outcomes are registered. The median of five is taken by rank from ten
+compares that are made side by side on the registered predictions and
+selected in the same stage, and the departure and the spread are compared
+with ``16 T`` in the next. The worst path runs from the substituted
+neighbours into the predictions. Before the median select joined its
+compares, the detector had 83,412 cells, 19,474 registers and 1.582 mm2.
 
 With four stages the detector had 88,043 cells, 17,216 registers and 1.519
 mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the
 layout estimate), from the window through the edge substitution, the median of
-three and the predictions. Registers now take 60 % of the detector area. Most
+three and the predictions. Registers now take 58 % of the detector area. Most
 of them are in the window of 29 slots, the 16 slots of older outputs and the
-stages that hold the neighbours, the predictions and their compares for all 16
+stages that hold the neighbours, the predictions and the median for all 16
 lanes. Taking the two older outputs from further taps of the DDC delay line,
 which holds them already, would remove the 16-slot line (3,584 registers) but
 widens the history port between the two units.

@@ -306,16 +306,28 @@ module rdg_health_impulse
     return sum;
   endfunction
 
-  pred_t [AFE_LANES-1:0] pred_s2_r   [NUM_PRED];
-  pred_t [AFE_LANES-1:0] interp_s2_r;
-  diff_t [AFE_LANES-1:0] check1_s2_r;
-  diff_t [AFE_LANES-1:0] check2_s2_r;
-  logic                  tested_s2_r;
+  function automatic logic beyond(input diff_t value, input diff_t limit);
+    return value[IMP_DIFF_W-1] ? (~value >= limit) : (value > limit);
+  endfunction
 
-  pred_t [AFE_LANES-1:0] pred        [NUM_PRED];
-  pred_t [AFE_LANES-1:0] interp;
-  diff_t [AFE_LANES-1:0] check1;
-  diff_t [AFE_LANES-1:0] check2;
+  pred_t [   AFE_LANES-1:0] pred_s2_r     [NUM_PRED];
+  pred_t [   AFE_LANES-1:0] interp_s2_r;
+  logic  [   AFE_LANES-1:0] suspect1_s2_r;
+  logic  [   AFE_LANES-1:0] suspect2_s2_r;
+  logic                     tested_s2_r;
+
+  pred_t [   AFE_LANES-1:0] pred          [NUM_PRED];
+  pred_t [   AFE_LANES-1:0] interp;
+  logic  [   AFE_LANES-1:0] suspect1;
+  logic  [   AFE_LANES-1:0] suspect2;
+
+  logic  [IMP_THRESH_W-1:0] threshold_s1;
+  diff_t                    limit3;
+  diff_t                    limit2;
+
+  assign threshold_s1 = param_r[CENTER+1].threshold;
+  assign limit2       = diff_t'({threshold_s1, 1'b0});
+  assign limit3       = limit2 + diff_t'(threshold_s1);
 
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
@@ -335,28 +347,27 @@ module rdg_health_impulse
           pred[i][lane] = pred[i][lane] + times(pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);
         end
       end
-      interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
-      check1[lane] = diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1));
-      check2[lane] = diff_t'((f2 <<< 1) - f1 - f3);
+      interp[lane]   = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
+      suspect1[lane] = beyond(diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1)), limit3);
+      suspect2[lane] = beyond(diff_t'((f2 <<< 1) - f1 - f3), limit2);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    pred_s2_r   <= pred;
-    interp_s2_r <= interp;
-    check1_s2_r <= check1;
-    check2_s2_r <= check2;
-    tested_s2_r <= tested_s1_r;
+    pred_s2_r     <= pred;
+    interp_s2_r   <= interp;
+    suspect1_s2_r <= suspect1;
+    suspect2_s2_r <= suspect2;
+    tested_s2_r   <= tested_s1_r;
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: median compares, choice
+  // Stage 3: median and choice
   // ---------------------------------------------------------------------------
   // The median of five is taken by rank. Below bit (i, j), for i < j, is set
   // when prediction j is less than prediction i, and equal predictions are
   // ordered by index, so exactly one prediction has two others before it.
-  // All ten compares are made on the registered predictions and nothing is
-  // selected before them.
+  // All ten compares are made side by side on the registered predictions.
   localparam int NUM_PAIRS = NUM_PRED * (NUM_PRED - 1) / 2;
   localparam int MEDIAN_RANK = (NUM_PRED - 1) / 2;
 
@@ -364,46 +375,51 @@ module rdg_health_impulse
     return i * (2 * NUM_PRED - i - 1) / 2 + j - i - 1;
   endfunction
 
-  pred_t [   AFE_LANES-1:0]                pred_s3_r          [NUM_PRED];
-  logic  [   AFE_LANES-1:0][NUM_PAIRS-1:0] below_s3_r;
-  pred_t [   AFE_LANES-1:0]                choice_s3_r;
-  logic  [   AFE_LANES-1:0]                choice_median_s3_r;
-  logic                                    tested_s3_r;
-
-  logic  [IMP_THRESH_W-1:0]                threshold_s2;
-  diff_t                                   limit3;
-  diff_t                                   limit2;
-
-  assign threshold_s2 = param_r[CENTER+2].threshold;
-  assign limit2       = diff_t'({threshold_s2, 1'b0});
-  assign limit3       = limit2 + diff_t'(threshold_s2);
-
-  function automatic logic beyond(input diff_t value, input diff_t limit);
-    return value[IMP_DIFF_W-1] ? (~value >= limit) : (value > limit);
-  endfunction
+  pred_t [AFE_LANES-1:0] median_s3_r;
+  pred_t [AFE_LANES-1:0] choice_s3_r;
+  logic  [AFE_LANES-1:0] choice_median_s3_r;
+  logic                  tested_s3_r;
 
   always_ff @(posedge i_clk) begin
-    pred_s3_r   <= pred_s2_r;
     tested_s3_r <= tested_s2_r;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      logic suspect1, suspect2;
+      logic  [NUM_PAIRS-1:0] below;
+      logic  [ NUM_PRED-1:0] middle;
+      pred_t                 median;
 
       for (int i = 0; i < NUM_PRED; i++) begin
         for (int j = i + 1; j < NUM_PRED; j++) begin
-          below_s3_r[lane][pair_index(i, j)] <= pred_s2_r[j][lane] < pred_s2_r[i][lane];
+          below[pair_index(i, j)] = pred_s2_r[j][lane] < pred_s2_r[i][lane];
         end
       end
 
-      suspect1 = beyond(check1_s2_r[lane], limit3);
-      suspect2 = beyond(check2_s2_r[lane], limit2);
-      choice_s3_r[lane] <= !suspect1 && !suspect2 ? interp_s2_r[lane] :
-                           !suspect1 ? pred_s2_r[2][lane] : pred_s2_r[3][lane];
-      choice_median_s3_r[lane] <= suspect1 && suspect2;
+      // Rank of each prediction
+      for (int k = 0; k < NUM_PRED; k++) begin
+        int rank;
+        rank = 0;
+        for (int i = 0; i < k; i++) begin
+          rank += int'(!below[pair_index(i, k)]);
+        end
+        for (int j = k + 1; j < NUM_PRED; j++) begin
+          rank += int'(below[pair_index(k, j)]);
+        end
+        middle[k] = rank == MEDIAN_RANK;
+      end
+
+      median = '0;
+      for (int k = 0; k < NUM_PRED; k++) begin
+        median |= middle[k] ? pred_s2_r[k][lane] : '0;
+      end
+
+      median_s3_r[lane] <= median;
+      choice_s3_r[lane] <= !suspect1_s2_r[lane] && !suspect2_s2_r[lane] ? interp_s2_r[lane] :
+                           !suspect1_s2_r[lane] ? pred_s2_r[2][lane] : pred_s2_r[3][lane];
+      choice_median_s3_r[lane] <= suspect1_s2_r[lane] && suspect2_s2_r[lane];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: median and test
+  // Stage 4: test
   // ---------------------------------------------------------------------------
   // The branch value is the sample times s, so flooring it is a floor for
   // s = +1 and a ceiling of the sample value for s = -1.
@@ -439,34 +455,13 @@ module rdg_health_impulse
   always_ff @(posedge i_clk) begin
     tested_s4_r <= tested_s3_r;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      logic  [NUM_PRED-1:0] middle;
-      pred_t                median;
-      diff_t                departure;
-      diff_t                spread;
+      diff_t departure;
+      diff_t spread;
 
-      // Rank of each prediction
-      for (int k = 0; k < NUM_PRED; k++) begin
-        int rank;
-        rank = 0;
-        for (int i = 0; i < k; i++) begin
-          rank += int'(!below_s3_r[lane][pair_index(i, k)]);
-        end
-        for (int j = k + 1; j < NUM_PRED; j++) begin
-          rank += int'(below_s3_r[lane][pair_index(k, j)]);
-        end
-        middle[k] = rank == MEDIAN_RANK;
-      end
+      departure = (diff_t'(data_s3[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
+      spread = diff_t'(choice_s3_r[lane]) - diff_t'(median_s3_r[lane]);
 
-      median = '0;
-      for (int k = 0; k < NUM_PRED; k++) begin
-        median |= middle[k] ? pred_s3_r[k][lane] : '0;
-      end
-
-      // Departure and spread
-      departure = (diff_t'(data_s3[lane]) <<< ROUND_BITS) - diff_t'(median);
-      spread = diff_t'(choice_s3_r[lane]) - diff_t'(median);
-
-      median_s4_r[lane]      <= median;
+      median_s4_r[lane]      <= median_s3_r[lane];
       hit_s4_r[lane]         <= tested_s3_r && beyond(departure, limit16);
       use_median_s4_r[lane]  <= choice_median_s3_r[lane] || beyond(spread, limit16);
       from_choice_s4_r[lane] <= rounded(choice_s3_r[lane], side_r[CENTER+3].step[1]);

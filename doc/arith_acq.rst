@@ -10,7 +10,10 @@ DDC delivers as one record in a slot of the raw-record ring. It collects 16
 output samples of all 64 channels in a double buffer, writes them as four
 tiles of eight 16-beat bursts, and after the last data burst writes the 1 KiB
 slot header. The slot table (``rdg_slot_table``, inside the writer) holds the
-state of every slot and is shared with the sequencer. The AXI manager
+state of every slot and is shared with the sequencer. Inside the writer,
+``rdg_acq_header`` keeps the overrange counts, the channel health statistics
+and the header beats, and ``rdg_acq_track`` the state of every slot until its
+outcome. The AXI manager
 (``rdg_axi_mgr``) connects the four write clients and three read clients of
 the block to the single AXI4 manager port, with fixed priority, fixed IDs,
 outstanding limits and a write guard.
@@ -454,11 +457,12 @@ rdg_slot_table   Slots from oldest to newest are used and the used count matches
                  reaches a FILLING slot. No release with an empty ring
 rdg_acq_writer   The input order of section 2.2, with every beat inside the record and
                  never in the cycle of a start, end or abort. Legal L. The slot of every
-                 issued burst is FILLING. A slot is only taken when the writer no longer
-                 tracks it. The writer's outstanding count stays within 0 to 16 and a
+                 issued burst is FILLING. The writer's outstanding count stays within 0 to 16 and a
                  response never arrives with none outstanding. Handshake stability on
                  its AW and W outputs. The job queue never overflows, and no job is
                  queued before its slot address is known
+rdg_acq_track    A slot is only taken when the writer no longer tracks it
+rdg_acq_header   A header closes only while the snapshot is free
 rdg_acq_collect  No beat in two consecutive cycles
 rdg_axi_mgr      AXI valid held until ready with the payload stable (AW, W, AR). At
                  most 16 bursts outstanding each way. The client's last bit agrees with

@@ -28,6 +28,8 @@ rtl/health/rdg_health_stats.sv
 rtl/acq/rdg_slot_table.sv
 rtl/acq/rdg_acq_collect.sv
 rtl/acq/rdg_acq_pace.sv
+rtl/acq/rdg_acq_track.sv
+rtl/acq/rdg_acq_header.sv
 rtl/acq/rdg_acq_writer.sv
 rtl/axi/rdg_axi_wr.sv
 rtl/axi/rdg_axi_rd.sv

@@ -11,14 +11,12 @@ module rdg_acq_writer
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    // Shadowed health thresholds, unused without channel health
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Shadowed health thresholds
     input  logic        [    ENERGY_W-1:0] i_health_floor,
     input  logic        [     RATIO_W-1:0] i_health_dead,
     input  logic        [     RATIO_W-1:0] i_health_hot,
     input  logic        [ OVR_LIMIT_W-1:0] i_health_ovr,
     input  logic        [IMP_THRESH_W-1:0] i_health_impulse,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Ring registers, KiB aligned so bits 9:0 are not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [  AXI_ADDR_W-1:0] i_ring_base,
@@ -65,17 +63,11 @@ module rdg_acq_writer
 
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [KIB_ADDR_W-1:0] kib_addr_t;
-  typedef logic [OUT_W-1:0] out_count_t;
 
   // ---------------------------------------------------------------------------
   // Per-slot tracking state
   // ---------------------------------------------------------------------------
-  logic       [MAX_SLOTS-1:0] live_r;
-  logic       [MAX_SLOTS-1:0] ended_r;
-  logic       [MAX_SLOTS-1:0] stop_r;
-  logic       [MAX_SLOTS-1:0] damaged_r;
-  acq_flags_t                 flags_r       [MAX_SLOTS];
-  out_count_t                 out_count_r   [MAX_SLOTS];
+  logic       [MAX_SLOTS-1:0] slot_stop;
   logic       [MAX_SLOTS-1:0] pending;
 
   // ---------------------------------------------------------------------------
@@ -98,26 +90,26 @@ module rdg_acq_writer
   logic                       close_damaged;
   acq_flags_t                 close_flags;
   logic                       groups_done;
-  logic                       snap_busy_r;
+  logic                       snap_busy;
 
   assign claim       = i_acq_start && keep;
   assign closing     = open_r && (i_acq_end || i_acq_abort || i_acq_start);
   assign restart     = open_r && i_acq_start && !i_acq_end && !i_acq_abort;
-  assign close_live  = closing && kept_r && !stop_r[cur_slot_r];
+  assign close_live  = closing && kept_r && !slot_stop[cur_slot_r];
   assign groups_done = (groups_r == {1'b0, cur_len_r[LEN_W-1:COL_W]});
 
   // End of a kept acquisition
   // A header needs a whole record and a free snapshot. Every other close
   // stops the acquisition, and any damage flag makes the outcome DAMAGED.
   always_comb begin
-    close_header  = close_live && i_acq_end && groups_done && !snap_busy_r;
+    close_header  = close_live && i_acq_end && groups_done && !snap_busy;
     close_stop    = close_live && !close_header;
     close_damaged = close_stop || (close_live && i_acq_end && (i_acq_flags != '0));
     close_flags   = (i_acq_end || i_acq_abort) ? i_acq_flags : '0;
     if (restart) begin
       close_flags.restarted = 1'b1;
     end
-    if (close_live && i_acq_end && groups_done && snap_busy_r) begin
+    if (close_live && i_acq_end && groups_done && snap_busy) begin
       close_flags.overflow = 1'b1;
     end
   end
@@ -146,24 +138,19 @@ module rdg_acq_writer
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
-  logic                          outcome;
-  slot_t                         outcome_slot;
-  logic                          outcome_damaged;
-  acq_flags_t                    outcome_flags;
+  logic                       outcome;
+  slot_t                      outcome_slot;
+  logic                       outcome_damaged;
+  acq_flags_t                 outcome_flags;
 
-  // Health marks, defined with the header snapshot below
-  logic                          marks_valid;
-  logic                          marks_ready;
-  logic       [      NUM_CH-1:0] marks_dead;
-  logic       [      NUM_CH-1:0] marks_hot;
-  logic       [    ENERGY_W-1:0] marks_energy    [NUM_CH];
-  logic       [    ENERGY_W-1:0] marks_median;
-  logic       [  CH_COUNT_W-1:0] marks_above;
-  logic       [  CH_COUNT_W-1:0] marks_flagged;
-  logic                          marks_unusable;
-  logic       [IMP_THRESH_W-1:0] marks_threshold;
-  slot_t                         hdr_slot_r;
-  logic       [   ACQ_NUM_W-1:0] hdr_num_r;
+  // Health marks, defined with the header below
+  logic                       marks_valid;
+  logic                       marks_ready;
+  logic       [   NUM_CH-1:0] marks_dead;
+  logic       [   NUM_CH-1:0] marks_hot;
+  logic                       marks_unusable;
+  slot_t                      hdr_slot;
+  logic       [ACQ_NUM_W-1:0] hdr_num;
 
   rdg_slot_table u_slot_table (
       .i_clk            (i_clk),
@@ -178,8 +165,8 @@ module rdg_acq_writer
       .i_outcome_damaged(outcome_damaged),
       .i_outcome_flags  (outcome_flags),
       .i_marks          (marks_valid),
-      .i_marks_slot     (hdr_slot_r),
-      .i_marks_num      (hdr_num_r),
+      .i_marks_slot     (hdr_slot),
+      .i_marks_num      (hdr_num),
       .i_marks_unusable (marks_unusable),
       .i_marks_flagged  (marks_dead | marks_hot),
       .o_slots          (o_slots),
@@ -252,7 +239,7 @@ module rdg_acq_writer
   logic [NUM_HALVES-1:0] half_busy_r;
   logic [NUM_HALVES-1:0] half_free;
 
-  assign collecting = open_r && kept_r && !stop_r[cur_slot_r];
+  assign collecting = open_r && kept_r && !slot_stop[cur_slot_r];
   assign take_beat  = i_smp_valid && collecting && (i_smp_index < cur_len_r);
   assign overflow   = take_beat && half_busy_r[fill_half_r];
   assign write_beat = take_beat && !overflow;
@@ -283,123 +270,47 @@ module rdg_acq_writer
   end
 
   // ---------------------------------------------------------------------------
-  // Overrange counts and header snapshot
+  // Overrange counts, channel health and header beats
   // ---------------------------------------------------------------------------
-  logic       [AFE_LANES-1:0] ovr_lanes_r;
-  logic       [          1:0] ovr_phase_r;
-  logic                       clear_counts_r;
-  logic                       capture_r;
-  logic       [    OVR_W-1:0] ovr_count_r    [NUM_CH];
-  logic       [    OVR_W-1:0] ovr_count_nxt  [NUM_CH];
-  logic       [    OVR_W-1:0] ovr_snap_r     [NUM_CH];
-  logic       [    LEN_W-1:0] hdr_len_r;
-  acq_flags_t                 hdr_flags_r;
-  logic                       snap_free;
+  logic                  snap_free;
+  logic [HDR_BEAT_W-1:0] s1_hdr_beat_r;
+  logic [AXI_DATA_W-1:0] header_data;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ovr_lanes_r    <= '0;
-      ovr_phase_r    <= '0;
-      clear_counts_r <= 1'b0;
-      capture_r      <= 1'b0;
-    end else begin
-      ovr_lanes_r    <= i_ovr_lanes;
-      ovr_phase_r    <= i_ovr_phase;
-      clear_counts_r <= closing;
-      capture_r      <= close_header;
-    end
-  end
-
-  // One saturating incrementer per lane, shared by the lane's four channels
-  always_comb begin
-    logic [OVR_W-1:0] count;
-    ovr_count_nxt = ovr_count_r;
-    for (int l = 0; l < AFE_LANES; l++) begin
-      count = ovr_count_r[AFE_PHASES*l+int'(ovr_phase_r)];
-      if (ovr_lanes_r[l] && (count != '1)) begin
-        ovr_count_nxt[AFE_PHASES*l+int'(ovr_phase_r)] = count + OVR_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear_counts_r) begin
-      for (int c = 0; c < NUM_CH; c++) begin
-        ovr_count_r[c] <= '0;
-      end
-    end else begin
-      ovr_count_r <= ovr_count_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (capture_r) begin
-      ovr_snap_r <= ovr_count_nxt;
-    end
-    if (close_header) begin
-      hdr_slot_r  <= cur_slot_r;
-      hdr_num_r   <= cur_num_r;
-      hdr_len_r   <= cur_len_r;
-      hdr_flags_r <= i_acq_flags;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snap_busy_r <= 1'b0;
-    end else if (close_header) begin
-      snap_busy_r <= 1'b1;
-    end else if (snap_free) begin
-      snap_busy_r <= 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Channel health
-  // ---------------------------------------------------------------------------
-  // The header waits for the marks of its record, and the marks stay until
-  // the next header, which cannot close before this one has been read out.
-  if (HEALTH_EN) begin : g_health
-    rdg_health_stats u_health_stats (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_floor     (i_health_floor),
-        .i_dead_ratio(i_health_dead),
-        .i_hot_ratio (i_health_hot),
-        .i_ovr_limit (i_health_ovr),
-        .i_threshold (i_health_impulse),
-        .i_acq_start (i_acq_start),
-        .i_smp_valid (i_smp_valid),
-        .i_smp_phase (i_smp_phase),
-        .i_smp_index (i_smp_index),
-        .i_smp_data  (i_smp_data),
-        .i_close     (close_header),
-        .i_ovr_count (ovr_snap_r),
-        .o_ready     (marks_ready),
-        .o_mark_valid(marks_valid),
-        .o_dead      (marks_dead),
-        .o_hot       (marks_hot),
-        .o_energy    (marks_energy),
-        .o_median    (marks_median),
-        .o_above     (marks_above),
-        .o_flagged   (marks_flagged),
-        .o_unusable  (marks_unusable),
-        .o_threshold (marks_threshold)
-    );
-  end else begin : g_no_health
-    assign marks_ready     = 1'b1;
-    assign marks_valid     = 1'b0;
-    assign marks_dead      = '0;
-    assign marks_hot       = '0;
-    assign marks_median    = '0;
-    assign marks_above     = '0;
-    assign marks_flagged   = '0;
-    assign marks_unusable  = 1'b0;
-    assign marks_threshold = '0;
-    for (genvar c = 0; c < NUM_CH; c++) begin : g_energy
-      assign marks_energy[c] = '0;
-    end
-  end
+  rdg_acq_header #(
+      .HEALTH_EN(HEALTH_EN)
+  ) u_header (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_health_floor  (i_health_floor),
+      .i_health_dead   (i_health_dead),
+      .i_health_hot    (i_health_hot),
+      .i_health_ovr    (i_health_ovr),
+      .i_health_impulse(i_health_impulse),
+      .i_acq_start     (i_acq_start),
+      .i_smp_valid     (i_smp_valid),
+      .i_smp_phase     (i_smp_phase),
+      .i_smp_index     (i_smp_index),
+      .i_smp_data      (i_smp_data),
+      .i_ovr_lanes     (i_ovr_lanes),
+      .i_ovr_phase     (i_ovr_phase),
+      .i_closing       (closing),
+      .i_close_header  (close_header),
+      .i_cur_slot      (cur_slot_r),
+      .i_cur_num       (cur_num_r),
+      .i_cur_len       (cur_len_r),
+      .i_acq_flags     (i_acq_flags),
+      .o_snap_busy     (snap_busy),
+      .i_snap_free     (snap_free),
+      .i_hdr_beat      (s1_hdr_beat_r),
+      .o_header_data   (header_data),
+      .o_marks_ready   (marks_ready),
+      .o_marks_valid   (marks_valid),
+      .o_marks_dead    (marks_dead),
+      .o_marks_hot     (marks_hot),
+      .o_marks_unusable(marks_unusable),
+      .o_hdr_slot      (hdr_slot),
+      .o_hdr_num       (hdr_num)
+  );
 
   assign o_marks_valid = marks_valid;
   assign o_marks_dead  = marks_dead;
@@ -477,8 +388,8 @@ module rdg_acq_writer
   assign aw_fire = o_aw_valid && i_aw_ready;
   assign act_last    = (act_kind_r == JOB_GROUP) ? (act_burst_r == BURST_IDX_W'(GROUP_BURSTS - 1)) :
                                                    (act_burst_r == BURST_IDX_W'(HEADER_BURSTS - 1));
-  assign act_drop = act_valid_r && !aw_valid_r && stop_r[act_slot_r];
-  assign act_present = act_valid_r && !aw_valid_r && !stop_r[act_slot_r] && !tagq_full &&
+  assign act_drop = act_valid_r && !aw_valid_r && slot_stop[act_slot_r];
+  assign act_present = act_valid_r && !aw_valid_r && !slot_stop[act_slot_r] && !tagq_full &&
                        !wcmd_full && ((act_kind_r != JOB_HEADER) || marks_ready);
   assign jobq_pop = !act_valid_r && (jobq_count_r != '0);
   assign drop_half = act_drop && (act_kind_r == JOB_GROUP);
@@ -566,13 +477,11 @@ module rdg_acq_writer
   logic      [WQ_COUNT_W-1:0] wq_count;
   logic                       s1_valid_r;
   job_kind_e                  s1_kind_r;
-  logic      [HDR_BEAT_W-1:0] s1_hdr_beat_r;
   logic                       s1_last_r;
   logic                       s1_free_half_r;
   logic                       s1_half_r;
   logic                       s1_free_snap_r;
   logic      [AXI_DATA_W-1:0] group_data;
-  logic      [AXI_DATA_W-1:0] header_data;
   axi_w_t                     wq_wdata;
   logic                       wq_empty;
   // Reads are issued against the count, so the full flag is not needed
@@ -627,37 +536,6 @@ module rdg_acq_writer
       .i_rd_col_half(beat_r[0]),
       .o_rd_data    (group_data)
   );
-
-  // Header beat: words 0 to 7 in beat 0, energies in beats 1 to 8, overrange
-  // counts in beats 9 to 12 and the median in beat 13
-  always_comb begin
-    header_data = '0;
-    if (s1_hdr_beat_r == '0) begin
-      header_data[31:0]    = {5'b0, hdr_len_r, hdr_num_r};
-      header_data[63:32]   = {27'b0, hdr_flags_r};
-      header_data[127:64]  = marks_dead;
-      header_data[191:128] = marks_hot;
-      header_data[223:192] = 32'(marks_threshold);
-      header_data[255:224] = {15'b0, marks_unusable, 1'b0, marks_flagged, 1'b0, marks_above};
-    end
-    for (int k = 0; k < HDR_ENERGY_BEATS; k++) begin
-      if (s1_hdr_beat_r == HDR_BEAT_W'(HDR_ENERGY_BEAT + k)) begin
-        for (int c = 0; c < WORDS_PER_BEAT; c++) begin
-          header_data[c*ENERGY_W+:ENERGY_W] = marks_energy[WORDS_PER_BEAT*k+c];
-        end
-      end
-    end
-    if (s1_hdr_beat_r == HDR_BEAT_W'(HDR_MEDIAN_BEAT)) begin
-      header_data[ENERGY_W-1:0] = marks_median;
-    end
-    for (int k = 0; k < HDR_OVR_BEATS; k++) begin
-      if (s1_hdr_beat_r == HDR_BEAT_W'(HDR_OVR_BEAT + k)) begin
-        for (int c = 0; c < CH_PER_BEAT; c++) begin
-          header_data[c*OVR_W+:OVR_W] = ovr_snap_r[CH_PER_BEAT*k+c];
-        end
-      end
-    end
-  end
 
   assign wq_wdata.data = (s1_kind_r == JOB_GROUP) ? group_data : header_data;
   assign wq_wdata.strb = '1;
@@ -733,71 +611,29 @@ module rdg_acq_writer
     end
   end
 
-  // Lowest slot whose acquisition is over and fully answered
-  always_comb begin
-    outcome      = 1'b0;
-    outcome_slot = '0;
-    for (int s = MAX_SLOTS - 1; s >= 0; s--) begin
-      if (live_r[s] && ended_r[s] && !pending[s] && (out_count_r[s] == '0)) begin
-        outcome      = 1'b1;
-        outcome_slot = slot_t'(s);
-      end
-    end
-    outcome_damaged = damaged_r[outcome_slot];
-    outcome_flags   = flags_r[outcome_slot];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      live_r    <= '0;
-      ended_r   <= '0;
-      stop_r    <= '0;
-      damaged_r <= '0;
-      for (int s = 0; s < MAX_SLOTS; s++) begin
-        flags_r[s]     <= '0;
-        out_count_r[s] <= '0;
-      end
-    end else begin
-      for (int s = 0; s < MAX_SLOTS; s++) begin
-        out_count_r[s] <= out_count_r[s] + OUT_W'(aw_fire && (act_slot_r == slot_t'(s))) -
-                          OUT_W'(i_b_valid && (tag_head == slot_t'(s)));
-
-        if (outcome && (outcome_slot == slot_t'(s))) begin
-          live_r[s] <= 1'b0;
-        end
-
-        if (close_live && (cur_slot_r == slot_t'(s))) begin
-          ended_r[s]   <= 1'b1;
-          stop_r[s]    <= stop_r[s] | close_stop;
-          damaged_r[s] <= damaged_r[s] | close_damaged;
-          flags_r[s]   <= flags_r[s] | close_flags;
-        end
-
-        if (overflow && (cur_slot_r == slot_t'(s))) begin
-          ended_r[s]          <= 1'b1;
-          stop_r[s]           <= 1'b1;
-          damaged_r[s]        <= 1'b1;
-          flags_r[s].overflow <= 1'b1;
-        end
-
-        // A failed burst stops its acquisition even before the end arrives
-        if (b_error && (tag_head == slot_t'(s))) begin
-          ended_r[s]           <= 1'b1;
-          stop_r[s]            <= 1'b1;
-          damaged_r[s]         <= 1'b1;
-          flags_r[s].bus_error <= 1'b1;
-        end
-
-        if (claim && (newest == slot_t'(s))) begin
-          live_r[s]    <= 1'b1;
-          ended_r[s]   <= 1'b0;
-          stop_r[s]    <= 1'b0;
-          damaged_r[s] <= 1'b0;
-          flags_r[s]   <= '0;
-        end
-      end
-    end
-  end
+  rdg_acq_track u_track (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_claim          (claim),
+      .i_newest         (newest),
+      .i_close_live     (close_live),
+      .i_close_stop     (close_stop),
+      .i_close_damaged  (close_damaged),
+      .i_close_flags    (close_flags),
+      .i_overflow       (overflow),
+      .i_cur_slot       (cur_slot_r),
+      .i_aw_fire        (aw_fire),
+      .i_act_slot       (act_slot_r),
+      .i_b_valid        (i_b_valid),
+      .i_b_error        (b_error),
+      .i_tag_head       (tag_head),
+      .i_pending        (pending),
+      .o_stop           (slot_stop),
+      .o_outcome        (outcome),
+      .o_outcome_slot   (outcome_slot),
+      .o_outcome_damaged(outcome_damaged),
+      .o_outcome_flags  (outcome_flags)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -840,11 +676,6 @@ module rdg_acq_writer
       i_acq_start |-> (i_acq_len >= LEN_W'(REC_LEN_MIN)) && (i_acq_len <= LEN_W'(REC_LEN_MAX)) &&
                       (i_acq_len[COL_W-1:0] == '0))
   else $error("%m: record length %0d not legal", i_acq_len);
-
-  a_claim_idle_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      claim |-> !live_r[newest] && (out_count_r[newest] == '0))
-  else $error("%m: slot %0d taken while the writer still tracks it", newest);
 
   a_address_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jobq_push |-> (addr_stage_r == '0))

@@ -35,6 +35,9 @@ class rdg_axi_mem;
     bit                  last;
   } wbeat_t;
 
+  typedef logic [AXI_DATA_W-1:0] wdata_t;
+  typedef logic [AXI_STRB_W-1:0] wstrb_t;
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -70,6 +73,7 @@ class rdg_axi_mem;
   longint            rd_err_bursts;
   longint            wr_err_bursts;
   longint            unwritten_reads;
+  longint            unknown_beats;
   int                errors;
   addr_t             rd_log[$];
   addr_t             wr_log[$];
@@ -216,6 +220,24 @@ class rdg_axi_mem;
   // ---------------------------------------------------------------------------
   // Write data
   // ---------------------------------------------------------------------------
+  // A beat is stored as two-state bits, so an unknown byte that a strobe
+  // enables, or an unknown strobe, fails here rather than landing as 0.
+  function void check_known(wdata_t data, wstrb_t strb);
+    int bad = 0;
+    int first = -1;
+    for (int i = 0; i < AXI_STRB_W; i++) begin
+      if ($isunknown(strb[i]) || (strb[i] === 1'b1 && $isunknown(data[8*i+:8]))) begin
+        if (first < 0) first = i;
+        bad++;
+      end
+    end
+    if (bad == 0) return;
+    unknown_beats++;
+    errors++;
+    $error("AXI memory: W beat at cycle %0d with %0d unknown enabled bytes or strobes, first byte %0d (strb %b data %h)",
+           cycle, bad, first, strb[first], data[8*first+:8]);
+  endfunction
+
   function void store_beat(burst_t burst, int beat, wbeat_t wb);
     addr_t base = burst.addr + addr_t'(beat * AXI_BEAT_BYTES);
     for (int i = 0; i < AXI_STRB_W; i++) begin
@@ -322,6 +344,7 @@ class rdg_axi_mem;
     end
     if (vif.wvalid && vif.wready) begin
       wbeat_t wb;
+      check_known(vif.wdata, vif.wstrb);
       wb.data = vif.wdata;
       wb.strb = vif.wstrb;
       wb.last = vif.wlast;

@@ -199,6 +199,36 @@ module tb_top;
       .i_pslverr(apb.pslverr)
   );
 
+  rdg_port_x_checker u_x_checker (
+      .i_clk    (clk),
+      .i_rst_n  (ctl.rst_n),
+      .i_awid   (axi.awid),
+      .i_awaddr (axi.awaddr),
+      .i_awlen  (axi.awlen),
+      .i_awvalid(axi.awvalid),
+      .i_awready(axi.awready),
+      .i_wstrb  (axi.wstrb),
+      .i_wlast  (axi.wlast),
+      .i_wvalid (axi.wvalid),
+      .i_wready (axi.wready),
+      .i_bvalid (axi.bvalid),
+      .i_bready (axi.bready),
+      .i_arid   (axi.arid),
+      .i_araddr (axi.araddr),
+      .i_arlen  (axi.arlen),
+      .i_arvalid(axi.arvalid),
+      .i_arready(axi.arready),
+      .i_rvalid (axi.rvalid),
+      .i_rready (axi.rready),
+      .i_psel   (apb.psel),
+      .i_penable(apb.penable),
+      .i_pwrite (apb.pwrite),
+      .i_prdata (apb.prdata),
+      .i_pready (apb.pready),
+      .i_pslverr(apb.pslverr),
+      .i_irq    (irq)
+  );
+
   // Port rules of the top level
   a_irq_in_reset :
   assert property (@(posedge clk) !ctl.rst_n |=> !irq)

@@ -127,6 +127,6 @@ task automatic run_grid_test(string name);
     "grid_time_offset": test_grid_time_offset();
     "grid_steep_angle": test_grid_steep_angle();
     "grid_evanescent":  test_grid_evanescent();
-    default:            test_not_modelled(name);
+    default:            run_more_test(name);
   endcase
 endtask

@@ -255,6 +255,9 @@ module tb_top;
   `include "rdg_top_tests_grid.svh"
   `include "rdg_top_tests_health.svh"
   `include "rdg_top_random.svh"
+  `include "rdg_top_tests_limits.svh"
+  `include "rdg_top_tests_review.svh"
+  `include "rdg_top_tests_err.svh"
 
   // Port cover points, sampled in every test
   logic rst_n_prev;

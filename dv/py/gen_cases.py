@@ -83,6 +83,8 @@ def main():
         (args.out / "fir_taps.hex").write_text(hex_lines(taps, 16))
         make_case("points_0", pw.Geometry(), pw.points(POINTS), taps, args.out, args.images)
         make_case("points_10", pw.Geometry(angle_deg=10.0), pw.points(POINTS), taps, args.out, args.images)
+        make_case("points_20", pw.Geometry(angle_deg=20.0), pw.points(POINTS), taps, args.out, args.images)
+        make_case("points_m20", pw.Geometry(angle_deg=-20.0), pw.points(POINTS), taps, args.out, args.images)
         rng = np.random.default_rng(1)
         make_case("speckle_0", pw.Geometry(), pw.speckle(pw.Geometry(), 200, rng), taps, args.out, args.images)
         print(f"cases written to {args.out}")

@@ -3,6 +3,159 @@
 // =============================================================================
 
 // -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+// Plusarg +RESP=decerr selects DECERR, SLVERR otherwise
+function automatic bit [1:0] error_resp();
+  string name = "slverr";
+  void'($value$plusargs("RESP=%s", name));
+  return (name == "decerr") ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+endfunction
+
+function automatic string resp_name(bit [1:0] resp);
+  return (resp == AXI_RESP_DECERR) ? "DECERR" : "SLVERR";
+endfunction
+
+// Sequencer running on an empty ring, one record in the ring
+task automatic start_idle_sequencer();
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  start_jobs();
+endtask
+
+// A job whose number is the next acquisition's, with its record taken first
+task automatic next_record();
+  if (jobs_queued > 0) more_acquisitions(1);
+endtask
+
+// Queues a job that ends with code in pass; its buffers are left unchecked
+task automatic queue_ending_job(rdg_job_model::desc_t desc, status_code_e code);
+  int index = jobs_queued;
+  add_job(desc, 1'b0, 1'b0);
+  last_low_exp[7:0] = 8'(code);
+  jobs_done_exp--;
+  jobs_err_exp++;
+  env.sb.forget(status_addr_of(index), status_addr_of(index) + 1);
+  env.sb.expect_byte(status_addr_of(index), 8'(code));
+  for (int b = 0; b < 5; b++)
+    env.sb.allow(addr_t'(desc.buf_addr[b]), addr_t'(desc.buf_addr[b]) + BUF_BYTES, "buffers of a job that ends early");
+endtask
+
+// Runs the queued jobs and checks the last status word's code and pass
+task automatic finish_ending_job(status_code_e code, int pass, string what);
+  bit [31:0] last;
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  wait_jobs(60_000);
+  env.apb.read(REG_LAST_STATUS_LO, last);
+  $display("ENDING JOB %s: status %h", what, last);
+  if (last[7:0] != 8'(code) || int'(last[10:8]) != pass || last[31:16] != last_low_exp[31:16])
+    fail($sformatf("%s: status %h, expected code %h in pass %0d", what, last, code, pass));
+  last_low_exp = last;
+  check_jobs(1'b0);
+endtask
+
+// One job with an error response on the 512 bytes from base
+task automatic run_bus_error_job(rdg_job_model::desc_t desc, addr_t base, bit on_read, bit [1:0] resp, int pass,
+                                 string what);
+  status_code_e code = (resp == AXI_RESP_DECERR) ? ST_ERR_DECERR : ST_ERR_SLVERR;
+  longint       errors_before = on_read ? env.mem.rd_err_bursts : env.mem.wr_err_bursts;
+  env.mem.add_error(base, base + 512, resp, on_read, !on_read);
+  queue_ending_job(desc, code);
+  finish_ending_job(code, pass, {resp_name(resp), " on ", what});
+  if ((on_read ? env.mem.rd_err_bursts : env.mem.wr_err_bursts) == errors_before)
+    fail($sformatf("%s: no burst got the error response, so the case was not reached", what));
+  env.mem.clear_errors();
+endtask
+
+// A clean one-angle job after the failed ones, bit-exact
+task automatic run_clean_job();
+  next_record();
+  add_job(job_desc(jobs_queued, 16'(jobs_queued), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the tiled DMA in every pass
+// -----------------------------------------------------------------------------
+// At L = 64 and a band of 64 bins M1 fills the first 16 KiB of scratch A and
+// M3 its first 32 KiB, so an error above 16 KiB hits only M3.
+task automatic test_job_err_dma();
+  localparam addr_t M3_ONLY = 40'h4800;
+  bit [1:0] resp = error_resp();
+  start_idle_sequencer();
+  for (int k = 0; k < 7; k++) begin
+    rdg_job_model::desc_t desc;
+    addr_t scratch_a;
+    addr_t scratch_b;
+    next_record();
+    desc      = job_desc(jobs_queued, 16'(jobs_queued), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+    scratch_a = addr_t'(desc.buf_addr[0]);
+    scratch_b = addr_t'(desc.buf_addr[1]);
+    case (k)
+      0: run_bus_error_job(desc, acq.element_addr(result_slot[jobs_queued], 16, 16), 1'b1, resp, 1,
+                           "the record read of pass 1");
+      1: run_bus_error_job(desc, scratch_a + 40'h800, 1'b0, resp, 1, "the M1 write of pass 1");
+      2: run_bus_error_job(desc, scratch_a + 40'h800, 1'b1, resp, 2, "the M1 read of pass 2");
+      3: run_bus_error_job(desc, scratch_b + 40'h800, 1'b0, resp, 2, "the M2 write of pass 2");
+      4: run_bus_error_job(desc, scratch_b + 40'h800, 1'b1, resp, 3, "the M2 read of pass 3");
+      5: run_bus_error_job(desc, scratch_a + M3_ONLY, 1'b0, resp, 3, "the M3 write of pass 3");
+      default: run_bus_error_job(desc, scratch_a + M3_ONLY, 1'b1, resp, 4, "the M3 read of pass 4");
+    endcase
+  end
+  run_clean_job();
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the compounder and the image writes
+// -----------------------------------------------------------------------------
+task automatic test_job_err_comp();
+  bit [1:0] resp = error_resp();
+  rdg_job_model::desc_t desc;
+  addr_t accum;
+  start_idle_sequencer();
+
+  // Accumulator write of a first angle
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[2]) + 40'h800, 1'b0, resp, 4, "the accumulator write");
+
+  // Accumulator read of a last angle, after a clean first angle
+  next_record();
+  desc  = job_desc(1, 1, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  accum = addr_t'(desc.buf_addr[2]);
+  add_job(desc);
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+  next_record();
+  desc = job_desc(2, 2, random_angle(), 1'b0, 1'b1, 1'b1, 1'b1);
+  desc.buf_addr[2] = 64'(accum);
+  env.sb.forget(accum, accum + BUF_BYTES);
+  run_bus_error_job(desc, accum + 40'h800, 1'b1, resp, 4, "the accumulator read");
+
+  // B-mode write of a last angle, after a clean first angle
+  next_record();
+  desc  = job_desc(3, 3, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  accum = addr_t'(desc.buf_addr[2]);
+  add_job(desc);
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+  next_record();
+  desc = job_desc(4, 4, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0);
+  desc.buf_addr[2] = 64'(accum);
+  env.sb.forget(accum, accum + BUF_BYTES);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[3]) + 40'h800, 1'b0, resp, 4, "the B-mode image write");
+
+  // Complex image write of a one-angle frame
+  next_record();
+  desc = job_desc(5, 5, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[4]) + 40'h800, 1'b0, resp, 4, "the complex image write");
+  run_clean_job();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch of the tests in this file, the limit tests and the review cases
 // -----------------------------------------------------------------------------
 task automatic run_more_test(string name);
@@ -12,6 +165,8 @@ task automatic run_more_test(string name);
     "job_pass_cycles":        test_job_pass_cycles();
     "job_writer_slverr_data": run_job_writer_error(1'b0);
     "job_writer_slverr_hdr":  run_job_writer_error(1'b1);
+    "job_err_dma":            test_job_err_dma();
+    "job_err_comp":           test_job_err_comp();
     default:                  test_not_modelled(name);
   endcase
 endtask

@@ -156,6 +156,177 @@ task automatic test_job_err_comp();
 endtask
 
 // -----------------------------------------------------------------------------
+// Error responses on the sequencer's own traffic
+// -----------------------------------------------------------------------------
+// An error on the fetch of descriptor 1 and, after a restart, on the status
+// write of a rejected descriptor 2. Each is final, stops the sequencer and is
+// not retried, and a restart runs the next descriptor.
+task automatic test_job_err_seq();
+  bit [1:0]  resp = error_resp();
+  bit [31:0] value;
+  rdg_job_model::desc_t desc;
+  record_acquisitions(64, 3, 4);
+  setup_jobs(32);
+
+  // Fetch of descriptor 1
+  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  env.mem.add_error(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES), resp, 1'b1, 1'b0);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  jobs_done_exp--;
+  start_jobs();
+  wait_jobs(60_000);
+  env.wait_cycles(2000);
+  env.apb.read_check(REG_FATAL_STATUS, 32'h0001_0000 | 32'(ST_FATAL_FETCH), '1, 1'b0, "FATAL_STATUS after the fetch");
+  env.apb.read_check(REG_DESC_HEAD, 32'd1, '1, 1'b0, "DESC_HEAD after the failed fetch");
+  env.apb.read_check(REG_STATUS, 32'h2, 32'h3, 1'b0, "STATUS stopped and idle");
+  env.apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SEQ_STOP]) fail("SEQ_STOP not raised after the failed fetch");
+  if (env.mem.reads_in(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES)) != 1)
+    fail("descriptor 1 was fetched again after its error");
+  env.mem.clear_errors();
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_SEQ_STOP));
+  jobs_done_exp++;
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_SEQ_RESTART);
+  wait_jobs(60_000);
+  check_jobs();
+
+  // Status write of descriptor 2, which fails its checks
+  desc = job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b0, 1'b0);
+  desc.sound_speed = 16'd2001;
+  add_job(desc);
+  env.mem.add_error(desc_entry(2) + 96, desc_entry(2) + 128, resp, 1'b0, 1'b1);
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(20_000);
+  env.wait_cycles(2000);
+  env.apb.read_check(REG_FATAL_STATUS, 32'h0002_0000 | 32'(ST_FATAL_STATUS), '1, 1'b0,
+                     "FATAL_STATUS after the status write");
+  env.apb.read_check(REG_STATUS, 32'h2, 32'h2, 1'b0, "STATUS stopped");
+  env.apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SEQ_STOP]) fail("SEQ_STOP not raised after the failed status write");
+  if (env.mem.writes_in(desc_entry(2), desc_entry(2) + addr_t'(DESC_BYTES)) != 1)
+    fail("the status of descriptor 2 was written again after its error");
+  env.mem.clear_errors();
+
+  // Restart: a later descriptor runs
+  more_acquisitions(1);
+  add_job(job_desc(3, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_SEQ_RESTART);
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the acquisition writer
+// -----------------------------------------------------------------------------
+// Data burst or first header burst of record 0, then a clean record 1
+task automatic run_acq_error(bit on_header);
+  bit [1:0] resp = error_resp();
+  addr_t    hit;
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  hit = on_header ? acq.slot_addr(0) : acq.element_addr(0, 40, 32);
+  env.mem.add_error(hit, hit + 512, resp, 1'b0, 1'b1);
+  bus_error[0] = 1'b1;
+  queue_acquisition(1, 4000);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.sb.forget(acq.slot_addr(0), acq.slot_limit(0));
+  env.wait_cycles(64);
+  check_acq_registers();
+  if (env.mem.wr_err_bursts != 1) fail($sformatf("%0d bursts got the error response, expected 1", env.mem.wr_err_bursts));
+  env.mem.clear_errors();
+  queue_acquisition(3, 4000);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort and reset in every pass
+// -----------------------------------------------------------------------------
+// Polls STATUS until the running job is in the given pass
+task automatic wait_for_pass(int pass);
+  bit [31:0] status;
+  int waited = 0;
+  do begin
+    env.wait_cycles(4);
+    waited += 4;
+    env.apb.read(REG_STATUS, status);
+  end while (int'(status[6:4]) != pass && waited < 40_000);
+  if (int'(status[6:4]) != pass) fail($sformatf("pass %0d was never seen in STATUS", pass));
+endtask
+
+// ABORT early in each pass: ERR_ABORT with that pass, then a clean job
+task automatic test_job_abort_passes();
+  start_idle_sequencer();
+  for (int pass = 1; pass <= 4; pass++) begin
+    bit [31:0] last;
+    next_record();
+    queue_ending_job(job_desc(jobs_queued, 16'(jobs_queued), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1),
+                     ST_ERR_ABORT);
+    env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+    wait_for_pass(pass);
+    env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+    wait_jobs(20_000);
+    env.apb.read(REG_LAST_STATUS_LO, last);
+    $display("ABORT in pass %0d: status %h", pass, last);
+    if (last[7:0] != 8'(ST_ERR_ABORT) || int'(last[10:8]) != pass || last[31:16] != last_low_exp[31:16])
+      fail($sformatf("abort in pass %0d: status %h", pass, last));
+    last_low_exp = last;
+    check_jobs(1'b0);
+  end
+  run_clean_job();
+endtask
+
+// Reset early in each pass, with an APB read and an AFE start pulse in the
+// first cycle after it. ACQ_EN is 0 after reset, so the pulse starts
+// nothing. Then a clean record and job.
+task automatic test_job_reset_passes();
+  build_reg_table();
+  for (int pass = 1; pass <= 4; pass++) begin
+    record_acquisitions(64, 1, 4);
+    setup_jobs(32);
+    add_job(job_desc(4 * pass, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1), 1'b1, 1'b0);
+    env.sb.allow(buffer_base(4 * pass, 0), buffer_base(4 * pass, 5), "buffers of the job cut by reset");
+    env.sb.allow(status_addr_of(0), status_addr_of(0) + 8, "status of the job cut by reset");
+    start_jobs();
+    wait_for_pass(pass);
+    env.assert_reset();
+    env.release_reset(3, 1'b1);
+    fork
+      begin
+        @(posedge clk);
+        if (afe.acq_start !== 1'b1 || apb.psel !== 1'b1)
+          fail($sformatf("start pulse %b and PSEL %b in the first cycle after reset", afe.acq_start, apb.psel));
+      end
+    join_none
+    env.apb.read_check(REG_STATUS, 32'h0, '1, 1'b0, $sformatf("STATUS in the first cycle after reset in pass %0d", pass));
+    env.wait_cycles(64);
+    env.apb.read_check(REG_ACQ_NEXT_NUM, 32'h0, '1, 1'b0, "ACQ_NEXT_NUM after the start pulse");
+    check_reset_values($sformatf("after reset in pass %0d", pass));
+
+    // Start again from an empty slot table
+    acq.reset();
+    forget_predictions();
+    env.afe.pending.delete();
+    env.release_cycle = ctl.cycle;
+    env.sb.clear_windows();
+    env.sb.forget('0, '1);
+  end
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  add_job(job_desc(20, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch of the tests in this file, the limit tests and the review cases
 // -----------------------------------------------------------------------------
 task automatic run_more_test(string name);
@@ -167,6 +338,11 @@ task automatic run_more_test(string name);
     "job_writer_slverr_hdr":  run_job_writer_error(1'b1);
     "job_err_dma":            test_job_err_dma();
     "job_err_comp":           test_job_err_comp();
+    "job_err_seq":            test_job_err_seq();
+    "acq_err_data":           run_acq_error(1'b0);
+    "acq_err_header":         run_acq_error(1'b1);
+    "job_abort_passes":       test_job_abort_passes();
+    "job_reset_passes":       test_job_reset_passes();
     default:                  test_not_modelled(name);
   endcase
 endtask

@@ -25,3 +25,9 @@ define SYNTH_RUN
 	@grep -E '^Note: \[FLOW-04[0-26]\]' $(3)/synth.log
 	@python3 tools/cells_per_instance.py $(3)/$(1).v $(3)/cells.rpt $(1) | tee $(3)/cells_per_instance.txt
 endef
+
+# -----------------------------------------------------------------------------
+# Layout (laypnr under OpenROAD-flow-scripts)
+# -----------------------------------------------------------------------------
+# $(PNR_RUN) config netlist work_folder [flow target ...]
+PNR_RUN      = tools/pnr.sh

@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration, synthesis and mutant runs
+# Makefile : lint, test, elaboration, synthesis, layout and mutant runs
 # =============================================================================
 # The commands of the simulator and synthesis tools are in tools/tools.mk
 
@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-random-long test-verilator elab formal synth mutants mutant-units clean
+.PHONY: all lint test test-long test-random-long test-verilator elab formal synth pnr mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -100,6 +100,30 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Layout of the layout build (synthesis, then the router), outside CI
+# -----------------------------------------------------------------------------
+# PNR_NETLIST names a netlist to lay out instead of synthesizing one, and
+# PNR_TARGET a stage target of the flow. A second call goes on from the last
+# stage that finished while the netlist is the same.
+PNR_CONFIG   := syn/layout/config.mk
+PNR_SYNTH    := $(OUT)/synth/$(TOP)-layout
+PNR_NETLIST  ?= $(PNR_SYNTH)/$(TOP).v
+PNR_WORK     := $(OUT)/pnr
+PNR_TARGET   ?=
+PNR_RESULTS  := reports/ihp-sg13g2/$(TOP)/base
+
+pnr:
+ifeq ($(origin PNR_NETLIST),file)
+	$(call SYNTH_RUN,$(TOP),$(FILELIST_layout),$(PNR_SYNTH),$(SYNTH_RESET),$(PARAMS_layout))
+endif
+	@test -f $(dir $(PNR_NETLIST))cells_per_instance.txt || { echo "error: no cells_per_instance.txt beside $(PNR_NETLIST)"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(PNR_RUN) $(PNR_CONFIG) $(PNR_NETLIST) $(PNR_WORK) $(PNR_TARGET) > $(PNR_WORK)/flow.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/flow.log; echo "pnr: failed, see $(PNR_WORK)/flow.log"; exit 1; }
+	python3 scripts/pnr_report.py $(PNR_WORK)/$(PNR_RESULTS) $(PNR_WORK)/logs/ihp-sg13g2/$(TOP)/base \
+	  $(dir $(PNR_NETLIST))cells_per_instance.txt | tee $(PNR_WORK)/pnr_report.txt
 
 # -----------------------------------------------------------------------------
 # Mutants

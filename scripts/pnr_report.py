@@ -1,0 +1,281 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_report.py : summary and pass check of a layout run
+# =============================================================================
+"""Summarize a layout run of the flow and check it against the layout targets.
+
+Reads the flow's reports and logs of one run: 6_layout.rpt (written by the
+final report hook of syn/layout), 5_route_drc.rpt and the elapsed time of every
+stage log, and the totals of the synthesized netlist (cells_per_instance.txt). The exit status is 1 when a report is missing, a line of it is not
+understood, or a figure is out of bounds.
+"""
+
+import argparse
+import pathlib
+import re
+import sys
+
+CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold")
+STAGE_LOGS = (
+    "2_1_floorplan",
+    "2_2_floorplan_macro",
+    "2_3_floorplan_tapcell",
+    "2_4_floorplan_pdn",
+    "3_3_place_gp",
+    "3_4_place_resized",
+    "3_5_place_dp",
+    "4_1_cts",
+    "5_1_grt",
+    "5_2_route",
+    "5_3_fillcell",
+    "6_report",
+)
+
+
+class ReportError(Exception):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Layout report
+# -----------------------------------------------------------------------------
+KEY_LINE = re.compile(r"^(\w+)((?:\s+-?[0-9.]+)+)$")
+SECTION_LINE = re.compile(r"^== (worst|violating) (setup|hold) (\w+)$")
+ENDPOINT_LINE = re.compile(
+    r"^(\S+) \((\S+)\)\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+(-?[0-9.]+) \((MET|VIOLATED)\)$"
+)
+GROUP_LINE = re.compile(r"^(max_delay/setup|min_delay/hold) group \S+$")
+TABLE_LINES = (
+    re.compile(r"^Required\s+Actual$"),
+    re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
+    re.compile(r"^-+$"),
+    re.compile(r"^No paths found\.$"),
+)
+VALUE_KEYS = {
+    "cells": 1,
+    "cell_area_um2": 1,
+    "macros": 1,
+    "macro_area_um2": 1,
+    "physical_cells": 1,
+    "core_um": 2,
+    "signal_nets": 1,
+    "open_nets": 1,
+}
+
+
+def read_layout(path):
+    """Return the key figures and the endpoint slacks per section."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    values = {}
+    slacks = {}
+    section = None
+    ended = False
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        where = f"{path}:{number}"
+        if ended:
+            raise ReportError(f"{where}: line after the end mark: {raw!r}")
+        if not line:
+            continue
+        if line == "== end":
+            ended = True
+            continue
+        match = SECTION_LINE.match(line)
+        if match:
+            section = match.groups()
+            if section in slacks:
+                raise ReportError(f"{where}: section given twice")
+            slacks[section] = []
+            continue
+        if section is None:
+            match = KEY_LINE.match(line)
+            if not match or match.group(1) not in VALUE_KEYS:
+                raise ReportError(f"{where}: unparsed line {raw!r}")
+            numbers = [float(text) for text in match.group(2).split()]
+            if len(numbers) != VALUE_KEYS[match.group(1)]:
+                raise ReportError(f"{where}: wrong count of values in {raw!r}")
+            values[match.group(1)] = numbers
+            continue
+        match = ENDPOINT_LINE.match(line)
+        if match:
+            slacks[section].append(float(match.group(5)))
+            continue
+        if GROUP_LINE.match(line) or any(rule.match(line) for rule in TABLE_LINES):
+            continue
+        raise ReportError(f"{where}: unparsed line {raw!r}")
+    if not ended:
+        raise ReportError(f"{path}: no end mark, the report was cut short")
+    for key in VALUE_KEYS:
+        if key not in values:
+            raise ReportError(f"{path}: no '{key}' line")
+    for kind in ("worst", "violating"):
+        for check in CHECKS:
+            for corner in CORNERS:
+                if (kind, check, corner) not in slacks:
+                    raise ReportError(f"{path}: no section '{kind} {check} {corner}'")
+    return values, slacks
+
+
+# -----------------------------------------------------------------------------
+# Router DRC report
+# -----------------------------------------------------------------------------
+DRC_LINES = (
+    re.compile(r"^srcs:.*$"),
+    re.compile(r"^bbox = .*$"),
+    re.compile(r"^congestion information:.*$"),
+    re.compile(r"^comment:.*$"),
+)
+
+
+def read_drc(path):
+    """Return the number of violations in the router's DRC report."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    count = 0
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line:
+            continue
+        if line.startswith("violation type:"):
+            count += 1
+        elif not any(rule.match(line) for rule in DRC_LINES):
+            raise ReportError(f"{path}:{number}: unparsed line {raw!r}")
+    return count
+
+
+# -----------------------------------------------------------------------------
+# Run time
+# -----------------------------------------------------------------------------
+ELAPSED_LINE = re.compile(
+    r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*Peak memory: (\d+)KB\.$"
+)
+
+
+def read_elapsed(log_dir):
+    """Return the summed run time in seconds and the largest peak in MB."""
+    seconds = 0.0
+    peak_kb = 0
+    for stage in STAGE_LOGS:
+        path = log_dir / f"{stage}.log"
+        if not path.is_file():
+            raise ReportError(f"{path}: missing")
+        found = False
+        for line in path.read_text(errors="replace").splitlines():
+            if not line.startswith("Elapsed time:"):
+                continue
+            match = ELAPSED_LINE.match(line.strip())
+            if not match:
+                raise ReportError(f"{path}: unparsed line {line!r}")
+            hours, minutes, secs, memory = match.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak_kb = max(peak_kb, int(memory))
+            found = True
+        if not found:
+            raise ReportError(f"{path}: no elapsed time, the stage did not finish")
+    return seconds, peak_kb / 1024
+
+
+# -----------------------------------------------------------------------------
+# Netlist totals
+# -----------------------------------------------------------------------------
+TOTAL_LINE = re.compile(r"^total\s+(\d+)\s+(\d+)\s+(\d+)\s+([0-9.]+)$")
+
+
+def read_netlist_totals(path):
+    """Return the cells and SRAM macros of the synthesized netlist."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    for line in path.read_text().splitlines():
+        match = TOTAL_LINE.match(line.strip())
+        if match:
+            return int(match.group(1)), int(match.group(3))
+    raise ReportError(f"{path}: no total line")
+
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("reports", type=pathlib.Path, help="reports folder of the run")
+    parser.add_argument("logs", type=pathlib.Path, help="logs folder of the run")
+    parser.add_argument("totals", type=pathlib.Path, help="cells_per_instance.txt of the netlist")
+    args = parser.parse_args()
+
+    try:
+        netlist_cells, netlist_macros = read_netlist_totals(args.totals)
+        values, slacks = read_layout(args.reports / "6_layout.rpt")
+        drc = read_drc(args.reports / "5_route_drc.rpt")
+        seconds, peak_mb = read_elapsed(args.logs)
+    except ReportError as error:
+        print(f"pnr_report: error: {error}")
+        return 1
+
+    cells = int(values["cells"][0])
+    macros = int(values["macros"][0])
+    width, height = values["core_um"]
+    core_area = width * height
+    used_area = values["cell_area_um2"][0] + values["macro_area_um2"][0]
+    utilisation = 100.0 * used_area / core_area if core_area > 0 else 0.0
+    open_nets = int(values["open_nets"][0])
+
+    failures = []
+    if cells <= 0:
+        failures.append("no standard cells")
+    if macros != netlist_macros:
+        failures.append(f"{macros} macros placed, the netlist has {netlist_macros}")
+    if not 0.0 < utilisation <= 100.0:
+        failures.append(f"utilisation {utilisation:.1f}% out of bounds")
+    if values["signal_nets"][0] <= 0:
+        failures.append("no signal nets")
+    if open_nets != 0:
+        failures.append(f"{open_nets} nets not routed")
+    if drc != 0:
+        failures.append(f"{drc} DRC violations")
+
+    rows = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst = slacks[("worst", check, corner)]
+            violating = slacks[("violating", check, corner)]
+            if not worst:
+                failures.append(f"no {check} path at the {corner} corner")
+                continue
+            slack = min(worst)
+            if violating and min(violating) != slack:
+                failures.append(f"{check} at {corner}: worst and violating lists disagree")
+            tns = sum(violating)
+            rows.append((corner, check, slack, tns, len(violating)))
+            if slack < 0.0:
+                failures.append(f"{check} slack {slack:.3f} ns at the {corner} corner")
+
+    print("=" * 60)
+    print("Layout of the layout build")
+    print("=" * 60)
+    print(f"{'Cells after synthesis':<28}{netlist_cells:>12,}")
+    print(f"{'Cells after layout':<28}{cells:>12,}")
+    print(f"{'SRAM macros':<28}{macros:>12}")
+    print(f"{'Core (um)':<28}{width:>12.1f} x {height:.1f}")
+    print(f"{'Core area (mm2)':<28}{core_area / 1e6:>12.2f}")
+    print(f"{'Utilisation (%)':<28}{utilisation:>12.1f}")
+    print(f"{'Signal nets not routed':<28}{open_nets:>12}")
+    print(f"{'Router DRC violations':<28}{drc:>12}")
+    print(f"{'Run time (h:mm)':<28}{int(seconds // 3600):>9}:{int(seconds % 3600 // 60):02d}")
+    print(f"{'Peak memory of a stage (GB)':<28}{peak_mb / 1024:>12.1f}")
+    print()
+    print(f"{'Corner':<8}{'Check':<8}{'WNS (ns)':>10}{'TNS (ns)':>12}{'Failing ends':>14}")
+    for corner, check, slack, tns, count in rows:
+        print(f"{corner:<8}{check:<8}{min(slack, 0.0):>10.3f}{tns:>12.3f}{count:>14}")
+    print()
+    if failures:
+        for failure in failures:
+            print(f"pnr_report: FAIL: {failure}")
+        return 1
+    print("pnr_report: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,70 @@
+# =============================================================================
+# config.mk : layout of the layout build on ihp-sg13g2
+# =============================================================================
+
+LAYOUT_DIR          := $(abspath $(dir $(DESIGN_CONFIG)))
+REPO_DIR            := $(abspath $(LAYOUT_DIR)/../..)
+
+export DESIGN_NAME   = rdg_top
+export DESIGN_NICKNAME = rdg_top
+export PLATFORM      = ihp-sg13g2
+
+# -----------------------------------------------------------------------------
+# Netlist and constraints
+# -----------------------------------------------------------------------------
+# The netlist comes from the team's synthesis of the layout build; the flow
+# only copies it.
+export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/rdg_top-layout/rdg_top.v
+export SDC_FILE            = $(REPO_DIR)/syn/constraints.sdc
+
+# -----------------------------------------------------------------------------
+# SRAM macros
+# -----------------------------------------------------------------------------
+SRAM_DIR             = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS          = RM_IHPSG13_1P_64x64_c2_bm_bist \
+                       RM_IHPSG13_1P_256x16_c2_bm_bist \
+                       RM_IHPSG13_1P_256x48_c2_bm_bist \
+                       RM_IHPSG13_1P_512x16_c2_bm_bist \
+                       RM_IHPSG13_1P_512x64_c2_bm_bist \
+                       RM_IHPSG13_1P_1024x8_c2_bm_bist \
+                       RM_IHPSG13_1P_1024x16_c2_bm_bist \
+                       RM_IHPSG13_1P_1024x64_c2_bm_bist \
+                       RM_IHPSG13_2P_64x32_c2 \
+                       RM_IHPSG13_2P_256x32_c2_bm_bist \
+                       RM_IHPSG13_2P_512x32_c2_bm_bist \
+                       RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS      += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_SLOW_LIBS += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS  += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS       += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNERS              = slow fast
+export HOLD_SLACK_MARGIN    = 0.2
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION     = 65
+export CORE_ASPECT_RATIO    = 1
+export MACRO_PLACE_HALO     = 12 12
+export PDN_TCL              = $(LAYOUT_DIR)/pdn.tcl
+export TAPCELL_TCL          = $(LAYOUT_DIR)/tapcell.tcl
+
+# -----------------------------------------------------------------------------
+# Placement and routing
+# -----------------------------------------------------------------------------
+export PLACE_DENSITY        = 0.62
+export TNS_END_PERCENT      = 100
+
+# -----------------------------------------------------------------------------
+# Final report
+# -----------------------------------------------------------------------------
+# No IR drop analysis, which takes long on a grid of this size
+export PWR_NETS_VOLTAGES    =
+export GND_NETS_VOLTAGES    =
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_report.tcl

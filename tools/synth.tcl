@@ -81,7 +81,12 @@ if {$reset_port ne "-"} {
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+# The inner stages guide the equivalence checker and leave the netlist as it is
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt

@@ -25,3 +25,11 @@ define SYNTH_RUN
 	@grep -E '^Note: \[FLOW-04[0-26]\]' $(3)/synth.log
 	@python3 tools/cells_per_instance.py $(3)/$(1).v $(3)/cells.rpt $(1) | tee $(3)/cells_per_instance.txt
 endef
+
+# -----------------------------------------------------------------------------
+# Equivalence (eqcheck) and gate-level runs (Poppy)
+# -----------------------------------------------------------------------------
+# $(EQUIV_RUN) top filelist netlist stages job_folder parameters
+# $(GATE_RUN) netlist out_folder
+EQUIV_RUN    = tools/equiv.sh
+GATE_RUN     = tools/gate.sh

@@ -94,12 +94,15 @@ module tb_top;
   );
   logic irq;
 
+  // A gate-level netlist (RDG_GATE) has the build's parameters built in
   rdg_top #(
+`ifndef RDG_GATE
       .NUM_LANES   (BUILD_NUM_LANES),
       .FFT_MAX_LOG2(BUILD_FFT_MAX_LOG2),
       .HEALTH_EN   (BUILD_HEALTH_EN),
       .SINC_EN     (BUILD_SINC_EN),
       .COMPOUND_EN (BUILD_COMPOUND_EN)
+`endif
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (ctl.rst_n),

@@ -102,6 +102,38 @@ synth:
 	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS))
 
 # -----------------------------------------------------------------------------
+# Equivalence and gate level of the layout build, outside CI
+# -----------------------------------------------------------------------------
+# The synthesis of the layout build also writes its inner stages, which guide
+# the equivalence check and leave the netlist as it is. equiv proves the routed
+# netlist of make pnr, equiv-synth the synthesized one, and gate runs the
+# synthesized netlist in the simulator.
+GATE_BUILD     := layout
+GATE_SYNTH     := $(OUT)/synth/$(TOP)-$(GATE_BUILD)
+GATE_NETLIST   ?= $(GATE_SYNTH)/$(TOP).v
+GATE_STAGES    := $(GATE_SYNTH)/stages
+GATE_SOURCES   := $(FILELIST_$(GATE_BUILD)) $(shell grep -v '^[-+]' $(FILELIST_$(GATE_BUILD)) 2>/dev/null) \
+                  syn/constraints.sdc $(SYNTH_SCRIPT)
+ROUTED_NETLIST ?= $(OUT)/pnr/results/ihp-sg13g2/$(TOP)/base/6_final.v
+
+.PHONY: equiv equiv-synth gate
+
+$(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt &: $(GATE_SOURCES)
+	SYNTH_STAGES=$(GATE_STAGES) SYNTH_THREADS=$${SYNTH_THREADS:-4} $(MAKE) synth BUILD=$(GATE_BUILD)
+
+equiv-synth: $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt
+	$(EQUIV_RUN) $(TOP) $(FILELIST_$(GATE_BUILD)) $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES) \
+	  $(OUT)/equiv/synth $(PARAMS_$(GATE_BUILD))
+
+equiv: $(GATE_STAGES)/ladder.txt
+	@test -f $(ROUTED_NETLIST) || { echo "error: no routed netlist $(ROUTED_NETLIST), run make pnr first"; exit 1; }
+	$(EQUIV_RUN) $(TOP) $(FILELIST_$(GATE_BUILD)) $(ROUTED_NETLIST) $(GATE_STAGES) \
+	  $(OUT)/equiv/routed $(PARAMS_$(GATE_BUILD))
+
+gate: $(GATE_NETLIST)
+	$(GATE_RUN) $(GATE_NETLIST) $(OUT)/gate
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:

@@ -308,8 +308,9 @@ of Booth digits forms one digit of weight ``16^d``, so ``A`` is the weighted
 sum of four digit sums. A digit sum is the sum over taps of the tap times its
 two Booth digits, and each such term is a selection of 0, the tap or twice
 the tap, inverted for a negative digit, with the missing ones of the
-inversions added as one small term. The recoding is exact, so ``A`` is
-unchanged. The multiplication spans four register stages, listed in the
+inversions added as one small term. That term depends on the coefficients
+only, so it is formed and registered once for all lanes beside the Booth
+digits. The recoding is exact, so ``A`` is unchanged. The multiplication spans four register stages, listed in the
 following table with the cycle after the slot enters the lane.
 
 ====== ================================================================
@@ -442,18 +443,20 @@ estimated from fan-out.
 ==================== ============== ============== ============================
 Figure               rdg_afe_ingest rdg_ddc        Clock of 12.5 ns
 ==================== ============== ============== ============================
-Cells                20,941         181,026
-Registers            4,558          35,016
-Standard-cell area   0.376 mm2      3.186 mm2
-Worst slack          +1.56 ns       +0.33 ns       met before layout repair
-Layout estimate      +1.28 ns       +2.44 ns       met
+Cells                20,941         178,704
+Registers            4,558          35,056
+Standard-cell area   0.376 mm2      3.175 mm2
+Worst slack          +1.56 ns       +1.00 ns       met before layout repair
+Layout estimate      +1.28 ns       +2.60 ns       met
 ==================== ============== ============== ============================
 
 The DDC had 222,007 cells, 3.466 mm2 and +0.54 ns with plain 4-bit digit
-products, run the same way on the same tree before the Booth recoding. A lane now takes
-about 11,100 cells, of which 2,153 are registers. The delay line accounts for
-1,568 of them. The products cannot be shared between lanes, because every
-lane forms eight of them in every cycle. The longest DDC paths are the digit
-sums of cycle 2 in section 7.3, and the longest ingest path runs from
+products, run the same way on an earlier tree before the Booth recoding, and
+181,475 cells, 3.187 mm2 and +0.48 ns while every lane still summed the
+inversion carries itself. A lane now takes about 10,900 cells, of which
+2,153 are registers. The delay line accounts for 1,568 of them. The products
+cannot be shared between lanes, because every lane forms eight of them in
+every cycle. The longest DDC paths are the digit sums of cycle 2 in section
+7.3, from the tap enables, and the longest ingest path runs from
 ``i_acq_en`` to ``o_acq_begin``. The ingest figures are from the earlier run
 and were not repeated.

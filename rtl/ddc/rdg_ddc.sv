@@ -95,14 +95,33 @@ module rdg_ddc
   // Branch coefficients and tap enables
   // ---------------------------------------------------------------------------
   // Tap i of step s is h[4 i + 3 - s], and it is used only once the channel
-  // has a sample 4 i inputs back. The Booth digits are formed once here for
-  // all lanes.
-  booth_coef_t [BRANCH_TAPS-1:0] coef_r;
-  logic        [BRANCH_TAPS-1:0] tap_en_r;
+  // has a sample 4 i inputs back. The Booth digits and the inversion carries
+  // of the digit sums are formed once here for all lanes.
+  booth_coef_t  [BRANCH_TAPS-1:0] coef_nxt;
+  booth_coef_t  [BRANCH_TAPS-1:0] coef_r;
+  digit_carry_t                   carry_nxt;
+  digit_carry_t                   carry_r;
+  logic         [BRANCH_TAPS-1:0] tap_en_r;
+
+  always_comb begin
+    for (int i = 0; i < BRANCH_TAPS; i++) begin
+      coef_nxt[i] = booth_recode(i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      for (int d = 0; d < DIGITS; d++) begin
+        carry_nxt[h][d] = '0;
+        for (int i = h * HALF_TAPS; i < (h + 1) * HALF_TAPS; i++) begin
+          carry_nxt[h][d] += CARRY_W'(coef_nxt[i][BOOTH_PER_DIGIT*d].neg)
+              + (CARRY_W'(coef_nxt[i][BOOTH_PER_DIGIT*d+1].neg) << 2);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
+    coef_r  <= coef_nxt;
+    carry_r <= carry_nxt;
     for (int i = 0; i < BRANCH_TAPS; i++) begin
-      coef_r[i]   <= booth_recode(i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)]);
       tap_en_r[i] <= (int'(i_slot_group) >= i);
     end
   end
@@ -123,6 +142,7 @@ module rdg_ddc
         .i_clk     (i_clk),
         .i_sample  (i_slot_data[lane]),
         .i_coef    (coef_r),
+        .i_carry   (carry_r),
         .i_tap_en  (tap_en_r),
         .i_acc_step(side_r[STAGE_SIGN].step),
         .i_out_en  (out_en),

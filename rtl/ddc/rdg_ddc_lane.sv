@@ -15,7 +15,8 @@ module rdg_ddc_lane
     input logic [ADC_W-1:0] i_sample,
 
     // Booth digits of the branch coefficients, one cycle after the sample
-    input booth_coef_t [BRANCH_TAPS-1:0] i_coef,
+    input booth_coef_t  [BRANCH_TAPS-1:0] i_coef,
+    input digit_carry_t                   i_carry,
     input logic        [BRANCH_TAPS-1:0] i_tap_en,
 
     // Step of the branch three cycles after the sample, output control
@@ -64,9 +65,7 @@ module rdg_ddc_lane
   // radix-4 Booth digits, so every product term is a selection of 0, x or 2x
   // and an inversion. Stage 1 sums the terms of one digit over four taps, once
   // for the lower and once for the upper half of the taps. The carries of the
-  // inversions enter each sum as one small term.
-  localparam int HALF_TAPS = BRANCH_TAPS / 2;
-
+  // inversions enter each sum as one small term, formed once for all lanes.
   logic signed [HSUM_W-1:0] hsum  [2][DIGITS];
   logic signed [HSUM_W-1:0] hsum_r[2][DIGITS];
 
@@ -78,20 +77,16 @@ module rdg_ddc_lane
   endfunction
 
   always_comb begin
-    booth_t              low;
-    booth_t              high;
-    logic   [HSUM_W-1:0] carries;
+    booth_t low;
+    booth_t high;
     for (int h = 0; h < 2; h++) begin
       for (int d = 0; d < DIGITS; d++) begin
-        hsum[h][d] = '0;
-        carries    = '0;
+        hsum[h][d] = $signed(HSUM_W'(i_carry[h][d]));
         for (int i = h * HALF_TAPS; i < (h + 1) * HALF_TAPS; i++) begin
           low  = i_coef[i][BOOTH_PER_DIGIT*d];
           high = i_coef[i][BOOTH_PER_DIGIT*d+1];
           hsum[h][d] += booth_term(tap[i], low) + (booth_term(tap[i], high) <<< 2);
-          carries += HSUM_W'(low.neg) + (HSUM_W'(high.neg) << 2);
         end
-        hsum[h][d] += $signed(carries);
       end
     end
   end

@@ -26,6 +26,8 @@ package rdg_ddc_pkg;
   localparam int PROD_W = ADC_W + COEF_W;
   localparam int HSUM_W = ADC_W + DIGIT_W + $clog2(BRANCH_TAPS / 2);
   localparam int PAIR_SUM_W = HSUM_W + 1 + DIGIT_W;
+  localparam int HALF_TAPS = BRANCH_TAPS / 2;
+  localparam int CARRY_W = $clog2(5 * HALF_TAPS + 1);
   localparam int BRANCH_W = PROD_W + $clog2(BRANCH_TAPS);
   localparam int DDC_ACC_W = BRANCH_W + 1;
   localparam int ACC_LOW_W = DDC_ACC_W / 2;
@@ -43,6 +45,9 @@ package rdg_ddc_pkg;
   } booth_t;
 
   typedef booth_t [BOOTH_DIGITS-1:0] booth_coef_t;
+
+  // Inversion carries of one digit sum, which depend on the coefficients only
+  typedef logic [1:0][DIGITS-1:0][CARRY_W-1:0] digit_carry_t;
 
   function automatic booth_coef_t booth_recode(input logic [COEF_W-1:0] coef);
     booth_coef_t digits;

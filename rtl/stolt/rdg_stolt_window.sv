@@ -292,15 +292,12 @@ module rdg_stolt_window
   logic signed [SROW_W-1:0]   tok1_top_r;
   logic    [            2:0]  tok1_count_r;
   logic    [            2:0]  tok1_shift_r;
-  logic    [       BANKS-1:0] rd_d1_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tok1_v_r    <= 1'b0;
       tok1_real_r <= 1'b0;
-      rd_d1_r     <= '0;
     end else begin
-      rd_d1_r <= rd_en;
       if (i_en_down) begin
         tok1_v_r    <= read_normal || read_prefetch;
         tok1_real_r <= read_normal;
@@ -338,10 +335,10 @@ module rdg_stolt_window
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  // The macro output is valid in the cycle after the read only, so it is held
-  // for a stall of the downstream stages. The eight rows of the four bank
-  // words are indexed by twice the bank plus the row parity.
-  cplx16_t [BANKS-1:0][1:0]  hold_r;
+  // The one-port wrapper holds its read data until the next read, and no
+  // read is issued while the downstream stages stall, so the words are taken
+  // straight from the banks. The eight rows of the four bank words are
+  // indexed by twice the bank plus the row parity.
   cplx16_t [BANKS-1:0][1:0]  word_r;
   cplx16_t [2*BANKS-1:0]     word_rows;
   logic                      tok2_v_r;
@@ -352,17 +349,9 @@ module rdg_stolt_window
   logic    [        WIN-1:0] tok2_in_band_r;
   logic    [        WIN-1:0] tok2_write_r;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_hold
-    always_ff @(posedge i_clk) begin
-      if (rd_d1_r[b]) begin
-        hold_r[b] <= rdata[b];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_en_down) begin
-        word_r[b] <= rd_d1_r[b] ? rdata[b] : hold_r[b];
-      end
+  always_ff @(posedge i_clk) begin
+    if (i_en_down) begin
+      word_r <= rdata;
     end
   end
 

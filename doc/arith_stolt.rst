@@ -459,7 +459,7 @@ register.
 Every slot keeps a window of the rows around its current source position in
 registers, six rows for the sinc and two for linear interpolation. A valid bin
 reads only the rows that its window lacks, at most three when ``r0`` advanced
-by up to three rows, from the quarter banks. With the sinc, the first valid
+by up to three rows, from the banks. With the sinc, the first valid
 bin of a column and a bin whose ``r0`` advanced by five rows or more reload
 the window. A reload reads the six rows over two cycles and holds the mapping
 stages for one cycle, while the later stages go on. Invalid bins read
@@ -733,32 +733,31 @@ lane, so four more of each are part of ``rdg_stolt``. It was synthesized by
 ``make synth`` with ``SYNTH_TOP=rdg_stolt`` or ``SYNTH_TOP=rdg_stolt_lane``, the
 parameter defaults and a file list of ``rtl/rdg_pkg.sv`` and the common and
 Stolt lists, and for the layout build with ``BUILD=layout`` and
-``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its figures. The area includes the
-32 two-port macros of the default build and the 16 of the layout build.
+``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its
+figures, with the slack of the layout estimate. The area includes the 16
+one-port macros of the default build and the 8 of the layout build.
 
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       376,288 13.83 mm2  +0.01 ns  SINC setting to the bypass register of a
-                                                      quarter bank
-rdg_stolt, 2 lanes       204,433 7.19 mm2   +0.14 ns  SINC setting to the bypass register of a
-                                                      quarter bank
-rdg_stolt_lane, one      87,186  3.37 mm2   -0.34 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       369,528 9.32 mm2   +0.02 ns  a two-digit stage of a reciprocal
+rdg_stolt, 2 lanes       199,566 4.91 mm2   +0.10 ns  ``i_ready`` to ``o_sat_inc``
+rdg_stolt_lane, one      85,978  2.25 mm2   +0.05 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst path of the lane alone runs from port to port through the window,
-so it takes the port delays of the constraints. Inside ``rdg_stolt`` both
-ends are registers and the path meets the clock.
+The worst paths of the lane alone and of the two-lane unit run from port to
+port, so they take the port delays of the constraints. Inside the engine
+both ends are registers. Before the column buffer moved to one-port banks and
+the square root and reciprocal to two digits a stage, ``rdg_stolt`` took
+13.82 mm2 (374,546 cells, 32 two-port macros) in the default build and
+7.19 mm2 (204,433 cells) in the layout build.
 
 The lanes carry no value that is the same in every lane. Fo is formed once,
 from the position in the control pipeline, at the stage of the source
 frequency and at the stage of the weight, and handed to every lane. The
 centring phase takes ``Fs`` back from the mantissa ``M`` that the reciprocal
 carries, as ``M >> (24 - e)``, which is exact because ``M`` is ``Fs`` shifted
-left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits. Before
-these changes ``rdg_stolt`` took 14.19 mm2 (394,048 cells) in the default
-build and 7.41 mm2 (215,557 cells) in the layout build, and one lane alone
-3.53 mm2.
+left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits.
 
 10. Saturation
 ==============

@@ -139,8 +139,11 @@ module rdg_ram_2p #(
       end
     end
 
+    // The held word is taken at every read, not only at a bypass, so the
+    // address compare stays off its enable. It is read only behind bypass_r,
+    // which the same read sets.
     always_ff @(posedge i_clk) begin
-      if (bypass) begin
+      if (i_rd_en) begin
         bypass_data_r <= wr_data_r;
       end
     end

@@ -25,8 +25,8 @@ module rdg_job_mul #(
 
   localparam int DIGIT_W = 7;
   localparam int QUARTER_A_W = MUL_A_W / 4;
-  localparam int ACC_LOW_W = PROD_W / 2;
-  localparam int ACC_HIGH_W = PROD_W - ACC_LOW_W;
+  localparam int CHUNKS = 4;
+  localparam int CHUNK_W = PROD_W / CHUNKS;
 
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -51,16 +51,18 @@ module rdg_job_mul #(
   // partial product per cycle, and the sum shifts by one digit per step. Each
   // 48 x 8 product is split into four 12 x 8 quarters that are registered
   // before they are compressed, so the multiply spans two stages.
-  // The quarters, the partial product and the sum stay in carry-save form, and
-  // the sum is resolved over two cycles, low half first, because a 76-bit
-  // carry chain does not fit one cycle.
+  // The quarters, the partial product and the sum stay in carry-save form.
+  // The sum is resolved over two cycles in four chunks, because a 76-bit
+  // carry chain does not fit one cycle. Each chunk is summed with its carry
+  // out in the first cycle, and in the second the carries skip over chunks
+  // that are all ones.
   wide_t                                 mul_a_r;
   logic signed [            MUL_B_W-1:0] mul_b_r;
   logic        [            SHIFT_W-1:0] shift_r;
   logic signed [              DIGIT_W:0] digit;
   logic signed [              DIGIT_W:0] digit_r;
   logic                                  digit_valid_r;
-  logic signed [QUARTER_A_W+DIGIT_W+1:0] prod_r        [4];
+  logic signed [QUARTER_A_W+DIGIT_W+1:0] prod_r        [     4];
   logic                                  prod_valid_r;
   save_t                                 part;
   save_t                                 part_r;
@@ -68,9 +70,10 @@ module rdg_job_mul #(
   logic                                  part_valid_r;
   logic        [             PROD_W-1:0] acc_sum_r;
   logic        [             PROD_W-1:0] acc_carry_r;
-  logic        [             PROD_W-1:0] quarter       [4];
-  logic        [            ACC_LOW_W:0] acc_low_r;
-  logic        [         ACC_HIGH_W-1:0] acc_high_r;
+  logic        [             PROD_W-1:0] quarter       [     4];
+  logic        [              CHUNK_W:0] chunk_r       [CHUNKS];
+  logic        [             CHUNKS-1:0] chunk_carry;
+  logic        [             PROD_W-1:0] joined;
   prod_t                                 acc_r;
   prod_t                                 result_r;
 
@@ -136,11 +139,23 @@ module rdg_job_mul #(
       acc_sum_r   <= acc.sum;
       acc_carry_r <= acc.carry;
     end
-    acc_low_r  <= (ACC_LOW_W + 1)'(acc_sum_r[ACC_LOW_W-1:0]) +
-                  (ACC_LOW_W + 1)'(acc_carry_r[ACC_LOW_W-1:0]);
-    acc_high_r <= acc_sum_r[PROD_W-1:ACC_LOW_W] + acc_carry_r[PROD_W-1:ACC_LOW_W];
-    acc_r <= {acc_high_r + ACC_HIGH_W'(acc_low_r[ACC_LOW_W]), acc_low_r[ACC_LOW_W-1:0]};
+    for (int k = 0; k < CHUNKS; k++) begin
+      chunk_r[k] <= (CHUNK_W + 1)'(acc_sum_r[k*CHUNK_W+:CHUNK_W]) +
+                    (CHUNK_W + 1)'(acc_carry_r[k*CHUNK_W+:CHUNK_W]);
+    end
+    acc_r    <= prod_t'(joined);
     result_r <= acc_r >>> shift_r;
+  end
+
+  // Carry into each chunk, from the chunk below or through it where it is all ones
+  always_comb begin
+    chunk_carry[0] = 1'b0;
+    for (int k = 1; k < CHUNKS; k++) begin
+      chunk_carry[k] = chunk_r[k-1][CHUNK_W] || ((&chunk_r[k-1][CHUNK_W-1:0]) && chunk_carry[k-1]);
+    end
+    for (int k = 0; k < CHUNKS; k++) begin
+      joined[k*CHUNK_W+:CHUNK_W] = chunk_r[k][CHUNK_W-1:0] + CHUNK_W'(chunk_carry[k]);
+    end
   end
 
   assign o_result = result_r;
@@ -148,6 +163,10 @@ module rdg_job_mul #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  if (PROD_W % CHUNKS != 0) begin : g_bad_chunks
+    $error("rdg_job_mul: the product width must split into whole chunks");
+  end
+
 `ifndef SYNTHESIS
   a_first_digit_loads_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

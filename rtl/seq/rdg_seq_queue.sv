@@ -53,26 +53,43 @@ module rdg_seq_queue
   // Raw-record ring extent
   // ===========================================================================
   // The product is formed from two half-stride products, registered before
-  // they are added, so the multiply spans two stages
+  // they are added, so the multiply spans two stages. The end is summed in
+  // halves, the low half with its carry first, because the ring base comes
+  // from a register with a wide fan-out.
   localparam int STRIDE_LOW_W = STRIDE_W / 2;
   localparam int RING_BYTES_W = STRIDE_W + RING_SLOTS_W;
+  localparam int END_LOW_W = END_W / 2;
+  localparam int END_HIGH_W = END_W - END_LOW_W;
 
   logic [         STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_low_r;
   logic [STRIDE_W-STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_high_r;
   logic [                      RING_BYTES_W-1:0] ring_bytes_q_r;
+  logic [                           END_LOW_W:0] ring_end_low_r;
+  logic [                        END_HIGH_W-1:0] ring_end_high_r;
+  end_t                                          ring_base_ext;
+  end_t                                          ring_bytes_ext;
+
+  assign ring_base_ext  = end_t'(i_ring_base);
+  assign ring_bytes_ext = end_t'(ring_bytes_q_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ring_part_low_r  <= '0;
       ring_part_high_r <= '0;
       ring_bytes_q_r   <= '0;
+      ring_end_low_r   <= '0;
+      ring_end_high_r  <= '0;
       o_ring_end       <= '0;
     end else begin
       ring_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_ring_slots;
       ring_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_ring_slots;
       ring_bytes_q_r   <= (RING_BYTES_W'(ring_part_high_r) << STRIDE_LOW_W) +
                           RING_BYTES_W'(ring_part_low_r);
-      o_ring_end       <= end_t'(i_ring_base) + end_t'(ring_bytes_q_r);
+      ring_end_low_r   <= (END_LOW_W + 1)'(ring_base_ext[END_LOW_W-1:0]) +
+                          (END_LOW_W + 1)'(ring_bytes_ext[END_LOW_W-1:0]);
+      ring_end_high_r  <= ring_base_ext[END_W-1:END_LOW_W] + ring_bytes_ext[END_W-1:END_LOW_W];
+      o_ring_end       <= {ring_end_high_r + END_HIGH_W'(ring_end_low_r[END_LOW_W]),
+                           ring_end_low_r[END_LOW_W-1:0]};
     end
   end
 

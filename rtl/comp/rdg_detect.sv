@@ -40,7 +40,11 @@ module rdg_detect
   // ---------------------------------------------------------------------------
   // Display mapping registers
   // ---------------------------------------------------------------------------
+  // Each detector keeps its own copy, which synthesis would otherwise join
+  // with those of the other detectors, so the range multiply starts nearby
+  (* keep *)
   logic      [ DET_W-1:0] gain_r;
+  (* keep *)
   logic      [ DET_W-1:0] range_r;
 
   always_ff @(posedge i_clk) begin

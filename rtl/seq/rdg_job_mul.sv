@@ -53,9 +53,9 @@ module rdg_job_mul #(
   // before they are compressed, so the multiply spans two stages.
   // The quarters, the partial product and the sum stay in carry-save form.
   // The sum is resolved over two cycles in four chunks, because a 76-bit
-  // carry chain does not fit one cycle. Each chunk is summed with its carry
-  // out in the first cycle, and in the second the carries skip over chunks
-  // that are all ones.
+  // carry chain does not fit one cycle. Each chunk is summed with and
+  // without a carry in the first cycle, and in the second the carries select
+  // between the two from the lowest chunk up.
   wide_t                                 mul_a_r;
   logic signed [            MUL_B_W-1:0] mul_b_r;
   logic        [            SHIFT_W-1:0] shift_r;
@@ -72,6 +72,7 @@ module rdg_job_mul #(
   logic        [             PROD_W-1:0] acc_carry_r;
   logic        [             PROD_W-1:0] quarter       [     4];
   logic        [              CHUNK_W:0] chunk_r       [CHUNKS];
+  logic        [              CHUNK_W:0] chunk_inc_r   [CHUNKS];
   logic        [             CHUNKS-1:0] chunk_carry;
   logic        [             PROD_W-1:0] joined;
   prod_t                                 acc_r;
@@ -142,27 +143,32 @@ module rdg_job_mul #(
     for (int k = 0; k < CHUNKS; k++) begin
       chunk_r[k] <= (CHUNK_W + 1)'(acc_sum_r[k*CHUNK_W+:CHUNK_W]) +
                     (CHUNK_W + 1)'(acc_carry_r[k*CHUNK_W+:CHUNK_W]);
+      chunk_inc_r[k] <= (CHUNK_W + 1)'(acc_sum_r[k*CHUNK_W+:CHUNK_W]) +
+                        (CHUNK_W + 1)'(acc_carry_r[k*CHUNK_W+:CHUNK_W]) + (CHUNK_W + 1)'(1);
     end
     acc_r    <= prod_t'(joined);
     result_r <= acc_r >>> shift_r;
   end
 
-  // Carry into each chunk, from the chunk below or through it where it is all ones
+  // Carry into each chunk and the chunk sum it selects
   always_comb begin
-    chunk_carry[0] = 1'b0;
-    for (int k = 1; k < CHUNKS; k++) begin
-      chunk_carry[k] = chunk_r[k-1][CHUNK_W] || ((&chunk_r[k-1][CHUNK_W-1:0]) && chunk_carry[k-1]);
-    end
+    logic carry;
+    carry = 1'b0;
     for (int k = 0; k < CHUNKS; k++) begin
-      joined[k*CHUNK_W+:CHUNK_W] = chunk_r[k][CHUNK_W-1:0] + CHUNK_W'(chunk_carry[k]);
+      chunk_carry[k] = carry;
+      carry = carry ? chunk_inc_r[k][CHUNK_W] : chunk_r[k][CHUNK_W];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < CHUNKS; k++) begin
+      joined[k*CHUNK_W+:CHUNK_W] = chunk_carry[k] ? chunk_inc_r[k][CHUNK_W-1:0] :
+                                                    chunk_r[k][CHUNK_W-1:0];
     end
   end
 
   assign o_result = result_r;
 
-  // ---------------------------------------------------------------------------
-  // Assertions
-  // ---------------------------------------------------------------------------
   if (PROD_W % CHUNKS != 0) begin : g_bad_chunks
     $error("rdg_job_mul: the product width must split into whole chunks");
   end

@@ -35,13 +35,13 @@ module rdg_fft_ctrl
     output logic                       o_accept,
     output logic                       o_pop,
     output logic                       o_step,
-    output logic        [MAX_LOG2-1:0] o_entry_sel     [NUM_LANES],
-    output stage_ctrl_t                o_stage_ctrl_nxt[ MAX_LOG2],
+    output logic        [MAX_LOG2-1:0] o_entry_sel_nxt,
+    output stage_ctrl_t                o_stage_ctrl_nxt[MAX_LOG2],
     output logic                       o_stage_load,
-    output rotate_t                    o_rotate_ahead  [ MAX_LOG2],
-    output logic        [  ADDR_W-1:0] o_stage_addr    [ MAX_LOG2],
-    output twiddle_t                   o_twiddle       [   NUM_TW],
-    output logic                       o_tw_count      [   NUM_TW],
+    output rotate_t                    o_rotate_ahead  [MAX_LOG2],
+    output logic        [  ADDR_W-1:0] o_stage_addr    [MAX_LOG2],
+    output twiddle_t                   o_twiddle       [  NUM_TW],
+    output logic                       o_tw_count      [  NUM_TW],
     output logic                       o_wr_en,
     output logic                       o_done
 );
@@ -59,10 +59,6 @@ module rdg_fft_ctrl
   logic   [LOG2_N_W-1:0] log2_n_r;
   logic                  inverse_r;
   logic   [ ENTRY_W-1:0] entry_r;
-  // One copy of the entry select for each lane, kept apart so that each
-  // drives only its own lane's stage inputs
-  (* keep *)
-  logic   [MAX_LOG2-1:0] entry_sel_r  [NUM_LANES];
   logic   [MAX_LOG2-1:0] shift_mask_r;
   step_t                 total_r;
   step_t                 last_r;
@@ -73,8 +69,8 @@ module rdg_fft_ctrl
   logic                  push_final;
   step_t                 out_count_r;
   logic                  out_real_r;
-  step_t                 stage_count_r[ MAX_LOG2];
-  logic   [  ADDR_W-1:0] stage_addr_r [ MAX_LOG2];
+  step_t                 stage_count_r[MAX_LOG2];
+  logic   [  ADDR_W-1:0] stage_addr_r [MAX_LOG2];
   logic                  step;
   logic                  feed_ready;
   logic                  out_real_nxt;
@@ -156,22 +152,16 @@ module rdg_fft_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      log2_n_r  <= LOG2_N_W'(MAX_LOG2);
-      inverse_r <= 1'b0;
-      entry_r   <= '0;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        entry_sel_r[l] <= '0;
-      end
+      log2_n_r     <= LOG2_N_W'(MAX_LOG2);
+      inverse_r    <= 1'b0;
+      entry_r      <= '0;
       shift_mask_r <= '0;
       total_r      <= '0;
       last_r       <= -1;
     end else if (i_start) begin
-      log2_n_r  <= i_log2_n;
-      inverse_r <= i_inverse;
-      entry_r   <= start_entry;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        entry_sel_r[l] <= MAX_LOG2'(1) << start_entry;
-      end
+      log2_n_r     <= i_log2_n;
+      inverse_r    <= i_inverse;
+      entry_r      <= start_entry;
       shift_mask_r <= start_mask;
       total_r      <= start_total;
       last_r       <= start_total - 1;
@@ -509,14 +499,14 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_accept     = (state_r == ST_FEED) && push_open_r;
-  assign o_pop        = step && (state_r == ST_FEED);
-  assign o_step       = step;
-  assign o_entry_sel  = entry_sel_r;
-  assign o_stage_load = i_start || step;
-  assign o_stage_addr = stage_addr_r;
-  assign o_wr_en      = step && out_real_r;
-  assign o_done       = done_r;
+  assign o_accept        = (state_r == ST_FEED) && push_open_r;
+  assign o_pop           = step && (state_r == ST_FEED);
+  assign o_step          = step;
+  assign o_entry_sel_nxt = MAX_LOG2'(1) << start_entry;
+  assign o_stage_load    = i_start || step;
+  assign o_stage_addr    = stage_addr_r;
+  assign o_wr_en         = step && out_real_r;
+  assign o_done          = done_r;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -93,7 +93,7 @@ module rdg_fft_engine
   logic                                 push;
   logic                                 pop;
   logic                                 step;
-  logic        [      FFT_MAX_LOG2-1:0] entry_sel      [   NUM_LANES];
+  logic        [      FFT_MAX_LOG2-1:0] entry_sel_nxt;
   stage_ctrl_t                          stage_ctrl_nxt [FFT_MAX_LOG2];
   logic                                 stage_load;
   rotate_t                              rotate_ahead   [FFT_MAX_LOG2];
@@ -236,7 +236,7 @@ module rdg_fft_engine
       .o_accept        (accept),
       .o_pop           (pop),
       .o_step          (step),
-      .o_entry_sel     (entry_sel),
+      .o_entry_sel_nxt (entry_sel_nxt),
       .o_stage_ctrl_nxt(stage_ctrl_nxt),
       .o_stage_load    (stage_load),
       .o_rotate_ahead  (rotate_ahead),
@@ -258,7 +258,8 @@ module rdg_fft_engine
         .i_clk           (i_clk),
         .i_rst_n         (rst_n_r),
         .i_step          (step),
-        .i_entry_sel     (entry_sel[l]),
+        .i_entry_load    (start_r),
+        .i_entry_sel_nxt (entry_sel_nxt),
         .i_stage_ctrl_nxt(stage_ctrl_nxt),
         .i_stage_load    (stage_load),
         .i_rotate_ahead  (rotate_ahead),

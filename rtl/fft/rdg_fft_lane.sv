@@ -15,7 +15,8 @@ module rdg_fft_lane
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  logic                         i_step,
-    input  logic        [  MAX_LOG2-1:0] i_entry_sel,
+    input  logic                         i_entry_load,
+    input  logic        [  MAX_LOG2-1:0] i_entry_sel_nxt,
     input  stage_ctrl_t                  i_stage_ctrl_nxt[MAX_LOG2],
     input  logic                         i_stage_load,
     input  rotate_t                      i_rotate_ahead  [MAX_LOG2],
@@ -30,6 +31,7 @@ module rdg_fft_lane
     input  delay_row_t                   i_row_rdata     [MAX_LOG2]
 );
 
+  logic    [   MAX_LOG2-1:0] entry_sel_r;
   cplx18_t                   input_r;
   rotate_t                   rotate_next [MAX_LOG2];
   cplx18_t                   stage_in    [MAX_LOG2];
@@ -42,8 +44,18 @@ module rdg_fft_lane
   logic    [ LANE_SAT_W-1:0] sat_count_r;
 
   // ---------------------------------------------------------------------------
-  // Input register
+  // Entry stage and input registers
   // ---------------------------------------------------------------------------
+  // Each lane holds the entry select itself, so the port only loads a
+  // register and the stage input multiplexers start from a local flip-flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_sel_r <= '0;
+    end else if (i_entry_load) begin
+      entry_sel_r <= i_entry_sel_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_step) begin
       input_r.re <= DATA_W'(i_data.re);
@@ -70,7 +82,7 @@ module rdg_fft_lane
     if (t == 0) begin : g_first
       assign stage_in[t] = input_r;
     end else if (t <= MAX_LOG2 - LOG2_N_MIN) begin : g_entry
-      assign stage_in[t] = i_entry_sel[t] ? input_r : stage_fwd[t-1];
+      assign stage_in[t] = entry_sel_r[t] ? input_r : stage_fwd[t-1];
     end else begin : g_chain
       assign stage_in[t] = stage_fwd[t-1];
     end
@@ -144,8 +156,8 @@ module rdg_fft_lane
   // ---------------------------------------------------------------------------
   a_entry_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> $onehot(
-      i_entry_sel
-  ) && (i_entry_sel >> (MAX_LOG2 - LOG2_N_MIN + 1) == '0))
-  else $error("%m: entry stage select %b is not one stage in range", i_entry_sel);
+      entry_sel_r
+  ) && (entry_sel_r >> (MAX_LOG2 - LOG2_N_MIN + 1) == '0))
+  else $error("%m: entry stage select %b is not one stage in range", entry_sel_r);
 
 endmodule

@@ -19,6 +19,7 @@ rtl/common/rdg_ram_2p.sv
 rtl/common/rdg_fifo.sv
 rtl/regs/rdg_regs_counter.sv
 rtl/regs/rdg_regs_chan_counters.sv
+rtl/regs/rdg_regs_named.sv
 rtl/regs/rdg_regs.sv
 rtl/afe/rdg_afe_ingest.sv
 rtl/ddc/rdg_ddc_lane.sv

@@ -221,146 +221,30 @@ module rdg_regs
   end
 
   // Named registers
-  always_comb begin
-    read_value     = '0;
-    case_mapped    = 1'b1;
-    case_read_only = 1'b0;
-    addr_ring      = 1'b0;
-
-    unique case (i_apb_paddr)
-      ADDR_ID: begin
-        read_value     = ID_VALUE;
-        case_read_only = 1'b1;
-      end
-      ADDR_BUILD: begin
-        read_value     = BUILD_VALUE;
-        case_read_only = 1'b1;
-      end
-      ADDR_CTRL: begin
-        read_value[CTRL_SEQ_EN_BIT] = seq_en_r;
-        read_value[CTRL_ACQ_EN_BIT] = acq_en_r;
-      end
-      ADDR_STATUS: begin
-        read_value[STATUS_BUSY_BIT]               = i_status.seq_busy;
-        read_value[STATUS_STOPPED_BIT]            = i_status.seq_stopped;
-        read_value[STATUS_ACQ_BIT]                = i_status.acq_active;
-        read_value[STATUS_PASS_LSB+:PASS_NUM_W]   = i_status.pass;
-        read_value[STATUS_ACQ_NUM_LSB+:ACQ_NUM_W] = i_status.job_acq_num;
-        case_read_only                            = 1'b1;
-      end
-      ADDR_IRQ_STATUS: begin
-        read_value[NUM_IRQ-1:0] = irq_status_r;
-      end
-      ADDR_IRQ_ENABLE: begin
-        read_value[NUM_IRQ-1:0] = irq_enable_r;
-      end
-      ADDR_DESC_BASE_LO: begin
-        read_value[ADDR_HI_LSB-1:DESC_ALIGN] = desc_base_r[ADDR_HI_LSB-1:DESC_ALIGN];
-      end
-      ADDR_DESC_BASE_HI: begin
-        read_value[ADDR_HI_W-1:0] = desc_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
-      end
-      ADDR_DESC_COUNT: begin
-        read_value[DESC_IDX_W-1:0] = desc_count_r;
-      end
-      ADDR_DESC_HEAD: begin
-        read_value[DESC_IDX_W-1:0] = i_status.desc_head;
-        case_read_only             = 1'b1;
-      end
-      ADDR_DESC_TAIL: begin
-        read_value[DESC_IDX_W-1:0] = desc_tail_r;
-      end
-      ADDR_RING_BASE_LO: begin
-        read_value[ADDR_HI_LSB-1:RING_ALIGN] = ring_base_r[ADDR_HI_LSB-1:RING_ALIGN];
-        addr_ring                            = 1'b1;
-      end
-      ADDR_RING_BASE_HI: begin
-        read_value[ADDR_HI_W-1:0] = ring_base_r[AXI_ADDR_W-1:ADDR_HI_LSB];
-        addr_ring                 = 1'b1;
-      end
-      ADDR_RING_STRIDE: begin
-        read_value[STRIDE_W-1:RING_ALIGN] = ring_stride_r;
-        addr_ring                         = 1'b1;
-      end
-      ADDR_RING_SLOTS: begin
-        read_value[RING_SLOTS_W-1:0] = ring_slots_r;
-        addr_ring                    = 1'b1;
-      end
-      ADDR_ACQ_LEN: begin
-        read_value[LEN_W-1:0] = acq_live_r.len;
-      end
-      ADDR_ACQ_BLANK: begin
-        read_value[BLANK_W-1:0] = acq_live_r.blank;
-      end
-      ADDR_ACQ_DC_SHIFT: begin
-        read_value[DC_SHIFT_W-1:0] = acq_live_r.dc_shift;
-      end
-      ADDR_ACQ_NEXT_NUM: begin
-        read_value[ACQ_NUM_W-1:0] = i_status.acq_next_num;
-        case_read_only            = 1'b1;
-      end
-      ADDR_SLOT_STATE: begin
-        read_value     = i_status.slot_state;
-        case_read_only = 1'b1;
-      end
-      ADDR_ARRAY_PITCH: begin
-        read_value[PITCH_W-1:0] = geom_r.pitch;
-      end
-      ADDR_ADC_RATE: begin
-        read_value[RATE_W-1:0] = geom_r.adc_rate;
-      end
-      ADDR_HEALTH_DEAD: begin
-        read_value[HEALTH_W-1:0] = acq_live_r.health_dead;
-      end
-      ADDR_HEALTH_HOT: begin
-        read_value[HEALTH_W-1:0] = acq_live_r.health_hot;
-      end
-      ADDR_HEALTH_OVR: begin
-        read_value[HEALTH_W-1:0] = acq_live_r.health_ovr;
-      end
-      ADDR_HEALTH_FLOOR: begin
-        read_value[FLOOR_W-1:0] = acq_live_r.health_floor;
-      end
-      ADDR_HEALTH_IMPULSE: begin
-        read_value[HEALTH_W-1:0] = acq_live_r.health_impulse;
-      end
-      ADDR_DET_GAIN: begin
-        read_value[DET_W-1:0] = det_live_r.gain;
-      end
-      ADDR_DET_RANGE: begin
-        read_value[DET_W-1:0] = det_live_r.range;
-      end
-      ADDR_CPLX_SHIFT: begin
-        read_value[CPLX_SHIFT_W-1:0] = det_live_r.cplx_shift;
-      end
-      ADDR_OUT_EXP: begin
-        read_value[EXP_W-1:0] = det_live_r.out_exp;
-      end
-      ADDR_JOB_CYCLES: begin
-        read_value     = i_status.job_cycles;
-        case_read_only = 1'b1;
-      end
-      ADDR_LAST_STATUS_LO: begin
-        read_value     = i_status.last_status[APB_DATA_W-1:0];
-        case_read_only = 1'b1;
-      end
-      ADDR_LAST_STATUS_HI: begin
-        read_value     = i_status.last_status[2*APB_DATA_W-1:APB_DATA_W];
-        case_read_only = 1'b1;
-      end
-      ADDR_FATAL_STATUS: begin
-        read_value[FATAL_CODE_W-1:0]            = i_status.fatal_code;
-        read_value[FATAL_INDEX_LSB+:DESC_IDX_W] = i_status.fatal_index;
-        case_read_only                          = 1'b1;
-      end
-      ADDR_CH_SEL: begin
-        read_value[CH_W-1:0] = ch_sel_r;
-      end
-      default: begin
-        case_mapped = 1'b0;
-      end
-    endcase
-  end
+  rdg_regs_named #(
+      .BUILD_VALUE(BUILD_VALUE)
+  ) u_named (
+      .i_addr       (i_apb_paddr),
+      .i_seq_en     (seq_en_r),
+      .i_acq_en     (acq_en_r),
+      .i_irq_status (irq_status_r),
+      .i_irq_enable (irq_enable_r),
+      .i_desc_base  (desc_base_r),
+      .i_desc_count (desc_count_r),
+      .i_desc_tail  (desc_tail_r),
+      .i_ring_base  (ring_base_r),
+      .i_ring_stride(ring_stride_r),
+      .i_ring_slots (ring_slots_r),
+      .i_acq_live   (acq_live_r),
+      .i_det_live   (det_live_r),
+      .i_geom       (geom_r),
+      .i_ch_sel     (ch_sel_r),
+      .i_status     (i_status),
+      .o_value      (read_value),
+      .o_mapped     (case_mapped),
+      .o_read_only  (case_read_only),
+      .o_ring       (addr_ring)
+  );
 
   // ---------------------------------------------------------------------------
   // Transfer capture

@@ -16,29 +16,17 @@ module rdg_regs_chan_counters
     output logic         [NUM_CHCNT-1:0][CH_CNT_W-1:0] o_window
 );
 
-  // The health rows stay unread in a build without channel health
+  // Only the health rows are read, and none without channel health
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CHCNT-1:0][NUM_CH-1:0]               increment;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_CHCNT-1:0][NUM_CH-1:0][CH_CNT_W-1:0] count;
 
   // ---------------------------------------------------------------------------
-  // Lane and phase decode
+  // Health increments
   // ---------------------------------------------------------------------------
-  function automatic logic [NUM_CH-1:0] lane_decode(input lane_pulses_t pulses);
-    logic [NUM_CH-1:0] channels;
-    channels = '0;
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      channels[AFE_PHASES*lane+int'(pulses.phase)] = pulses.lanes[lane];
-    end
-    return channels;
-  endfunction
-
   always_comb begin
-    increment                = '0;
-    increment[CHCNT_OVR]     = lane_decode(i_chan.ovr);
-    increment[CHCNT_DDC_SAT] = lane_decode(i_chan.ddc_sat);
-    increment[CHCNT_DC_SAT]  = lane_decode(i_chan.dc_sat);
+    increment = '0;
     if (HEALTH_EN) begin
       increment[CHCNT_IMPULSE] = i_chan.impulse;
       increment[CHCNT_DEAD]    = i_chan.dead & {NUM_CH{i_chan.mark_valid}};
@@ -47,11 +35,66 @@ module rdg_regs_chan_counters
   end
 
   // ---------------------------------------------------------------------------
-  // Counters
+  // Lane counters
+  // ---------------------------------------------------------------------------
+  // A lane pulse counts for one phase only, so the four channels of a lane
+  // share one saturating incrementer per kind
+  localparam int NUM_LANE_KINDS = 3;
+
+  // Rows CHCNT_OVR, CHCNT_DDC_SAT and CHCNT_DC_SAT
+  lane_pulses_t [NUM_LANE_KINDS-1:0] pulses;
+
+  assign pulses = {i_chan.dc_sat, i_chan.ddc_sat, i_chan.ovr};
+
+  if ((CHCNT_OVR != 0) || (CHCNT_DDC_SAT != 1) || (CHCNT_DC_SAT != 2)) begin : g_bad_rows
+    $error("rdg_regs_chan_counters: lane counter rows out of order");
+  end
+
+  for (genvar kind = 0; kind < NUM_LANE_KINDS; kind++) begin : g_lane_kind
+    for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_lane
+      logic [CH_CNT_W-1:0] count_r [AFE_PHASES];
+      logic [CH_CNT_W-1:0] current;
+      logic [ PHASE_W-1:0] phase;
+
+      assign phase   = pulses[kind].phase;
+      assign current = count_r[phase];
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_clear) begin
+          for (int p = 0; p < AFE_PHASES; p++) begin
+            count_r[p] <= '0;
+          end
+        end else if (pulses[kind].lanes[lane] && (current != '1)) begin
+          count_r[phase] <= current + CH_CNT_W'(1);
+        end
+      end
+
+      for (genvar p = 0; p < AFE_PHASES; p++) begin : g_phase
+        logic [CH_CNT_W-1:0] value;
+
+        assign value = count_r[p];
+        assign count[kind][AFE_PHASES*lane+p] = value;
+
+`ifndef SYNTHESIS
+        a_never_wraps :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> value >= $past(
+            value
+        ));
+
+        a_holds_at_full :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (value == '1) && !i_clear |=> value == '1);
+`endif
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel counters
   // ---------------------------------------------------------------------------
   // Health counters are left out without channel health and read 0
-  for (genvar kind = 0; kind < NUM_CHCNT; kind++) begin : g_kind
-    if (HEALTH_EN || kind < int'(CHCNT_IMPULSE)) begin : g_used
+  for (genvar kind = NUM_LANE_KINDS; kind < NUM_CHCNT; kind++) begin : g_kind
+    if (HEALTH_EN) begin : g_used
       for (genvar channel = 0; channel < NUM_CH; channel++) begin : g_channel
         rdg_regs_counter #(
             .WIDTH(CH_CNT_W),

@@ -143,6 +143,7 @@ ROUTED_NETLIST ?= $(OUT)/pnr/results/ihp-sg13g2/$(TOP)/base/6_final.v
 .PHONY: equiv equiv-synth gate
 
 $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt &: $(GATE_SOURCES)
+	rm -rf $(GATE_STAGES)
 	SYNTH_STAGES=$(GATE_STAGES) SYNTH_THREADS=$${SYNTH_THREADS:-4} $(MAKE) synth BUILD=$(GATE_BUILD)
 
 equiv-synth: $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt

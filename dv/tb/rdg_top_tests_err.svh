@@ -327,6 +327,217 @@ task automatic test_job_reset_passes();
 endtask
 
 // -----------------------------------------------------------------------------
+// Status codes of pairing, frames and geometry
+// -----------------------------------------------------------------------------
+localparam bit [11:0] REG_ARRAY_PITCH = 12'h064;
+
+// Pitch times ADC rate at 2^14 and 2^18 times the sound speed of 1,540 m/s
+// lies between these pitches at the reset ADC rate
+localparam int PITCH_LOW_OUT  = 1291;
+localparam int PITCH_LOW_IN   = 1292;
+localparam int PITCH_HIGH_IN  = 20669;
+localparam int PITCH_HIGH_OUT = 20670;
+
+// Runs one queued job on its own and checks the counters and status
+task automatic run_one_job();
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+task automatic queue_with_pitch(rdg_job_model::desc_t desc, int pitch, status_code_e code, string what);
+  jobs.pitch = pitch;
+  env.apb.write(REG_ARRAY_PITCH, 32'(pitch));
+  if (jobs.check(desc) != code)
+    fail($sformatf("%s: the model gives %s, the test aims at %s", what, jobs.check(desc).name(), code.name()));
+  add_job(desc);
+  run_one_job();
+endtask
+
+task automatic test_job_status_codes();
+  rdg_job_model::desc_t desc;
+  record_acquisitions(64, 4, 4);
+  setup_jobs(32);
+  start_jobs();
+
+  // No open frame, then a record of another length, then a later angle of
+  // the failed frame; each still pairs with and releases its record
+  add_job(job_desc(0, 0, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0));
+  if (last_low_exp[7:0] != 8'(ST_ERR_FRAME)) fail("model: job 0 should end with ERR_FRAME");
+  run_one_job();
+  desc = job_desc(1, 1, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  desc.rec_len = 11'd128;
+  desc.band_lo = -11'sd64;
+  desc.band_hi = 11'sd63;
+  add_job(desc);
+  if (last_low_exp[7:0] != 8'(ST_ERR_REC_LEN)) fail("model: job 1 should end with ERR_REC_LEN");
+  run_one_job();
+  add_job(job_desc(2, 2, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0));
+  if (last_low_exp[7:0] != 8'(ST_ERR_FRAME)) fail("model: job 2 should end with ERR_FRAME");
+  run_one_job();
+
+  // Geometry just outside and just inside both limits; inside, a later
+  // check (DEMOD) names the error, so the job does not migrate
+  desc = job_desc(3, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  queue_with_pitch(desc, PITCH_LOW_OUT, ST_ERR_GEOMETRY, "pitch below the lower limit");
+  desc = job_desc(4, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  desc.demod = 16'd0;
+  queue_with_pitch(desc, PITCH_LOW_IN, ST_ERR_DEMOD, "pitch at the lower limit");
+  desc = job_desc(5, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  queue_with_pitch(desc, PITCH_HIGH_OUT, ST_ERR_GEOMETRY, "pitch at the upper limit");
+  desc = job_desc(6, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  desc.demod = 16'd32768;
+  queue_with_pitch(desc, PITCH_HIGH_IN, ST_ERR_DEMOD, "pitch below the upper limit");
+
+  // The reset pitch again, and a record that migrates; slot 3 is stale
+  jobs.pitch = 5033;
+  env.apb.write(REG_ARRAY_PITCH, 32'd5033);
+  more_acquisitions(1);
+  add_job(job_desc(7, 4, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  run_one_job();
+endtask
+
+// -----------------------------------------------------------------------------
+// Register fields: read-only, write-one-to-clear, pulses and shadows
+// -----------------------------------------------------------------------------
+localparam bit [11:0] REG_DET_GAIN   = 12'h080;
+localparam bit [11:0] REG_DET_RANGE  = 12'h084;
+localparam bit [11:0] REG_CPLX_SHIFT = 12'h088;
+
+task automatic test_reg_fields();
+  bit [31:0] value;
+  bit [31:0] irq_now;
+  build_reg_table();
+  check_reset_values("after reset");
+
+  // Read-only registers refuse every write, with or without strobes
+  foreach (reg_table[i]) begin
+    if (!reg_table[i].read_only) continue;
+    env.apb.write(reg_table[i].addr, $urandom, 4'hF, 1'b1);
+    env.apb.write(reg_table[i].addr, $urandom, 4'h0, 1'b1);
+    env.apb.read_check(reg_table[i].addr, reg_table[i].reset, '1, 1'b0, {reg_table[i].name, " after writes"});
+  end
+
+  // Every field stores all ones and all zeros, and unlisted bits read 0
+  foreach (reg_table[i]) begin
+    if (reg_table[i].read_only || reg_table[i].rw_mask == 0 || reg_table[i].addr == REG_CTRL) continue;
+    env.apb.write(reg_table[i].addr, 32'hFFFF_FFFF);
+    env.apb.read_check(reg_table[i].addr, reg_table[i].rw_mask, '1, 1'b0, {reg_table[i].name, " all ones"});
+    env.apb.write(reg_table[i].addr, 32'h0);
+    env.apb.read_check(reg_table[i].addr, 32'h0, '1, 1'b0, {reg_table[i].name, " all zeros"});
+    env.apb.write(reg_table[i].addr, reg_table[i].reset);
+  end
+  env.apb.write(REG_CTRL, 32'hFFFF_FFFF);
+  env.apb.read_check(REG_CTRL, 32'h3, '1, 1'b0, "CTRL after all ones, pulses read 0");
+  env.apb.write(REG_CTRL, 32'h0);
+  env.apb.read_check(REG_CTRL, 32'h0, '1, 1'b0, "CTRL after zeros");
+  env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  check_reset_values("after every field was written back");
+
+  // Three acquisitions into two slots: ACQ_DONE and ACQ_DROP
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_separated(3);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  env.apb.read(REG_IRQ_STATUS, irq_now);
+  if (!irq_now[IRQ_ACQ_DONE] || !irq_now[IRQ_ACQ_DROP])
+    fail($sformatf("IRQ_STATUS %h lacks ACQ_DONE or ACQ_DROP", irq_now));
+
+  // W1C: zeros and ones under an off strobe leave the bits, a one clears its bit only
+  env.apb.write(REG_IRQ_STATUS, 32'h0);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after writing zeros");
+  env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after ones with byte 0 off");
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_ACQ_DONE));
+  irq_now[IRQ_ACQ_DONE] = 1'b0;
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after clearing ACQ_DONE");
+
+  // o_irq follows the enabled bits
+  env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DONE));
+  env.wait_cycles(3);
+  if (irq !== 1'b0) fail("o_irq high with only a cleared source enabled");
+  env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DROP));
+  env.wait_cycles(3);
+  if (irq !== 1'b1) fail("o_irq low with a pending source enabled");
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_ACQ_DROP));
+  env.wait_cycles(3);
+  if (irq !== 1'b0) fail("o_irq high after its source was cleared");
+  irq_now[IRQ_ACQ_DROP] = 1'b0;
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after clearing ACQ_DROP");
+  acq.irq = NUM_IRQ'(irq_now);
+
+  // CNT_CLEAR is blocked by an off strobe on its byte and leaves byte 0 alone
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN | CTRL_CNT_CLEAR, 4'b1101);
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'd2, '1, 1'b0, "CNT_ACQ_DONE after a CNT_CLEAR with its strobe off");
+  env.apb.write(REG_CTRL, CTRL_CNT_CLEAR, 4'b0010);
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'd0, '1, 1'b0, "CNT_ACQ_DONE after CNT_CLEAR");
+  env.apb.read_check(REG_CNT_ACQ_DROP, 32'd0, '1, 1'b0, "CNT_ACQ_DROP after CNT_CLEAR");
+  env.apb.read_check(REG_CTRL, CTRL_ACQ_EN, '1, 1'b0, "CTRL after a pulse on byte 1 alone");
+  acq.cnt_done = 0;
+  acq.cnt_drop = 0;
+  for (int c = 0; c < NUM_CH; c++) begin
+    acq.ch_ovr[c]     = 0;
+    acq.ch_dc_sat[c]  = 0;
+    acq.ch_ddc_sat[c] = 0;
+  end
+  acq.cnt_dc_sat  = 0;
+  acq.cnt_ddc_sat = 0;
+
+  // Frame shadows: detection and output registers rewritten while the first
+  // angle of a frame runs; the last angle must still use the old values
+  setup_jobs(32);
+  begin
+    rdg_job_model::desc_t desc = job_desc(0, 0, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+    add_job(desc);
+    desc = job_desc(1, 1, random_angle(), 1'b0, 1'b1, 1'b1, 1'b1);
+    desc.buf_addr[2] = 64'(buffer_base(0, 2));
+    add_job(desc);
+  end
+  start_jobs();
+  do env.apb.read(REG_STATUS, value); while (value[6:4] == 3'd0);
+  env.apb.write(REG_DET_GAIN, 32'h0123);
+  env.apb.write(REG_DET_RANGE, 32'h0456);
+  env.apb.write(REG_CPLX_SHIFT, 32'd7);
+  env.apb.write(REG_OUT_EXP, 32'(out_exp_reg + 3) & 32'hFF);
+  env.apb.read_check(REG_DET_GAIN, 32'h0123, '1, 1'b0, "DET_GAIN live value");
+  env.apb.read_check(REG_DET_RANGE, 32'h0456, '1, 1'b0, "DET_RANGE live value");
+  env.apb.read_check(REG_CPLX_SHIFT, 32'd7, '1, 1'b0, "CPLX_SHIFT live value");
+  env.apb.read_check(REG_OUT_EXP, 32'(out_exp_reg + 3) & 32'hFF, '1, 1'b0, "OUT_EXP live value");
+  wait_jobs(120_000);
+  check_jobs();
+
+  // Acquisition shadows: live values change during a record and are put
+  // back before the next start, so the record is exact only if the shadows
+  // held. Reads return the live values.
+  env.apb.write(REG_IRQ_STATUS, 32'h1FF);
+  acq.irq = '0;
+  queue_separated(1);
+  predict();
+  while (env.afe.backlog() > AFE_PHASES * 64 / 2) env.wait_cycles(16);
+  env.apb.write(REG_ACQ_LEN, 32'd128);
+  env.apb.write(REG_ACQ_BLANK, 32'd40);
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd3);
+  env.apb.write(REG_FIR_COEF + 12'd12, 32'h1234);
+  env.apb.read_check(REG_ACQ_LEN, 32'd128, '1, 1'b0, "ACQ_LEN live value");
+  env.apb.read_check(REG_ACQ_BLANK, 32'd40, '1, 1'b0, "ACQ_BLANK live value");
+  env.apb.read_check(REG_ACQ_DC_SHIFT, 32'd3, '1, 1'b0, "ACQ_DC_SHIFT live value");
+  env.apb.read_check(REG_FIR_COEF + 12'd12, 32'h1234, '1, 1'b0, "FIR_COEF3 live value");
+  env.afe.drain();
+  env.apb.write(REG_ACQ_LEN, 32'd64);
+  env.apb.write(REG_ACQ_BLANK, 32'd0);
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd8);
+  env.apb.write(REG_FIR_COEF + 12'd12, 32'(unsigned'(acq.fir_coef[3])) & 32'hFFFF);
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch of the tests in this file, the limit tests and the review cases
 // -----------------------------------------------------------------------------
 task automatic run_more_test(string name);
@@ -343,6 +554,8 @@ task automatic run_more_test(string name);
     "acq_err_header":         run_acq_error(1'b1);
     "job_abort_passes":       test_job_abort_passes();
     "job_reset_passes":       test_job_reset_passes();
+    "job_status_codes":       test_job_status_codes();
+    "reg_fields":             test_reg_fields();
     default:                  test_not_modelled(name);
   endcase
 endtask

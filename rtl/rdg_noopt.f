@@ -28,6 +28,8 @@ rtl/health/rdg_health_stats.sv
 rtl/acq/rdg_slot_table.sv
 rtl/acq/rdg_acq_collect.sv
 rtl/acq/rdg_acq_pace.sv
+rtl/acq/rdg_acq_track.sv
+rtl/acq/rdg_acq_header.sv
 rtl/acq/rdg_acq_writer.sv
 rtl/axi/rdg_axi_wr.sv
 rtl/axi/rdg_axi_rd.sv
@@ -66,6 +68,7 @@ rtl/health/rdg_health_linear.sv
 rtl/health/rdg_health_repair.sv
 rtl/engine/rdg_ch_mask.sv
 rtl/engine/rdg_engine.sv
+rtl/seq/rdg_job_mul.sv
 rtl/seq/rdg_job_const.sv
 rtl/seq/rdg_desc_fetch.sv
 rtl/seq/rdg_desc_check.sv

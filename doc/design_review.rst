@@ -36,15 +36,20 @@ The following table holds the findings of both reviews.
    way.
 2  The Stolt mapping sqrt(f^2 + b) is right only at High     Source frequency sqrt(a f^2 + b) with a per-job  unit: stolt_steered_refill,
    0 degrees. At 20 degrees a flat reflector at 30           a >= 1 and a per-column b (Stolt arithmetic).    job_const_random; top: job_steep_angle
-   mm lands about 12 pixels shallow. With the right          The window takes up to two samples per output    (bit-exact at 30 degrees),
-   scale the source advances about 1.06 bins per             and the column buffer delivers two words.        model_acc_points_10 (peaks within one
-   output, so a one-sample refill falls behind.                                                               pixel at 10 degrees). No run at 20
-                                                                                                              degrees yet.
+   mm lands about 12 pixels shallow. With the right          The window takes up to two samples per output    (bit-exact at 30 degrees), job_angle_20
+   scale the source advances about 1.06 bins per             and the column buffer delivers two words.        (points at +20 and -20 degrees, linear
+   output, so a one-sample refill falls behind.                                                               and sinc, bit-exact),
+                                                                                                              model_acc_points_10 and
+                                                                                                              model_acc_points_20_* (peaks within one
+                                                                                                              pixel at 10 and 20 degrees).
 3  Frequency kept in FFT order. The pass-1 ramp     High     Pass 1 reads its output buffer with an offset of unit: fft_pass1_tone; top:
    start + k * increment has no jump at k = N/2, so          N/2, so M1 and M2 hold frequency in increasing   job_single_angle at random steered
-   half the band is steered wrong, and the Stolt             order.                                           angles, bit-exact. Pass-3 cycles are not
-   columns arrive upper half first and stall the                                                              reported on their own.
-   trailing load by 800 to 1,000 cycles a strip.
+   half the band is steered wrong, and the Stolt             order.                                           angles, bit-exact; job_pass_cycles
+   columns arrive upper half first and stall the                                                              prints the cycles of each pass and of
+   trailing load by 800 to 1,000 cycles a strip.                                                              the pass-3 reads, and at N = 512 and B
+                                                                                                              = 768 (+LEN=512, outside make test)
+                                                                                                              fails pass-3 reads above 16,640 cycles
+                                                                                                              (DMA arithmetic).
 4  The status write lies outside every write-guard  High     Each client has its own windows. The status      top: status checked in every job_* test,
    window, so it is refused, the guard error's               port's window is the last 32 bytes of the        job_decerr_fetch, job_decerr_status.
    status write is refused again and the job never           running job's descriptor entry. An error on a
@@ -54,10 +59,13 @@ The following table holds the findings of both reviews.
    them. 32,000 + 20,000j rotated by -32 degrees                                                              steer_full_scale_tone (20 degrees, no
    has a real part of 37,736 and clips to 32,767.                                                             saturation).
 6  Errors on the acquisition writer's own bursts    Medium   The writer owns its responses. Any error marks   unit: acq_slverr; top: acq_slverr_data,
-   are not handled. SLVERR on a data burst leaves a          the slot DAMAGED, and a slot becomes FILLED only acq_slverr_header. A job running at the
-   clean header, and a failed header write leaves            after every response of record and header is     time is not in those tests.
-   an old header. Routing the error into the job             OKAY. Writer errors never reach a job.
-   path would fail an unrelated job.
+   are not handled. SLVERR on a data burst leaves a          the slot DAMAGED, and a slot becomes FILLED only acq_slverr_header, acq_decerr_*;
+   clean header, and a failed header write leaves            after every response of record and header is     job_writer_slverr_data and
+   an old header. Routing the error into the job             OKAY. Writer errors never reach a job.           job_writer_slverr_hdr (the error while
+   path would fail an unrelated job.                                                                          a job migrates the record before: that
+                                                                                                              job ends DONE and exact, the job on the
+                                                                                                              damaged record ends ERR_DAMAGED within
+                                                                                                              JOB_END_BOUND).
 7  Pass-4 rows carry their own exponents and only   Medium   Pass 4 aligns every row to one exponent in an    unit: fft_pass4_order,
    the compounder aligns them, so without it rows            output stage present in every build. With two    fft_pass4_out_exp_sat,
    are written on scales up to 32 times apart. With          lanes each lane alternates rows z and z + 2.     comp_l2_three_angles; top:

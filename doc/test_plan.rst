@@ -18,7 +18,9 @@ AXI memory model    Sparse byte memory. Random AWREADY, WREADY and ARREADY, rand
                     latency per burst, responses reordered across IDs and kept in order
                     within an ID, W beats accepted ahead of their AW. SLVERR or DECERR
                     by address range, separately for reads and writes. A throughput
-                    mode with a fixed 32-cycle read latency and 80% ready
+                    mode with a fixed 32-cycle read latency and 80% ready. A W beat
+                    with an unknown strobe, or an unknown byte under a set strobe,
+                    fails the test
 APB driver          Setup and access phases with random idle cycles, byte strobes,
                     random PPROT and a check of PSLVERR on every access
 AFE driver          Four cycles per sampling instant with the strobe in phase 0. Faults
@@ -27,7 +29,8 @@ AFE driver          Four cycles per sampling instant with the strobe in phase 0.
 Scoreboard          Checks every byte written on AXI against the expected image as the
                     write happens, flags writes outside every expected region, and
                     checks that every expected byte was written
-Checkers            Concurrent assertions on the AXI and APB ports (section 4)
+Checkers            Concurrent assertions on the AXI and APB ports and on unknown
+                    values at the top-level handshakes (section 4)
 Watchdog            Fails the test after ``+MAX_CYCLES`` clock cycles (200,000 unless
                     set)
 =================== ==================================================================
@@ -210,6 +213,45 @@ job_bfp_step            Two one-angle frames of one scene at amplitudes within 2
                         model. Both images are exact, and the mean B-mode change between
                         the frames is within 2 levels of the change that the amplitude
                         ratio gives
+job_angle_20            Point targets of ``dv/py/gen_cases.py`` insonified at +20 and -20
+                        degrees, each migrated at its own angle, linear and sinc, bit for
+                        bit
+job_pass_cycles         One angle in the throughput mode of the memory: the cycles of each
+                        pass from ``STATUS.PASS`` read back to back, and of the pass-3
+                        reads of M2 at the port. With ``+LEN=512`` (N = 512, B = 768)
+                        the pass-3 reads must stay within 16,640 cycles, the paired-read
+                        limit of ``doc/arith_dma.rst``
+job_writer_slverr_*     SLVERR on a data burst (``_data``) or the first header burst
+                        (``_hdr``) of a record written while a job migrates the record
+                        before it: that job ends DONE and exact, the job on the damaged
+                        record ends with ERR_DAMAGED, and a later record migrates
+job_err_dma_*           SLVERR or DECERR on the tiled DMA: the record read of pass 1, the
+                        M1 write and read, the M2 write and read, the M3 write and the M3
+                        read of pass 4. Each job ends with the error code and its pass,
+                        and a clean job follows
+job_err_comp_*          SLVERR or DECERR on the accumulator write of a first angle, the
+                        accumulator read of a last angle, the B-mode write and the
+                        complex image write, each with PASS 4, then a clean job
+job_err_seq_slverr      SLVERR on a descriptor fetch and on a status write: FATAL_STATUS,
+                        SEQ_STOP, no retry, and a restart runs the next descriptor
+acq_decerr_*            DECERR on a data burst or the first header burst of a record,
+                        then a clean record
+job_abort_passes        ABORT early in each of the four passes: ERR_ABORT with that pass,
+                        then a clean job
+job_reset_passes        Reset early in each of the four passes with an APB read and an AFE
+                        start pulse in the first cycle after it: reset values, the pulse
+                        starts nothing, then a clean record and job
+job_status_codes        ERR_FRAME without an open frame and after a failed angle,
+                        ERR_REC_LEN, and ``ARRAY_PITCH`` one step outside (ERR_GEOMETRY)
+                        and one step inside (the next check fails) of both geometry limits
+reg_fields              Read-only registers keep their value under writes with and
+                        without strobes, every field stores all ones and zeros with
+                        unlisted bits 0, W1C under zeros and an off strobe, ``o_irq``
+                        against ``IRQ_ENABLE``, ``CNT_CLEAR`` blocked by its strobe, and
+                        the acquisition and frame shadows against registers rewritten
+                        during a record and during a frame
+acq_counter_saturation  Seventeen records of 1,024 samples with every sample overranged:
+                        every ``CH_OVR`` stops at 65,535 and ``CNT_CLEAR`` empties it
 health_model            The health model against hand-worked cases of
                         ``doc/arith_health.rst``: an fs/4 echo at full scale replaces
                         nothing, single spikes, pairs, edges with blanking, an aborted
@@ -254,6 +296,14 @@ health_repair_phase     A plane wave at several steering angles with masked chan
                         both array edges, two adjacent masked channels and one whose
                         second neighbour is masked: the repaired job exact
 health_robust_*         The robustness target (section 3.2)
+health_limits           Fifteen records whose health registers put a chosen channel at
+                        the dead limit, the hot limit and the floor, on either side. At
+                        small energies (median 30 to 130) the chosen channel lies exactly
+                        on the limit for the inside cases and one unit of ``256 E`` past
+                        it for the outside ones, and above 2^24 the floor is met and
+                        missed by one. Both ratios at 256 put the median channel on both
+                        limits at once. Every mark, count and energy of the headers and
+                        all 64 ``CH_DEAD`` and ``CH_HOT`` counters are exact
 noopt_health_edges      ``health_edges`` without channel health: channels outside
                         ``CH_MASK`` are zeroed, the health words and counters are 0
 layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
@@ -284,6 +334,7 @@ printed by these tests, the 128-sample cases under ``make test`` and the
 Case                         Samples   Worst pixel   Peaks
 ============================ ========= ============= =============================
 points, 0 degrees            128       77.7 / 76.5   within one pixel
+points, 20 degrees           128       73.2 / 71.6   within one pixel
 points, 30 degrees           128       69.6 / 68.3   within one pixel
 speckle, 10 degrees          128       69.7 (linear) no point targets
 time offset 248, 10 degrees  128       74.2 (linear) deepest point 1.04 rows off
@@ -404,6 +455,12 @@ a_ready_out_of_reset    RREADY and BREADY high out of reset
 a_no_wait_states        PREADY high in every APB access phase out of reset
 a_ready_in_reset (APB)  PREADY low while in reset
 a_irq_in_reset          o_irq low after a reset edge
+a_axi_handshake_known   Every AXI valid and ready known at every edge out of reset
+a_apb_response_known    PREADY and PSLVERR known at every edge out of reset
+a_irq_known             o_irq known at every edge out of reset
+a_aw/ar_known           ID, address and length known while AWVALID or ARVALID
+a_w_control_known       WSTRB and WLAST known while WVALID
+a_apb_read_known        PRDATA known in a read access phase
 ======================= ==========================================================
 
 The cover points in the following table must each be hit by at least one
@@ -451,17 +508,21 @@ The following gaps remain in this plan.
   interpolated linearly, which a probe of ``health_repair_phase`` at steps of
   60 to 120 degrees per channel measured at only 2.7 and 4.5 dB from the
   unmasked image, against 30.0 dB for an adjacent pair in the middle.
-* The health tests do not catch faults in the carry-save ratio-limit
-  arithmetic of the statistics unit: dropping its rounding carry or its middle
-  carry still passed.
-* The memory model stores unknown write data as 0 without a failure, and the
-  top-level comparisons use ``!=``, so an unknown value written to memory is
-  caught only through the value 0 it becomes.
+* ``health_limits`` brings the ratio limits to a distance of 0 or 1 only at
+  small energies. At energies of 10^5 to 10^7 the closest distances found lie
+  between about 1,000 and 200,000, so a fault that moves a large product by
+  less than that is caught only where it also acts at small energies. The
+  test has not been run against mutants of the statistics unit.
 * A record that gets an error response on its data bursts has no header and
   no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
   tested.
-* The health counters are not driven to saturation, and ``HEALTH_FLOOR`` is
-  set only to values below 2^24.
+* Counter saturation is tested for ``CH_OVR`` only. The 32-bit global
+  counters would need billions of events. ``CH_DEAD``, ``CH_HOT`` and
+  ``CH_IMPULSE`` count at most one or a few thousand per record, and
+  ``CH_DDC_SAT`` and ``CH_DC_SAT`` at most ``L`` or ``4 L``, so they would need
+  17 to 65,535 records of 1,024 samples.
+* The W1C strobe rule is tested on byte 0 of ``IRQ_STATUS`` only. The one
+  source in byte 1 is DESC_EMPTY, which ``reg_fields`` does not raise.
 * The robustness tests run at 0 degrees only.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.

@@ -538,6 +538,46 @@ task automatic test_reg_fields();
 endtask
 
 // -----------------------------------------------------------------------------
+// Counter saturation
+// -----------------------------------------------------------------------------
+// Seventeen records of 1,024 samples with every sample of every channel
+// overranged: 69,632 counts per channel, so every CH_OVR stops at 65,535.
+// Two records fill the ring and the rest are dropped, so little is written.
+task automatic test_acq_counter_saturation();
+  localparam int RECORDS = 17;
+  localparam int LEN     = 1024;
+  afe_instant_t instant;
+  configure_ring(RING_BASE, stride_for(LEN), 2, LEN);
+  write_fir(1'b0);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  for (int r = 0; r < RECORDS; r++) begin
+    instant = rdg_afe_drv::quiet();
+    instant.start_phase = 0;
+    env.afe.push(instant);
+    for (int n = 0; n < AFE_PHASES * LEN; n++) begin
+      instant = rdg_afe_drv::quiet();
+      foreach (instant.ovr[c]) instant.ovr[c] = 1'b1;
+      env.afe.push(instant);
+    end
+    repeat (2) env.afe.push(rdg_afe_drv::quiet());
+  end
+  predict();
+  if (acq.ch_ovr[0] != RECORDS * AFE_PHASES * LEN) fail("model: the overrange count is not the planned one");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'(acq.cnt_done), '1, 1'b0, "CNT_ACQ_DONE");
+  env.apb.read_check(REG_CNT_ACQ_DROP, 32'(acq.cnt_drop), '1, 1'b0, "CNT_ACQ_DROP");
+  for (int c = 0; c < NUM_CH; c++) begin
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_OVR, 32'hFFFF, '1, 1'b0, $sformatf("CH_OVR %0d at saturation", c));
+  end
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN | CTRL_CNT_CLEAR);
+  env.apb.write(REG_CH_SEL, 32'd5);
+  env.apb.read_check(REG_CH_OVR, 32'h0, '1, 1'b0, "CH_OVR 5 after CNT_CLEAR");
+endtask
+
+// -----------------------------------------------------------------------------
 // Dispatch of the tests in this file, the limit tests and the review cases
 // -----------------------------------------------------------------------------
 task automatic run_more_test(string name);
@@ -556,6 +596,7 @@ task automatic run_more_test(string name);
     "job_reset_passes":       test_job_reset_passes();
     "job_status_codes":       test_job_status_codes();
     "reg_fields":             test_reg_fields();
+    "acq_counter_saturation": test_acq_counter_saturation();
     default:                  test_not_modelled(name);
   endcase
 endtask

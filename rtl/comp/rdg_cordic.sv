@@ -95,35 +95,49 @@ module rdg_cordic
   // Bits below the mantissa are dropped, which is the rounding the
   // arithmetic specifies
   /* verilator lint_off UNUSEDSIGNAL */
-  mag32_t    big_shift;
-  mag32_t    small_shift;
+  mag32_t                    big_shift;
+  mag32_t                    small_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  cordic_t   x_r         [CORDIC_ITER+1];
-  cordic_t   y_r         [CORDIC_ITER+1];
-  norm_exp_t exp_r       [CORDIC_ITER+1];
+  cordic_t                   x_r         [CORDIC_ITER+1];
+  cordic_t                   y_r         [CORDIC_ITER+1];
+  norm_exp_t                 exp_r       [CORDIC_ITER+1];
+  // A copy of the sign of each y drives the add or subtract selects of the
+  // next iteration, so the sign bit itself only feeds its own adder
+  (* keep *)
+  logic      [CORDIC_ITER:0] y_neg_r;
 
   assign big_shift   = big_q_r << lz_r;
   assign small_shift = small_q_r << lz_r;
 
   always_ff @(posedge i_clk) begin
-    x_r[0]   <= cordic_t'({big_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
-    y_r[0]   <= cordic_t'({small_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
-    exp_r[0] <= norm_exp_t'(ACC_W - MANT_W) - norm_exp_t'(lz_r);
+    x_r[0]     <= cordic_t'({big_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
+    y_r[0]     <= cordic_t'({small_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
+    y_neg_r[0] <= 1'b0;
+    exp_r[0]   <= norm_exp_t'(ACC_W - MANT_W) - norm_exp_t'(lz_r);
   end
 
   // ---------------------------------------------------------------------------
   // Vectoring iterations
   // ---------------------------------------------------------------------------
   for (genvar iter = 0; iter < CORDIC_ITER; iter++) begin : g_iter
-    always_ff @(posedge i_clk) begin
-      if (!y_r[iter][CORDIC_W-1]) begin
-        x_r[iter+1] <= x_r[iter] + (y_r[iter] >>> iter);
-        y_r[iter+1] <= y_r[iter] - (x_r[iter] >>> iter);
+    cordic_t x_next;
+    cordic_t y_next;
+
+    always_comb begin
+      if (!y_neg_r[iter]) begin
+        x_next = x_r[iter] + (y_r[iter] >>> iter);
+        y_next = y_r[iter] - (x_r[iter] >>> iter);
       end else begin
-        x_r[iter+1] <= x_r[iter] - (y_r[iter] >>> iter);
-        y_r[iter+1] <= y_r[iter] + (x_r[iter] >>> iter);
+        x_next = x_r[iter] - (y_r[iter] >>> iter);
+        y_next = y_r[iter] + (x_r[iter] >>> iter);
       end
-      exp_r[iter+1] <= exp_r[iter];
+    end
+
+    always_ff @(posedge i_clk) begin
+      x_r[iter+1]     <= x_next;
+      y_r[iter+1]     <= y_next;
+      y_neg_r[iter+1] <= y_next[CORDIC_W-1];
+      exp_r[iter+1]   <= exp_r[iter];
     end
   end
 
@@ -134,6 +148,11 @@ module rdg_cordic
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_sign_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[STAGES-1] |-> (y_neg_r[CORDIC_ITER] == y_r[CORDIC_ITER][CORDIC_W-1]))
+  else $error("%m: sign copy differs from the sign of y");
+
   // The magnitude of a normalized pixel has its leading one at bit 21 to 23
   a_mag_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,6 +19,8 @@ module rdg_cordic
 );
 
   localparam int STAGES = 4 + CORDIC_ITER;
+  localparam int LOW_W = (CORDIC_W + 1) / 2;
+  localparam int HIGH_W = CORDIC_W - LOW_W;
 
   typedef logic [ACC_W-1:0] mag32_t;
   typedef logic signed [CORDIC_W-1:0] cordic_t;
@@ -119,19 +121,38 @@ module rdg_cordic
   // ---------------------------------------------------------------------------
   // Vectoring iterations
   // ---------------------------------------------------------------------------
+  // Each add or subtract is split in halves, and the upper half is summed
+  // for both carries of the lower one, so no carry runs the whole width. The
+  // upper sums are kept apart, or synthesis would join them into one chain.
   for (genvar iter = 0; iter < CORDIC_ITER; iter++) begin : g_iter
-    cordic_t x_next;
-    cordic_t y_next;
+    cordic_t              x_term;
+    cordic_t              y_term;
+    logic    [   LOW_W:0] x_low;
+    logic    [   LOW_W:0] y_low;
+    (* keep *)
+    logic    [HIGH_W-1:0] x_high [2];
+    (* keep *)
+    logic    [HIGH_W-1:0] y_high [2];
+    cordic_t              x_next;
+    cordic_t              y_next;
 
-    always_comb begin
-      if (!y_neg_r[iter]) begin
-        x_next = x_r[iter] + (y_r[iter] >>> iter);
-        y_next = y_r[iter] - (x_r[iter] >>> iter);
-      end else begin
-        x_next = x_r[iter] - (y_r[iter] >>> iter);
-        y_next = y_r[iter] + (x_r[iter] >>> iter);
-      end
-    end
+    // x subtracts while y is negative and y subtracts while it is not, as
+    // the inverted term plus a carry into the lower half
+    assign x_term = y_neg_r[iter] ? ~(y_r[iter] >>> iter) : (y_r[iter] >>> iter);
+    assign y_term = y_neg_r[iter] ? (x_r[iter] >>> iter) : ~(x_r[iter] >>> iter);
+
+    assign x_low = (LOW_W + 1)'(x_r[iter][LOW_W-1:0]) + (LOW_W + 1)'(x_term[LOW_W-1:0]) +
+                   (LOW_W + 1)'(y_neg_r[iter]);
+    assign y_low = (LOW_W + 1)'(y_r[iter][LOW_W-1:0]) + (LOW_W + 1)'(y_term[LOW_W-1:0]) +
+                   (LOW_W + 1)'(!y_neg_r[iter]);
+
+    assign x_high[0] = x_r[iter][CORDIC_W-1:LOW_W] + x_term[CORDIC_W-1:LOW_W];
+    assign x_high[1] = x_r[iter][CORDIC_W-1:LOW_W] + x_term[CORDIC_W-1:LOW_W] + HIGH_W'(1);
+    assign y_high[0] = y_r[iter][CORDIC_W-1:LOW_W] + y_term[CORDIC_W-1:LOW_W];
+    assign y_high[1] = y_r[iter][CORDIC_W-1:LOW_W] + y_term[CORDIC_W-1:LOW_W] + HIGH_W'(1);
+
+    assign x_next = {x_low[LOW_W] ? x_high[1] : x_high[0], x_low[LOW_W-1:0]};
+    assign y_next = {y_low[LOW_W] ? y_high[1] : y_high[0], y_low[LOW_W-1:0]};
 
     always_ff @(posedge i_clk) begin
       x_r[iter+1]     <= x_next;

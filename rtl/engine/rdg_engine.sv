@@ -558,6 +558,21 @@ module rdg_engine
   // ===========================================================================
   // Errors, idle and saturation counts
   // ===========================================================================
+  // The Stolt and sign counts come late out of their units, so each is
+  // registered before the two are summed
+  logic [UNIT_SAT_W-1:0] stolt_sat_r;
+  logic [UNIT_SAT_W-1:0] sign_sat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stolt_sat_r <= '0;
+      sign_sat_r  <= '0;
+    end else begin
+      stolt_sat_r <= stolt_sat;
+      sign_sat_r  <= sign_sat;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_err      <= 1'b0;
@@ -574,7 +589,7 @@ module rdg_engine
       o_sat.fft   <= SAT_INC_W'(fft_sat);
       o_sat.align <= SAT_INC_W'(fft_align_sat);
       o_sat.steer <= SAT_INC_W'(steer_sat);
-      o_sat.stolt <= SAT_INC_W'(stolt_sat) + SAT_INC_W'(sign_sat);
+      o_sat.stolt <= SAT_INC_W'(stolt_sat_r) + SAT_INC_W'(sign_sat_r);
     end
   end
 

@@ -348,7 +348,9 @@ Every term is exact, so the RTL adds ``x`` and ``y`` of both estimates before
 one product by 39797, which gives the sums of section 9.1 unchanged. The
 remaining angle ``z`` before step ``i`` fits in 15, 14, 14, 13, 12, 11, 10, 9,
 8, 7, 6, 5, 4 and 3 signed bits for ``i = 0 .. 13`` over all 4096 phases, and
-each stage keeps only those bits.
+each stage keeps only those bits. The half turn and the first step are taken
+in one stage, each coordinate as one sum of the two inputs with either of
+them negated.
 
 9.4 Linear interpolation
 ------------------------
@@ -385,9 +387,9 @@ leave while positions 0 to 63 of the next strip enter, and after the last
 strip of the pass the unit sends them on its own. Every element still leaves
 with the tag of its own line and position, and a flush empties the unit.
 
-An element taken by the unit reaches its output after 21 cycles at the
+An element taken by the unit reaches its output after 20 cycles at the
 earliest, against 1 cycle without the option. With the padding of the last
-strip, pass 2 therefore takes ``64 I + 20`` cycles more than without the
+strip, pass 2 therefore takes ``64 I + 19`` cycles more than without the
 option, ``I`` being the interleave (4 with four lanes, 8 with two).
 
 10. Verification
@@ -421,7 +423,7 @@ health_repair_cases   Plane waves with steps of 0 to 330 degrees at the channels
                       22, 41, 47 and 58, channels 0, 1, 62 and 63 masked (with noise
                       and plane waves), two adjacent masked channels, masked second
                       neighbours, zero neighbours, one good channel, no good channel,
-                      the widest gap, another pass left unchanged (and the 21-cycle
+                      the widest gap, another pass left unchanged (and the 20-cycle
                       latency), a flush in the middle of a pass and the pass after it
 health_repair_random  Random dense and sparse masks on noise, plane waves and zeros,
                       50 % output ready
@@ -475,8 +477,8 @@ The following points are known and accepted for this revision.
 * The marks need 121 cycles after the end of a record, during which the
   header waits. A record is at least 1,024 cycles long, so the next record
   never waits for them.
-* The repair adds ``64 I + 20`` cycles to pass 2 (276 with four lanes) and
-  20 register stages and a 24-entry queue to the element stream of every
+* The repair adds ``64 I + 19`` cycles to pass 2 (275 with four lanes) and
+  19 register stages and a 23-entry queue to the element stream of every
   pass.
 * A masked channel is estimated from good channels only, so a masked channel
   next to another masked channel is continued from one side, and one with
@@ -505,7 +507,7 @@ The following points are known and accepted for this revision.
 * The repair is 3.4 times the area of the linear interpolation alone (2.44
   against 0.72 mm2). Most of it lies in the eight CORDIC rotators, the four
   CORDIC phase units, the delay line of the element stream beside them and
-  the 24-entry output queue, which covers every beat in flight because the
+  the 23-entry output queue, which covers every beat in flight because the
   pipeline cannot stall.
 
 12. Synthesis
@@ -523,7 +525,7 @@ Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  82,517  17,522    0      1.490 mm2 +2.36 ns    +2.88 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
-rdg_health_repair   108,998 20,961    7      2.443 mm2 -0.11 ns    +0.73 ns
+rdg_health_repair   107,578 20,319    7      2.409 mm2 -0.37 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
 
 The repair area includes its seven two-port macros, four of 256 x 32 bits
@@ -533,23 +535,26 @@ given in the following table, from the same run.
 ==================================== ======= ========= ====== =========
 Part                                 Cells   Registers Macros Area
 ==================================== ======= ========= ====== =========
-Eight rotators (rdg_health_rotate)   33,878  5,904     0      0.578 mm2
-Four phase units (rdg_health_vector) 16,734  2,840     0      0.277 mm2
-Linear interpolation                 11,912  1,044     0      0.157 mm2
-Output queue                         13,169  3,615     0      0.259 mm2
-Buffers of elements and phases       1,572   374       7      0.586 mm2
-Window, delay line and control       31,733  7,184     0      0.586 mm2
+Eight rotators (rdg_health_rotate)   33,209  5,568     0      0.562 mm2
+Four phase units (rdg_health_vector) 16,706  2,840     0      0.277 mm2
+Linear interpolation                 11,888  1,044     0      0.157 mm2
+Output queue                         12,659  3,465     0      0.250 mm2
+Buffers of elements and phases       1,570   374       7      0.586 mm2
+Window, delay line and control       31,539  7,028     0      0.577 mm2
 ==================================== ======= ========= ====== =========
 
 Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns. With a gain product for each rotator and the full angle in
-every stage it had 120,211 cells and 2.634 mm2. The last CORDIC stage of both
-rotators of a lane now ends in the registered sum of the pair, the linear
+every stage it had 120,211 cells and 2.634 mm2. Each rotator now takes its
+half turn together with the first step, the last CORDIC stage of both
+rotators of a lane ends in the registered sum of the pair, the linear
 interpolation adds its step to the left value carried by the delay line, and
 the count of beats held for the credit is a register. The worst path before
 layout repair is the search for the nearest good channels, which starts at
-the input tag with the input delay of 40 % of the clock.
+the input tag with the input delay of 40 % of the clock. Inside the whole
+design the tag comes from a register of the engine, so that delay is not
+there.
 
 The detector registers the substituted neighbours before the predictions,
 and each prediction is written as one sum of signed-digit terms of its

@@ -35,9 +35,9 @@ module rdg_health_repair
   localparam int DRAIN_W = BUF_ADDR_W;
   localparam int STRIP_COUNT_W = GRID_W + 1;
   localparam int LINES_PER_STRIP_W = $clog2(LINES_IN_FLIGHT);
-  localparam int TAIL = REP_STAGES + 4;
+  localparam int TAIL = REP_STAGES + 3;
   localparam int STAGES = TAIL + 2;
-  localparam int FIFO_DEPTH = 24;
+  localparam int FIFO_DEPTH = 23;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int CREDIT_W = $clog2(FIFO_DEPTH + STAGES + 1);
   localparam int LINEAR_DONE = 5;
@@ -464,6 +464,8 @@ module rdg_health_repair
   // ---------------------------------------------------------------------------
   // Phase-step estimates
   // ---------------------------------------------------------------------------
+  // An estimate that does not exist is rotated from zero by zero, so that no
+  // unknown phase of an unused neighbour reaches the pair sum in simulation.
   // Rotated elements of both estimates before the last stage,
   // [lane][forward, backward]
   rep_coord_t rotated_re  [NUM_LANES][2];
@@ -474,7 +476,7 @@ module rdg_health_repair
     rdg_health_rotate u_forward (
         .i_clk  (i_clk),
         .i_data (b_forward_r ? prev_r[b_slot_r][lane] : '0),
-        .i_phase(forward_step[lane]),
+        .i_phase(b_forward_r ? forward_step[lane] : '0),
         .o_re   (rotated_re[lane][0]),
         .o_im   (rotated_im[lane][0]),
         .o_turn (rotated_turn[lane][0])
@@ -483,7 +485,7 @@ module rdg_health_repair
     rdg_health_rotate u_backward (
         .i_clk  (i_clk),
         .i_data (b_backward_r ? next_r[b_slot_r][lane] : '0),
-        .i_phase(backward_step[lane]),
+        .i_phase(b_backward_r ? backward_step[lane] : '0),
         .o_re   (rotated_re[lane][1]),
         .o_im   (rotated_im[lane][1]),
         .o_turn (rotated_turn[lane][1])

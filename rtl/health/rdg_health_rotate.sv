@@ -36,41 +36,53 @@ module rdg_health_rotate
   localparam int TURN_BITS = turn_offset(REP_STAGES);
   localparam int START_WIDTH = turn_width(0);
 
-  rep_coord_t                   x_r          [REP_STAGES];
-  rep_coord_t                   y_r          [REP_STAGES];
+  // Stage 0 is taken from the inputs, so its registers are left out
+  rep_coord_t                 x_r       [1:REP_STAGES-1];
+  rep_coord_t                 y_r       [1:REP_STAGES-1];
   // Every stage drives its own slice of the angles
-  wire        [  TURN_BITS-1:0] turn;
+  wire        [TURN_BITS-1:0] turn;
 
   // ---------------------------------------------------------------------------
-  // Half turn and start angle
+  // Half turn and first step
   // ---------------------------------------------------------------------------
   // The inputs are registered first, because they come from the window
-  // multiplexers and the phase subtraction behind the buffer.
-  cplx16_t                      data_r;
-  rep_phase_t                   phase_r;
-  rep_coord_t                   re_in;
-  rep_coord_t                   im_in;
-  logic                         flip;
-  rep_phase_t                   rest;
-  logic       [START_WIDTH-1:0] start_turn_r;
+  // multiplexers and the phase subtraction behind the buffer. The half turn
+  // and the first step are then taken together, each coordinate as one sum
+  // of the two inputs, either of them negated.
+  cplx16_t                    data_r;
+  rep_phase_t                 phase_r;
+  rep_coord_t                 re_in;
+  rep_coord_t                 im_in;
+  logic                       flip;
+  logic                       clockwise;
+  rep_phase_t                 rest;
+  rep_coord_t                 x_first;
+  rep_coord_t                 y_first;
+  angle_t                     z_start;
 
   always_ff @(posedge i_clk) begin
     data_r  <= i_data;
     phase_r <= i_phase;
   end
 
-  assign re_in = rep_coord_t'(data_r.re) <<< REP_GUARD;
-  assign im_in = rep_coord_t'(data_r.im) <<< REP_GUARD;
-  assign flip  = phase_r[REP_PHASE_W-1] ^ phase_r[REP_PHASE_W-2];
-  assign rest  = {phase_r[REP_PHASE_W-1] ^ flip, phase_r[REP_PHASE_W-2:0]};
+  assign re_in     = rep_coord_t'(data_r.re) <<< REP_GUARD;
+  assign im_in     = rep_coord_t'(data_r.im) <<< REP_GUARD;
+  assign flip      = phase_r[REP_PHASE_W-1] ^ phase_r[REP_PHASE_W-2];
+  assign rest      = {phase_r[REP_PHASE_W-1] ^ flip, phase_r[REP_PHASE_W-2:0]};
+  assign z_start   = {rest, (REP_ANGLE_W - REP_PHASE_W)'(0)};
+  assign clockwise = z_start[REP_ANGLE_W-1];
 
-  always_ff @(posedge i_clk) begin
-    x_r[0] <= flip ? -re_in : re_in;
-    y_r[0] <= flip ? -im_in : im_in;
-    start_turn_r <= START_WIDTH'({rest, (REP_ANGLE_W - REP_PHASE_W)'(0)});
-  end
+  // The sum of a and b, each negated when its flag is set
+  function automatic rep_coord_t signed_sum(input rep_coord_t a, input logic negate_a,
+                                            input rep_coord_t b, input logic negate_b);
+    return (a ^ {REP_COORD_W{negate_a}}) + (b ^ {REP_COORD_W{negate_b}}) +
+        rep_coord_t'(negate_a) + rep_coord_t'(negate_b);
+  endfunction
 
-  assign turn[0+:START_WIDTH] = start_turn_r;
+  assign x_first = signed_sum(re_in, flip, im_in, clockwise == flip);
+  assign y_first = signed_sum(im_in, flip, re_in, clockwise != flip);
+
+  assign turn[0+:START_WIDTH] = START_WIDTH'(z_start);
 
   // ---------------------------------------------------------------------------
   // Rotation steps
@@ -84,14 +96,41 @@ module rdg_health_rotate
     angle_t z[REP_STEPS_PER_STAGE+1];
     logic [NEXT_WIDTH-1:0] turn_r;
 
-    always_comb begin
-      x[0] = x_r[stage];
-      y[0] = y_r[stage];
-      z[0] = angle_t'($signed(turn[turn_offset(stage)+:WIDTH]));
-      for (int k = 0; k < REP_STEPS_PER_STAGE; k++) begin
-        int i;
-        i = stage * REP_STEPS_PER_STAGE + k;
-        rep_cordic_step(x[k], y[k], z[k], i, !z[k][REP_ANGLE_W-1], x[k+1], y[k+1], z[k+1]);
+    if (stage == 0) begin : g_first
+      // The first step keeps only its angle from the shared step
+      /* verilator lint_off UNUSEDSIGNAL */
+      rep_coord_t x_unused;
+      rep_coord_t y_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always_comb begin
+        x[0] = '0;
+        y[0] = '0;
+        z[0] = z_start;
+        rep_cordic_step(flip ? -re_in : re_in, flip ? -im_in : im_in, z[0], 0, !clockwise, x_unused,
+                        y_unused, z[1]);
+        x[1] = x_first;
+        y[1] = y_first;
+        for (int k = 1; k < REP_STEPS_PER_STAGE; k++) begin
+          rep_cordic_step(x[k], y[k], z[k], k, !z[k][REP_ANGLE_W-1], x[k+1], y[k+1], z[k+1]);
+        end
+      end
+
+      a_first_step :
+      assert property (@(posedge i_clk) !$isunknown(
+          {data_r, phase_r}
+      ) |-> (x_unused == x_first) && (y_unused == y_first))
+      else $error("%m: first step differs from the shared step");
+    end else begin : g_next
+      always_comb begin
+        x[0] = x_r[stage];
+        y[0] = y_r[stage];
+        z[0] = angle_t'($signed(turn[turn_offset(stage)+:WIDTH]));
+        for (int k = 0; k < REP_STEPS_PER_STAGE; k++) begin
+          int i;
+          i = stage * REP_STEPS_PER_STAGE + k;
+          rep_cordic_step(x[k], y[k], z[k], i, !z[k][REP_ANGLE_W-1], x[k+1], y[k+1], z[k+1]);
+        end
       end
     end
 

@@ -271,7 +271,7 @@ module tb_health_repair #(
 
   // Cycles from the first beat taken to the first beat offered, for a pass
   // that the unit passes through
-  localparam longint LATENCY = 21;
+  localparam longint LATENCY = 20;
   longint cycle = 0;
   longint first_take = -1;
   longint first_out = -1;

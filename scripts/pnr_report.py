@@ -18,10 +18,13 @@ import sys
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold")
 STAGE_LOGS = (
+    "1_synth",
     "2_1_floorplan",
     "2_2_floorplan_macro",
     "2_3_floorplan_tapcell",
     "2_4_floorplan_pdn",
+    "3_1_place_gp_skip_io",
+    "3_2_place_iop",
     "3_3_place_gp",
     "3_4_place_resized",
     "3_5_place_dp",
@@ -154,14 +157,16 @@ ELAPSED_LINE = re.compile(
 
 
 def read_elapsed(log_dir):
-    """Return the summed run time in seconds and the largest peak in MB."""
+    """Return the summed run time of all stage logs in seconds and the largest peak in MB."""
+    if not log_dir.is_dir():
+        raise ReportError(f"{log_dir}: missing")
+    unfinished = sorted(path.name for path in log_dir.glob("*.tmp.log"))
+    if unfinished:
+        raise ReportError(f"{log_dir}: unfinished stages {unfinished}")
     seconds = 0.0
     peak_kb = 0
-    for stage in STAGE_LOGS:
-        path = log_dir / f"{stage}.log"
-        if not path.is_file():
-            raise ReportError(f"{path}: missing")
-        found = False
+    timed = set()
+    for path in sorted(log_dir.glob("*.log")):
         for line in path.read_text(errors="replace").splitlines():
             if not line.startswith("Elapsed time:"):
                 continue
@@ -171,9 +176,10 @@ def read_elapsed(log_dir):
             hours, minutes, secs, memory = match.groups()
             seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
             peak_kb = max(peak_kb, int(memory))
-            found = True
-        if not found:
-            raise ReportError(f"{path}: no elapsed time, the stage did not finish")
+            timed.add(path.stem)
+    for stage in STAGE_LOGS:
+        if stage not in timed:
+            raise ReportError(f"{log_dir}/{stage}.log: missing or without its elapsed time")
     return seconds, peak_kb / 1024
 
 

@@ -106,11 +106,11 @@ class rdg_mig_model;
 
   static function void build_tables();
     real two_pi = 2.0 * 3.14159265358979323846;
+    real gain = 1.0 - (two_pi / 2048.0) * (two_pi / 2048.0) / 4.0;
     for (int k = 0; k < 256; k++) begin
       twiddle_cos[k] = longint'($floor(65536.0 * $cos(two_pi * k / 1024.0) + 0.5));
       twiddle_sin[k] = longint'($floor(65536.0 * $sin(two_pi * k / 1024.0) + 0.5));
     end
-    real gain = 1.0 - (two_pi / 2048.0) * (two_pi / 2048.0) / 4.0;
     for (int i = 0; i < 256; i++)
       sine_table[i] = longint'($floor(1048576.0 * gain * $sin(two_pi * (i + 0.5) / 1024.0) + 0.5));
     tables_ready = 1'b1;

@@ -28,9 +28,10 @@ read_test_lists "$out/run" "$@"
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# The top-level testbench is built without optimization, in Verilator and
-# in the C++ compiler, because its class code alone takes over half an hour
-# to compile optimized.
+# The C++ is compiled at -O1 (-O0 for the code that runs once), because the
+# top-level testbench compiles about a third faster than at -Os and runs at
+# about the same speed. Builds run one at a time with JOBS compile jobs each,
+# which keeps a tb_top build near 1 GiB a job.
 declare -A builds=()
 while IFS= read -r base; do
   { read -r _; read -r top filelist _; } < "$base.job"
@@ -40,9 +41,8 @@ done < "$out/run/jobs.txt"
 for key in "${!builds[@]}"; do
   read -r top filelist <<< "${builds[$key]}"
   dir=$out/obj/$key
-  opt=(-O3)
-  [ "$top" = tb_top ] && opt=(-O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
-  flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${opt[@]}"
+  flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3
+         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
          --x-assign unique --x-initial unique --top-module "$top" -f "$filelist"
          -Mdir "$dir" -j "$jobs")
   [ "$coverage" = 1 ] && flags+=(--coverage-line --coverage-user)
@@ -53,7 +53,8 @@ for key in "${!builds[@]}"; do
   fi
   echo "build $key"
   mkdir -p "$dir"
-  if nice verilator "${flags[@]}" > "$dir/build.log" 2>&1; then
+  if nice /usr/bin/time -f "build time: %U s user, %S s system, %e s elapsed, %M KiB peak" \
+       -a -o "$dir/build.log" verilator "${flags[@]}" > "$dir/build.log" 2>&1; then
     echo "${flags[*]}" > "$dir/flags.txt"
   else
     rm -f "$dir/V$top"
@@ -78,8 +79,14 @@ run_one() {
     verdict="FAIL build failed"
   else
     echo "V$top ${plusargs[*]}" > "$base.log"
-    timeout "$VL_LIMIT" nice "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
+    timeout "$VL_LIMIT" nice /usr/bin/time -f "run time: %U s user, %S s system" -a -o "$base.time" \
+      "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
     verdict=$(log_verdict "$base.log" $status "$VL_LIMIT")
+    # Verilator goes on past $error and failed assertions under the raised
+    # error limit and still exits 0
+    if [ "$verdict" = PASS ] && grep -q '^\(\[[0-9]*\] \)\?%Error' "$base.log"; then
+      verdict="FAIL %Error in the log"
+    fi
   fi
   [ -n "$known" ] && verdict="KNOWN ($known) ${verdict%% *}"
   echo "$verdict" > "$base.result"

@@ -84,6 +84,7 @@ class rdg_tb_env;
              mem.rd_bursts, mem.wr_bursts, mem.rd_err_bursts, mem.wr_err_bursts);
     $display("Job end: %0d status writes, the latest %0d cycles after its last response or event",
              mon.status_writes, mon.worst_gap);
+    $display("Ended at cycle %0d", ctl.cycle);
     if (total == 0) begin
       $display("TEST PASSED");
       $finish;

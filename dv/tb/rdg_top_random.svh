@@ -22,7 +22,6 @@
 // -----------------------------------------------------------------------------
 localparam addr_t REGION_BYTES = 40'h00_0100_0000;
 
-rdg_tb_cov     cov;
 rdg_job_item   item;
 int            rand_rounds = 8;
 int            rand_record_len;

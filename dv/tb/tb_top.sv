@@ -213,29 +213,72 @@ module tb_top;
     $error("TOP: RREADY or BREADY low out of reset");
   end
 
+`ifdef VERILATOR
+  // Values are never unknown in this simulator. The DUT's assertions on
+  // pipelines that hold no reset (a_angle_converged of the repair's
+  // rotations) see garbage before the first reset has flushed them, where
+  // Poppy sees unknowns and skips them. $assertoff here turns every assertion
+  // off, not only the DUT's, so they all start 32 cycles after the first
+  // release.
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge ctl.rst_n);
+    repeat (32) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
   rdg_tb_env    env;
   rdg_acq_model acq;
+  rdg_tb_cov    cov;
   int           errors;
-  string        test_name;
+  string        test_name = "reg_reset";
 
-  `include "rdg_top_tests.svh"
-  `include "rdg_top_tests_grid.svh"
-  `include "rdg_top_tests_health.svh"
-  `include "rdg_top_random.svh"
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // The tests are methods of a class, not tasks of the module. Verilator
+  // inlines every module task into its caller, which put all of them into one
+  // C++ function too large to compile optimized, and it keeps each class
+  // method a function of its own.
+  class top_tests;
+    `include "rdg_top_tests.svh"
+    `include "rdg_top_tests_grid.svh"
+    `include "rdg_top_tests_health.svh"
+    `include "rdg_top_random.svh"
+  endclass
 
-  // Port cover points, sampled in every test
-  logic rst_n_prev;
+  top_tests tests;
+
+  // ---------------------------------------------------------------------------
+  // Cover points of the test plan, sampled in every test
+  // ---------------------------------------------------------------------------
+  logic  rst_n_prev;
+  int    afe_phase;
+  addr_t acq_aw_addr[$];
+  addr_t acq_b_addr;
+  bit    acq_b_error;
+  bit    acq_b_header;
+
   always @(posedge clk) begin
-    if (cov != null)
+    if (cov != null) begin
       cov.sample_ports(ctl.rst_n && axi.awvalid && !axi.awready, ctl.rst_n && axi.wvalid && !axi.wready,
                        int'(u_axi_checker.rd_outstanding_r) == MAX_OUTSTANDING,
                        int'(u_axi_checker.wr_outstanding_r) == MAX_OUTSTANDING,
                        ctl.rst_n && !rst_n_prev && apb.psel && apb.penable,
                        ctl.rst_n && !rst_n_prev && apb.psel && !apb.penable,
                        apb.psel && apb.penable && apb.pready && apb.pslverr);
+      cov.sample_plan(ctl.rst_n && afe.acq_start && !afe.frame && afe_phase == AFE_PHASES - 2,
+                      u_dut.evt_short_frame && u_dut.acq_active, u_dut.evt_lost_sync && u_dut.acq_active,
+                      u_dut.evt_acq_dropped, acq_b_error && !acq_b_header, acq_b_error && acq_b_header,
+                      !ctl.rst_n && rst_n_prev && apb.psel,
+                      !ctl.rst_n && rst_n_prev && (u_axi_checker.rd_outstanding_r != 0 ||
+                                                   u_axi_checker.wr_outstanding_r != 0));
+    end
+    afe_phase  <= afe.frame ? 0 : afe_phase + 1;
     rst_n_prev <= ctl.rst_n;
   end
 
@@ -244,11 +287,32 @@ module tb_top;
     cov = new();
     env = new(ctl, axi, apb, afe);
     acq = new();
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";
+    void'($value$plusargs("TEST=%s", test_name));
     env.start();
     env.reset(8);
-    run_test(test_name);
+    tests.run_test(test_name);
     env.finish(errors);
+  end
+
+  // Made in a process of its own, after the one above, so that making it
+  // leaves the random sequence of the test's own process unchanged
+  initial tests = new();
+
+  // Address of each acquisition write burst, in the order of its response
+  always @(posedge clk) begin
+    acq_b_error  = 1'b0;
+    acq_b_header = 1'b0;
+    if (!ctl.rst_n) begin
+      acq_aw_addr.delete();
+    end else begin
+      if (axi.bvalid && axi.bready && axi.bid == WR_ID_ACQ && acq_aw_addr.size() > 0) begin
+        acq_b_addr   = acq_aw_addr.pop_front();
+        acq_b_error  = axi.bresp == AXI_RESP_SLVERR;
+        acq_b_header = acq.ring_stride != 0 && acq_b_addr >= acq.ring_base &&
+                       (acq_b_addr - acq.ring_base) % acq.ring_stride == 0;
+      end
+      if (axi.awvalid && axi.awready && axi.awid == WR_ID_ACQ) acq_aw_addr.push_back(axi.awaddr);
+    end
   end
 
 endmodule

@@ -26,6 +26,14 @@ class rdg_tb_cov;
   bit access_at_release;
   bit setup_at_release;
   bit slave_error;
+  bit start_phase_3;
+  bit short_in_record;
+  bit lost_in_record;
+  bit drop;
+  bit data_slverr;
+  bit header_slverr;
+  bit reset_apb;
+  bit reset_axi;
 
   // ---------------------------------------------------------------------------
   // Jobs
@@ -161,12 +169,27 @@ class rdg_tb_cov;
     c_slave_error       : coverpoint slave_error {bins hit = {1};}
   endgroup
 
+  // ---------------------------------------------------------------------------
+  // Acquisition and reset events of the test plan, sampled every cycle
+  // ---------------------------------------------------------------------------
+  covergroup cg_plan;
+    c_start_phase_3   : coverpoint start_phase_3 {bins hit = {1};}
+    c_short_in_record : coverpoint short_in_record {bins hit = {1};}
+    c_lost_in_record  : coverpoint lost_in_record {bins hit = {1};}
+    c_drop            : coverpoint drop {bins hit = {1};}
+    c_data_slverr     : coverpoint data_slverr {bins hit = {1};}
+    c_header_slverr   : coverpoint header_slverr {bins hit = {1};}
+    c_reset_apb       : coverpoint reset_apb {bins hit = {1};}
+    c_reset_axi       : coverpoint reset_axi {bins hit = {1};}
+  endgroup
+
   function new();
     cg_ports = new();
     cg_job   = new();
     cg_afe   = new();
     cg_mem   = new();
     cg_round = new();
+    cg_plan  = new();
   endfunction
 
   function void sample_ports(bit aw_held, bit w_held, bit reads_full, bit writes_full, bit access_first,
@@ -179,6 +202,19 @@ class rdg_tb_cov;
     setup_at_release  = setup_first;
     slave_error       = pslverr;
     cg_ports.sample();
+  endfunction
+
+  function void sample_plan(bit phase_3_start, bit short_frame, bit lost_sync, bit dropped, bit data_error,
+                            bit header_error, bit apb_reset, bit axi_reset);
+    start_phase_3   = phase_3_start;
+    short_in_record = short_frame;
+    lost_in_record  = lost_sync;
+    drop            = dropped;
+    data_slverr     = data_error;
+    header_slverr   = header_error;
+    reset_apb       = apb_reset;
+    reset_axi       = axi_reset;
+    cg_plan.sample();
   endfunction
 
   function void sample_job(int status_code, int n, bit first, bit last, int place, bit bmode_en, bit cplx_en,

@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-random-long test-verilator elab formal synth mutants mutant-units clean
+.PHONY: all lint test test-long test-random-long test-verilator coverage elab formal synth mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -77,6 +77,20 @@ VERILATOR_LISTS = $(if $(UNIT),dv/units/$(UNIT)/tests.list,$(wildcard dv/units/*
 
 test-verilator:
 	TEST_OUT=$(OUT)/verilator scripts/run_verilator.sh $(VERILATOR_LISTS)
+
+# -----------------------------------------------------------------------------
+# Coverage (line and branch of rtl/, and the test plan's cover points)
+# -----------------------------------------------------------------------------
+# Every unit list and the test lists of make test, under Verilator. The
+# figures and their limits are judged by scripts/coverage.py, and the
+# waivers with their reasons are in dv/coverage_waivers.txt.
+COVERAGE_LISTS = $(wildcard dv/units/*/tests.list) $(wildcard dv/tests/*.list)
+
+coverage:
+	status=0; COVERAGE=1 TEST_OUT=$(OUT)/coverage scripts/run_verilator.sh $(COVERAGE_LISTS) || status=1; \
+	python3 scripts/coverage.py $(OUT)/coverage/run dv/coverage_waivers.txt \
+	  --report $(OUT)/coverage/summary.txt || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Elaboration check

@@ -94,12 +94,15 @@ module tb_top;
   );
   logic irq;
 
+  // A gate-level netlist (RDG_GATE) has the build's parameters built in
   rdg_top #(
+`ifndef RDG_GATE
       .NUM_LANES   (BUILD_NUM_LANES),
       .FFT_MAX_LOG2(BUILD_FFT_MAX_LOG2),
       .HEALTH_EN   (BUILD_HEALTH_EN),
       .SINC_EN     (BUILD_SINC_EN),
       .COMPOUND_EN (BUILD_COMPOUND_EN)
+`endif
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (ctl.rst_n),
@@ -199,6 +202,36 @@ module tb_top;
       .i_pslverr(apb.pslverr)
   );
 
+  rdg_port_x_checker u_x_checker (
+      .i_clk    (clk),
+      .i_rst_n  (ctl.rst_n),
+      .i_awid   (axi.awid),
+      .i_awaddr (axi.awaddr),
+      .i_awlen  (axi.awlen),
+      .i_awvalid(axi.awvalid),
+      .i_awready(axi.awready),
+      .i_wstrb  (axi.wstrb),
+      .i_wlast  (axi.wlast),
+      .i_wvalid (axi.wvalid),
+      .i_wready (axi.wready),
+      .i_bvalid (axi.bvalid),
+      .i_bready (axi.bready),
+      .i_arid   (axi.arid),
+      .i_araddr (axi.araddr),
+      .i_arlen  (axi.arlen),
+      .i_arvalid(axi.arvalid),
+      .i_arready(axi.arready),
+      .i_rvalid (axi.rvalid),
+      .i_rready (axi.rready),
+      .i_psel   (apb.psel),
+      .i_penable(apb.penable),
+      .i_pwrite (apb.pwrite),
+      .i_prdata (apb.prdata),
+      .i_pready (apb.pready),
+      .i_pslverr(apb.pslverr),
+      .i_irq    (irq)
+  );
+
   // Port rules of the top level
   a_irq_in_reset :
   assert property (@(posedge clk) !ctl.rst_n |=> !irq)
@@ -249,6 +282,9 @@ module tb_top;
     `include "rdg_top_tests_grid.svh"
     `include "rdg_top_tests_health.svh"
     `include "rdg_top_random.svh"
+    `include "rdg_top_tests_limits.svh"
+    `include "rdg_top_tests_review.svh"
+    `include "rdg_top_tests_err.svh"
   endclass
 
   top_tests tests;
@@ -263,6 +299,20 @@ module tb_top;
   bit    acq_b_error;
   bit    acq_b_header;
 
+  // Three events of the block's own, which a gate-level netlist does not name
+  logic short_in_record;
+  logic lost_in_record;
+  logic dropped;
+`ifdef RDG_GATE
+  assign short_in_record = 1'b0;
+  assign lost_in_record  = 1'b0;
+  assign dropped         = 1'b0;
+`else
+  assign short_in_record = u_dut.evt_short_frame && u_dut.acq_active;
+  assign lost_in_record  = u_dut.evt_lost_sync && u_dut.acq_active;
+  assign dropped         = u_dut.evt_acq_dropped;
+`endif
+
   always @(posedge clk) begin
     if (cov != null) begin
       cov.sample_ports(ctl.rst_n && axi.awvalid && !axi.awready, ctl.rst_n && axi.wvalid && !axi.wready,
@@ -272,8 +322,8 @@ module tb_top;
                        ctl.rst_n && !rst_n_prev && apb.psel && !apb.penable,
                        apb.psel && apb.penable && apb.pready && apb.pslverr);
       cov.sample_plan(ctl.rst_n && afe.acq_start && !afe.frame && afe_phase == AFE_PHASES - 2,
-                      u_dut.evt_short_frame && u_dut.acq_active, u_dut.evt_lost_sync && u_dut.acq_active,
-                      u_dut.evt_acq_dropped, acq_b_error && !acq_b_header, acq_b_error && acq_b_header,
+                      short_in_record, lost_in_record, dropped, acq_b_error && !acq_b_header,
+                      acq_b_error && acq_b_header,
                       !ctl.rst_n && rst_n_prev && apb.psel,
                       !ctl.rst_n && rst_n_prev && (u_axi_checker.rd_outstanding_r != 0 ||
                                                    u_axi_checker.wr_outstanding_r != 0));

@@ -1,0 +1,602 @@
+// =============================================================================
+// rdg_top_tests_err.svh : bus errors, aborts, resets and register fields
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+// Plusarg +RESP=decerr selects DECERR, SLVERR otherwise
+function automatic bit [1:0] error_resp();
+  string name = "slverr";
+  void'($value$plusargs("RESP=%s", name));
+  return (name == "decerr") ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+endfunction
+
+function automatic string resp_name(bit [1:0] resp);
+  return (resp == AXI_RESP_DECERR) ? "DECERR" : "SLVERR";
+endfunction
+
+// Sequencer running on an empty ring, one record in the ring
+task automatic start_idle_sequencer();
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  start_jobs();
+endtask
+
+// A job whose number is the next acquisition's, with its record taken first
+task automatic next_record();
+  if (jobs_queued > 0) more_acquisitions(1);
+endtask
+
+// Queues a job that ends with code in pass; its buffers are left unchecked
+task automatic queue_ending_job(rdg_job_model::desc_t desc, status_code_e code);
+  int index = jobs_queued;
+  add_job(desc, 1'b0, 1'b0);
+  last_low_exp[7:0] = 8'(code);
+  jobs_done_exp--;
+  jobs_err_exp++;
+  env.sb.forget(status_addr_of(index), status_addr_of(index) + 1);
+  env.sb.expect_byte(status_addr_of(index), 8'(code));
+  for (int b = 0; b < 5; b++)
+    env.sb.allow(addr_t'(desc.buf_addr[b]), addr_t'(desc.buf_addr[b]) + BUF_BYTES, "buffers of a job that ends early");
+endtask
+
+// Runs the queued jobs and checks the last status word's code and pass
+task automatic finish_ending_job(status_code_e code, int pass, string what);
+  bit [31:0] last;
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  wait_jobs(60_000);
+  env.apb.read(REG_LAST_STATUS_LO, last);
+  $display("ENDING JOB %s: status %h", what, last);
+  if (last[7:0] != 8'(code) || int'(last[10:8]) != pass || last[31:16] != last_low_exp[31:16])
+    fail($sformatf("%s: status %h, expected code %h in pass %0d", what, last, code, pass));
+  last_low_exp = last;
+  check_jobs(1'b0);
+endtask
+
+// One job with an error response on the 512 bytes from base
+task automatic run_bus_error_job(rdg_job_model::desc_t desc, addr_t base, bit on_read, bit [1:0] resp, int pass,
+                                 string what);
+  status_code_e code = (resp == AXI_RESP_DECERR) ? ST_ERR_DECERR : ST_ERR_SLVERR;
+  longint       errors_before = on_read ? env.mem.rd_err_bursts : env.mem.wr_err_bursts;
+  env.mem.add_error(base, base + 512, resp, on_read, !on_read);
+  queue_ending_job(desc, code);
+  finish_ending_job(code, pass, {resp_name(resp), " on ", what});
+  if ((on_read ? env.mem.rd_err_bursts : env.mem.wr_err_bursts) == errors_before)
+    fail($sformatf("%s: no burst got the error response, so the case was not reached", what));
+  env.mem.clear_errors();
+endtask
+
+// A clean one-angle job after the failed ones, bit-exact
+task automatic run_clean_job();
+  next_record();
+  add_job(job_desc(jobs_queued, 16'(jobs_queued), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the tiled DMA in every pass
+// -----------------------------------------------------------------------------
+// At L = 64 and a band of 64 bins M1 fills the first 16 KiB of scratch A and
+// M3 its first 32 KiB, so an error above 16 KiB hits only M3.
+task automatic test_job_err_dma();
+  localparam addr_t M3_ONLY = 40'h4800;
+  bit [1:0] resp = error_resp();
+  start_idle_sequencer();
+  for (int k = 0; k < 7; k++) begin
+    rdg_job_model::desc_t desc;
+    addr_t scratch_a;
+    addr_t scratch_b;
+    next_record();
+    desc      = job_desc(jobs_queued, 16'(jobs_queued), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+    scratch_a = addr_t'(desc.buf_addr[0]);
+    scratch_b = addr_t'(desc.buf_addr[1]);
+    case (k)
+      0: run_bus_error_job(desc, acq.element_addr(result_slot[jobs_queued], 16, 16), 1'b1, resp, 1,
+                           "the record read of pass 1");
+      1: run_bus_error_job(desc, scratch_a + 40'h800, 1'b0, resp, 1, "the M1 write of pass 1");
+      2: run_bus_error_job(desc, scratch_a + 40'h800, 1'b1, resp, 2, "the M1 read of pass 2");
+      3: run_bus_error_job(desc, scratch_b + 40'h800, 1'b0, resp, 2, "the M2 write of pass 2");
+      4: run_bus_error_job(desc, scratch_b + 40'h800, 1'b1, resp, 3, "the M2 read of pass 3");
+      5: run_bus_error_job(desc, scratch_a + M3_ONLY, 1'b0, resp, 3, "the M3 write of pass 3");
+      default: run_bus_error_job(desc, scratch_a + M3_ONLY, 1'b1, resp, 4, "the M3 read of pass 4");
+    endcase
+  end
+  run_clean_job();
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the compounder and the image writes
+// -----------------------------------------------------------------------------
+task automatic test_job_err_comp();
+  bit [1:0] resp = error_resp();
+  rdg_job_model::desc_t desc;
+  addr_t accum;
+  start_idle_sequencer();
+
+  // Accumulator write of a first angle
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[2]) + 40'h800, 1'b0, resp, 4, "the accumulator write");
+
+  // Accumulator read of a last angle, after a clean first angle
+  next_record();
+  desc  = job_desc(1, 1, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  accum = addr_t'(desc.buf_addr[2]);
+  add_job(desc);
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+  next_record();
+  desc = job_desc(2, 2, random_angle(), 1'b0, 1'b1, 1'b1, 1'b1);
+  desc.buf_addr[2] = 64'(accum);
+  env.sb.forget(accum, accum + BUF_BYTES);
+  run_bus_error_job(desc, accum + 40'h800, 1'b1, resp, 4, "the accumulator read");
+
+  // B-mode write of a last angle, after a clean first angle
+  next_record();
+  desc  = job_desc(3, 3, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  accum = addr_t'(desc.buf_addr[2]);
+  add_job(desc);
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs(1'b0);
+  next_record();
+  desc = job_desc(4, 4, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0);
+  desc.buf_addr[2] = 64'(accum);
+  env.sb.forget(accum, accum + BUF_BYTES);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[3]) + 40'h800, 1'b0, resp, 4, "the B-mode image write");
+
+  // Complex image write of a one-angle frame
+  next_record();
+  desc = job_desc(5, 5, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[4]) + 40'h800, 1'b0, resp, 4, "the complex image write");
+  run_clean_job();
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the sequencer's own traffic
+// -----------------------------------------------------------------------------
+// An error on the fetch of descriptor 1 and, after a restart, on the status
+// write of a rejected descriptor 2. Each is final, stops the sequencer and is
+// not retried, and a restart runs the next descriptor.
+task automatic test_job_err_seq();
+  bit [1:0]  resp = error_resp();
+  bit [31:0] value;
+  rdg_job_model::desc_t desc;
+  record_acquisitions(64, 3, 4);
+  setup_jobs(32);
+
+  // Fetch of descriptor 1
+  add_job(job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  env.mem.add_error(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES), resp, 1'b1, 1'b0);
+  add_job(job_desc(1, 1, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0));
+  jobs_done_exp--;
+  start_jobs();
+  wait_jobs(60_000);
+  env.wait_cycles(2000);
+  env.apb.read_check(REG_FATAL_STATUS, 32'h0001_0000 | 32'(ST_FATAL_FETCH), '1, 1'b0, "FATAL_STATUS after the fetch");
+  env.apb.read_check(REG_DESC_HEAD, 32'd1, '1, 1'b0, "DESC_HEAD after the failed fetch");
+  env.apb.read_check(REG_STATUS, 32'h2, 32'h3, 1'b0, "STATUS stopped and idle");
+  env.apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SEQ_STOP]) fail("SEQ_STOP not raised after the failed fetch");
+  if (env.mem.reads_in(desc_entry(1), desc_entry(1) + addr_t'(DESC_BYTES)) != 1)
+    fail("descriptor 1 was fetched again after its error");
+  env.mem.clear_errors();
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_SEQ_STOP));
+  jobs_done_exp++;
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_SEQ_RESTART);
+  wait_jobs(60_000);
+  check_jobs();
+
+  // Status write of descriptor 2, which fails its checks
+  desc = job_desc(2, 2, random_angle(), 1'b1, 1'b1, 1'b0, 1'b0);
+  desc.sound_speed = 16'd2001;
+  add_job(desc);
+  env.mem.add_error(desc_entry(2) + 96, desc_entry(2) + 128, resp, 1'b0, 1'b1);
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(20_000);
+  env.wait_cycles(2000);
+  env.apb.read_check(REG_FATAL_STATUS, 32'h0002_0000 | 32'(ST_FATAL_STATUS), '1, 1'b0,
+                     "FATAL_STATUS after the status write");
+  env.apb.read_check(REG_STATUS, 32'h2, 32'h2, 1'b0, "STATUS stopped");
+  env.apb.read(REG_IRQ_STATUS, value);
+  if (!value[IRQ_SEQ_STOP]) fail("SEQ_STOP not raised after the failed status write");
+  if (env.mem.writes_in(desc_entry(2), desc_entry(2) + addr_t'(DESC_BYTES)) != 1)
+    fail("the status of descriptor 2 was written again after its error");
+  env.mem.clear_errors();
+
+  // Restart: a later descriptor runs
+  more_acquisitions(1);
+  add_job(job_desc(3, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_SEQ_RESTART);
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// -----------------------------------------------------------------------------
+// Error responses on the acquisition writer
+// -----------------------------------------------------------------------------
+// Data burst or first header burst of record 0, then a clean record 1
+task automatic run_acq_error(bit on_header);
+  bit [1:0] resp = error_resp();
+  addr_t    hit;
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  hit = on_header ? acq.slot_addr(0) : acq.element_addr(0, 40, 32);
+  env.mem.add_error(hit, hit + 512, resp, 1'b0, 1'b1);
+  bus_error[0] = 1'b1;
+  queue_acquisition(1, 4000);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.sb.forget(acq.slot_addr(0), acq.slot_limit(0));
+  env.wait_cycles(64);
+  check_acq_registers();
+  if (env.mem.wr_err_bursts != 1) fail($sformatf("%0d bursts got the error response, expected 1", env.mem.wr_err_bursts));
+  env.mem.clear_errors();
+  queue_acquisition(3, 4000);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort and reset in every pass
+// -----------------------------------------------------------------------------
+// Polls STATUS until the running job is in the given pass
+task automatic wait_for_pass(int pass);
+  bit [31:0] status;
+  int waited = 0;
+  do begin
+    env.wait_cycles(4);
+    waited += 4;
+    env.apb.read(REG_STATUS, status);
+  end while (int'(status[6:4]) != pass && waited < 40_000);
+  if (int'(status[6:4]) != pass) fail($sformatf("pass %0d was never seen in STATUS", pass));
+endtask
+
+// ABORT early in each pass: ERR_ABORT with that pass, then a clean job
+task automatic test_job_abort_passes();
+  start_idle_sequencer();
+  for (int pass = 1; pass <= 4; pass++) begin
+    bit [31:0] last;
+    next_record();
+    queue_ending_job(job_desc(jobs_queued, 16'(jobs_queued), random_angle(), 1'b1, 1'b1, 1'b1, 1'b1),
+                     ST_ERR_ABORT);
+    env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+    wait_for_pass(pass);
+    env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+    wait_jobs(20_000);
+    env.apb.read(REG_LAST_STATUS_LO, last);
+    $display("ABORT in pass %0d: status %h", pass, last);
+    if (last[7:0] != 8'(ST_ERR_ABORT) || int'(last[10:8]) != pass || last[31:16] != last_low_exp[31:16])
+      fail($sformatf("abort in pass %0d: status %h", pass, last));
+    last_low_exp = last;
+    check_jobs(1'b0);
+  end
+  run_clean_job();
+endtask
+
+// Reset early in each pass, with an APB read and an AFE start pulse in the
+// first cycle after it. ACQ_EN is 0 after reset, so the pulse starts
+// nothing. Then a clean record and job.
+task automatic test_job_reset_passes();
+  build_reg_table();
+  for (int pass = 1; pass <= 4; pass++) begin
+    record_acquisitions(64, 1, 4);
+    setup_jobs(32);
+    add_job(job_desc(4 * pass, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1), 1'b1, 1'b0);
+    env.sb.allow(buffer_base(4 * pass, 0), buffer_base(4 * pass, 5), "buffers of the job cut by reset");
+    env.sb.allow(status_addr_of(0), status_addr_of(0) + 8, "status of the job cut by reset");
+    start_jobs();
+    wait_for_pass(pass);
+    env.assert_reset();
+    env.release_reset(3, 1'b1);
+    fork
+      begin
+        @(posedge clk);
+        if (afe.acq_start !== 1'b1 || apb.psel !== 1'b1)
+          fail($sformatf("start pulse %b and PSEL %b in the first cycle after reset", afe.acq_start, apb.psel));
+      end
+    join_none
+    env.apb.read_check(REG_STATUS, 32'h0, '1, 1'b0, $sformatf("STATUS in the first cycle after reset in pass %0d", pass));
+    env.wait_cycles(64);
+    env.apb.read_check(REG_ACQ_NEXT_NUM, 32'h0, '1, 1'b0, "ACQ_NEXT_NUM after the start pulse");
+    check_reset_values($sformatf("after reset in pass %0d", pass));
+
+    // Start again from an empty slot table
+    acq.reset();
+    forget_predictions();
+    env.afe.pending.delete();
+    env.release_cycle = ctl.cycle;
+    env.sb.clear_windows();
+    env.sb.forget('0, '1);
+  end
+  record_acquisitions(64, 1, 4);
+  setup_jobs(32);
+  add_job(job_desc(20, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+// -----------------------------------------------------------------------------
+// Status codes of pairing, frames and geometry
+// -----------------------------------------------------------------------------
+localparam bit [11:0] REG_ARRAY_PITCH = 12'h064;
+
+// Pitch times ADC rate at 2^14 and 2^18 times the sound speed of 1,540 m/s
+// lies between these pitches at the reset ADC rate
+localparam int PITCH_LOW_OUT  = 1291;
+localparam int PITCH_LOW_IN   = 1292;
+localparam int PITCH_HIGH_IN  = 20669;
+localparam int PITCH_HIGH_OUT = 20670;
+
+// Runs one queued job on its own and checks the counters and status
+task automatic run_one_job();
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued % jobs.desc_count));
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
+task automatic queue_with_pitch(rdg_job_model::desc_t desc, int pitch, status_code_e code, string what);
+  jobs.pitch = pitch;
+  env.apb.write(REG_ARRAY_PITCH, 32'(pitch));
+  if (jobs.check(desc) != code)
+    fail($sformatf("%s: the model gives %s, the test aims at %s", what, jobs.check(desc).name(), code.name()));
+  add_job(desc);
+  run_one_job();
+endtask
+
+task automatic test_job_status_codes();
+  rdg_job_model::desc_t desc;
+  record_acquisitions(64, 4, 4);
+  setup_jobs(32);
+  start_jobs();
+
+  // No open frame, then a record of another length, then a later angle of
+  // the failed frame; each still pairs with and releases its record
+  add_job(job_desc(0, 0, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0));
+  if (last_low_exp[7:0] != 8'(ST_ERR_FRAME)) fail("model: job 0 should end with ERR_FRAME");
+  run_one_job();
+  desc = job_desc(1, 1, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  desc.rec_len = 11'd128;
+  desc.band_lo = -11'sd64;
+  desc.band_hi = 11'sd63;
+  add_job(desc);
+  if (last_low_exp[7:0] != 8'(ST_ERR_REC_LEN)) fail("model: job 1 should end with ERR_REC_LEN");
+  run_one_job();
+  add_job(job_desc(2, 2, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0));
+  if (last_low_exp[7:0] != 8'(ST_ERR_FRAME)) fail("model: job 2 should end with ERR_FRAME");
+  run_one_job();
+
+  // Geometry just outside and just inside both limits; inside, a later
+  // check (DEMOD) names the error, so the job does not migrate
+  desc = job_desc(3, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  queue_with_pitch(desc, PITCH_LOW_OUT, ST_ERR_GEOMETRY, "pitch below the lower limit");
+  desc = job_desc(4, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  desc.demod = 16'd0;
+  queue_with_pitch(desc, PITCH_LOW_IN, ST_ERR_DEMOD, "pitch at the lower limit");
+  desc = job_desc(5, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  queue_with_pitch(desc, PITCH_HIGH_OUT, ST_ERR_GEOMETRY, "pitch at the upper limit");
+  desc = job_desc(6, 3, random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+  desc.demod = 16'd32768;
+  queue_with_pitch(desc, PITCH_HIGH_IN, ST_ERR_DEMOD, "pitch below the upper limit");
+
+  // The reset pitch again, and a record that migrates; slot 3 is stale
+  jobs.pitch = 5033;
+  env.apb.write(REG_ARRAY_PITCH, 32'd5033);
+  more_acquisitions(1);
+  add_job(job_desc(7, 4, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1));
+  run_one_job();
+endtask
+
+// -----------------------------------------------------------------------------
+// Register fields: read-only, write-one-to-clear, pulses and shadows
+// -----------------------------------------------------------------------------
+localparam bit [11:0] REG_DET_GAIN   = 12'h080;
+localparam bit [11:0] REG_DET_RANGE  = 12'h084;
+localparam bit [11:0] REG_CPLX_SHIFT = 12'h088;
+
+task automatic test_reg_fields();
+  bit [31:0] value;
+  bit [31:0] irq_now;
+  build_reg_table();
+  check_reset_values("after reset");
+
+  // Read-only registers refuse every write, with or without strobes
+  foreach (reg_table[i]) begin
+    if (!reg_table[i].read_only) continue;
+    env.apb.write(reg_table[i].addr, $urandom, 4'hF, 1'b1);
+    env.apb.write(reg_table[i].addr, $urandom, 4'h0, 1'b1);
+    env.apb.read_check(reg_table[i].addr, reg_table[i].reset, '1, 1'b0, {reg_table[i].name, " after writes"});
+  end
+
+  // Every field stores all ones and all zeros, and unlisted bits read 0
+  foreach (reg_table[i]) begin
+    if (reg_table[i].read_only || reg_table[i].rw_mask == 0 || reg_table[i].addr == REG_CTRL) continue;
+    env.apb.write(reg_table[i].addr, 32'hFFFF_FFFF);
+    env.apb.read_check(reg_table[i].addr, reg_table[i].rw_mask, '1, 1'b0, {reg_table[i].name, " all ones"});
+    env.apb.write(reg_table[i].addr, 32'h0);
+    env.apb.read_check(reg_table[i].addr, 32'h0, '1, 1'b0, {reg_table[i].name, " all zeros"});
+    env.apb.write(reg_table[i].addr, reg_table[i].reset);
+  end
+  env.apb.write(REG_CTRL, 32'hFFFF_FFFF);
+  env.apb.read_check(REG_CTRL, 32'h3, '1, 1'b0, "CTRL after all ones, pulses read 0");
+  env.apb.write(REG_CTRL, 32'h0);
+  env.apb.read_check(REG_CTRL, 32'h0, '1, 1'b0, "CTRL after zeros");
+  env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  check_reset_values("after every field was written back");
+
+  // Three acquisitions into two slots: ACQ_DONE and ACQ_DROP
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_separated(3);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  env.apb.read(REG_IRQ_STATUS, irq_now);
+  if (!irq_now[IRQ_ACQ_DONE] || !irq_now[IRQ_ACQ_DROP])
+    fail($sformatf("IRQ_STATUS %h lacks ACQ_DONE or ACQ_DROP", irq_now));
+
+  // W1C: zeros and ones under an off strobe leave the bits, a one clears its bit only
+  env.apb.write(REG_IRQ_STATUS, 32'h0);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after writing zeros");
+  env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1110);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after ones with byte 0 off");
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_ACQ_DONE));
+  irq_now[IRQ_ACQ_DONE] = 1'b0;
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after clearing ACQ_DONE");
+
+  // o_irq follows the enabled bits
+  env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DONE));
+  env.wait_cycles(3);
+  if (irq !== 1'b0) fail("o_irq high with only a cleared source enabled");
+  env.apb.write(REG_IRQ_ENABLE, 32'(1 << IRQ_ACQ_DROP));
+  env.wait_cycles(3);
+  if (irq !== 1'b1) fail("o_irq low with a pending source enabled");
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_ACQ_DROP));
+  env.wait_cycles(3);
+  if (irq !== 1'b0) fail("o_irq high after its source was cleared");
+  irq_now[IRQ_ACQ_DROP] = 1'b0;
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after clearing ACQ_DROP");
+  acq.irq = NUM_IRQ'(irq_now);
+
+  // CNT_CLEAR is blocked by an off strobe on its byte and leaves byte 0 alone
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN | CTRL_CNT_CLEAR, 4'b1101);
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'd2, '1, 1'b0, "CNT_ACQ_DONE after a CNT_CLEAR with its strobe off");
+  env.apb.write(REG_CTRL, CTRL_CNT_CLEAR, 4'b0010);
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'd0, '1, 1'b0, "CNT_ACQ_DONE after CNT_CLEAR");
+  env.apb.read_check(REG_CNT_ACQ_DROP, 32'd0, '1, 1'b0, "CNT_ACQ_DROP after CNT_CLEAR");
+  env.apb.read_check(REG_CTRL, CTRL_ACQ_EN, '1, 1'b0, "CTRL after a pulse on byte 1 alone");
+  acq.cnt_done = 0;
+  acq.cnt_drop = 0;
+  for (int c = 0; c < NUM_CH; c++) begin
+    acq.ch_ovr[c]     = 0;
+    acq.ch_dc_sat[c]  = 0;
+    acq.ch_ddc_sat[c] = 0;
+  end
+  acq.cnt_dc_sat  = 0;
+  acq.cnt_ddc_sat = 0;
+
+  // Frame shadows: detection and output registers rewritten while the first
+  // angle of a frame runs; the last angle must still use the old values
+  setup_jobs(32);
+  begin
+    rdg_job_model::desc_t desc = job_desc(0, 0, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+    add_job(desc);
+    desc = job_desc(1, 1, random_angle(), 1'b0, 1'b1, 1'b1, 1'b1);
+    desc.buf_addr[2] = 64'(buffer_base(0, 2));
+    add_job(desc);
+  end
+  start_jobs();
+  do env.apb.read(REG_STATUS, value); while (value[6:4] == 3'd0);
+  env.apb.write(REG_DET_GAIN, 32'h0123);
+  env.apb.write(REG_DET_RANGE, 32'h0456);
+  env.apb.write(REG_CPLX_SHIFT, 32'd7);
+  env.apb.write(REG_OUT_EXP, 32'(out_exp_reg + 3) & 32'hFF);
+  env.apb.read_check(REG_DET_GAIN, 32'h0123, '1, 1'b0, "DET_GAIN live value");
+  env.apb.read_check(REG_DET_RANGE, 32'h0456, '1, 1'b0, "DET_RANGE live value");
+  env.apb.read_check(REG_CPLX_SHIFT, 32'd7, '1, 1'b0, "CPLX_SHIFT live value");
+  env.apb.read_check(REG_OUT_EXP, 32'(out_exp_reg + 3) & 32'hFF, '1, 1'b0, "OUT_EXP live value");
+  wait_jobs(120_000);
+  check_jobs();
+
+  // Acquisition shadows: live values change during a record and are put
+  // back before the next start, so the record is exact only if the shadows
+  // held. Reads return the live values.
+  env.apb.write(REG_IRQ_STATUS, 32'h1FF);
+  acq.irq = '0;
+  queue_separated(1);
+  predict();
+  while (env.afe.backlog() > AFE_PHASES * 64 / 2) env.wait_cycles(16);
+  env.apb.write(REG_ACQ_LEN, 32'd128);
+  env.apb.write(REG_ACQ_BLANK, 32'd40);
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd3);
+  env.apb.write(REG_FIR_COEF + 12'd12, 32'h1234);
+  env.apb.read_check(REG_ACQ_LEN, 32'd128, '1, 1'b0, "ACQ_LEN live value");
+  env.apb.read_check(REG_ACQ_BLANK, 32'd40, '1, 1'b0, "ACQ_BLANK live value");
+  env.apb.read_check(REG_ACQ_DC_SHIFT, 32'd3, '1, 1'b0, "ACQ_DC_SHIFT live value");
+  env.apb.read_check(REG_FIR_COEF + 12'd12, 32'h1234, '1, 1'b0, "FIR_COEF3 live value");
+  env.afe.drain();
+  env.apb.write(REG_ACQ_LEN, 32'd64);
+  env.apb.write(REG_ACQ_BLANK, 32'd0);
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd8);
+  env.apb.write(REG_FIR_COEF + 12'd12, 32'(unsigned'(acq.fir_coef[3])) & 32'hFFFF);
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+endtask
+
+// -----------------------------------------------------------------------------
+// Counter saturation
+// -----------------------------------------------------------------------------
+// Seventeen records of 1,024 samples with every sample of every channel
+// overranged: 69,632 counts per channel, so every CH_OVR stops at 65,535.
+// Two records fill the ring and the rest are dropped, so little is written.
+task automatic test_acq_counter_saturation();
+  localparam int RECORDS = 17;
+  localparam int LEN     = 1024;
+  afe_instant_t instant;
+  configure_ring(RING_BASE, stride_for(LEN), 2, LEN);
+  write_fir(1'b0);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  for (int r = 0; r < RECORDS; r++) begin
+    instant = rdg_afe_drv::quiet();
+    instant.start_phase = 0;
+    env.afe.push(instant);
+    for (int n = 0; n < AFE_PHASES * LEN; n++) begin
+      instant = rdg_afe_drv::quiet();
+      foreach (instant.ovr[c]) instant.ovr[c] = 1'b1;
+      env.afe.push(instant);
+    end
+    repeat (2) env.afe.push(rdg_afe_drv::quiet());
+  end
+  predict();
+  if (acq.ch_ovr[0] != RECORDS * AFE_PHASES * LEN) fail("model: the overrange count is not the planned one");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  env.apb.read_check(REG_CNT_ACQ_DONE, 32'(acq.cnt_done), '1, 1'b0, "CNT_ACQ_DONE");
+  env.apb.read_check(REG_CNT_ACQ_DROP, 32'(acq.cnt_drop), '1, 1'b0, "CNT_ACQ_DROP");
+  for (int c = 0; c < NUM_CH; c++) begin
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_OVR, 32'hFFFF, '1, 1'b0, $sformatf("CH_OVR %0d at saturation", c));
+  end
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN | CTRL_CNT_CLEAR);
+  env.apb.write(REG_CH_SEL, 32'd5);
+  env.apb.read_check(REG_CH_OVR, 32'h0, '1, 1'b0, "CH_OVR 5 after CNT_CLEAR");
+endtask
+
+// -----------------------------------------------------------------------------
+// Dispatch of the tests in this file, the limit tests and the review cases
+// -----------------------------------------------------------------------------
+task automatic run_more_test(string name);
+  case (name)
+    "health_limits":          test_health_limits();
+    "job_angle_20":           test_job_angle_20();
+    "job_pass_cycles":        test_job_pass_cycles();
+    "job_writer_slverr_data": run_job_writer_error(1'b0);
+    "job_writer_slverr_hdr":  run_job_writer_error(1'b1);
+    "job_err_dma":            test_job_err_dma();
+    "job_err_comp":           test_job_err_comp();
+    "job_err_seq":            test_job_err_seq();
+    "acq_err_data":           run_acq_error(1'b0);
+    "acq_err_header":         run_acq_error(1'b1);
+    "job_abort_passes":       test_job_abort_passes();
+    "job_reset_passes":       test_job_reset_passes();
+    "job_status_codes":       test_job_status_codes();
+    "reg_fields":             test_reg_fields();
+    "acq_counter_saturation": test_acq_counter_saturation();
+    default:                  test_not_modelled(name);
+  endcase
+endtask

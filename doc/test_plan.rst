@@ -232,6 +232,8 @@ job_err_dma_*           SLVERR or DECERR on the tiled DMA: the record read of pa
 job_err_comp_*          SLVERR or DECERR on the accumulator write of a first angle, the
                         accumulator read of a last angle, the B-mode write and the
                         complex image write, each with PASS 4, then a clean job
+noopt_job_err_image_*   SLVERR or DECERR on the complex image write of the image writer
+                        in the build without the compounder, then a clean job
 job_err_seq_slverr      SLVERR on a descriptor fetch and on a status write: FATAL_STATUS,
                         SEQ_STOP, no retry, and a restart runs the next descriptor
 acq_decerr_*            DECERR on a data burst or the first header burst of a record,
@@ -308,11 +310,11 @@ noopt_health_edges      ``health_edges`` without channel health: channels outsid
                         ``CH_MASK`` are zeroed, the health words and counters are 0
 layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
                         the layout build, whose repair interleaves eight lines per lane
-noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
+noopt_*                 The build without options: ``reg_reset``, ``acq_64``,
                         ``job_frame_3``, in which every angle writes its own complex image
-                        and no accumulator is touched
-layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3`` and
-                        ``job_desc_checks``
+                        and no accumulator is touched, and ``job_err_image``
+layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3``,
+                        ``job_desc_checks`` and ``job_err_dma`` with SLVERR
 ======================= ===============================================================
 
 3.1 Accuracy of the specified arithmetic

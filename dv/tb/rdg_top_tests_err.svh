@@ -155,6 +155,17 @@ task automatic test_job_err_comp();
   run_clean_job();
 endtask
 
+// Complex image write of a one-angle frame, which the compounder issues in
+// the default build and the image writer in the build without it
+task automatic test_job_err_image();
+  bit [1:0] resp = error_resp();
+  rdg_job_model::desc_t desc;
+  start_idle_sequencer();
+  desc = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b0, 1'b1);
+  run_bus_error_job(desc, addr_t'(desc.buf_addr[4]) + 40'h800, 1'b0, resp, 4, "the complex image write");
+  run_clean_job();
+endtask
+
 // -----------------------------------------------------------------------------
 // Error responses on the sequencer's own traffic
 // -----------------------------------------------------------------------------
@@ -589,6 +600,7 @@ task automatic run_more_test(string name);
     "job_writer_slverr_hdr":  run_job_writer_error(1'b1);
     "job_err_dma":            test_job_err_dma();
     "job_err_comp":           test_job_err_comp();
+    "job_err_image":          test_job_err_image();
     "job_err_seq":            test_job_err_seq();
     "acq_err_data":           run_acq_error(1'b0);
     "acq_err_header":         run_acq_error(1'b1);

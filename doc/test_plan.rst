@@ -511,9 +511,10 @@ The following gaps remain in this plan.
   60 to 120 degrees per channel measured at only 2.7 and 4.5 dB from the
   unmasked image, against 30.0 dB for an adjacent pair in the middle.
 * ``health_limits`` brings the ratio limits to a distance of 0 or 1 only at
-  small energies. At energies of 10^5 to 10^7 the closest distances found lie
-  between about 1,000 and 200,000, so a fault that moves a large product by
-  less than that is caught only where it also acts at small energies. The
+  small energies. At medians of 0.8 to 4 million the closest distances found
+  with the seed of ``dv/tests/top.list`` lie between 2,762 and 200,814, so a
+  fault that moves a large product by less than that is caught only where it
+  also acts at small energies. The
   test has not been run against mutants of the statistics unit.
 * A record that gets an error response on its data bursts has no header and
   no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not

@@ -232,6 +232,8 @@ job_err_dma_*           SLVERR or DECERR on the tiled DMA: the record read of pa
 job_err_comp_*          SLVERR or DECERR on the accumulator write of a first angle, the
                         accumulator read of a last angle, the B-mode write and the
                         complex image write, each with PASS 4, then a clean job
+noopt_job_err_image_*   SLVERR or DECERR on the complex image write of the image writer
+                        in the build without the compounder, then a clean job
 job_err_seq_slverr      SLVERR on a descriptor fetch and on a status write: FATAL_STATUS,
                         SEQ_STOP, no retry, and a restart runs the next descriptor
 acq_decerr_*            DECERR on a data burst or the first header burst of a record,
@@ -308,11 +310,11 @@ noopt_health_edges      ``health_edges`` without channel health: channels outsid
                         ``CH_MASK`` are zeroed, the health words and counters are 0
 layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
                         the layout build, whose repair interleaves eight lines per lane
-noopt_*                 The build without options: ``reg_reset``, ``acq_64`` and
+noopt_*                 The build without options: ``reg_reset``, ``acq_64``,
                         ``job_frame_3``, in which every angle writes its own complex image
-                        and no accumulator is touched
-layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3`` and
-                        ``job_desc_checks``
+                        and no accumulator is touched, and ``job_err_image``
+layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3``,
+                        ``job_desc_checks`` and ``job_err_dma`` with SLVERR
 ======================= ===============================================================
 
 3.1 Accuracy of the specified arithmetic
@@ -509,9 +511,10 @@ The following gaps remain in this plan.
   60 to 120 degrees per channel measured at only 2.7 and 4.5 dB from the
   unmasked image, against 30.0 dB for an adjacent pair in the middle.
 * ``health_limits`` brings the ratio limits to a distance of 0 or 1 only at
-  small energies. At energies of 10^5 to 10^7 the closest distances found lie
-  between about 1,000 and 200,000, so a fault that moves a large product by
-  less than that is caught only where it also acts at small energies. The
+  small energies. At medians of 0.8 to 4 million the closest distances found
+  with the seed of ``dv/tests/top.list`` lie between 2,762 and 200,814, so a
+  fault that moves a large product by less than that is caught only where it
+  also acts at small energies. The
   test has not been run against mutants of the statistics unit.
 * A record that gets an error response on its data bursts has no header and
   no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not

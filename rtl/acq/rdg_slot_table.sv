@@ -202,6 +202,7 @@ module rdg_slot_table
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
   // Position of a slot counted from the oldest pointer
   function automatic int ring_offset(input int slot, input int first, input int size);
     return (slot >= first) ? slot - first : slot + size - first;
@@ -220,7 +221,40 @@ module rdg_slot_table
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         slots_r[s].discard |-> (slots_r[s].state == SLOT_FILLING))
     else $error("%m: discard bit on slot %0d that is not filling", s);
+
+    // Ownership, also proved in formal/
+    a_ring_outside :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (!ring_changed && (s < int'(i_ring_slots)) &&
+         (ring_offset(
+        s, int'(oldest_r), int'(i_ring_slots)
+    ) >= int'(used_r))) |-> (slots_r[s].state == SLOT_FREE) || slots_r[s].discard)
+    else $error("%m: slot %0d outside the used range is taken", s);
+
+    a_filled_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (slots_r[s].state == SLOT_FILLED) && !(release_ok && (oldest == slot_t'(s))) |=>
+        $stable(
+        slots_r[s]
+    ))
+    else $error("%m: FILLED slot %0d changed before its release", s);
+
+    a_release_filling :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_ok && (oldest == slot_t'(s)) && (slots_r[s].state == SLOT_FILLING) &&
+        !(i_outcome && (i_outcome_slot == slot_t'(s))) |=> slots_r[s].discard)
+    else $error("%m: slot %0d released while FILLING without its discard bit", s);
+
+    a_discard_not_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        slots_r[s].discard |=> (slots_r[s].state != SLOT_FILLED))
+    else $error("%m: discarded slot %0d became FILLED", s);
   end
+
+  a_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_start && keep |-> (slots_r[newest].state == SLOT_FREE))
+  else $error("%m: start into slot %0d that is not FREE", newest);
 
   a_used_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -241,5 +275,6 @@ module rdg_slot_table
   a_release_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> (used != '0))
   else $error("%m: release with no used slot");
+`endif
 
 endmodule

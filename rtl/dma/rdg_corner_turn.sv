@@ -287,6 +287,138 @@ module rdg_corner_turn
   a_no_write_read_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (in_fire && rd_issue) |-> (bank_wr_addr[0][BANK_AW-1] != bank_rd_addr[0][BANK_AW-1]));
+
+  // Oracle element of each tile
+  // Each tile draws one place at random and keeps the element written there.
+  // The element must leave exactly once, at its place in the other addressing,
+  // and nothing else may leave there. Records are kept for four tiles, so a
+  // tile that starts while the last beats of the one before it are still in
+  // the skid does not overwrite its record. The proofs in formal/ check the
+  // same with a free place and datum.
+  typedef struct packed {
+    idx_t    row;
+    idx_t    col;
+    logic    transpose;
+    logic    seen;
+    cplx16_t data;
+  } oracle_t;
+
+  oracle_t                 oracle_r          [4];
+  oracle_t                 oracle_in_place;
+  idx_t                    draw_row_r;
+  idx_t                    draw_col_r;
+  logic    [          1:0] oracle_in_tile_r;
+  logic    [          1:0] oracle_out_tile_r;
+  logic    [OUT_CNT_W-1:0] oracle_beat_r;
+  int                      oracle_hits_r;
+  int                      ready_wait_r;
+  logic    [ IN_ELEMS-1:0] oracle_in;
+  logic    [OUT_ELEMS-1:0] oracle_out;
+  logic                    oracle_match;
+
+  function automatic logic at_row_place(input logic [TILE_BEAT_W-1:0] count, input int e,
+                                        input oracle_t oracle);
+    return (idx_t'(count[TILE_BEAT_W-1:1]) == oracle.row) &&
+        (idx_t'({count[0], 3'b000}) + idx_t'(e) == oracle.col);
+  endfunction
+
+  function automatic logic at_lane_place(input logic [$clog2(LANE_BEATS)-1:0] count, input int e,
+                                         input oracle_t oracle);
+    idx_t line;
+    idx_t pos;
+    line = idx_t'({count[LINE_SLOT_W-1:0], {LANE_W{1'b0}}}) + idx_t'(e);
+    pos  = count[LINE_SLOT_W+:TILE_W];
+    return oracle.transpose ? (pos == oracle.row) && (line == oracle.col) :
+        (line == oracle.row) && (pos == oracle.col);
+  endfunction
+
+  function automatic int oracle_first(input logic [IN_ELEMS-1:0] hits);
+    for (int e = IN_ELEMS - 1; e >= 0; e--) begin
+      if (hits[e]) oracle_first = e;
+    end
+  endfunction
+
+  // A new tile takes the place drawn in the cycle of its first beat
+  always_comb begin
+    oracle_in_place = oracle_r[oracle_in_tile_r];
+    if (in_count_r == '0) begin
+      oracle_in_place.row       = draw_row_r;
+      oracle_in_place.col       = draw_col_r;
+      oracle_in_place.transpose = i_transpose;
+      oracle_in_place.seen      = 1'b0;
+    end
+  end
+
+  always_comb begin
+    oracle_match = 1'b1;
+    for (int e = 0; e < IN_ELEMS; e++) begin
+      oracle_in[e] = LANES_IN ? at_lane_place(in_count_r, e, oracle_in_place) :
+          at_row_place(in_count_r, e, oracle_in_place);
+    end
+    for (int e = 0; e < OUT_ELEMS; e++) begin
+      oracle_out[e] = LANES_IN ? at_row_place(oracle_beat_r, e, oracle_r[oracle_out_tile_r]) :
+          at_lane_place(oracle_beat_r, e, oracle_r[oracle_out_tile_r]);
+      if (oracle_out[e] && (o_out_data[e] != oracle_r[oracle_out_tile_r].data)) begin
+        oracle_match = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    draw_row_r <= idx_t'($urandom());
+    draw_col_r <= idx_t'($urandom());
+    if (!i_rst_n || i_flush) begin
+      oracle_in_tile_r  <= '0;
+      oracle_out_tile_r <= '0;
+      oracle_beat_r     <= '0;
+      oracle_hits_r     <= 0;
+      ready_wait_r      <= 0;
+    end else begin
+      if (in_fire) begin
+        oracle_r[oracle_in_tile_r] <= oracle_in_place;
+        if (oracle_in != '0) begin
+          oracle_r[oracle_in_tile_r].seen <= 1'b1;
+          oracle_r[oracle_in_tile_r].data <= i_in_data[oracle_first(oracle_in)];
+        end
+      end
+      if (in_tile_end) begin
+        oracle_in_tile_r <= oracle_in_tile_r + 1'b1;
+      end
+      if (out_fire) begin
+        oracle_beat_r <= oracle_beat_r + 1'b1;
+        oracle_hits_r <= oracle_hits_r + ((oracle_out != '0) ? 1 : 0);
+        if (oracle_beat_r == OUT_CNT_W'(OUT_BEATS - 1)) begin
+          oracle_out_tile_r <= oracle_out_tile_r + 1'b1;
+          oracle_hits_r     <= 0;
+        end
+      end
+      // Consumer-ready cycles spent on the tile being read out since it was
+      // complete
+      if ((out_fire && (oracle_beat_r == OUT_CNT_W'(OUT_BEATS - 1))) ||
+          ((oracle_in_tile_r == oracle_out_tile_r) && (oracle_beat_r == '0))) begin
+        ready_wait_r <= 0;
+      end else if (i_out_ready) begin
+        ready_wait_r <= ready_wait_r + 1;
+      end
+    end
+  end
+
+  a_oracle_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      out_fire && (oracle_out != '0) |-> oracle_r[oracle_out_tile_r].seen && oracle_match)
+  else $error("%m: oracle element of the tile is missing or misplaced");
+
+  a_oracle_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      out_fire && (oracle_beat_r == OUT_CNT_W'(OUT_BEATS - 1)) |->
+      (oracle_hits_r + ((oracle_out != '0) ? 1 : 0) == 1))
+  else $error("%m: oracle place of the tile left %0d times", oracle_hits_r);
+
+  // A complete tile leaves at one beat for each cycle the consumer is ready,
+  // after at most one earlier tile
+  a_oracle_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) ready_wait_r <= OUT_BEATS + 4)
+  else $error("%m: tile waited %0d ready cycles", ready_wait_r);
 `endif
 
 endmodule

@@ -259,6 +259,74 @@ module rdg_dma_rob
   a_alloc_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc |-> (i_alloc_id < RD_IDX_W'(RD_DMA_IDS)));
+
+  // Oracle beat of each slot
+  // Each reserved slot draws one beat at random and keeps the data that lands
+  // there. That beat must be drained exactly once, at its place in slot
+  // order, and nothing else may be drained there. The proofs in formal/ check
+  // the same with a free beat and datum.
+  beat_t                  oracle_beat_r [ROB_SLOTS];
+  logic                   oracle_seen_r [ROB_SLOTS];
+  logic  [AXI_DATA_W-1:0] oracle_data_r [ROB_SLOTS];
+  int                     oracle_hits_r;
+  logic                   oracle_due_r;
+  tag_t                   oracle_slot_r;
+  logic                   oracle_drain;
+
+  assign oracle_drain = i_drain && (drain_beat_r == oracle_beat_r[head]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oracle_hits_r <= 0;
+      oracle_due_r  <= 1'b0;
+      for (int t = 0; t < ROB_SLOTS; t++) begin
+        oracle_seen_r[t] <= 1'b0;
+        oracle_beat_r[t] <= beat_t'($urandom());
+      end
+    end else begin
+      oracle_due_r  <= oracle_drain;
+      oracle_slot_r <= head;
+      if (r_valid_r && (wr_beat == oracle_beat_r[wr_tag])) begin
+        oracle_seen_r[wr_tag] <= 1'b1;
+        oracle_data_r[wr_tag] <= r_data_r;
+      end
+      if (oracle_drain) begin
+        oracle_hits_r <= oracle_hits_r + 1;
+      end
+      if (slot_done) begin
+        oracle_hits_r       <= 0;
+        oracle_seen_r[head] <= 1'b0;
+        oracle_beat_r[head] <= beat_t'($urandom());
+      end
+      if (drop_all) begin
+        oracle_hits_r <= 0;
+        for (int t = 0; t < ROB_SLOTS; t++) begin
+          oracle_seen_r[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_oracle_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      oracle_due_r |-> o_beat_valid && (o_beat_data == oracle_data_r[oracle_slot_r]))
+  else $error("%m: oracle beat of slot %0d is misplaced", oracle_slot_r);
+
+  a_oracle_arrived :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) oracle_drain |-> oracle_seen_r[head])
+  else $error("%m: oracle beat of slot %0d drained before it arrived", head);
+
+  a_oracle_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_done |-> (oracle_hits_r + (oracle_drain ? 1 : 0) == 1))
+  else $error("%m: oracle beat of slot %0d drained %0d times", head, oracle_hits_r);
+
+  // A burst completed at the head slot is offered for drain in the next cycle
+  a_hand_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_end && (wr_tag == head) && (occupancy != '0) && !i_discard |=>
+      o_drain_avail || i_discard)
+  else $error("%m: completed head slot not offered");
 `endif
 
 endmodule

@@ -87,13 +87,14 @@ elab-%:
 	$(ELAB_RUN) $(TOP) $(FILELIST_$*) $(OUT)/elab/$*.log $(PARAMS_$*)
 
 # -----------------------------------------------------------------------------
-# Formal (bounded proofs of the corner turns and reorder buffer), outside CI
+# Formal (SymbiYosys, each task within FORMAL_TIMEOUT seconds)
 # -----------------------------------------------------------------------------
-FORMAL_JOBS := corner_turn_rd corner_turn_wr rob
+FORMAL_TASKS   := corner_turn:rd4 corner_turn:wr4 corner_turn:rd2 corner_turn:wr2 \
+                  corner_turn:rd4_cover slot_table:prove slot_table:cover
+FORMAL_TIMEOUT ?= 240
 
 formal:
-	@command -v sby >/dev/null || { echo "error: sby is not on PATH"; exit 1; }
-	cd formal && for job in $(FORMAL_JOBS); do sby -f $$job.sby || exit 1; done
+	FORMAL_OUT=$(OUT)/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run_proofs.sh $(FORMAL_TASKS)
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -1,17 +1,26 @@
+[tasks]
+oracle
+progress
+
 [options]
-mode bmc
-depth 36
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_ram_2p.sv rdg_dma_pkg.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
-prep -top rdg_dma_rob_fv
+read_slang -DFORMAL -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_common_pkg.sv rdg_dma_pkg.sv rdg_sram_2p_oracle.sv rdg_sram_2p_256x32_fv.sv rdg_ram_2p_macro.sv rdg_ram_2p.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
+progress: read_slang -DPROGRESS
+setundef -undriven -anyseq
+prep -flatten -top rdg_dma_rob_fv
 
 [files]
 ../rtl/rdg_pkg.sv
-rdg_ram_2p.sv
+../rtl/common/rdg_common_pkg.sv
 ../rtl/dma/rdg_dma_pkg.sv
+rdg_sram_2p_oracle.sv
+rdg_sram_2p_256x32_fv.sv
+../rtl/common/rdg_ram_2p_macro.sv
+../build/formal/rtl/rdg_ram_2p.sv
 ../rtl/dma/rdg_dma_rob.sv
 rdg_dma_rob_fv.sv

@@ -28,7 +28,9 @@ module tb_dma_oracle
   logic    [NUM_CT-1:0] in_valid;
   logic    [NUM_CT-1:0] out_ready;
   logic                 transpose;
-  logic    [       1:0] oracle_tile;
+  logic                 pick;
+  int                   pick_at;
+  int                   run_cycle;
   logic    [       3:0] oracle_row;
   logic    [       3:0] oracle_col;
   cplx16_t              oracle_elem;
@@ -37,7 +39,8 @@ module tb_dma_oracle
   logic                 r_go;
   logic    [       2:0] r_pick;
   logic                 drain_req;
-  logic    [       3:0] oracle_burst;
+  logic                 rob_pick;
+  int                   rob_pick_at;
   logic    [       3:0] oracle_beat;
   logic    [     255:0] oracle_beat_data;
   logic    [     255:0] beat_noise;
@@ -64,13 +67,18 @@ module tb_dma_oracle
       $urandom(),
       $urandom() | 32'h1
     };
+    for (int w = 1; w < 8; w++) begin
+      beat_noise[w*32] <= 1'b1;
+    end
+    pick     <= rst_n && (run_cycle >= pick_at);
+    rob_pick <= rst_n && (run_cycle >= rob_pick_at);
     if (!rst_n) begin
       transpose <= 1'($urandom());
-      oracle_tile <= 2'($urandom_range(2, 0));
+      pick_at <= $urandom_range(200, 0);
+      rob_pick_at <= $urandom_range(200, 0);
       oracle_row <= 4'($urandom());
       oracle_col <= 4'($urandom());
       oracle_elem <= $urandom();
-      oracle_burst <= 4'($urandom());
       oracle_beat <= 4'($urandom());
       oracle_beat_data <= {
         $urandom(),
@@ -123,7 +131,8 @@ module tb_dma_oracle
       .i_in_data    (rows_data_4),
       .i_out_ready  (out_ready[0]),
       .i_transpose  (transpose),
-      .i_oracle_tile(oracle_tile),
+      .i_flush      (1'b0),
+      .i_pick       (pick),
       .i_oracle_row (oracle_row),
       .i_oracle_col (oracle_col),
       .i_oracle_data(oracle_elem),
@@ -141,7 +150,8 @@ module tb_dma_oracle
       .i_in_data    (lanes_data_4),
       .i_out_ready  (out_ready[1]),
       .i_transpose  (transpose),
-      .i_oracle_tile(oracle_tile),
+      .i_flush      (1'b0),
+      .i_pick       (pick),
       .i_oracle_row (oracle_row),
       .i_oracle_col (oracle_col),
       .i_oracle_data(oracle_elem),
@@ -159,7 +169,8 @@ module tb_dma_oracle
       .i_in_data    (rows_data_2),
       .i_out_ready  (out_ready[2]),
       .i_transpose  (transpose),
-      .i_oracle_tile(oracle_tile),
+      .i_flush      (1'b0),
+      .i_pick       (pick),
       .i_oracle_row (oracle_row),
       .i_oracle_col (oracle_col),
       .i_oracle_data(oracle_elem),
@@ -177,7 +188,8 @@ module tb_dma_oracle
       .i_in_data    (lanes_data_2),
       .i_out_ready  (out_ready[3]),
       .i_transpose  (transpose),
-      .i_oracle_tile(oracle_tile),
+      .i_flush      (1'b0),
+      .i_pick       (pick),
       .i_oracle_row (oracle_row),
       .i_oracle_col (oracle_col),
       .i_oracle_data(oracle_elem),
@@ -199,11 +211,11 @@ module tb_dma_oracle
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_alloc_req   (alloc_req),
+      .i_pick        (rob_pick),
       .i_r_go        (r_go),
       .i_r_pick      (r_pick),
       .i_r_data      (r_data),
       .i_drain_req   (drain_req),
-      .i_oracle_burst(oracle_burst),
       .i_oracle_beat (oracle_beat),
       .i_oracle_data (oracle_beat_data),
       .o_r_hit       (r_hit),
@@ -214,6 +226,7 @@ module tb_dma_oracle
   // Runs, each with a new oracle
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
+    run_cycle <= rst_n ? run_cycle + 1 : 0;
     if (rst_n) begin
       for (int i = 0; i < NUM_CT; i++) begin
         if (oracle_out[i]) oracle_count[i]++;

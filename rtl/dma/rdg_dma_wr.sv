@@ -273,27 +273,50 @@ module rdg_dma_wr
   burst_addr_t half_step_r;
   burst_addr_t next_strip_addr_r;
   logic        half_add_r;
+  logic        half_join_r;
+  logic        half_carry_r;
 
   assign base        = i_wr_base[AXI_ADDR_W-1:BURST_SHIFT];
   assign line_bursts = burst_addr_t'(i_wr_cols) >> (BURST_SHIFT - TILE_W - 2);
 
   // The half base is loaded with the base at the start and moved by one line
-  // length in the next cycle, so no adder sits behind the pass inputs. It is
-  // first needed after a whole tile has come in. The line length is half the
-  // strip step with the split and the whole step without it, so its register
-  // leaves the split out of the add.
+  // length in the next two cycles, low half first, so no adder sits behind
+  // the pass inputs and no carry runs the whole address. It is first needed
+  // after a whole tile has come in. The line length is half the strip step
+  // with the split and the whole step without it, so its register leaves the
+  // split out of the add.
+  localparam int BURST_ADDR_W = AXI_ADDR_W - BURST_SHIFT;
+  localparam int HALF_LOW_W = BURST_ADDR_W / 2;
+  localparam int HALF_HIGH_W = BURST_ADDR_W - HALF_LOW_W;
+
+  logic [   HALF_LOW_W:0] half_low;
+  logic [HALF_HIGH_W-1:0] half_high;
+
+  assign half_low  = (HALF_LOW_W + 1)'(half_base_r[HALF_LOW_W-1:0]) +
+                     (HALF_LOW_W + 1)'(half_step_r[HALF_LOW_W-1:0]);
+  assign half_high = half_base_r[BURST_ADDR_W-1:HALF_LOW_W] +
+                     half_step_r[BURST_ADDR_W-1:HALF_LOW_W] + HALF_HIGH_W'(half_carry_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      half_add_r  <= 1'b0;
-      half_base_r <= '0;
-      half_step_r <= '0;
+      half_add_r   <= 1'b0;
+      half_join_r  <= 1'b0;
+      half_carry_r <= 1'b0;
+      half_base_r  <= '0;
+      half_step_r  <= '0;
     end else if (start) begin
       half_add_r  <= 1'b1;
+      half_join_r <= 1'b0;
       half_base_r <= base;
       half_step_r <= line_bursts;
     end else if (half_add_r) begin
-      half_add_r  <= 1'b0;
-      half_base_r <= half_base_r + half_step_r;
+      half_add_r                  <= 1'b0;
+      half_join_r                 <= 1'b1;
+      half_carry_r                <= half_low[HALF_LOW_W];
+      half_base_r[HALF_LOW_W-1:0] <= half_low[HALF_LOW_W-1:0];
+    end else if (half_join_r) begin
+      half_join_r                            <= 1'b0;
+      half_base_r[BURST_ADDR_W-1:HALF_LOW_W] <= half_high;
     end
   end
 
@@ -438,7 +461,7 @@ module rdg_dma_wr
 
   // The half base is complete before the first tile can end a strip
   a_half_base_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_free |-> !half_add_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_free |-> !half_add_r && !half_join_r);
 
   a_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

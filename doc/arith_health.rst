@@ -523,7 +523,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  82,517  17,522    0      1.490 mm2 +2.36 ns    +2.88 ns
+rdg_health_impulse  79,453  17,522    0      1.462 mm2 +1.54 ns    +2.30 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   107,578 20,319    7      2.409 mm2 -0.37 ns    +0.15 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -558,13 +558,15 @@ there.
 
 The detector registers the substituted neighbours before the predictions,
 and each prediction is written as one sum of signed-digit terms of its
-weights. The two suspect tests are made beside the predictions, so only
-their outcomes are registered. The median of five is taken by rank from ten
-compares that are made side by side on the registered predictions and
-selected in the same stage, and the departure and the spread are compared
-with ``16 T`` in the next. The worst path runs from the substituted
-neighbours into the predictions. Before the median select joined its
-compares, the detector had 83,412 cells, 19,474 registers and 1.582 mm2.
+weights, the last two sharing their sum of ``h1`` and ``h2``. The two suspect
+tests are made beside the predictions, so only their outcomes are
+registered. The median of five is taken by rank from ten compares that are
+made side by side on the registered predictions and selected in the same
+stage, and the departure and the spread are compared with ``16 T`` in the
+next. The worst path runs from the substituted neighbours into the
+predictions. Before the median select joined its compares, the detector had
+83,412 cells, 19,474 registers and 1.582 mm2, and before the shared sum
+82,517 cells and 1.490 mm2.
 
 With four stages the detector had 88,043 cells, 17,216 registers and 1.519
 mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the

@@ -345,7 +345,9 @@ module tb_top;
   end
 
   // Made in a process of its own, after the one above, so that making it
-  // leaves the random sequence of the test's own process unchanged
+  // leaves the random sequence of the test's own process unchanged. Poppy
+  // also seeds that process differently when the module holds no variable
+  // with an initial value, which test_name keeps.
   initial tests = new();
 
   // Address of each acquisition write burst, in the order of its response

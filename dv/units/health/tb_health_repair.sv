@@ -410,12 +410,15 @@ module tb_health_repair #(
         if (repair_on && amplitude > 0) begin
           for (int x = 2; x < NUM_CH - 2; x++) begin
             real bound;
+            int  miss_re;
+            int  miss_im;
             bound = 0.002 * amplitude + 3.0;
-            if (!mask[x] && mask[x-1] && mask[x-2] && mask[x+1] && mask[x+2] && (($abs(
-                    rre[x] - val_re[s][l][x]
-                ) > bound) || ($abs(
-                    rim[x] - val_im[s][l][x]
-                ) > bound))) begin
+            miss_re = rre[x] - val_re[s][l][x];
+            miss_im = rim[x] - val_im[s][l][x];
+            if (miss_re < 0) miss_re = -miss_re;
+            if (miss_im < 0) miss_im = -miss_im;
+            if (!mask[x] && mask[x-1] && mask[x-2] && mask[x+1] && mask[x+2] &&
+                (miss_re > bound || miss_im > bound)) begin
               $error(
                   "%s: line %0d step %0d amplitude %0d pos %0d estimate (%0d, %0d), wave (%0d, %0d)",
                   what, l, PLANE_STEP[l], amplitude, x, rre[x], rim[x], val_re[s][l][x],

@@ -167,7 +167,7 @@ package rdg_stolt_model_pkg;
       for (int t = 0; t < SINC_TAPS; t++) begin
         h[t] = sinc_kernel(t - 2 - (p + 0.5) / 256.0);
         total = total + h[t];
-        if ($abs(h[t]) > $abs(h[big])) big = t;
+        if ((h[t] < 0.0 ? -h[t] : h[t]) > (h[big] < 0.0 ? -h[big] : h[big])) big = t;
       end
       sum = 0;
       for (int t = 0; t < SINC_TAPS; t++) begin

@@ -35,21 +35,22 @@ The following table holds the findings of both reviews.
    abort before pairing shifts pairing the same              6.1).
    way.
 2  The Stolt mapping sqrt(f^2 + b) is right only at High     Source frequency sqrt(a f^2 + b) with a per-job  unit: stolt_steered_refill,
-   0 degrees. At 20 degrees a flat reflector at 30           a >= 1 and a per-column b (Stolt arithmetic).    job_const_random; top: job_steep_angle
-   mm lands about 12 pixels shallow. With the right          The window takes up to two samples per output    (bit-exact at 30 degrees), job_angle_20
-   scale the source advances about 1.06 bins per             and the column buffer delivers two words.        (points at +20 and -20 degrees, linear
-   output, so a one-sample refill falls behind.                                                               and sinc, bit-exact),
-                                                                                                              model_acc_points_10 and
+   0 degrees. At 20 degrees a flat reflector at 30           a >= 1 and a per-column b (Stolt arithmetic).    steer_job_const_random; top:
+   mm lands about 12 pixels shallow. With the right          The window takes up to two samples per output    job_steep_angle (bit-exact at 30
+   scale the source advances about 1.06 bins per             and the column buffer delivers two words.        degrees), job_angle_20 (points at +20
+   output, so a one-sample refill falls behind.                                                               and -20 degrees, linear and sinc,
+                                                                                                              bit-exact), model_acc_points_10_*_long
+                                                                                                              (make test-long) and
                                                                                                               model_acc_points_20_* (peaks within one
                                                                                                               pixel at 10 and 20 degrees).
 3  Frequency kept in FFT order. The pass-1 ramp     High     Pass 1 reads its output buffer with an offset of unit: fft_pass1_tone; top:
    start + k * increment has no jump at k = N/2, so          N/2, so M1 and M2 hold frequency in increasing   job_single_angle at random steered
    half the band is steered wrong, and the Stolt             order.                                           angles, bit-exact; job_pass_cycles
    columns arrive upper half first and stall the                                                              prints the cycles of each pass and of
-   trailing load by 800 to 1,000 cycles a strip.                                                              the pass-3 reads, and at N = 512 and B
-                                                                                                              = 768 (+LEN=512, outside make test)
+   trailing load by 800 to 1,000 cycles a strip.                                                              the pass-3 reads, and
+                                                                                                              job_pass_cycles_long (make test-long)
                                                                                                               fails pass-3 reads above 16,640 cycles
-                                                                                                              (DMA arithmetic).
+                                                                                                              at N = 512 and B = 768 (DMA arithmetic).
 4  The status write lies outside every write-guard  High     Each client has its own windows. The status      top: status checked in every job_* test,
    window, so it is refused, the guard error's               port's window is the last 32 bytes of the        job_decerr_fetch, job_decerr_status.
    status write is refused again and the job never           running job's descriptor entry. An error on a
@@ -126,7 +127,7 @@ The following table holds the findings of both reviews.
    live channels are marked hot, the dead ones are           and a record with more than half of its channels silent channels), health_overranged
    not, and the job reports done.                            flagged is unusable, which ends its job with     (every channel overranged past blanking).
                                                              ERR_UNUSABLE (health arithmetic, interface 6.1).
-22 The rule of two same-branch neighbours misses   High     Every unblanked sample is tested. Missing        unit: health_impulse_cases (edges with
+22 The rule of two same-branch neighbours misses    High     Every unblanked sample is tested. Missing        unit: health_impulse_cases (edges with
    spikes in the first and last two samples of a             neighbours at the record ends are substituted,   and without blanking, pairs two and four
    record, misses two spikes two samples apart, and          the decision takes the median of five            apart, spikes above 2T at echo peaks);
    a spike above 2T moves the sample before it, so           predictions that each use at most one later      top: health_impulse_edges,

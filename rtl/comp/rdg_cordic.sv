@@ -19,6 +19,8 @@ module rdg_cordic
 );
 
   localparam int STAGES = 4 + CORDIC_ITER;
+  localparam int LOW_W = (CORDIC_W + 1) / 2;
+  localparam int HIGH_W = CORDIC_W - LOW_W;
 
   typedef logic [ACC_W-1:0] mag32_t;
   typedef logic signed [CORDIC_W-1:0] cordic_t;
@@ -95,35 +97,68 @@ module rdg_cordic
   // Bits below the mantissa are dropped, which is the rounding the
   // arithmetic specifies
   /* verilator lint_off UNUSEDSIGNAL */
-  mag32_t    big_shift;
-  mag32_t    small_shift;
+  mag32_t                    big_shift;
+  mag32_t                    small_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  cordic_t   x_r         [CORDIC_ITER+1];
-  cordic_t   y_r         [CORDIC_ITER+1];
-  norm_exp_t exp_r       [CORDIC_ITER+1];
+  cordic_t                   x_r         [CORDIC_ITER+1];
+  cordic_t                   y_r         [CORDIC_ITER+1];
+  norm_exp_t                 exp_r       [CORDIC_ITER+1];
+  // A copy of the sign of each y drives the add or subtract selects of the
+  // next iteration, so the sign bit itself only feeds its own adder
+  (* keep *)
+  logic      [CORDIC_ITER:0] y_neg_r;
 
   assign big_shift   = big_q_r << lz_r;
   assign small_shift = small_q_r << lz_r;
 
   always_ff @(posedge i_clk) begin
-    x_r[0]   <= cordic_t'({big_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
-    y_r[0]   <= cordic_t'({small_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
-    exp_r[0] <= norm_exp_t'(ACC_W - MANT_W) - norm_exp_t'(lz_r);
+    x_r[0]     <= cordic_t'({big_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
+    y_r[0]     <= cordic_t'({small_shift[ACC_W-1-:MANT_W], {GUARD_W{1'b0}}});
+    y_neg_r[0] <= 1'b0;
+    exp_r[0]   <= norm_exp_t'(ACC_W - MANT_W) - norm_exp_t'(lz_r);
   end
 
   // ---------------------------------------------------------------------------
   // Vectoring iterations
   // ---------------------------------------------------------------------------
+  // Each add or subtract is split in halves, and the upper half is summed
+  // for both carries of the lower one, so no carry runs the whole width. The
+  // upper sums are kept apart, or synthesis would join them into one chain.
   for (genvar iter = 0; iter < CORDIC_ITER; iter++) begin : g_iter
+    cordic_t              x_term;
+    cordic_t              y_term;
+    logic    [   LOW_W:0] x_low;
+    logic    [   LOW_W:0] y_low;
+    (* keep *)
+    logic    [HIGH_W-1:0] x_high [2];
+    (* keep *)
+    logic    [HIGH_W-1:0] y_high [2];
+    cordic_t              x_next;
+    cordic_t              y_next;
+
+    // x subtracts while y is negative and y subtracts while it is not, as
+    // the inverted term plus a carry into the lower half
+    assign x_term = y_neg_r[iter] ? ~(y_r[iter] >>> iter) : (y_r[iter] >>> iter);
+    assign y_term = y_neg_r[iter] ? (x_r[iter] >>> iter) : ~(x_r[iter] >>> iter);
+
+    assign x_low = (LOW_W + 1)'(x_r[iter][LOW_W-1:0]) + (LOW_W + 1)'(x_term[LOW_W-1:0]) +
+                   (LOW_W + 1)'(y_neg_r[iter]);
+    assign y_low = (LOW_W + 1)'(y_r[iter][LOW_W-1:0]) + (LOW_W + 1)'(y_term[LOW_W-1:0]) +
+                   (LOW_W + 1)'(!y_neg_r[iter]);
+
+    assign x_high[0] = x_r[iter][CORDIC_W-1:LOW_W] + x_term[CORDIC_W-1:LOW_W];
+    assign x_high[1] = x_r[iter][CORDIC_W-1:LOW_W] + x_term[CORDIC_W-1:LOW_W] + HIGH_W'(1);
+    assign y_high[0] = y_r[iter][CORDIC_W-1:LOW_W] + y_term[CORDIC_W-1:LOW_W];
+    assign y_high[1] = y_r[iter][CORDIC_W-1:LOW_W] + y_term[CORDIC_W-1:LOW_W] + HIGH_W'(1);
+
+    assign x_next = {x_low[LOW_W] ? x_high[1] : x_high[0], x_low[LOW_W-1:0]};
+    assign y_next = {y_low[LOW_W] ? y_high[1] : y_high[0], y_low[LOW_W-1:0]};
+
     always_ff @(posedge i_clk) begin
-      if (!y_r[iter][CORDIC_W-1]) begin
-        x_r[iter+1] <= x_r[iter] + (y_r[iter] >>> iter);
-        y_r[iter+1] <= y_r[iter] - (x_r[iter] >>> iter);
-      end else begin
-        x_r[iter+1] <= x_r[iter] - (y_r[iter] >>> iter);
-        y_r[iter+1] <= y_r[iter] + (x_r[iter] >>> iter);
-      end
-      exp_r[iter+1] <= exp_r[iter];
+      x_r[iter+1]     <= x_next;
+      y_r[iter+1]     <= y_next;
+      y_neg_r[iter+1] <= y_next[CORDIC_W-1];
+      exp_r[iter+1]   <= exp_r[iter];
     end
   end
 
@@ -134,6 +169,11 @@ module rdg_cordic
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_sign_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[STAGES-1] |-> (y_neg_r[CORDIC_ITER] == y_r[CORDIC_ITER][CORDIC_W-1]))
+  else $error("%m: sign copy differs from the sign of y");
+
   // The magnitude of a normalized pixel has its leading one at bit 21 to 23
   a_mag_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -695,14 +695,9 @@ The computation takes 388 cycles, the longest that test
 =================
 
 Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
-cuts the first operand into slices of 8 to 11 bits, forms the product of each
-slice with the second operand in one register stage, reduces them with an
+forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
-one further stage per chunk of about 20 bits. The products of the Stolt
-lanes take the second operand whole, which needs fewer register bits. The
-sine and cosine generator and the rotator cut it into slices as well,
-because their whole-operand products did not meet the clock in the steering
-unit. The sine and cosine generator
+one further stage per chunk of about 20 bits. The sine and cosine generator
 uses one such multiply-add for each output. The square root and the
 reciprocal of the Stolt lanes resolve two digits per stage (13 stages each).
 The second digit is tried for both values of the first, so a stage holds
@@ -745,16 +740,14 @@ one-port macros of the default build and the 8 of the layout build.
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       345,336 9.03 mm2   +0.04 ns  weight register to a partial product of
-                                                      ``u`` (section 7.4)
-rdg_stolt, 2 lanes       187,640 4.76 mm2   +0.18 ns  column term to a partial product of the
-                                                      radicand
-rdg_stolt_lane, one      80,401  2.18 mm2   -0.04 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       369,528 9.32 mm2   +0.02 ns  a two-digit stage of a reciprocal
+rdg_stolt, 2 lanes       199,566 4.91 mm2   +0.10 ns  ``i_ready`` to ``o_sat_inc``
+rdg_stolt_lane, one      85,978  2.25 mm2   +0.05 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst path of the lane alone runs from port to port, so it takes the
-port delays of the constraints. Inside ``rdg_stolt`` both ends are registers
-and the path meets the clock. Before the column buffer moved to one-port banks and
+The worst paths of the lane alone and of the two-lane unit run from port to
+port, so they take the port delays of the constraints. Inside the engine
+both ends are registers. Before the column buffer moved to one-port banks and
 the square root and reciprocal to two digits a stage, ``rdg_stolt`` took
 13.82 mm2 (374,546 cells, 32 two-port macros) in the default build and
 7.19 mm2 (204,433 cells) in the layout build.

@@ -7,7 +7,6 @@ module rdg_mac #(
     parameter int B_W = 16,
     parameter int OUT_W = 32,
     parameter int SLICE = 12,
-    parameter int B_SLICE = B_W,
     parameter int CHUNK = 20,
     parameter int PRODUCTS = 1
 ) (
@@ -26,21 +25,19 @@ module rdg_mac #(
 
   localparam int CHUNKS = (OUT_W + CHUNK - 1) / CHUNK;
   localparam int A_SLICES = (A_W + SLICE - 1) / SLICE;
-  localparam int B_SLICES = (B_W + B_SLICE - 1) / B_SLICE;
+  localparam int B_SLICES = (B_W + SLICE - 1) / SLICE;
   localparam int PER_PRODUCT = A_SLICES * B_SLICES;
   localparam int PARTS = PRODUCTS * PER_PRODUCT;
   localparam int TERMS = PARTS + 1;
-  localparam int PART_W = SLICE + B_SLICE + 2;
+  localparam int PART_W = 2 * SLICE + 2;
 
   // ---------------------------------------------------------------------------
   // Slices and partial products
   // ---------------------------------------------------------------------------
   // Every slice but the top one is unsigned, so each partial product is a
-  // small signed product whose carry chain fits the clock. The second operand
-  // is whole unless B_SLICE cuts it too, because a few wide parts need fewer
-  // register bits than a grid of small ones.
+  // small signed product whose carry chain fits the clock.
   logic signed [SLICE:0] a_slice[PRODUCTS][A_SLICES];
-  logic signed [B_SLICE:0] b_slice[PRODUCTS][B_SLICES];
+  logic signed [SLICE:0] b_slice[PRODUCTS][B_SLICES];
   logic signed [A_W-1:0] a_in[PRODUCTS];
   logic signed [B_W-1:0] b_in[PRODUCTS];
   logic signed [PART_W-1:0] part_r[PARTS];
@@ -63,9 +60,9 @@ module rdg_mac #(
       end
       for (int j = 0; j < B_SLICES; j++) begin
         if (j == B_SLICES - 1) begin
-          b_slice[p][j] = (B_SLICE + 1)'(b_in[p] >>> (j * B_SLICE));
+          b_slice[p][j] = (SLICE + 1)'(b_in[p] >>> (j * SLICE));
         end else begin
-          b_slice[p][j] = $signed({1'b0, b_in[p][j*B_SLICE+:B_SLICE]});
+          b_slice[p][j] = $signed({1'b0, b_in[p][j*SLICE+:SLICE]});
         end
       end
     end
@@ -97,7 +94,7 @@ module rdg_mac #(
       for (int i = 0; i < A_SLICES; i++) begin
         for (int j = 0; j < B_SLICES; j++) begin
           term[p*PER_PRODUCT+i*B_SLICES+j] =
-              OUT_W'(OUT_W'(part_r[p*PER_PRODUCT+i*B_SLICES+j]) << (i * SLICE + j * B_SLICE));
+              OUT_W'(OUT_W'(part_r[p*PER_PRODUCT+i*B_SLICES+j]) << ((i + j) * SLICE));
         end
       end
     end

@@ -39,7 +39,6 @@ module rdg_rotator
       .B_W     (TRIG_W),
       .OUT_W   (SUM_W),
       .SLICE   (10),
-      .B_SLICE (10),
       .CHUNK   (19),
       .PRODUCTS(2)
   ) u_real (
@@ -58,7 +57,6 @@ module rdg_rotator
       .B_W     (TRIG_W),
       .OUT_W   (SUM_W),
       .SLICE   (10),
-      .B_SLICE (10),
       .CHUNK   (19),
       .PRODUCTS(2)
   ) u_imag (

@@ -123,7 +123,6 @@ module rdg_sincos
       .B_W     (MID_W),
       .OUT_W   (SUM_W),
       .SLICE   (11),
-      .B_SLICE (11),
       .CHUNK   (23),
       .PRODUCTS(1)
   ) u_sin_corr (
@@ -142,7 +141,6 @@ module rdg_sincos
       .B_W     (MID_W),
       .OUT_W   (SUM_W),
       .SLICE   (11),
-      .B_SLICE (11),
       .CHUNK   (23),
       .PRODUCTS(1)
   ) u_cos_corr (

@@ -487,14 +487,14 @@ written into its bank.
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
 load never overtakes a read. The unit computes one output per lane per cycle.
-An output position is offered at the output 60 cycles after it is issued when
-nothing stalls. A shared reciprocal request returns its result 14 cycles
+An output position is offered at the output 85 cycles after it is issued when
+nothing stalls. A shared reciprocal request returns its result 27 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
-grid (``B = 2048``) takes 33,378 cycles with linear interpolation and 33,735
+grid (``B = 2048``) takes 33,391 cycles with linear interpolation and 33,748
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
 ``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
-at 20 degrees with the sinc a pass takes 16,536 cycles for its 16,384 output
+at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
 beats (test ``stolt_budget_pass``).
 
 7.6 Ports
@@ -688,7 +688,7 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 388 cycles, the longest that test
+The computation takes 448 cycles, the longest that test
 ``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
 
 9. Implementation
@@ -699,10 +699,7 @@ forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
 one further stage per chunk of about 20 bits. The sine and cosine generator
 uses one such multiply-add for each output. The square root and the
-reciprocal of the Stolt lanes resolve two digits per stage (13 stages each).
-The second digit is tried for both values of the first, so a stage holds
-three subtractions side by side and two selections, not two subtractions in
-a row. The NCO splits its 32-bit sums into
+reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
 two halves, which the line queue and the free-running set-up registers allow.
 Its lane bases keep the carry of the low half apart and add it at the next
 step or when the base is read. The steering unit registers the sine and

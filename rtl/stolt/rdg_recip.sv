@@ -18,7 +18,6 @@ module rdg_recip #(
 );
 
   localparam int REM_W = MANT_W + 1;
-  localparam int WIDE_W = REM_W + 2;
 
   // Long division of 2^(2 MANT_W - 1): the bits above the quotient leave 2^(MANT_W - 2)
   localparam logic [REM_W-1:0] REM_START = REM_W'(1) << (MANT_W - 2);
@@ -34,12 +33,6 @@ module rdg_recip #(
     logic [ REM_W-1:0] rem_nxt;
     logic [ OUT_W-1:0] quot_nxt;
     logic [ REM_W-1:0] shifted;
-    logic [   REM_W:0] difference;
-    logic [ WIDE_W-1:0] twice;
-    logic [ WIDE_W-1:0] four_times;
-    logic [ WIDE_W-1:0] first;
-    logic [ WIDE_W-1:0] second_low;
-    logic [ WIDE_W-1:0] second_high;
 
     if (s == 0) begin : g_first
       assign mant_in = i_mant;
@@ -51,50 +44,16 @@ module rdg_recip #(
       assign quot_in = quot_r[s-1];
     end
 
-    // Quotient digits of this stage, two at a time where two remain. The
-    // second digit is tried for both values of the first, so the stage holds
-    // one subtraction and two selections rather than two subtractions in a row.
+    // Quotient digits of this stage
     always_comb begin
-      rem_nxt     = rem_in;
-      quot_nxt    = quot_in;
-      shifted     = '0;
-      difference  = '0;
-      twice       = '0;
-      four_times  = '0;
-      first       = '0;
-      second_low  = '0;
-      second_high = '0;
+      rem_nxt  = rem_in;
+      quot_nxt = quot_in;
+      shifted  = '0;
       for (int k = 0; k < ITER_PER_STAGE; k++) begin
-        if ((k % 2 == 0) && (k + 1 < ITER_PER_STAGE) && (s * ITER_PER_STAGE + k + 1 < OUT_W)) begin
-          twice       = WIDE_W'({rem_nxt, 1'b0});
-          four_times  = WIDE_W'({rem_nxt, 2'b00});
-          first       = twice - WIDE_W'(mant_in);
-          second_low  = four_times - WIDE_W'(mant_in);
-          second_high = four_times - WIDE_W'({mant_in, 1'b0}) - WIDE_W'(mant_in);
-          if (!first[WIDE_W-1]) begin
-            if (!second_high[WIDE_W-1]) begin
-              rem_nxt  = second_high[REM_W-1:0];
-              quot_nxt = {quot_nxt[OUT_W-3:0], 2'b11};
-            end else begin
-              rem_nxt  = REM_W'({first, 1'b0});
-              quot_nxt = {quot_nxt[OUT_W-3:0], 2'b10};
-            end
-          end else if (!second_low[WIDE_W-1]) begin
-            rem_nxt  = second_low[REM_W-1:0];
-            quot_nxt = {quot_nxt[OUT_W-3:0], 2'b01};
-          end else begin
-            rem_nxt  = four_times[REM_W-1:0];
-            quot_nxt = {quot_nxt[OUT_W-3:0], 2'b00};
-          end
-        end else if (((k % 2 == 1) && (ITER_PER_STAGE > 1)) || (s * ITER_PER_STAGE + k >= OUT_W)) begin
-          // The second digit of a pair was taken with the first
-        end else begin
+        if (s * ITER_PER_STAGE + k < OUT_W) begin
           shifted = {rem_nxt[REM_W-2:0], 1'b0};
-
-          // The borrow of the one subtraction decides the digit
-          difference = {1'b0, shifted} - {2'b0, mant_in};
-          if (!difference[REM_W]) begin
-            rem_nxt  = difference[REM_W-1:0];
+          if (shifted >= {1'b0, mant_in}) begin
+            rem_nxt  = shifted - {1'b0, mant_in};
             quot_nxt = {quot_nxt[OUT_W-2:0], 1'b1};
           end else begin
             rem_nxt  = shifted;

@@ -15,7 +15,6 @@ module rdg_sqrt #(
 );
 
   localparam int REM_W = OUT_W + 3;
-  localparam int WIDE_W = REM_W + 3;
 
   logic [ IN_W-1:0] rad_r [STAGES];
   logic [REM_W-1:0] rem_r [STAGES];
@@ -31,12 +30,6 @@ module rdg_sqrt #(
     logic [REM_W-1:0] shifted;
     logic [REM_W-1:0] trial;
     logic [  REM_W:0] difference;
-    logic [REM_W-1:0] trial_low;
-    logic [REM_W-1:0] trial_high;
-    logic [WIDE_W-1:0] shifted_twice;
-    logic [WIDE_W-1:0] first;
-    logic [WIDE_W-1:0] second_low;
-    logic [WIDE_W-1:0] second_high;
 
     // The remainder is at most twice the root found so far, so it has one bit
     // more than the root. The mask lets synthesis drop the register bits
@@ -54,52 +47,16 @@ module rdg_sqrt #(
       assign root_in = root_r[s-1];
     end
 
-    // Digit steps of this stage, two at a time where two remain. The second
-    // digit is tried for both values of the first. After a first digit of 1
-    // its remainder is the shifted pair less four times the first trial, so
-    // all three differences start from the same operands.
+    // Digit steps of this stage
     always_comb begin
-      rad_nxt       = rad_in;
-      rem_nxt       = rem_in;
-      root_nxt      = root_in;
-      shifted       = '0;
-      trial         = '0;
-      difference    = '0;
-      trial_low     = '0;
-      trial_high    = '0;
-      shifted_twice = '0;
-      first         = '0;
-      second_low    = '0;
-      second_high   = '0;
+      rad_nxt  = rad_in;
+      rem_nxt  = rem_in;
+      root_nxt = root_in;
+      shifted  = '0;
+      trial    = '0;
+      difference = '0;
       for (int k = 0; k < ITER_PER_STAGE; k++) begin
-        if ((k % 2 == 0) && (k + 1 < ITER_PER_STAGE) && (s * ITER_PER_STAGE + k + 1 < OUT_W)) begin
-          shifted       = {rem_nxt[REM_W-3:0], rad_nxt[IN_W-1-:2]};
-          trial         = {1'b0, root_nxt, 2'b01};
-          trial_low     = {1'b0, root_nxt[OUT_W-2:0], 1'b0, 2'b01};
-          trial_high    = {1'b0, root_nxt[OUT_W-2:0], 1'b1, 2'b01};
-          shifted_twice = {1'b0, shifted, rad_nxt[IN_W-3-:2]};
-          first         = WIDE_W'(shifted) - WIDE_W'(trial);
-          second_low    = shifted_twice - WIDE_W'(trial_low);
-          second_high   = shifted_twice - WIDE_W'({trial, 2'b00}) - WIDE_W'(trial_high);
-          rad_nxt       = rad_nxt << 4;
-          if (!first[WIDE_W-1]) begin
-            if (!second_high[WIDE_W-1]) begin
-              rem_nxt  = second_high[REM_W-1:0];
-              root_nxt = {root_nxt[OUT_W-3:0], 2'b11};
-            end else begin
-              rem_nxt  = {first[REM_W-3:0], shifted_twice[1:0]};
-              root_nxt = {root_nxt[OUT_W-3:0], 2'b10};
-            end
-          end else if (!second_low[WIDE_W-1]) begin
-            rem_nxt  = second_low[REM_W-1:0];
-            root_nxt = {root_nxt[OUT_W-3:0], 2'b01};
-          end else begin
-            rem_nxt  = shifted_twice[REM_W-1:0];
-            root_nxt = {root_nxt[OUT_W-3:0], 2'b00};
-          end
-        end else if (((k % 2 == 1) && (ITER_PER_STAGE > 1)) || (s * ITER_PER_STAGE + k >= OUT_W)) begin
-          // The second digit of a pair was taken with the first
-        end else begin
+        if (s * ITER_PER_STAGE + k < OUT_W) begin
           shifted = {rem_nxt[REM_W-3:0], rad_nxt[IN_W-1-:2]};
           trial = {1'b0, root_nxt, 2'b01};
           rad_nxt = rad_nxt << 2;

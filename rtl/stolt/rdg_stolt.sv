@@ -8,7 +8,7 @@ module rdg_stolt
 #(
     parameter  int NUM_LANES      = 4,
     parameter  int FFT_MAX_LOG2   = 10,
-    parameter  int ITER_PER_STAGE = 2,
+    parameter  int ITER_PER_STAGE = 1,
     parameter  bit SINC_EN        = 1'b1,
     localparam int SAT_W          = $clog2(2 * NUM_LANES + 1)
 ) (

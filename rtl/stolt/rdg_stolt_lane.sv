@@ -9,7 +9,7 @@ module rdg_stolt_lane
     parameter  int NUM_LANES      = 4,
     parameter  int FFT_MAX_LOG2   = 10,
     parameter  int LANE           = 0,
-    parameter  int ITER_PER_STAGE = 2,
+    parameter  int ITER_PER_STAGE = 1,
     parameter  bit SINC_EN        = 1'b1,
     localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),

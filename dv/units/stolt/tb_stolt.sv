@@ -471,7 +471,7 @@ module tb_stolt #(
     end
 
     // Restarts while the last positions of strip 0 or 1 are still in the
-    // 60-cycle pipeline. Flushes and resets alternate, and every fourth restart
+    // 85-cycle pipeline. Flushes and resets alternate, and every fourth restart
     // lands RESTART_STEP output beats earlier. A full checked pass follows each,
     // and the output of the abandoned pass is drained unchecked.
     if ($value$plusargs("restarts=%d", restarts)) begin

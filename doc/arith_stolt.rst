@@ -688,7 +688,7 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 448 cycles, the longest that test
+The computation takes 453 cycles, the longest that test
 ``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
 
 9. Implementation

@@ -53,7 +53,7 @@ module rdg_stolt_window
   localparam int BANK_DEPTH = LINE_SLOTS << COLUMN_W;
   localparam int READ_ROWS = 4;
   localparam int QUEUE_DEPTH = 4;
-  localparam int ENTRY_W = LOAD_STRIP_W + ADDR_W + 4 * SAMPLE_W;
+  localparam int ENTRY_W = TAG_W + ADDR_W + 4 * SAMPLE_W;
   localparam int SROW_W = BAND_W + 1;
   localparam int TOP_POS = WIN - 1;
   localparam int PREFETCH_TOP = 1;
@@ -185,7 +185,6 @@ module rdg_stolt_window
   logic [  BANKS-1:0] queue_empty;
   logic [  BANKS-1:0] drain;
   logic [  TAG_W-1:0] head_tag  [BANKS];
-  logic [LOAD_STRIP_W-1:0] head_strip[BANKS];
   logic [ ADDR_W-1:0] head_addr [BANKS];
   cplx16_t [      1:0] head_data [BANKS];
 
@@ -206,25 +205,15 @@ module rdg_stolt_window
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n && !i_flush),
         .i_push (i_wr_en && (wr_bank == BANK_W'(b))),
-        .i_wdata({i_wr_tag[TAG_W-1-:LOAD_STRIP_W], wr_addr, i_wr_data}),
+        .i_wdata({i_wr_tag, wr_addr, i_wr_data}),
         .o_full (o_wr_full[b]),
         .i_pop  (drain[b]),
-        .o_rdata({head_strip[b], head_addr[b], head_data[b]}),
+        .o_rdata({head_tag[b], head_addr[b], head_data[b]}),
         .o_empty(queue_empty[b]),
         /* verilator lint_off PINCONNECTEMPTY */
         .o_count()
         /* verilator lint_on PINCONNECTEMPTY */
     );
-
-    // The position and slot of a waiting beat follow from its address and bank
-    logic [LINE_SLOT_W-1:0] head_slot;
-
-    assign head_slot = head_addr[b][ADDR_W-1-:LINE_SLOT_W];
-    assign head_tag[b] = {
-      head_strip[b],
-      POS_W'({head_addr[b][COLUMN_W-1:0], BANK_W'(BANK_W'(b) - BANK_W'(head_slot))}),
-      head_slot
-    };
 
     assign drain[b] = !queue_empty[b] && !rd_en[b];
 

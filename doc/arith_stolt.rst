@@ -737,17 +737,19 @@ one-port macros of the default build and the 8 of the layout build.
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       369,528 9.32 mm2   +0.02 ns  a two-digit stage of a reciprocal
-rdg_stolt, 2 lanes       199,566 4.91 mm2   +0.10 ns  ``i_ready`` to ``o_sat_inc``
-rdg_stolt_lane, one      85,978  2.25 mm2   +0.05 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       397,571 9.95 mm2   +0.04 ns  output FIFO count, through the read
+                                                      enables, to a load queue pointer
+rdg_stolt, 2 lanes       214,706 5.24 mm2   +0.03 ns  SINC setting, through the read enables,
+                                                      to a load queue count
+rdg_stolt_lane, one      92,990  2.41 mm2   +0.09 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst paths of the lane alone and of the two-lane unit run from port to
-port, so they take the port delays of the constraints. Inside the engine
-both ends are registers. Before the column buffer moved to one-port banks and
-the square root and reciprocal to two digits a stage, ``rdg_stolt`` took
-13.82 mm2 (374,546 cells, 32 two-port macros) in the default build and
-7.19 mm2 (204,433 cells) in the layout build.
+The worst path of the lane alone runs from port to port, so it takes the
+port delays of the constraints. Inside ``rdg_stolt`` both ends are registers
+and the path meets the clock. Before the column buffer moved to one-port
+banks, ``rdg_stolt`` took 13.82 mm2 (374,546 cells, 32 two-port macros) in
+the default build and 7.19 mm2 (204,433 cells) in the layout build. The load
+queues add about 10,000 cells to each build.
 
 The lanes carry no value that is the same in every lane. Fo is formed once,
 from the position in the control pipeline, at the stage of the source

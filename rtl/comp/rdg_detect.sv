@@ -22,12 +22,15 @@ module rdg_detect
     output logic   o_sat
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 7;
   localparam int OCTAVE_W = 7;
   localparam int SEL_W = 2;
+  localparam int RANGE_DIGIT_W = 4;
+  localparam int RANGE_DIGITS = DET_W / RANGE_DIGIT_W;
 
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic signed [OCTAVE_W-1:0] octave_t;
+  typedef logic signed [LEVEL_W+RANGE_DIGIT_W:0] digit_part_t;
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [PROD_W-RANGE_SHIFT-1:0] scaled_t;
@@ -127,15 +130,24 @@ module rdg_detect
   // ---------------------------------------------------------------------------
   // Range scaling
   // ---------------------------------------------------------------------------
-  // The 17 x 16 product is split into two 17 x 8 partial products, one
-  // register stage each side of the final sum
-  part_t part_hi_r;
-  part_t part_lo_r;
-  prod_t prod_r;
+  // The 17 x 16 product is formed from four 17 x 4 partial products, which
+  // are summed into the two halves in the next stage and into the product in
+  // the one after
+  digit_part_t digit_part_r[RANGE_DIGITS];
+  part_t       part_hi_r;
+  part_t       part_lo_r;
+  prod_t       prod_r;
 
   always_ff @(posedge i_clk) begin
-    part_hi_r <= part_t'(level_r * $signed({1'b0, range_r[DET_W-1:RANGE_HALF_W]}));
-    part_lo_r <= part_t'(level_r * $signed({1'b0, range_r[RANGE_HALF_W-1:0]}));
+    for (int d = 0; d < RANGE_DIGITS; d++) begin
+      digit_part_r[d] <=
+          digit_part_t'(level_r * $signed({1'b0, range_r[d*RANGE_DIGIT_W+:RANGE_DIGIT_W]}));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_lo_r <= (part_t'(digit_part_r[1]) <<< RANGE_DIGIT_W) + part_t'(digit_part_r[0]);
+    part_hi_r <= (part_t'(digit_part_r[3]) <<< RANGE_DIGIT_W) + part_t'(digit_part_r[2]);
   end
 
   always_ff @(posedge i_clk) begin
@@ -177,6 +189,10 @@ module rdg_detect
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  if (RANGE_DIGITS != 4 || 2 * RANGE_DIGIT_W != RANGE_HALF_W) begin : g_bad_digits
+    $error("rdg_detect: the range must split into four digits, two a half");
+  end
+
 `ifndef SYNTHESIS
   a_sat_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sat |-> o_valid)

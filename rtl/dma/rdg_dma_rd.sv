@@ -231,12 +231,34 @@ module rdg_dma_rd
 
   // The next tile and strip addresses are summed a cycle ahead. Their
   // operands change only at the start and on the second burst of a tile, and
-  // the next such burst is at least two cycles later.
-  tile_addr_t next_tile_addr_r;
-  tile_addr_t next_strip_addr_r;
+  // the next such burst is at least two cycles later. The tile address is
+  // summed in halves, the upper one for both carries of the lower, and the
+  // upper sums are kept apart so that synthesis does not join them into one
+  // chain.
+  localparam int TILE_ADDR_W = AXI_ADDR_W - TILE_SHIFT;
+  localparam int TILE_LOW_W = TILE_ADDR_W / 2;
+  localparam int TILE_HIGH_W = TILE_ADDR_W - TILE_LOW_W;
+
+  tile_addr_t                   next_tile_addr;
+  tile_addr_t                   next_tile_addr_r;
+  tile_addr_t                   next_strip_addr_r;
+  logic       [   TILE_LOW_W:0] tile_low;
+  (* keep *)
+  logic       [TILE_HIGH_W-1:0] tile_high         [2];
+
+  assign tile_low = (TILE_LOW_W + 1)'(iss_tile_addr_r[TILE_LOW_W-1:0]) +
+                    (TILE_LOW_W + 1)'(iss_tile_step_r[TILE_LOW_W-1:0]);
+  assign tile_high[0] = iss_tile_addr_r[TILE_ADDR_W-1:TILE_LOW_W] +
+                        iss_tile_step_r[TILE_ADDR_W-1:TILE_LOW_W];
+  assign tile_high[1] = iss_tile_addr_r[TILE_ADDR_W-1:TILE_LOW_W] +
+                        iss_tile_step_r[TILE_ADDR_W-1:TILE_LOW_W] + TILE_HIGH_W'(1);
+
+  assign next_tile_addr = {
+    tile_low[TILE_LOW_W] ? tile_high[1] : tile_high[0], tile_low[TILE_LOW_W-1:0]
+  };
 
   always_ff @(posedge i_clk) begin
-    next_tile_addr_r  <= iss_tile_addr_r + iss_tile_step_r;
+    next_tile_addr_r  <= next_tile_addr;
     next_strip_addr_r <= iss_strip_addr_r + step_strip_r;
   end
 

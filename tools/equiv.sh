@@ -65,12 +65,6 @@ if grep -q '^stop' "$job_dir/in/findings.txt"; then
   exit 1
 fi
 
-# Filler, tap and antenna cells of a routed netlist carry no logic
-ignored=""
-if grep -qE '\bsg13g2_(fill|decap|antennanp)' "$job_dir/in/netlist.v"; then
-  ignored="ignored_cells: ['sg13g2_fill_*', 'sg13g2_decap_*', 'sg13g2_antennanp']"
-fi
-
 # -----------------------------------------------------------------------------
 # Job
 # -----------------------------------------------------------------------------
@@ -78,7 +72,6 @@ lib_list=$(printf "'%s', " "${libs[@]}")
 sed -e "s|@TOP@|$top|g" \
     -e "s|@LIBS@|${lib_list%, }|" \
     -e "s|@CLOCK@|$clock|" \
-    -e "s|@IGNORED@|$ignored|" \
     -e "s|@THREADS@|$threads|" \
     -e "s|@WALL@|$wall|" \
     -e "s|@RSS_GB@|$rss_gb|" \

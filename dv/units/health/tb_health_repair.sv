@@ -382,122 +382,129 @@ module tb_health_repair #(
     end
   endfunction
 
-  task automatic run_pass(string what, logic [NUM_CH-1:0] mask, int strips, bit repair_on,
-                          int flush_at = -1, int content = CONTENT_NOISE);
-    int start_count;
-    int beat;
-    start_count = checked;
-    val_re = new[strips];
-    val_im = new[strips];
-    rep_re = new[strips];
-    rep_im = new[strips];
-    for (int s = 0; s < strips; s++) begin
-      for (int l = 0; l < LINES_IN_FLIGHT; l++) begin
-        int rre[NUM_CH];
-        int rim[NUM_CH];
-        int amplitude;
-        make_line(content, l, rre, rim, amplitude);
-        for (int c = 0; c < NUM_CH; c++) begin
-          val_re[s][l][c] = rre[c];
-          val_im[s][l][c] = rim[c];
-        end
-        if (repair_on) repair(rre, rim, mask);
-        for (int c = 0; c < NUM_CH; c++) begin
-          rep_re[s][l][c] = rre[c];
-          rep_im[s][l][c] = rim[c];
-        end
-        // A plane wave is continued to within 0.002 A + 3 from both sides
-        if (repair_on && amplitude > 0) begin
-          for (int x = 2; x < NUM_CH - 2; x++) begin
-            real bound;
-            int  miss_re;
-            int  miss_im;
-            bound = 0.002 * amplitude + 3.0;
-            miss_re = rre[x] - val_re[s][l][x];
-            miss_im = rim[x] - val_im[s][l][x];
-            if (miss_re < 0) miss_re = -miss_re;
-            if (miss_im < 0) miss_im = -miss_im;
-            if (!mask[x] && mask[x-1] && mask[x-2] && mask[x+1] && mask[x+2] &&
-                (miss_re > bound || miss_im > bound)) begin
-              $error(
-                  "%s: line %0d step %0d amplitude %0d pos %0d estimate (%0d, %0d), wave (%0d, %0d)",
-                  what, l, PLANE_STEP[l], amplitude, x, rre[x], rim[x], val_re[s][l][x],
-                  val_im[s][l][x]);
-              errors++;
+  // One pass is a method of a class, because Verilator inlines a module task
+  // at every call and the calls below made one C++ function too large to
+  // compile optimized
+  class pass_runner;
+    task automatic run_pass(string what, logic [NUM_CH-1:0] mask, int strips, bit repair_on,
+                            int flush_at = -1, int content = CONTENT_NOISE);
+      int start_count;
+      int beat;
+      start_count = checked;
+      val_re = new[strips];
+      val_im = new[strips];
+      rep_re = new[strips];
+      rep_im = new[strips];
+      for (int s = 0; s < strips; s++) begin
+        for (int l = 0; l < LINES_IN_FLIGHT; l++) begin
+          int rre[NUM_CH];
+          int rim[NUM_CH];
+          int amplitude;
+          make_line(content, l, rre, rim, amplitude);
+          for (int c = 0; c < NUM_CH; c++) begin
+            val_re[s][l][c] = rre[c];
+            val_im[s][l][c] = rim[c];
+          end
+          if (repair_on) repair(rre, rim, mask);
+          for (int c = 0; c < NUM_CH; c++) begin
+            rep_re[s][l][c] = rre[c];
+            rep_im[s][l][c] = rim[c];
+          end
+          // A plane wave is continued to within 0.002 A + 3 from both sides
+          if (repair_on && amplitude > 0) begin
+            for (int x = 2; x < NUM_CH - 2; x++) begin
+              real bound;
+              int  miss_re;
+              int  miss_im;
+              bound = 0.002 * amplitude + 3.0;
+              miss_re = rre[x] - val_re[s][l][x];
+              miss_im = rim[x] - val_im[s][l][x];
+              if (miss_re < 0) miss_re = -miss_re;
+              if (miss_im < 0) miss_im = -miss_im;
+              if (!mask[x] && mask[x-1] && mask[x-2] && mask[x+1] && mask[x+2] &&
+                  (miss_re > bound || miss_im > bound)) begin
+                $error(
+                    "%s: line %0d step %0d amplitude %0d pos %0d estimate (%0d, %0d), wave (%0d, %0d)",
+                    what, l, PLANE_STEP[l], amplitude, x, rre[x], rim[x], val_re[s][l][x],
+                    val_im[s][l][x]);
+                errors++;
+              end
             end
           end
         end
       end
-    end
-    // Expected stream: same order and tags as the input
-    for (int s = 0; s < strips; s++) begin
-      for (int pos = 0; pos < LINE_LEN; pos++) begin
-        for (int j = 0; j < INTERLEAVE; j++) begin
-          beat_s e;
-          e.tag.strip = STRIP_W'(s);
-          e.tag.line  = LINE_W'(j * NUM_LANES);
-          e.tag.pos   = POS_W'(pos);
-          e.tag.last  = (pos == LINE_LEN - 1) && (j == INTERLEAVE - 1);
-          for (int lane = 0; lane < NUM_LANES; lane++) begin
-            int l;
-            l = j * NUM_LANES + lane;
-            e.re[lane] = (pos < NUM_CH) ? rep_re[s][l][pos] : 0;
-            e.im[lane] = (pos < NUM_CH) ? rep_im[s][l][pos] : 0;
+      // Expected stream: same order and tags as the input
+      for (int s = 0; s < strips; s++) begin
+        for (int pos = 0; pos < LINE_LEN; pos++) begin
+          for (int j = 0; j < INTERLEAVE; j++) begin
+            beat_s e;
+            e.tag.strip = STRIP_W'(s);
+            e.tag.line  = LINE_W'(j * NUM_LANES);
+            e.tag.pos   = POS_W'(pos);
+            e.tag.last  = (pos == LINE_LEN - 1) && (j == INTERLEAVE - 1);
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              int l;
+              l = j * NUM_LANES + lane;
+              e.re[lane] = (pos < NUM_CH) ? rep_re[s][l][pos] : 0;
+              e.im[lane] = (pos < NUM_CH) ? rep_im[s][l][pos] : 0;
+            end
+            expected.push_back(e);
           end
-          expected.push_back(e);
         end
       end
-    end
-    @(negedge clk);
-    en    = repair_on;
-    good  = mask;
-    lines = LEN_W'(strips * LINES_IN_FLIGHT);
-    beat  = 0;
-    for (int s = 0; s < strips && beat != flush_at; s++) begin
-      for (int pos = 0; pos < LINE_LEN && beat != flush_at; pos++) begin
-        for (int j = 0; j < INTERLEAVE && beat != flush_at; j++) begin
-          beat++;
-          in_valid = ($urandom_range(9) != 0);
-          while (!in_valid) begin
-            @(negedge clk);
-            in_valid = ($urandom_range(9) != 0);
-          end
-          in_tag.strip = STRIP_W'(s);
-          in_tag.line  = LINE_W'(j * NUM_LANES);
-          in_tag.pos   = POS_W'(pos);
-          in_tag.last  = (pos == LINE_LEN - 1) && (j == INTERLEAVE - 1);
-          for (int lane = 0; lane < NUM_LANES; lane++) begin
-            int l;
-            l = j * NUM_LANES + lane;
-            in_data[lane].re = (pos < NUM_CH) ? 16'(val_re[s][l][pos]) : '0;
-            in_data[lane].im = (pos < NUM_CH) ? 16'(val_im[s][l][pos]) : '0;
-          end
-          @(posedge clk);
-          while (!in_ready) @(posedge clk);
-          @(negedge clk);
-          in_valid = 1'b0;
-        end
-      end
-    end
-    in_valid = 1'b0;
-    // An abort of the pass flushes whatever the unit holds
-    if (beat == flush_at) begin
-      flush = 1'b1;
       @(negedge clk);
-      flush = 1'b0;
-      expected.delete();
-      repeat (30) @(negedge clk);
-      if (out_valid) begin
-        $error("%s: output after the flush", what);
-        errors++;
+      en    = repair_on;
+      good  = mask;
+      lines = LEN_W'(strips * LINES_IN_FLIGHT);
+      beat  = 0;
+      for (int s = 0; s < strips && beat != flush_at; s++) begin
+        for (int pos = 0; pos < LINE_LEN && beat != flush_at; pos++) begin
+          for (int j = 0; j < INTERLEAVE && beat != flush_at; j++) begin
+            beat++;
+            in_valid = ($urandom_range(9) != 0);
+            while (!in_valid) begin
+              @(negedge clk);
+              in_valid = ($urandom_range(9) != 0);
+            end
+            in_tag.strip = STRIP_W'(s);
+            in_tag.line  = LINE_W'(j * NUM_LANES);
+            in_tag.pos   = POS_W'(pos);
+            in_tag.last  = (pos == LINE_LEN - 1) && (j == INTERLEAVE - 1);
+            for (int lane = 0; lane < NUM_LANES; lane++) begin
+              int l;
+              l = j * NUM_LANES + lane;
+              in_data[lane].re = (pos < NUM_CH) ? 16'(val_re[s][l][pos]) : '0;
+              in_data[lane].im = (pos < NUM_CH) ? 16'(val_im[s][l][pos]) : '0;
+            end
+            @(posedge clk);
+            while (!in_ready) @(posedge clk);
+            @(negedge clk);
+            in_valid = 1'b0;
+          end
+        end
       end
-    end
-    while (expected.size() != 0) @(negedge clk);
-    repeat (20) @(negedge clk);
-    en = 1'b0;
-    @(negedge clk);
-    $display("%s: %0d beats checked", what, checked - start_count);
-  endtask
+      in_valid = 1'b0;
+      // An abort of the pass flushes whatever the unit holds
+      if (beat == flush_at) begin
+        flush = 1'b1;
+        @(negedge clk);
+        flush = 1'b0;
+        expected.delete();
+        repeat (30) @(negedge clk);
+        if (out_valid) begin
+          $error("%s: output after the flush", what);
+          errors++;
+        end
+      end
+      while (expected.size() != 0) @(negedge clk);
+      repeat (20) @(negedge clk);
+      en = 1'b0;
+      @(negedge clk);
+      $display("%s: %0d beats checked", what, checked - start_count);
+    endtask
+  endclass
+
+  pass_runner passes;
 
   // ---------------------------------------------------------------------------
   // Main
@@ -521,19 +528,19 @@ module tb_health_repair #(
 
     make_tables();
     if (test_name == "cases") begin
-      run_pass("no mask", '1, 2, 1'b1);
+      passes.run_pass("no mask", '1, 2, 1'b1);
       mask = '1;
       mask[0] = 1'b0;
       mask[1] = 1'b0;
       mask[62] = 1'b0;
       mask[63] = 1'b0;
-      run_pass("edge channels", mask, 2, 1'b1);
-      run_pass("edge channels, plane waves", mask, 1, 1'b1, -1, CONTENT_PLANE);
+      passes.run_pass("edge channels", mask, 2, 1'b1);
+      passes.run_pass("edge channels, plane waves", mask, 1, 1'b1, -1, CONTENT_PLANE);
       mask = '1;
       mask[20] = 1'b0;
       mask[21] = 1'b0;
       mask[40] = 1'b0;
-      run_pass("two adjacent masked channels", mask, 3, 1'b1);
+      passes.run_pass("two adjacent masked channels", mask, 3, 1'b1);
       mask = '1;
       mask[5] = 1'b0;
       mask[13] = 1'b0;
@@ -541,7 +548,7 @@ module tb_health_repair #(
       mask[41] = 1'b0;
       mask[47] = 1'b0;
       mask[58] = 1'b0;
-      run_pass("plane waves", mask, 2, 1'b1, -1, CONTENT_PLANE);
+      passes.run_pass("plane waves", mask, 2, 1'b1, -1, CONTENT_PLANE);
       mask = '1;
       mask[10] = 1'b0;
       mask[12] = 1'b0;
@@ -550,42 +557,42 @@ module tb_health_repair #(
       mask[50] = 1'b0;
       mask[52] = 1'b0;
       mask[54] = 1'b0;
-      run_pass("second neighbour masked", mask, 1, 1'b1, -1, CONTENT_MIXED);
+      passes.run_pass("second neighbour masked", mask, 1, 1'b1, -1, CONTENT_MIXED);
       mask = '1;
       for (int c = 3; c < NUM_CH; c += 5) mask[c] = 1'b0;
-      run_pass("zero-magnitude neighbours", mask, 2, 1'b1, -1, CONTENT_ZEROS);
+      passes.run_pass("zero-magnitude neighbours", mask, 2, 1'b1, -1, CONTENT_ZEROS);
       mask = '0;
       mask[30] = 1'b1;
-      run_pass("one good channel", mask, 1, 1'b1);
-      run_pass("no good channel", '0, 1, 1'b1);
+      passes.run_pass("one good channel", mask, 1, 1'b1);
+      passes.run_pass("no good channel", '0, 1, 1'b1);
       mask = '0;
       mask[0] = 1'b1;
       mask[63] = 1'b1;
-      run_pass("widest gap", mask, 1, 1'b1);
+      passes.run_pass("widest gap", mask, 1, 1'b1);
       latency_armed = 1'b1;
-      run_pass("other pass, unchanged", {$urandom, $urandom}, 2, 1'b0);
+      passes.run_pass("other pass, unchanged", {$urandom, $urandom}, 2, 1'b0);
       latency_armed = 1'b0;
       if (first_out - first_take != LATENCY) begin
         $error("first beat left %0d cycles after it was taken, expected %0d",
                first_out - first_take, LATENCY);
         errors++;
       end
-      run_pass("flush in the second strip", mask, 3, 1'b1, 700);
-      run_pass("pass after the flush", {$urandom, $urandom}, 2, 1'b1);
+      passes.run_pass("flush in the second strip", mask, 3, 1'b1, 700);
+      passes.run_pass("pass after the flush", {$urandom, $urandom}, 2, 1'b1);
     end else if (test_name == "phase") begin
       mask = '1;
       for (int c = 2; c < NUM_CH; c += 4) mask[c] = 1'b0;
       while (axis_next < 65536) begin
-        run_pass($sformatf("real part 0, imaginary from %0d", axis_next - 32768), mask, 4, 1'b1, -1,
-                 CONTENT_AXIS);
+        passes.run_pass($sformatf("real part 0, imaginary from %0d", axis_next - 32768), mask, 4,
+                        1'b1, -1, CONTENT_AXIS);
       end
-      run_pass("near the imaginary axis", mask, 4, 1'b1, -1, CONTENT_NEAR_AXIS);
+      passes.run_pass("near the imaginary axis", mask, 4, 1'b1, -1, CONTENT_NEAR_AXIS);
     end else begin
       for (int k = 0; k < 8; k++) begin
         if (k % 2 == 0) mask = {$urandom, $urandom} | {$urandom, $urandom};
         else mask = {$urandom, $urandom} & {$urandom, $urandom};
-        run_pass($sformatf("random mask %0d", k), mask, 1 + $urandom_range(3), 1'b1, -1,
-                 CONTENT_MIXED);
+        passes.run_pass($sformatf("random mask %0d", k), mask, 1 + $urandom_range(3), 1'b1, -1,
+                        CONTENT_MIXED);
       end
     end
 
@@ -597,6 +604,9 @@ module tb_health_repair #(
       $finish;
     end
   end
+
+  // Made after the main process, which keeps that process's random sequence
+  initial passes = new();
 
   initial begin
     #(WATCHDOG_CYCLES * 10);

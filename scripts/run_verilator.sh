@@ -28,6 +28,17 @@ read_test_lists "$out/run" "$@"
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
+# CPU time and peak memory of each build and test, where GNU time is present
+timed() {
+  local log=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -a -o "$log" -f "time: %U s user, %S s system, %e s elapsed, %M KiB peak" "$@"
+  else
+    "$@"
+  fi
+}
+
 # The C++ is compiled at -O1 (-O0 for the code that runs once), because the
 # top-level testbench compiles about a third faster than at -Os and runs at
 # about the same speed. Builds run one at a time with JOBS compile jobs each,
@@ -38,11 +49,15 @@ while IFS= read -r base; do
   builds[$top-$(echo "$filelist" | tr '/.' '__')]="$top $filelist"
 done < "$out/run/jobs.txt"
 
+# Verilator's runtime library is compiled with the same flags in every
+# build, so its objects are kept from the first build and copied into the
+# others, touched after Verilator has written the makefile they depend on.
+runtime=$out/obj/runtime-$(verilator --version | tr -c 'a-zA-Z0-9.\n' _)-cov$coverage
+
 for key in "${!builds[@]}"; do
   read -r top filelist <<< "${builds[$key]}"
   dir=$out/obj/$key
-  flags=(--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3
-         -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+  flags=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3
          --x-assign unique --x-initial unique --top-module "$top" -f "$filelist"
          -Mdir "$dir" -j "$jobs")
   [ "$coverage" = 1 ] && flags+=(--coverage-line --coverage-user)
@@ -53,9 +68,15 @@ for key in "${!builds[@]}"; do
   fi
   echo "build $key"
   mkdir -p "$dir"
-  if nice /usr/bin/time -f "build time: %U s user, %S s system, %e s elapsed, %M KiB peak" \
-       -a -o "$dir/build.log" verilator "${flags[@]}" > "$dir/build.log" 2>&1; then
+  if timed "$dir/build.log" nice verilator "${flags[@]}" > "$dir/build.log" 2>&1 &&
+     { [ ! -d "$runtime" ] || { cp -p "$runtime"/* "$dir"/ && touch "$dir"/verilated*.o; }; } &&
+     timed "$dir/build.log" nice make -C "$dir" -f "V$top.mk" -j "$jobs" \
+       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$dir/build.log" 2>&1; then
     echo "${flags[*]}" > "$dir/flags.txt"
+    if [ ! -d "$runtime" ]; then
+      mkdir -p "$runtime.tmp"
+      cp -p "$dir"/verilated*.o "$dir"/verilated*.d "$runtime.tmp"/ && mv "$runtime.tmp" "$runtime"
+    fi
   else
     rm -f "$dir/V$top"
     echo "build $key: failed, see $dir/build.log"
@@ -79,8 +100,7 @@ run_one() {
     verdict="FAIL build failed"
   else
     echo "V$top ${plusargs[*]}" > "$base.log"
-    timeout "$VL_LIMIT" nice /usr/bin/time -f "run time: %U s user, %S s system" -a -o "$base.time" \
-      "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
+    timed "$base.time" timeout "$VL_LIMIT" nice "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
     verdict=$(log_verdict "$base.log" $status "$VL_LIMIT")
     # Verilator goes on past $error and failed assertions under the raised
     # error limit and still exits 0
@@ -91,7 +111,7 @@ run_one() {
   [ -n "$known" ] && verdict="KNOWN ($known) ${verdict%% *}"
   echo "$verdict" > "$base.result"
 }
-export -f run_one log_verdict
+export -f run_one log_verdict timed
 export VL_OUT=$out VL_LIMIT=$limit VL_COVERAGE=$coverage
 
 if [ -s "$out/run/jobs.txt" ]; then

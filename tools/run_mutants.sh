@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_mutants.sh : run mutant rows against their tests on Poppy
+# run_mutants.sh : run mutant rows against their tests on Poppy or SymbiYosys
 # =============================================================================
 # Usage: tools/run_mutants.sh <table> <unit>...
 # Each row is applied to its own copy of the tree. A failing test or its
@@ -27,6 +27,23 @@ root=$(pwd)
 # -----------------------------------------------------------------------------
 run_test() {
   local tree=$1 unit=$2 name=$3 log=$4 entry status=0
+  # A test named formal:JOB:TASK is a SymbiYosys task of formal/JOB.sby. A
+  # counterexample fails it; an undecided proof or an error does not.
+  if [[ $name == formal:* ]]; then
+    cd "$tree"
+    FORMAL_OUT="$log.formal" FORMAL_PARALLEL=1 timeout "$TEST_LIMIT" \
+      formal/run_proofs.sh "${name#formal:}" > "$log" 2>&1 || status=$?
+    if [ $status -eq 124 ]; then
+      echo "timeout"
+    elif [ $status -eq 0 ]; then
+      echo "pass"
+    elif grep -q ' FAIL (FAIL)' "$log"; then
+      echo "fail"
+    else
+      echo "build"
+    fi
+    return
+  fi
   entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree"/dv/units/*/tests.list)
   [ -n "$entry" ] || { echo "missing"; return; }
   read -r top filelist seed plusargs <<< "$entry"
@@ -50,7 +67,7 @@ run_test() {
 # One mutant
 # -----------------------------------------------------------------------------
 run_row() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 waiver=$8 tree verdict
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7 waiver=$8 tree verdict script
   tree=$MUTANT_OUT_DIR/$id
   mkdir -p "$tree"
   tar -C "$MUTANT_ROOT" --exclude=./build --exclude=./.git -cf - . | tar -C "$tree" -xf -
@@ -80,7 +97,17 @@ run_row() {
       fail)    verdict="killed" ;;
       pass)
         case $waiver in
-          proved*) verdict="survived, $waiver" ;;
+          proved*)
+            # The equivalence proof named by the waiver runs again here, on
+            # the unmutated tree, and the row stands only if it passes
+            script=$(grep -o 'formal/mutant_m[0-9]*\.sh' <<< "$waiver" | head -1)
+            if [ -z "$script" ]; then
+              verdict="survived, proof script not named ($waiver)"
+            elif (cd "$MUTANT_ROOT" && timeout "$TEST_LIMIT" "$script") > "$MUTANT_OUT_DIR/$id.proof.log" 2>&1; then
+              verdict="survived, $waiver, proof passed in this run"
+            else
+              verdict="survived, equivalence proof $script failed in this run"
+            fi ;;
           ?*)      verdict="survived, waived ($waiver)" ;;
           *)       verdict=survived ;;
         esac ;;
@@ -121,7 +148,7 @@ xargs -0 -n 8 -P "$jobs" bash -c 'run_row "$@"' _ < "$rows"
 # -----------------------------------------------------------------------------
 cat "$out"/*.result
 killed=$(cat "$out"/*.result | grep -c ': killed$' || true)
-survived=$(cat "$out"/*.result | grep -c ': survived$' || true)
+survived=$(cat "$out"/*.result | grep -c ': survived$\|: survived, \(equivalence proof\|proof script\)' || true)
 not_run=$(cat "$out"/*.result | grep -c ': not run' || true)
 waived=$(cat "$out"/*.result | grep -c ': survived, waived' || true)
 proved=$(cat "$out"/*.result | grep -c ': survived, proved' || true)

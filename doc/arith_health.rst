@@ -306,7 +306,9 @@ units of ``2^-16`` turn. The phase of the zero element is 0.
    theta = ((z + 8) >>> 4) mod 2^12
 
 ``x`` and ``y`` stay within 22 signed bits. ``z`` can be kept modulo
-``2^16``. The arctangent table ``A[i] = round(2^16 atan(2^-i) / (2 pi))`` is
+``2^16``. Before step ``i``, ``y`` fits in 21, 20, 20, 19, 18, 18, 17, 16, 15,
+14, 13, 12, 11 and 10 signed bits for ``i = 0 .. 13`` over all 16-bit
+elements, and each stage of the RTL keeps only those bits. The arctangent table ``A[i] = round(2^16 atan(2^-i) / (2 pi))`` is
 written out in the following table and in ``rdg_health_pkg``.
 
 === ====== === ====== === ====== === ======
@@ -348,7 +350,9 @@ Every term is exact, so the RTL adds ``x`` and ``y`` of both estimates before
 one product by 39797, which gives the sums of section 9.1 unchanged. The
 remaining angle ``z`` before step ``i`` fits in 15, 14, 14, 13, 12, 11, 10, 9,
 8, 7, 6, 5, 4 and 3 signed bits for ``i = 0 .. 13`` over all 4096 phases, and
-each stage keeps only those bits. The half turn and the first step are taken
+each stage keeps only those bits. ``scripts/cordic_widths.py`` finds this
+table and the one of section 9.2 by running every phase and every element,
+and with ``--check`` compares them with ``rdg_health_pkg``. The half turn and the first step are taken
 in one stage, each coordinate as one sum of the two inputs with either of
 them negated.
 
@@ -525,7 +529,7 @@ Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
 rdg_health_impulse  79,453  17,522    0      1.462 mm2 +1.54 ns    +2.30 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
-rdg_health_repair   107,578 20,319    7      2.409 mm2 -0.37 ns    +0.15 ns
+rdg_health_repair   104,922 20,043    7      2.371 mm2 -0.48 ns    +0.38 ns
 =================== ======= ========= ====== ========= =========== ===========
 
 The repair area includes its seven two-port macros, four of 256 x 32 bits
@@ -536,17 +540,18 @@ given in the following table, from the same run.
 Part                                 Cells   Registers Macros Area
 ==================================== ======= ========= ====== =========
 Eight rotators (rdg_health_rotate)   33,209  5,568     0      0.562 mm2
-Four phase units (rdg_health_vector) 16,706  2,840     0      0.277 mm2
-Linear interpolation                 11,888  1,044     0      0.157 mm2
-Output queue                         12,659  3,465     0      0.250 mm2
-Buffers of elements and phases       1,570   374       7      0.586 mm2
-Window, delay line and control       31,539  7,028     0      0.577 mm2
+Four phase units (rdg_health_vector) 14,045  2,564     0      0.241 mm2
+Linear interpolation                 11,904  1,044     0      0.157 mm2
+Output queue                         12,666  3,465     0      0.248 mm2
+Buffers of elements and phases       1,571   374       7      0.586 mm2
+Window, delay line and control       31,520  7,028     0      0.576 mm2
 ==================================== ======= ========= ====== =========
 
 Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns. With a gain product for each rotator and the full angle in
-every stage it had 120,211 cells and 2.634 mm2. Each rotator now takes its
+every stage it had 120,211 cells and 2.634 mm2. The phase units keep only
+the bits of ``y`` that each stage needs, each rotator takes its
 half turn together with the first step, the last CORDIC stage of both
 rotators of a lane ends in the registered sum of the pair, the linear
 interpolation adds its step to the left value carried by the delay line, and

@@ -65,9 +65,27 @@ package rdg_health_pkg;
   // round(2^16 / 1.6467602), the inverse gain of the 14 steps
   localparam logic [REP_GAIN_W-1:0] REP_GAIN_INV = 16'd39797;
 
-  // Bits of the remaining rotation angle before each step and after the last,
-  // the fewest that hold it for all 4096 phases
+  // Bits of the remaining rotation angle, and of y in vectoring, before each
+  // step and after the last, the fewest that hold them for all 4096 phases and
+  // all 16-bit elements (scripts/cordic_widths.py)
   localparam int REP_TURN_W[REP_STEPS+1] = '{15, 14, 14, 13, 12, 11, 10, 9, 8, 7, 6, 5, 4, 3, 2};
+  localparam int REP_SLOPE_W[REP_STEPS+1] = '{
+      21,
+      20,
+      20,
+      19,
+      18,
+      18,
+      17,
+      16,
+      15,
+      14,
+      13,
+      12,
+      11,
+      10,
+      9
+  };
 
   // round(2^16 atan(2^-i) / (2 pi))
   localparam logic [REP_ANGLE_W-1:0] REP_ATAN[REP_STEPS] = '{

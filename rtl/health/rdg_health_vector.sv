@@ -12,19 +12,40 @@ module rdg_health_vector
 );
 
 
-  // Only the angle of the last stage is read
+  // y shrinks with every step, so each stage keeps only the bits of
+  // REP_SLOPE_W, packed one stage after the other. Only the angle of the last
+  // stage is read.
+  function automatic int slope_width(input int stage);
+    return REP_SLOPE_W[stage*REP_STEPS_PER_STAGE];
+  endfunction
+
+  function automatic int slope_offset(input int stage);
+    int offset;
+    offset = 0;
+    for (int s = 0; s < stage; s++) begin
+      offset += slope_width(s);
+    end
+    return offset;
+  endfunction
+
+  localparam int SLOPE_BITS = slope_offset(REP_STAGES);
+  localparam int START_WIDTH = slope_width(0);
+
   /* verilator lint_off UNUSEDSIGNAL */
   rep_coord_t x_r   [REP_STAGES+1];
-  rep_coord_t y_r   [REP_STAGES+1];
   /* verilator lint_on UNUSEDSIGNAL */
   rep_angle_t z_r   [REP_STAGES+1];
   logic   zero_r[REP_STAGES+1];
+  // Every stage drives its own slice of y
+  wire [SLOPE_BITS-1:0] slope;
 
   // ---------------------------------------------------------------------------
   // Right half-plane
   // ---------------------------------------------------------------------------
   rep_coord_t re_in;
   rep_coord_t im_in;
+  rep_coord_t y_start;
+  logic [START_WIDTH-1:0] start_slope_r;
 
   assign re_in = rep_coord_t'(i_data.re) <<< REP_GUARD;
   assign im_in = rep_coord_t'(i_data.im) <<< REP_GUARD;
@@ -33,26 +54,38 @@ module rdg_health_vector
     zero_r[0] <= (i_data.re == '0) && (i_data.im == '0);
     if (i_data.re < 0) begin
       x_r[0] <= -re_in;
-      y_r[0] <= -im_in;
       z_r[0] <= rep_angle_t'(1 << (REP_ANGLE_W - 1));
     end else begin
       x_r[0] <= re_in;
-      y_r[0] <= im_in;
       z_r[0] <= '0;
     end
+    start_slope_r <= y_start[START_WIDTH-1:0];
   end
+
+  assign y_start = (i_data.re < 0) ? -im_in : im_in;
+  assign slope[0+:START_WIDTH] = start_slope_r;
+
+  a_start_width :
+  assert property (@(posedge i_clk) !$isunknown(
+      y_start
+  ) |-> (y_start == rep_coord_t'($signed(
+      y_start[START_WIDTH-1:0]
+  ))))
+  else $error("%m: y wider than its first stage");
 
   // ---------------------------------------------------------------------------
   // Vectoring steps
   // ---------------------------------------------------------------------------
   for (genvar stage = 0; stage < REP_STAGES; stage++) begin : g_stage
+    localparam int WIDTH = slope_width(stage);
+
     rep_coord_t x[REP_STEPS_PER_STAGE+1];
     rep_coord_t y[REP_STEPS_PER_STAGE+1];
     rep_angle_t z[REP_STEPS_PER_STAGE+1];
 
     always_comb begin
       x[0] = x_r[stage];
-      y[0] = y_r[stage];
+      y[0] = rep_coord_t'($signed(slope[slope_offset(stage)+:WIDTH]));
       z[0] = z_r[stage];
       for (int k = 0; k < REP_STEPS_PER_STAGE; k++) begin
         int i;
@@ -63,9 +96,29 @@ module rdg_health_vector
 
     always_ff @(posedge i_clk) begin
       x_r[stage+1]    <= x[REP_STEPS_PER_STAGE];
-      y_r[stage+1]    <= y[REP_STEPS_PER_STAGE];
       z_r[stage+1]    <= z[REP_STEPS_PER_STAGE];
       zero_r[stage+1] <= zero_r[stage];
+    end
+
+    // y after the last stage is not read
+    if (stage < REP_STAGES - 1) begin : g_slope
+      localparam int NEXT_WIDTH = slope_width(stage + 1);
+
+      logic [NEXT_WIDTH-1:0] slope_r;
+
+      always_ff @(posedge i_clk) begin
+        slope_r <= y[REP_STEPS_PER_STAGE][NEXT_WIDTH-1:0];
+      end
+
+      assign slope[slope_offset(stage+1)+:NEXT_WIDTH] = slope_r;
+
+      a_slope_width :
+      assert property (@(posedge i_clk) !$isunknown(
+          y[REP_STEPS_PER_STAGE]
+      ) |-> (y[REP_STEPS_PER_STAGE] == rep_coord_t'($signed(
+          y[REP_STEPS_PER_STAGE][NEXT_WIDTH-1:0]
+      ))))
+      else $error("%m: y wider than its stage");
     end
   end
 

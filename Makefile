@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-random-long test-verilator elab formal synth pnr mutants mutant-units clean
+.PHONY: all lint test test-long test-random-long test-verilator coverage elab formal synth pnr mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -79,6 +79,20 @@ test-verilator:
 	TEST_OUT=$(OUT)/verilator scripts/run_verilator.sh $(VERILATOR_LISTS)
 
 # -----------------------------------------------------------------------------
+# Coverage (line and branch of rtl/, and the test plan's cover points)
+# -----------------------------------------------------------------------------
+# Every unit list and the test lists of make test, under Verilator. The
+# figures and their limits are judged by scripts/coverage.py, and the
+# waivers with their reasons are in dv/coverage_waivers.txt.
+COVERAGE_LISTS = $(wildcard dv/units/*/tests.list) $(wildcard dv/tests/*.list)
+
+coverage:
+	status=0; COVERAGE=1 TEST_OUT=$(OUT)/coverage scripts/run_verilator.sh $(COVERAGE_LISTS) || status=1; \
+	python3 scripts/coverage.py $(OUT)/coverage/run dv/coverage_waivers.txt \
+	  --report $(OUT)/coverage/summary.txt || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(RUN_BUILDS))
@@ -87,13 +101,14 @@ elab-%:
 	$(ELAB_RUN) $(TOP) $(FILELIST_$*) $(OUT)/elab/$*.log $(PARAMS_$*)
 
 # -----------------------------------------------------------------------------
-# Formal (bounded proofs of the corner turns and reorder buffer), outside CI
+# Formal (SymbiYosys, each task within FORMAL_TIMEOUT seconds)
 # -----------------------------------------------------------------------------
-FORMAL_JOBS := corner_turn_rd corner_turn_wr rob
+FORMAL_TASKS   := corner_turn:rd4 corner_turn:wr4 corner_turn:rd2 corner_turn:wr2 \
+                  corner_turn:rd4_cover slot_table:prove slot_table:cover
+FORMAL_TIMEOUT ?= 240
 
 formal:
-	@command -v sby >/dev/null || { echo "error: sby is not on PATH"; exit 1; }
-	cd formal && for job in $(FORMAL_JOBS); do sby -f $$job.sby || exit 1; done
+	FORMAL_OUT=$(OUT)/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run_proofs.sh $(FORMAL_TASKS)
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -143,6 +158,7 @@ ROUTED_NETLIST ?= $(OUT)/pnr/results/ihp-sg13g2/$(TOP)/base/6_final.v
 .PHONY: equiv equiv-synth gate
 
 $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt &: $(GATE_SOURCES)
+	rm -rf $(GATE_STAGES)
 	SYNTH_STAGES=$(GATE_STAGES) SYNTH_THREADS=$${SYNTH_THREADS:-4} $(MAKE) synth BUILD=$(GATE_BUILD)
 
 equiv-synth: $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt

@@ -459,7 +459,7 @@ register.
 Every slot keeps a window of the rows around its current source position in
 registers, six rows for the sinc and two for linear interpolation. A valid bin
 reads only the rows that its window lacks, at most three when ``r0`` advanced
-by up to three rows, from the quarter banks. With the sinc, the first valid
+by up to three rows, from the banks. With the sinc, the first valid
 bin of a column and a bin whose ``r0`` advanced by five rows or more reload
 the window. A reload reads the six rows over two cycles and holds the mapping
 stages for one cycle, while the later stages go on. Invalid bins read
@@ -487,14 +487,14 @@ written into its bank.
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
 load never overtakes a read. The unit computes one output per lane per cycle.
-An output position is offered at the output 85 cycles after it is issued when
-nothing stalls. A shared reciprocal request returns its result 27 cycles
+An output position is offered at the output 60 cycles after it is issued when
+nothing stalls. A shared reciprocal request returns its result 14 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
-grid (``B = 2048``) takes 33,391 cycles with linear interpolation and 33,748
+grid (``B = 2048``) takes 33,378 cycles with linear interpolation and 33,735
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
 ``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
-at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
+at 20 degrees with the sinc a pass takes 16,536 cycles for its 16,384 output
 beats (test ``stolt_budget_pass``).
 
 7.6 Ports
@@ -688,7 +688,7 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 448 cycles, the longest that test
+The computation takes 388 cycles, the longest that test
 ``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
 
 9. Implementation
@@ -699,7 +699,10 @@ forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
 one further stage per chunk of about 20 bits. The sine and cosine generator
 uses one such multiply-add for each output. The square root and the
-reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
+reciprocal of the Stolt lanes resolve two digits per stage (13 stages each).
+The second digit is tried for both values of the first, so a stage holds
+three subtractions side by side and two selections, not two subtractions in
+a row. The NCO splits its 32-bit sums into
 two halves, which the line queue and the free-running set-up registers allow.
 Its lane bases keep the carry of the low half apart and add it at the next
 step or when the base is read. The steering unit registers the sine and
@@ -730,32 +733,31 @@ lane, so four more of each are part of ``rdg_stolt``. It was synthesized by
 ``make synth`` with ``SYNTH_TOP=rdg_stolt`` or ``SYNTH_TOP=rdg_stolt_lane``, the
 parameter defaults and a file list of ``rtl/rdg_pkg.sv`` and the common and
 Stolt lists, and for the layout build with ``BUILD=layout`` and
-``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its figures. The area includes the
-32 two-port macros of the default build and the 16 of the layout build.
+``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its
+figures, with the slack of the layout estimate. The area includes the 16
+one-port macros of the default build and the 8 of the layout build.
 
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       376,288 13.83 mm2  +0.01 ns  SINC setting to the bypass register of a
-                                                      quarter bank
-rdg_stolt, 2 lanes       204,433 7.19 mm2   +0.14 ns  SINC setting to the bypass register of a
-                                                      quarter bank
-rdg_stolt_lane, one      87,186  3.37 mm2   -0.34 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       369,528 9.32 mm2   +0.02 ns  a two-digit stage of a reciprocal
+rdg_stolt, 2 lanes       199,566 4.91 mm2   +0.10 ns  ``i_ready`` to ``o_sat_inc``
+rdg_stolt_lane, one      85,978  2.25 mm2   +0.05 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst path of the lane alone runs from port to port through the window,
-so it takes the port delays of the constraints. Inside ``rdg_stolt`` both
-ends are registers and the path meets the clock.
+The worst paths of the lane alone and of the two-lane unit run from port to
+port, so they take the port delays of the constraints. Inside the engine
+both ends are registers. Before the column buffer moved to one-port banks and
+the square root and reciprocal to two digits a stage, ``rdg_stolt`` took
+13.82 mm2 (374,546 cells, 32 two-port macros) in the default build and
+7.19 mm2 (204,433 cells) in the layout build.
 
 The lanes carry no value that is the same in every lane. Fo is formed once,
 from the position in the control pipeline, at the stage of the source
 frequency and at the stage of the weight, and handed to every lane. The
 centring phase takes ``Fs`` back from the mantissa ``M`` that the reciprocal
 carries, as ``M >> (24 - e)``, which is exact because ``M`` is ``Fs`` shifted
-left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits. Before
-these changes ``rdg_stolt`` took 14.19 mm2 (394,048 cells) in the default
-build and 7.41 mm2 (215,557 cells) in the layout build, and one lane alone
-3.53 mm2.
+left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits.
 
 10. Saturation
 ==============

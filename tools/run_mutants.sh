@@ -44,7 +44,7 @@ run_test() {
     fi
     return
   fi
-  entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree"/dv/units/*/tests.list)
+  entry=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { $1 = ""; print; exit }' "$tree"/dv/units/*/tests.list "$tree"/dv/tests/*.list)
   [ -n "$entry" ] || { echo "missing"; return; }
   read -r top filelist seed plusargs <<< "$entry"
   if [[ " $plusargs " == *" +random_init "* ]]; then

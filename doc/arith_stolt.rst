@@ -487,14 +487,14 @@ written into its bank.
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
 load never overtakes a read. The unit computes one output per lane per cycle.
-An output position is offered at the output 60 cycles after it is issued when
-nothing stalls. A shared reciprocal request returns its result 14 cycles
+An output position is offered at the output 85 cycles after it is issued when
+nothing stalls. A shared reciprocal request returns its result 27 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
-grid (``B = 2048``) takes 33,378 cycles with linear interpolation and 33,735
+grid (``B = 2048``) takes 33,391 cycles with linear interpolation and 33,748
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
 ``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
-at 20 degrees with the sinc a pass takes 16,536 cycles for its 16,384 output
+at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
 beats (test ``stolt_budget_pass``).
 
 7.6 Ports
@@ -688,26 +688,18 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 388 cycles, the longest that test
+The computation takes 448 cycles, the longest that test
 ``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
 
 9. Implementation
 =================
 
 Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
-cuts the first operand into slices of 8 to 11 bits, forms the product of each
-slice with the second operand in one register stage, reduces them with an
+forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
-one further stage per chunk of about 20 bits. The products of the Stolt
-lanes take the second operand whole, which needs fewer register bits. The
-sine and cosine generator and the rotator cut it into slices as well,
-because their whole-operand products did not meet the clock in the steering
-unit. The sine and cosine generator
+one further stage per chunk of about 20 bits. The sine and cosine generator
 uses one such multiply-add for each output. The square root and the
-reciprocal of the Stolt lanes resolve two digits per stage (13 stages each).
-The second digit is tried for both values of the first, so a stage holds
-three subtractions side by side and two selections, not two subtractions in
-a row. The NCO splits its 32-bit sums into
+reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
 two halves, which the line queue and the free-running set-up registers allow.
 Its lane bases keep the carry of the low half apart and add it at the next
 step or when the base is read. The steering unit registers the sine and
@@ -745,16 +737,14 @@ one-port macros of the default build and the 8 of the layout build.
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       345,336 9.03 mm2   +0.04 ns  weight register to a partial product of
-                                                      ``u`` (section 7.4)
-rdg_stolt, 2 lanes       187,640 4.76 mm2   +0.18 ns  column term to a partial product of the
-                                                      radicand
-rdg_stolt_lane, one      80,401  2.18 mm2   -0.04 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       369,528 9.32 mm2   +0.02 ns  a two-digit stage of a reciprocal
+rdg_stolt, 2 lanes       199,566 4.91 mm2   +0.10 ns  ``i_ready`` to ``o_sat_inc``
+rdg_stolt_lane, one      85,978  2.25 mm2   +0.05 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst path of the lane alone runs from port to port, so it takes the
-port delays of the constraints. Inside ``rdg_stolt`` both ends are registers
-and the path meets the clock. Before the column buffer moved to one-port banks and
+The worst paths of the lane alone and of the two-lane unit run from port to
+port, so they take the port delays of the constraints. Inside the engine
+both ends are registers. Before the column buffer moved to one-port banks and
 the square root and reciprocal to two digits a stage, ``rdg_stolt`` took
 13.82 mm2 (374,546 cells, 32 two-port macros) in the default build and
 7.19 mm2 (204,433 cells) in the layout build.

@@ -547,6 +547,11 @@ Buffers of elements and phases       1,571   374       7      0.586 mm2
 Window, delay line and control       31,520  7,028     0      0.576 mm2
 ==================================== ======= ========= ====== =========
 
+With two lanes, as in the layout build (``SYNTH_PARAMS=NUM_LANES=2``), the
+repair has 60,708 cells, 12,097 registers and 1.518 mm2 and meets the clock
+with 0.50 ns to spare in the layout estimate, against 68,791 cells, 13,563
+registers and 1.652 mm2 (0.10 ns late) before the changes described below.
+
 Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns. With a gain product for each rotator and the full angle in
@@ -583,12 +588,14 @@ lanes. Taking the two older outputs from further taps of the DDC delay line,
 which holds them already, would remove the 16-slot line (3,584 registers) but
 widens the history port between the two units.
 
-Inside the whole design, ``make synth BUILD=default`` gives the figures of
-the following table for the health units (the statistics are counted with the
-writer, ``u_acq_writer``). The design misses 12.5 ns by 0.87 ns under the
+Inside the whole design, ``make synth BUILD=default`` gave the figures of
+the following table for the health units (the statistics are counted with
+the writer, ``u_acq_writer``). The design missed 12.5 ns by 0.87 ns under the
 layout estimate, on a CORDIC step of the repair's backward rotator, and the
 layout build (``make synth BUILD=layout``) by 0.18 ns outside the health
-units.
+units. These runs came before the changes behind the unit figures above, and
+the whole design has not been synthesized since. In the unit runs above no
+CORDIC step is among the 40 worst endpoints.
 
 =================== ======= ========= ====== =========
 Instance            Cells   Registers Macros Area

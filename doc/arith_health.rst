@@ -527,7 +527,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  79,453  17,522    0      1.462 mm2 +1.54 ns    +2.30 ns
+rdg_health_impulse  79,547  17,410    0      1.457 mm2 +1.74 ns    +1.66 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   104,922 20,043    7      2.371 mm2 -0.48 ns    +0.38 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -573,15 +573,15 @@ tests are made beside the predictions, so only their outcomes are
 registered. The median of five is taken by rank from ten compares that are
 made side by side on the registered predictions and selected in the same
 stage, and the departure and the spread are compared with ``16 T`` in the
-next. The worst path runs from the substituted neighbours into the
-predictions. Before the median select joined its compares, the detector had
-83,412 cells, 19,474 registers and 1.582 mm2, and before the shared sum
-82,517 cells and 1.490 mm2.
+next, where both candidate replacements are also rounded. The worst path
+runs from the substituted neighbours into the predictions. Before the median
+select joined its compares, the detector had 83,412 cells, 19,474 registers
+and 1.582 mm2, and before the shared sum 82,517 cells and 1.490 mm2.
 
 With four stages the detector had 88,043 cells, 17,216 registers and 1.519
 mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the
 layout estimate), from the window through the edge substitution, the median of
-three and the predictions. Registers now take 58 % of the detector area. Most
+three and the predictions. Registers now take 59 % of the detector area. Most
 of them are in the window of 29 slots, the 16 slots of older outputs and the
 stages that hold the neighbours, the predictions and the median for all 16
 lanes. Taking the two older outputs from further taps of the DDC delay line,

@@ -449,7 +449,7 @@ module rdg_health_impulse
     return sample_t'(shifted);
   endfunction
 
-  pred_t   [   AFE_LANES-1:0] median_s4_r;
+  sample_t [   AFE_LANES-1:0] from_median_s4_r;
   sample_t [   AFE_LANES-1:0] from_choice_s4_r;
   logic    [   AFE_LANES-1:0] use_median_s4_r;
   logic    [   AFE_LANES-1:0] hit_s4_r;
@@ -472,7 +472,7 @@ module rdg_health_impulse
       departure = (diff_t'(data_s3[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
       spread = diff_t'(choice_s3_r[lane]) - diff_t'(median_s3_r[lane]);
 
-      median_s4_r[lane]      <= median_s3_r[lane];
+      from_median_s4_r[lane] <= rounded(median_s3_r[lane], side_r[CENTER+3].step[1]);
       hit_s4_r[lane]         <= tested_s3_r && beyond(departure, limit16);
       use_median_s4_r[lane]  <= choice_median_s3_r[lane] || beyond(spread, limit16);
       from_choice_s4_r[lane] <= rounded(choice_s3_r[lane], side_r[CENTER+3].step[1]);
@@ -482,20 +482,18 @@ module rdg_health_impulse
   // ---------------------------------------------------------------------------
   // Stage 5: replacement
   // ---------------------------------------------------------------------------
-  logic                    negative_branch;
   sample_t [AFE_LANES-1:0] data_pass;
   sample_t [AFE_LANES-1:0] data_out;
   sample_t [AFE_LANES-1:0] data_r;
 
-  assign negative_branch = side_r[CENTER+4].step[1];
-  assign data_pass       = window_r[CENTER+4];
+  assign data_pass = window_r[CENTER+4];
 
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       if (!hit_s4_r[lane]) begin
         data_out[lane] = data_pass[lane];
       end else if (use_median_s4_r[lane]) begin
-        data_out[lane] = rounded(median_s4_r[lane], negative_branch);
+        data_out[lane] = from_median_s4_r[lane];
       end else begin
         data_out[lane] = from_choice_s4_r[lane];
       end

@@ -527,7 +527,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  79,453  17,522    0      1.462 mm2 +1.54 ns    +2.30 ns
+rdg_health_impulse  79,547  17,410    0      1.457 mm2 +1.74 ns    +1.66 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   104,922 20,043    7      2.371 mm2 -0.48 ns    +0.38 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -546,6 +546,11 @@ Output queue                         12,666  3,465     0      0.248 mm2
 Buffers of elements and phases       1,571   374       7      0.586 mm2
 Window, delay line and control       31,520  7,028     0      0.576 mm2
 ==================================== ======= ========= ====== =========
+
+With two lanes, as in the layout build (``SYNTH_PARAMS=NUM_LANES=2``), the
+repair has 60,708 cells, 12,097 registers and 1.518 mm2 and meets the clock
+with 0.50 ns to spare in the layout estimate, against 68,791 cells, 13,563
+registers and 1.652 mm2 (0.10 ns late) before the changes described below.
 
 Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
@@ -568,27 +573,29 @@ tests are made beside the predictions, so only their outcomes are
 registered. The median of five is taken by rank from ten compares that are
 made side by side on the registered predictions and selected in the same
 stage, and the departure and the spread are compared with ``16 T`` in the
-next. The worst path runs from the substituted neighbours into the
-predictions. Before the median select joined its compares, the detector had
-83,412 cells, 19,474 registers and 1.582 mm2, and before the shared sum
-82,517 cells and 1.490 mm2.
+next, where both candidate replacements are also rounded. The worst path
+runs from the substituted neighbours into the predictions. Before the median
+select joined its compares, the detector had 83,412 cells, 19,474 registers
+and 1.582 mm2, and before the shared sum 82,517 cells and 1.490 mm2.
 
 With four stages the detector had 88,043 cells, 17,216 registers and 1.519
 mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the
 layout estimate), from the window through the edge substitution, the median of
-three and the predictions. Registers now take 58 % of the detector area. Most
+three and the predictions. Registers now take 59 % of the detector area. Most
 of them are in the window of 29 slots, the 16 slots of older outputs and the
 stages that hold the neighbours, the predictions and the median for all 16
 lanes. Taking the two older outputs from further taps of the DDC delay line,
 which holds them already, would remove the 16-slot line (3,584 registers) but
 widens the history port between the two units.
 
-Inside the whole design, ``make synth BUILD=default`` gives the figures of
-the following table for the health units (the statistics are counted with the
-writer, ``u_acq_writer``). The design misses 12.5 ns by 0.87 ns under the
+Inside the whole design, ``make synth BUILD=default`` gave the figures of
+the following table for the health units (the statistics are counted with
+the writer, ``u_acq_writer``). The design missed 12.5 ns by 0.87 ns under the
 layout estimate, on a CORDIC step of the repair's backward rotator, and the
 layout build (``make synth BUILD=layout``) by 0.18 ns outside the health
-units.
+units. These runs came before the changes behind the unit figures above, and
+the whole design has not been synthesized since. In the unit runs above no
+CORDIC step is among the 40 worst endpoints.
 
 =================== ======= ========= ====== =========
 Instance            Cells   Registers Macros Area

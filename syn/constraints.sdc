@@ -10,15 +10,10 @@ set clock_port     i_clk
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
-# The SoC registers at the ports run on a copy of the clock that reaches them
-# as late as ours reaches our registers. A virtual clock stands for it, so that
-# the layout can give it the latency of the built clock tree.
-create_clock -name port_clk -period $clock_period
-
 # Jitter does not reach a hold check, which is made on one edge, and the skew
 # of the tree is timed once the clock is propagated
-set_clock_uncertainty -setup 0.25 [get_clocks {core_clk port_clk}]
-set_clock_uncertainty -hold  0.05 [get_clocks {core_clk port_clk}]
+set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
+set_clock_uncertainty -hold  0.05 [get_clocks core_clk]
 
 # -----------------------------------------------------------------------------
 # Port delays
@@ -34,10 +29,24 @@ set output_min     -0.20
 # The reset is timed as a data input, because it is synchronous
 set data_inputs    [all_inputs -no_clocks]
 
-set_input_delay  -clock port_clk -max $input_max  $data_inputs
-set_input_delay  -clock port_clk -min $input_min  $data_inputs
-set_output_delay -clock port_clk -max $output_max [all_outputs]
-set_output_delay -clock port_clk -min $output_min [all_outputs]
+# The SoC registers get the clock as late as ours do, at each corner, so once
+# the tree is built the port delays count from the clock at one register of
+# the APB block. Before that, and where the netlist has no registers yet, they
+# count from the clock edge.
+set reference      {}
+catch {
+  foreach pin [all_registers -clock core_clk -clock_pins] {
+    if {[string match u_regs/* [get_full_name $pin]]} {
+      set reference [list -reference_pin $pin]
+      break
+    }
+  }
+}
+
+set_input_delay  -clock core_clk -max $input_max  {*}$reference $data_inputs
+set_input_delay  -clock core_clk -min $input_min  {*}$reference $data_inputs
+set_output_delay -clock core_clk -max $output_max {*}$reference [all_outputs]
+set_output_delay -clock core_clk -min $output_min {*}$reference [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Drive and load

@@ -21,18 +21,9 @@ export SDC_FILE            = $(REPO_DIR)/syn/constraints.sdc
 # SRAM macros
 # -----------------------------------------------------------------------------
 SRAM_DIR             = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM_MACROS          = RM_IHPSG13_1P_64x64_c2_bm_bist \
-                       RM_IHPSG13_1P_256x16_c2_bm_bist \
-                       RM_IHPSG13_1P_256x48_c2_bm_bist \
-                       RM_IHPSG13_1P_512x16_c2_bm_bist \
-                       RM_IHPSG13_1P_512x64_c2_bm_bist \
-                       RM_IHPSG13_1P_1024x8_c2_bm_bist \
-                       RM_IHPSG13_1P_1024x16_c2_bm_bist \
-                       RM_IHPSG13_1P_1024x64_c2_bm_bist \
-                       RM_IHPSG13_2P_64x32_c2 \
-                       RM_IHPSG13_2P_256x32_c2_bm_bist \
-                       RM_IHPSG13_2P_512x32_c2_bm_bist \
-                       RM_IHPSG13_2P_1024x32_c2_bm_bist
+# The macros are those that the netlist instantiates (the RAM wrapper maps
+# every array over 4,096 bits to one of them)
+SRAM_MACROS         := $(sort $(shell grep -ohE '\bRM_IHPSG13_[0-9A-Za-z_]+' $(SYNTH_NETLIST_FILES)))
 
 export ADDITIONAL_LEFS      += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_SLOW_LIBS += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
@@ -62,8 +53,12 @@ export PLACE_DENSITY        = 0.62
 export TNS_END_PERCENT      = 100
 
 # -----------------------------------------------------------------------------
-# Final report
+# Reports
 # -----------------------------------------------------------------------------
+# The stage reports take minutes each on a design of this size. The final
+# report hook writes the figures that scripts/pnr_report.py checks.
+export SKIP_REPORT_METRICS  = 1
+
 # No IR drop analysis, which takes long on a grid of this size
 export PWR_NETS_VOLTAGES    =
 export GND_NETS_VOLTAGES    =

@@ -30,15 +30,12 @@ if [ -f "$results/1_2_yosys.v" ] && [ -f "$results/1_2_yosys.sdc" ] \
   keep=(-o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc")
 fi
 
-# The port delays are given on a virtual clock, which laypnr keeps at the
-# latency of the built tree (align_virtual_clocks -follow). Its tree limits
-# skew to 10% of the period unless told, which let hold repair add a fifth of
-# the cells on the first layout.
+# The tree limits skew to 10% of the period unless told. The first layout came
+# out with 2 ns of skew, and hold repair then added a fifth of the cells.
 cd "$work"
 exec make -f "$FLOW_HOME/Makefile" "${keep[@]}" \
   DESIGN_CONFIG="$config" WORK_HOME="$work" FLOW_HOME="$FLOW_HOME" \
   OPENROAD_EXE="$router" NUM_CORES="$PNR_CORES" \
   SYNTH_NETLIST_FILES="$netlist" \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 \
   CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 0.4" \
   "${targets[@]}"

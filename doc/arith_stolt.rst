@@ -437,23 +437,29 @@ For a valid bin, per component:
 7.5 Column buffer and order
 ---------------------------
 
-Each lane holds its ``I = 16 / NUM_LANES`` source columns in an even bank
-and an odd bank of ``I N_max`` 32-bit words. Each bank is split by row bit 1
-into two quarter banks, so that row ``r`` of slot ``s`` sits in quarter bank
-``r mod 4`` at address ``s N_max / 2 + (r >> 2)``. Every quarter bank is a
-two-port RAM that takes one load write and one interpolation read per cycle,
-and any four consecutive rows sit in four different quarter banks. A quarter
-bank holds ``I N_max / 2`` words, 2,048 in both the default and the layout
-build, and maps to two 1024 x 32 two-port macros, so the default build uses 32
-macros and the layout build 16. An input
-beat at position ``i`` writes row ``2 i`` from ``data[lane][0]`` and row ``2 i
-+ 1`` from ``data[lane][1]``. The beats of a strip arrive position-major and
-slot-minor, positions ``0`` to ``B/2 - 1``.
+Each lane holds its ``I = 16 / NUM_LANES`` source columns in four one-port
+banks of 64-bit words. Word ``w`` of slot ``s`` holds rows ``2 w`` (low half)
+and ``2 w + 1`` (high half) and sits in bank ``(w + s) mod 4`` at address
+``s N_max / 4 + (w >> 2)``. An input beat at position ``i`` fills word ``i``
+of its slot, row ``2 i`` from ``data[lane][0]`` and row ``2 i + 1`` from
+``data[lane][1]``. The beats of a strip arrive position-major and slot-minor,
+positions ``0`` to ``B/2 - 1``, so successive beats go to different banks,
+and any four consecutive rows of a slot lie in at most three words in three
+different banks. A bank holds ``I N_max / 4`` words, 1,024 in both the default
+and the layout build, and maps to one 1024 x 64 one-port macro, so the default
+build uses 16 macros and the layout build 8.
+
+A bank takes one read or one write per cycle. Reads have the port, and every
+beat waits in a four-entry queue of its bank until a cycle in which the bank
+is not read. The load stops while the queue of the next beat's bank is full
+in any lane. Each lane reports its front, the oldest beat that it has not yet
+written (or the next beat of the load when its queues are empty), through a
+register.
 
 Every slot keeps a window of the rows around its current source position in
 registers, six rows for the sinc and two for linear interpolation. A valid bin
 reads only the rows that its window lacks, at most three when ``r0`` advanced
-by up to three rows, from the quarter banks. With the sinc, the first valid
+by up to three rows, from the banks. With the sinc, the first valid
 bin of a column and a bin whose ``r0`` advanced by five rows or more reload
 the window. A reload reads the six rows over two cycles and holds the mapping
 stages for one cycle, while the later stages go on. Invalid bins read
@@ -465,8 +471,8 @@ Two rules keep one buffer enough.
   interpolation of strip ``g`` has passed output position ``k`` with ``i + D/2
   + 2 < k``, or has issued all its reads. Every later read of strip ``g`` is
   at a row of at least ``2 k - D - 3``.
-* A valid bin of strip ``g`` and slot ``s`` is read only when strip ``g`` has
-  been loaded beyond the position that holds the highest row that it reads
+* A valid bin of strip ``g`` and slot ``s`` is read only when the front of
+  every lane has passed the beat that holds the highest row that it reads
   (row ``min(r0 + 3, B - 1)`` for the sinc, ``min(r0 + 1, B - 1)`` for linear
   interpolation). An invalid bin reads nothing and never waits, so a column
   whose bins are all invalid (an entirely evanescent column, or one pushed off
@@ -474,20 +480,21 @@ Two rules keep one buffer enough.
 
 Because invalid bins never wait, the interpolation can finish strips, and
 even the whole pass, before they are loaded. A beat of a strip whose reads
-have all been issued is always accepted, and the pass ends only when the last
-output has left and the last input beat has been written.
+have all been issued is accepted as soon as its bank's queue has room, and the
+pass ends only when the last output has left and the last input beat has been
+written into its bank.
 
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
 load never overtakes a read. The unit computes one output per lane per cycle.
-An output position is offered at the output 85 cycles after it is issued when
-nothing stalls. A shared reciprocal request returns its result 27 cycles
+An output position is offered at the output 60 cycles after it is issued when
+nothing stalls. A shared reciprocal request returns its result 14 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
-grid (``B = 2048``) takes 33,388 cycles with linear interpolation and 33,740
+grid (``B = 2048``) takes 33,378 cycles with linear interpolation and 33,735
 with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
 ``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
-at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
+at 20 degrees with the sinc a pass takes 16,536 cycles for its 16,384 output
 beats (test ``stolt_budget_pass``).
 
 7.6 Ports
@@ -681,18 +688,26 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 448 cycles, the longest that test
+The computation takes 388 cycles, the longest that test
 ``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
 
 9. Implementation
 =================
 
 Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
-forms narrow partial products in one register stage, reduces them with an
+cuts the first operand into slices of 8 to 11 bits, forms the product of each
+slice with the second operand in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
-one further stage per chunk of about 20 bits. The sine and cosine generator
+one further stage per chunk of about 20 bits. The products of the Stolt
+lanes take the second operand whole, which needs fewer register bits. The
+sine and cosine generator and the rotator cut it into slices as well,
+because their whole-operand products did not meet the clock in the steering
+unit. The sine and cosine generator
 uses one such multiply-add for each output. The square root and the
-reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
+reciprocal of the Stolt lanes resolve two digits per stage (13 stages each).
+The second digit is tried for both values of the first, so a stage holds
+three subtractions side by side and two selections, not two subtractions in
+a row. The NCO splits its 32-bit sums into
 two halves, which the line queue and the free-running set-up registers allow.
 Its lane bases keep the carry of the low half apart and add it at the next
 step or when the base is read. The steering unit registers the sine and
@@ -723,32 +738,33 @@ lane, so four more of each are part of ``rdg_stolt``. It was synthesized by
 ``make synth`` with ``SYNTH_TOP=rdg_stolt`` or ``SYNTH_TOP=rdg_stolt_lane``, the
 parameter defaults and a file list of ``rtl/rdg_pkg.sv`` and the common and
 Stolt lists, and for the layout build with ``BUILD=layout`` and
-``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its figures. The area includes the
-32 two-port macros of the default build and the 16 of the layout build.
+``SYNTH_PARAMS="NUM_LANES=2 FFT_MAX_LOG2=9"``. The following table gives its
+figures, with the slack of the layout estimate. The area includes the 16
+one-port macros of the default build and the 8 of the layout build.
 
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       376,288 13.83 mm2  +0.01 ns  SINC setting to the bypass register of a
-                                                      quarter bank
-rdg_stolt, 2 lanes       204,433 7.19 mm2   +0.14 ns  SINC setting to the bypass register of a
-                                                      quarter bank
-rdg_stolt_lane, one      87,186  3.37 mm2   -0.34 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       345,336 9.03 mm2   +0.04 ns  weight register to a partial product of
+                                                      ``u`` (section 7.4)
+rdg_stolt, 2 lanes       187,640 4.76 mm2   +0.18 ns  column term to a partial product of the
+                                                      radicand
+rdg_stolt_lane, one      80,401  2.18 mm2   -0.04 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst path of the lane alone runs from port to port through the window,
-so it takes the port delays of the constraints. Inside ``rdg_stolt`` both
-ends are registers and the path meets the clock.
+The worst path of the lane alone runs from port to port, so it takes the
+port delays of the constraints. Inside ``rdg_stolt`` both ends are registers
+and the path meets the clock. Before the column buffer moved to one-port banks and
+the square root and reciprocal to two digits a stage, ``rdg_stolt`` took
+13.82 mm2 (374,546 cells, 32 two-port macros) in the default build and
+7.19 mm2 (204,433 cells) in the layout build.
 
 The lanes carry no value that is the same in every lane. Fo is formed once,
 from the position in the control pipeline, at the stage of the source
 frequency and at the stage of the weight, and handed to every lane. The
 centring phase takes ``Fs`` back from the mantissa ``M`` that the reciprocal
 carries, as ``M >> (24 - e)``, which is exact because ``M`` is ``Fs`` shifted
-left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits. Before
-these changes ``rdg_stolt`` took 14.19 mm2 (394,048 cells) in the default
-build and 7.41 mm2 (215,557 cells) in the layout build, and one lane alone
-3.53 mm2.
+left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits.
 
 10. Saturation
 ==============

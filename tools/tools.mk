@@ -31,3 +31,11 @@ endef
 # -----------------------------------------------------------------------------
 # $(PNR_RUN) config netlist work_folder [flow target ...]
 PNR_RUN      = tools/pnr.sh
+
+# -----------------------------------------------------------------------------
+# Equivalence (eqcheck) and gate-level runs (Poppy)
+# -----------------------------------------------------------------------------
+# $(EQUIV_RUN) top filelist netlist stages job_folder parameters
+# $(GATE_RUN) netlist out_folder
+EQUIV_RUN    = tools/equiv.sh
+GATE_RUN     = tools/gate.sh

@@ -247,6 +247,20 @@ def main():
     for group, (hit, total) in sorted(groups.items()):
         out.append(f"  {group:<10} {hit:>4}/{total:<4} {percent(hit, total):5.1f}%")
 
+    # CPU time of the builds and tests, where the runner recorded it
+    out += ["", "CPU time (user and system)"]
+    for label, pattern in (("builds", os.path.join(args.run_dir, "..", "obj", "*", "build.log")),
+                           ("tests", os.path.join(args.run_dir, "**", "*.time"))):
+        seconds = 0.0
+        files = glob.glob(pattern, recursive=True)
+        for path in files:
+            with open(path, encoding="utf-8") as handle:
+                for line in handle:
+                    match = re.match(r"time: ([\d.]+) s user, ([\d.]+) s system", line)
+                    if match:
+                        seconds += float(match.group(1)) + float(match.group(2))
+        out.append(f"  {label:<7} {seconds / 60:6.1f} min over {len(files)} files")
+
     out.append("")
     out += [f"FAIL {text}" for text in failures]
     out.append("coverage: " + ("FAILED" if failures else "passed"))

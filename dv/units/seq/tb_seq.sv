@@ -552,9 +552,10 @@ module tb_seq #(
   bit    draining = 0;
   int    pass_seen = 0;
   int    flushes = 0;
-  typedef guard_win_t wins_t[GUARD_WINS];
   engine_cfg_t cfg_log[$];
-  wins_t       win_log[$];
+  // DMA windows of each pass, GUARD_WINS entries a pass. A queue of arrays
+  // would be simpler, but Verilator cannot read its elements.
+  guard_win_t  win_log[$];
 
   task automatic pulse_fault();
     case (inject_kind)
@@ -598,7 +599,7 @@ module tb_seq #(
     end else begin
       if (eng_start) begin
         cfg_log.push_back(eng_cfg);
-        win_log.push_back(guard_dma);
+        foreach (guard_dma[w]) win_log.push_back(guard_dma[w]);
         eng_running <= 1'b1;
         eng_idle    <= 1'b0;
         eng_left    <= pass_min + int'($urandom % (pass_max - pass_min + 1));
@@ -802,13 +803,14 @@ module tb_seq #(
   task automatic check_passes(input tb_desc_t d, input int slot);
     int n = axial(int'(d.rec_len));
     engine_cfg_t c;
+    guard_win_t  win;
     if (cfg_log.size() < 4) begin
       fail($sformatf("%0d passes configured, expected 4", cfg_log.size()));
       return;
     end
     while (cfg_log.size() > 4) begin
       void'(cfg_log.pop_front());
-      void'(win_log.pop_front());
+      repeat (GUARD_WINS) void'(win_log.pop_front());
     end
     for (int p = 0; p < 4; p++) begin
       c = cfg_log[p];
@@ -817,9 +819,9 @@ module tb_seq #(
           c.sched != fft_sched[p])
         fail($sformatf("pass %0d per-job values %p", p + 1, c));
       for (int w = 0; w < 2; w++) begin
-        if (!win_log[p][w].en || win_log[p][w].base != d.addr[w][39:0] ||
-            win_log[p][w].limit != 41'(d.addr[w]) + 41'(d.size[w]))
-          fail($sformatf("pass %0d DMA window %0d %p", p + 1, w, win_log[p][w]));
+        win = win_log[GUARD_WINS*p+w];
+        if (!win.en || win.base != d.addr[w][39:0] || win.limit != 41'(d.addr[w]) + 41'(d.size[w]))
+          fail($sformatf("pass %0d DMA window %0d %p", p + 1, w, win));
       end
     end
     c = cfg_log[0];

@@ -20,9 +20,29 @@ awk '/for \(int part = 0; part < 2 \* QUAD_ROWS; part\+\+\) begin/ {
   { echo "mutant line not found"; exit 1; }
 awk '/^  \/\/ Assertions/ { skip = 1 } /^endmodule/ { skip = 0 } !skip' rtl/common/rdg_fifo.sv > "$work/rdg_fifo.sv"
 
+# The RAM wrapper is left a black box, the same in both copies, since the
+# mutant does not touch it
+cat > "$work/rdg_ram_2p_box.sv" <<'EOF2'
+(* blackbox *)
+module rdg_ram_2p #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 256,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rdata
+);
+endmodule
+EOF2
+
 sources="rtl/rdg_pkg.sv rtl/common/rdg_common_pkg.sv rtl/engine/rdg_engine_pkg.sv rtl/comp/rdg_comp_pkg.sv
   rtl/comp/rdg_log_rom.sv rtl/comp/rdg_cordic.sv rtl/comp/rdg_detect.sv rtl/comp/rdg_comp_quad.sv
-  rtl/comp/rdg_comp_rd.sv rtl/comp/rdg_comp_pack.sv rtl/comp/rdg_comp_wr.sv formal/rdg_ram_2p.sv
+  rtl/comp/rdg_comp_rd.sv rtl/comp/rdg_comp_pack.sv rtl/comp/rdg_comp_wr.sv $work/rdg_ram_2p_box.sv
   $work/rdg_fifo.sv"
 build() {
   echo "read_slang -DSYNTHESIS -DFORMAL --top rdg_compounder" $sources "$1"

@@ -20,8 +20,28 @@ awk '/for \(int p = 0; p < WIN; p\+\+\) begin/ { if (++seen == 1) sub(/p < WIN/,
 grep -n 'p <= WIN' "$work/rdg_stolt_window_m040.sv" | grep -q '^217:' ||
   { echo "mutant line is not line 217"; exit 1; }
 
+# The RAM wrapper is left a black box, the same in both copies, since the
+# mutant does not touch it
+cat > "$work/rdg_ram_2p_box.sv" <<'EOF2'
+(* blackbox *)
+module rdg_ram_2p #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 256,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rdata
+);
+endmodule
+EOF2
+
 build() {
-  echo "read_slang -DSYNTHESIS --top rdg_stolt_window $3 rtl/rdg_pkg.sv formal/rdg_ram_2p.sv $1"
+  echo "read_slang -DSYNTHESIS --top rdg_stolt_window $3 rtl/rdg_pkg.sv $work/rdg_ram_2p_box.sv $1"
   echo "hierarchy -top rdg_stolt_window"
   echo "proc; flatten; chformal -remove; memory; opt_clean; rename rdg_stolt_window $2; design -stash $2"
 }

@@ -35,9 +35,10 @@ module rdg_corner_turn_fv
   localparam int OUT_BEATS = LANES_IN ? TILE_BEATS : LANE_BEATS;
   localparam int IN_CNT_W = $clog2(IN_BEATS);
   localparam int OUT_CNT_W = $clog2(OUT_BEATS);
-  // Two tiles drain ahead of a complete one at most, the one in the skid
-  // and its own, each beat within READY_GAP cycles
-  localparam int DRAIN_LIMIT = 2 * OUT_BEATS * READY_GAP + 4;
+  // Once the tile of the oracle is complete, at most 2 x OUT_BEATS + 2 beats
+  // leave up to the oracle, the skid refills in at most two cycles, and the
+  // consumer is ready at least once in every READY_GAP cycles
+  localparam int DRAIN_LIMIT = READY_GAP * (2 * OUT_BEATS + 4);
   localparam int WAIT_W = $clog2(DRAIN_LIMIT + 2);
 
   typedef logic [TILE_W-1:0] idx_t;
@@ -341,6 +342,7 @@ module rdg_corner_turn_fv
     end
   end
 
+`ifndef SKIP_INVARIANTS
   always_comb begin
     if (i_rst_n) begin
       // Buffer ownership
@@ -358,6 +360,16 @@ module rdg_corner_turn_fv
       assert ((u_dut.skid_count_r <= 2'd2) && (pipe <= 2'd2) &&
           (u_dut.skid_wr_r == (u_dut.skid_rd_r ^ u_dut.skid_count_r[0])));
       a_pend_base : assert (!u_dut.rd_pend_r || (u_dut.rd_base_r == pend_base));
+`ifdef PROGRESS
+      // Cycles still needed: the next ready, one ready for every beat up to
+      // the oracle, and one for every refill cycle of the skid
+      if (tile_complete) begin
+        a_budget :
+        assert ((oracle_dist <= global_t'(2 * OUT_BEATS + 1)) &&
+            (int'(wait_r) + READY_GAP - int'(ready_gap_r) + READY_GAP * (int'(oracle_dist) +
+             ((oracle_dist < global_t'(pipe)) ? 0 : 2 - int'(pipe))) <= DRAIN_LIMIT));
+      end
+`endif
 
       // Where the oracle is
       if (state_r == ORACLE_WAIT) begin
@@ -415,6 +427,7 @@ module rdg_corner_turn_fv
       end
     end
   end
+`endif
 
   always_comb begin
     m_reset : assume (i_rst_n == started_r);

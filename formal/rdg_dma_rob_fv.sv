@@ -24,9 +24,11 @@ module rdg_dma_rob_fv
 
   localparam int WORDS = AXI_DATA_W / 32;
   localparam int COUNT_W = ROB_SLOT_W + 2;
-  // Every slot ahead of the oracle burst drains, one beat within DRAIN_GAP
-  // cycles, once every burst up to the oracle has arrived
-  localparam int DRAIN_LIMIT = ROB_SLOTS * BURST_BEATS * DRAIN_GAP + 4;
+  // Once the oracle burst and every burst ahead of it have arrived, at most
+  // every beat of the eight slots is drained up to the end of the oracle
+  // burst, one for each drain request, and one request can find the head slot
+  // not yet marked filled
+  localparam int DRAIN_LIMIT = DRAIN_GAP * (ROB_SLOTS * BURST_BEATS + 1) + 2;
   localparam int WAIT_W = $clog2(DRAIN_LIMIT + 2);
 
   typedef logic [BURST_BEAT_W-1:0] beat_t;
@@ -57,6 +59,7 @@ module rdg_dma_rob_fv
   // The oracle burst is the first one issued while i_pick is high
   logic                   alloc_ready;
   logic                   alloc;
+  logic    [ROB_SLOT_W:0] alloc_count_r;
   logic    [RD_IDX_W-1:0] alloc_id_r;
   oracle_e                state_r;
   logic                   pick;
@@ -79,6 +82,7 @@ module rdg_dma_rob_fv
   // issued ahead of it
   logic         env_oracle_r[RD_DMA_IDS] [TAG_DEPTH];
   logic         env_ahead_r [RD_DMA_IDS] [TAG_DEPTH];
+  logic   [3:0] env_ptr_r   [RD_DMA_IDS] [TAG_DEPTH];
   logic         env_wr_r    [RD_DMA_IDS];
   logic         env_rd_r    [RD_DMA_IDS];
   logic   [1:0] env_count_r [RD_DMA_IDS];
@@ -137,6 +141,7 @@ module rdg_dma_rob_fv
         end
         if (push) begin
           env_oracle_r[i][env_wr_r[i]] <= pick;
+          env_ptr_r[i][env_wr_r[i]]    <= alloc_count_r;
           env_ahead_r[i][env_wr_r[i]]  <= 1'b0;
           env_wr_r[i]                  <= !env_wr_r[i];
         end
@@ -232,7 +237,7 @@ module rdg_dma_rob_fv
         state_r <= ORACLE_OUT;
       end
       if (pick) begin
-        missing_r <= count_t'(1) + ahead_missing(r_valid && r.last && r_ahead);
+        missing_r <= count_t'(1) + ahead_missing(r_valid && r.last);
       end else if (r_valid && r.last && (r_ahead || r_oracle) && (missing_r != '0)) begin
         missing_r <= missing_r - 1'b1;
       end
@@ -297,8 +302,318 @@ module rdg_dma_rob_fv
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Invariants for the induction
+  // ---------------------------------------------------------------------------
+  typedef logic [ROB_SLOT_W:0] ptr_t;
+  typedef logic [ROB_SLOT_W+BURST_BEAT_W:0] beat_ptr_t;
+
+  ptr_t                       oracle_ptr_r;
+  beat_ptr_t                  out_ptr_r;
+  logic                       hit_stage_r;
+  logic                       hit_hold_r;
+  logic                       beat_in_r;
+  logic                       word_held     [    WORDS];
+  logic      [           7:0] word_held_addr[    WORDS];
+  logic      [AXI_DATA_W-1:0] beat_expect;
+  logic      [ROB_SLOT_W-1:0] oracle_slot;
+  ptr_t                       occupancy;
+  logic      [           3:0] slot_owners   [ROB_SLOTS];
+  logic      [           3:0] missing_count;
+
+  for (genvar w = 0; w < WORDS; w++) begin : g_word_state
+    assign word_held[w] =
+        u_dut.u_ram.g_macro.g_row[0].g_column[w].u_macro.g_256x32.u_macro.u_core.held_r;
+    assign word_held_addr[w] =
+        u_dut.u_ram.g_macro.g_row[0].g_column[w].u_macro.g_256x32.u_macro.u_core.held_addr_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_count_r <= '0;
+      out_ptr_r     <= '0;
+      hit_stage_r   <= 1'b0;
+      hit_hold_r    <= 1'b0;
+      beat_in_r     <= 1'b0;
+    end else begin
+      alloc_count_r <= alloc_count_r + ptr_t'(alloc);
+      out_ptr_r     <= out_ptr_r + beat_ptr_t'(beat_valid);
+      hit_stage_r   <= r_valid && r_hit;
+      hit_hold_r    <= hit_stage_r;
+      if (r_valid && r_hit) begin
+        beat_in_r <= 1'b1;
+      end
+    end
+    if (pick) begin
+      oracle_ptr_r <= alloc_count_r;
+    end
+  end
+
+  // Queued oracle bursts, and whether the one at the head of its queue has
+  // passed the oracle beat
+  logic [1:0] oracle_entries;
+  logic       oracle_at_head_past;
+  logic       reuse_past;
+  logic       hold_rewrites;
+
+  assign hold_rewrites = u_dut.u_ram.g_macro.wr_valid_r &&
+      (u_dut.u_ram.g_macro.wr_addr_r == {oracle_slot, oracle_beat_r});
+
+  always_comb begin
+    oracle_entries      = '0;
+    oracle_at_head_past = 1'b0;
+    reuse_past          = 1'b0;
+    for (int i = 0; i < RD_DMA_IDS; i++) begin
+      for (int k = 0; k < TAG_DEPTH; k++) begin
+        if (((env_count_r[i] == 2'd2) || ((env_count_r[i] == 2'd1) && (k == int'(env_rd_r[i])))) &&
+            env_oracle_r[i][k]) begin
+          oracle_entries = oracle_entries + 2'd1;
+          if ((k == int'(env_rd_r[i])) && (env_beat_r[i] > oracle_beat_r)) begin
+            oracle_at_head_past = 1'b1;
+          end
+        end
+      end
+      // A burst of the slot that has written past the word, counting a write
+      // still in the holding register as not yet done
+      if ((u_dut.tag_count_r[i] != '0) &&
+          (u_dut.tag_q_r[i][u_dut.tag_rd_r[i]] == oracle_slot) &&
+          (u_dut.beat_r[i] > oracle_beat_r) &&
+          !((u_dut.beat_r[i] == oracle_beat_r + 1'b1) && hold_rewrites)) begin
+        reuse_past = 1'b1;
+      end
+    end
+  end
+
+  logic fill_pending;
+
+  // The last beat of a burst up to the oracle one is in the read data stage,
+  // so its slot is not yet marked filled
+  logic [ROB_SLOT_W-1:0] stage_place;
+  logic [ROB_SLOT_W-1:0] oracle_place;
+
+  assign stage_place = u_dut.wr_tag - u_dut.drain_ptr_r[ROB_SLOT_W-1:0];
+  assign oracle_place = oracle_slot - u_dut.drain_ptr_r[ROB_SLOT_W-1:0];
+  assign fill_pending = u_dut.r_valid_r && (u_dut.wr_beat == beat_t'(BURST_BEATS - 1)) &&
+      (stage_place <= oracle_place);
+
+  always_comb begin
+    occupancy     = u_dut.alloc_ptr_r - u_dut.drain_ptr_r;
+    oracle_slot   = oracle_ptr_r[ROB_SLOT_W-1:0];
+    beat_expect   = out_hit ? oracle_data_r : ~oracle_data_r;
+    missing_count = '0;
+    for (int t = 0; t < ROB_SLOTS; t++) begin
+      slot_owners[t] = 4'(u_dut.filled_r[t]);
+    end
+    for (int i = 0; i < RD_DMA_IDS; i++) begin
+      for (int k = 0; k < TAG_DEPTH; k++) begin
+        if ((u_dut.tag_count_r[i] == 2'd2) || ((u_dut.tag_count_r[i] == 2'd1) &&
+                                               (k == int'(u_dut.tag_rd_r[i])))) begin
+          slot_owners[u_dut.tag_q_r[i][k]] = slot_owners[u_dut.tag_q_r[i][k]] + 4'd1;
+        end
+        if (((env_count_r[i] == 2'd2) || ((env_count_r[i] == 2'd1) && (k == int'(env_rd_r[i])))) &&
+            (env_ahead_r[i][k] || env_oracle_r[i][k])) begin
+          missing_count = missing_count + 4'd1;
+        end
+      end
+    end
+  end
+
+`ifndef SKIP_INVARIANTS
+  always_comb begin
+    if (i_rst_n) begin
+      // Pointers and queues
+      a_alloc_count : assert (alloc_count_r == u_dut.alloc_ptr_r);
+      a_state : assert ((state_r != 2'd3) && (alloc_id_r < RD_IDX_W'(RD_DMA_IDS)));
+      for (int i = RD_DMA_IDS; i < (1 << RD_IDX_W); i++) begin
+        assert ((u_dut.tag_count_r[i] == '0) && (u_dut.beat_r[i] == '0) &&
+            (u_dut.resp_r[i] == AXI_RESP_OKAY));
+      end
+      a_occupancy : assert (occupancy <= ptr_t'(ROB_SLOTS));
+      a_drain_filled :
+      assert ((u_dut.drain_beat_r == '0) ||
+          ((occupancy != '0) && u_dut.filled_r[u_dut.drain_ptr_r[ROB_SLOT_W-1:0]]));
+      a_drain_ptr :
+      assert ({u_dut.drain_ptr_r, u_dut.drain_beat_r} ==
+          out_ptr_r + beat_ptr_t'(u_dut.beat_valid_r));
+      a_out_beat : assert (out_beat_r == out_ptr_r[BURST_BEAT_W-1:0]);
+      a_outstanding : assert (outstanding_r == count_t'(alloc_ptr_r_minus_out()));
+      a_no_discard :
+      assert (u_dut.pending_r == ptr_t'(alloc_count_r - u_dut.drain_ptr_r) -
+          ptr_t'(filled_count()));
+      for (int i = 0; i < RD_DMA_IDS; i++) begin
+        assert (u_dut.tag_wr_r[i] == env_wr_r[i]);
+        assert (u_dut.tag_rd_r[i] == (env_rd_r[i] ^ stage_pop(i)));
+        assert (u_dut.tag_count_r[i] == 2'(env_count_r[i]) + 2'(stage_pop(i)));
+        assert (u_dut.beat_r[i] == env_beat_r[i] - beat_t'(stage_beat(i)));
+        assert (u_dut.resp_r[i] == AXI_RESP_OKAY);
+        assert (env_count_r[i] <= 2'd2);
+        assert (env_wr_r[i] == (env_rd_r[i] ^ env_count_r[i][0]));
+        assert ((env_count_r[i] != '0) || (env_beat_r[i] == '0) || stage_beat(i));
+      end
+      // Bursts on one ID were issued six apart, the last one on ID
+      // alloc_id_r - 1, and each holds its reserved slot
+      for (int i = 0; i < RD_DMA_IDS; i++) begin
+        for (int k = 0; k < TAG_DEPTH; k++) begin
+          if ((env_count_r[i] == 2'd2) || ((env_count_r[i] == 2'd1) && (k == int'(env_rd_r[i])))) begin
+            assert ((ptr_t'(alloc_count_r - env_ptr_r[i][k]) == ptr_t'(id_age(
+                i
+            ))) || ((ptr_t'(alloc_count_r - env_ptr_r[i][k]) == ptr_t'(id_age(
+                i
+            ) + 6)) && ((env_count_r[i] == 2'd1) || (k == int'(env_rd_r[i])))));
+            assert (ptr_t'(alloc_count_r - env_ptr_r[i][k]) <= occupancy);
+            assert (u_dut.tag_q_r[i][k] == env_ptr_r[i][k][ROB_SLOT_W-1:0]);
+            assert (!env_oracle_r[i][k] || ((state_r == ORACLE_IN) && (env_ptr_r[i][k] == oracle_ptr_r)));
+          end
+        end
+        if (stage_pop(i)) begin
+          assert (ptr_t'(alloc_count_r - env_ptr_r[i][u_dut.tag_rd_r[i]]) <= occupancy);
+          assert (u_dut.tag_q_r[i][u_dut.tag_rd_r[i]] == env_ptr_r[i][u_dut.tag_rd_r[i]][ROB_SLOT_W-1:0]);
+          assert ((ptr_t'(alloc_count_r - env_ptr_r[i][u_dut.tag_rd_r[i]]) == ptr_t'(id_age(
+              i
+          ))) || (ptr_t'(alloc_count_r - env_ptr_r[i][u_dut.tag_rd_r[i]]) == ptr_t'(id_age(
+              i
+          ) + 6)));
+        end
+      end
+      for (int t = 0; t < ROB_SLOTS; t++) begin
+        assert (slot_owners[t] == 4'(slot_offset(t) < occupancy));
+      end
+      a_stage :
+      assert (!u_dut.r_valid_r || ((u_dut.r_data_r == (hit_stage_r ? oracle_data_r :
+          ~oracle_data_r)) && (u_dut.r_resp_r == AXI_RESP_OKAY) &&
+          (u_dut.r_idx_r < RD_IDX_W'(RD_DMA_IDS)) && (u_dut.tag_count_r[u_dut.r_idx_r] != '0)));
+      a_stage_hit : assert (!hit_stage_r || u_dut.r_valid_r);
+      a_hold :
+      assert (!u_dut.u_ram.g_macro.wr_valid_r ||
+          (u_dut.u_ram.g_macro.wr_data_r == (hit_hold_r ? oracle_data_r : ~oracle_data_r)));
+      a_hold_hit :
+      assert (!hit_hold_r || (u_dut.u_ram.g_macro.wr_valid_r &&
+          (u_dut.u_ram.g_macro.wr_addr_r == {oracle_slot, oracle_beat_r})));
+      a_beat_data : assert (!beat_valid || (beat_data == beat_expect));
+`ifdef PROGRESS
+      // Bursts ahead of the oracle in the queues, the oracle one included
+      a_missing : assert ((state_r != ORACLE_IN) || (missing_r == count_t'(missing_count)));
+      for (int i = 0; i < RD_DMA_IDS; i++) begin
+        for (int k = 0; k < TAG_DEPTH; k++) begin
+          if ((env_count_r[i] == 2'd2) || ((env_count_r[i] == 2'd1) && (k == int'(env_rd_r[i])))) begin
+            assert (env_ahead_r[i][k] == ((state_r == ORACLE_IN) &&
+                                          (ptr_t'(oracle_ptr_r - env_ptr_r[i][k]) != '0) &&
+                                          (ptr_t'(oracle_ptr_r - env_ptr_r[i][k]) <= ptr_t'(ROB_SLOTS))));
+          end
+        end
+      end
+      // Drain requests still needed once everything up to the oracle burst
+      // has arrived
+      if (arrived) begin
+        a_budget :
+        assert ((drains_left() <= int'(ROB_SLOTS * BURST_BEATS)) &&
+            (int'(wait_r) + DRAIN_GAP * (drains_left() + int'(fill_pending && (drains_left() != 0))) -
+             int'(drain_gap_r) + 2 <=
+             DRAIN_LIMIT));
+        for (int t = 0; t < ROB_SLOTS; t++) begin
+          assert ((slot_offset(t) > ptr_t'(oracle_place)) || (drains_left() == 0) ||
+                  u_dut.filled_r[t] || (u_dut.r_valid_r && (u_dut.wr_tag == ROB_SLOT_W'(t)) &&
+                                        (u_dut.wr_beat == beat_t'(BURST_BEATS - 1))));
+        end
+      end
+`endif
+
+      // Where the oracle beat is
+      if (state_r == ORACLE_WAIT) begin
+        a_wait : assert (!beat_in_r && !hit_stage_r && !hit_hold_r && (oracle_entries == '0));
+        for (int w = 0; w < WORDS; w++) begin
+          assert (!word_held[w]);
+        end
+      end else begin
+        for (int w = 0; w < WORDS; w++) begin
+          assert (!word_held[w] || (word_held_addr[w] == {1'b0, oracle_slot, oracle_beat_r}));
+        end
+      end
+      if (state_r == ORACLE_IN) begin
+        // The oracle burst holds its slot from a queue entry, the read data
+        // stage or the filled bit until its last beat is drained
+        a_oracle_reserved :
+        assert ((ptr_t'(oracle_ptr_r - u_dut.drain_ptr_r) < occupancy) ?
+            ((oracle_entries != '0) || u_dut.filled_r[oracle_slot] ||
+             (u_dut.r_valid_r && (u_dut.wr_beat == beat_t'(BURST_BEATS - 1)) &&
+              (u_dut.wr_tag == oracle_slot))) :
+            ((ahead_r == '0) && u_dut.beat_valid_r && (out_beat_r == beat_t'(BURST_BEATS - 1))));
+        a_ahead :
+        assert (ahead_r == count_t'(ptr_t'(oracle_ptr_r - out_ptr_r[BURST_BEAT_W+:ROB_SLOT_W+1])));
+        for (int w = 0; w < WORDS; w++) begin
+          assert (word_held[w] == (beat_in_r && !hit_stage_r && !hit_hold_r));
+        end
+        a_filled_in : assert (!u_dut.filled_r[oracle_slot] || beat_in_r);
+        a_oracle_entries :
+        assert ((oracle_entries <= 2'd1) &&
+            (beat_in_r == ((oracle_entries == '0) || oracle_at_head_past)));
+        a_stage_place :
+        assert (!hit_stage_r || ((u_dut.wr_tag == oracle_slot) &&
+            (u_dut.wr_beat == oracle_beat_r)));
+      end else if (state_r == ORACLE_OUT) begin
+        a_out : assert (!hit_stage_r && !hit_hold_r && (oracle_entries == '0));
+        // The word is stale until the next burst in the slot rewrites it, and
+        // that burst is not yet past it
+        for (int w = 0; w < WORDS; w++) begin
+          assert (!word_held[w] || ((!u_dut.filled_r[oracle_slot] || hold_rewrites) && !reuse_past));
+        end
+      end
+    end
+  end
+`endif
+
+  // Bursts issued since the last one on ID i, that one included
+  function automatic int id_age(input int i);
+    return ((int'(alloc_id_r) - i + 2 * RD_DMA_IDS - 1) % RD_DMA_IDS) + 1;
+  endfunction
+
+  // Place of slot t counted from the head
+  function automatic ptr_t slot_offset(input int t);
+    logic [ROB_SLOT_W-1:0] offset;
+    offset = ROB_SLOT_W'(t) - u_dut.drain_ptr_r[ROB_SLOT_W-1:0];
+    return ptr_t'(offset);
+  endfunction
+
+  // Drains still to be issued up to the last beat of the oracle burst
+  function automatic int drains_left();
+    beat_ptr_t last;
+    last = {oracle_ptr_r, beat_t'(BURST_BEATS - 1)};
+    if (ptr_t'(oracle_ptr_r - u_dut.drain_ptr_r) >= occupancy) begin
+      return 0;
+    end
+    return int'(beat_ptr_t'(last - {u_dut.drain_ptr_r, u_dut.drain_beat_r})) + 1;
+  endfunction
+
+  function automatic logic stage_pop(input int i);
+    return u_dut.r_valid_r && (u_dut.r_idx_r == RD_IDX_W'(i)) &&
+        (u_dut.beat_r[i] == beat_t'(BURST_BEATS - 1));
+  endfunction
+
+  function automatic logic stage_beat(input int i);
+    return u_dut.r_valid_r && (u_dut.r_idx_r == RD_IDX_W'(i));
+  endfunction
+
+  function automatic ptr_t alloc_ptr_r_minus_out();
+    return alloc_count_r - out_ptr_r[BURST_BEAT_W+:ROB_SLOT_W+1];
+  endfunction
+
+  function automatic ptr_t filled_count();
+    ptr_t total;
+    total = '0;
+    for (int t = 0; t < ROB_SLOTS; t++) begin
+      total = total + ptr_t'(u_dut.filled_r[t]);
+    end
+    return total;
+  endfunction
+
   always_comb begin
     m_reset : assume (i_rst_n == started_r);
+    // The write holding register of the RAM wrapper has no reset, and a write
+    // from it at the first edge would only put arbitrary data into a word that
+    // is written before it is read
+    if (!started_r) begin
+      m_hold_empty : assume (!u_dut.u_ram.g_macro.wr_valid_r);
+    end
     if (i_rst_n) begin
       m_unique : assume (!r_valid || (i_r_data == (r_hit ? oracle_data_r : ~oracle_data_r)));
 `ifdef PROGRESS

@@ -11,23 +11,25 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 out=${FORMAL_OUT:-build/formal}
+[[ $out == /* ]] || out=$root/$out
 limit=${FORMAL_TIMEOUT:-300}
 jobs=${FORMAL_PARALLEL:-2}
 
 command -v sby >/dev/null || { echo "error: sby is not on PATH"; exit 1; }
 command -v yosys >/dev/null || { echo "error: yosys is not on PATH"; exit 1; }
 [ $# -gt 0 ] || { echo "error: no proof tasks given"; exit 1; }
-mkdir -p "$out/rtl"
+mkdir -p "$out" build/formal/rtl
 
 # The proof reader takes no concurrent assertions, so the RAM wrapper is read
-# from a copy of the RTL file without its assertion section
+# from a copy of the RTL file without its assertion section, at the place the
+# proof files name
 awk '/^  \/\/ Assertions/ { skip = 1 } /^endmodule/ { skip = 0 } !skip' \
-  rtl/common/rdg_ram_2p.sv > "$out/rtl/rdg_ram_2p.sv"
-grep -q '^module rdg_ram_2p' "$out/rtl/rdg_ram_2p.sv" || { echo "error: RAM wrapper copy is empty"; exit 1; }
+  rtl/common/rdg_ram_2p.sv > build/formal/rtl/rdg_ram_2p.sv
+grep -q '^module rdg_ram_2p' build/formal/rtl/rdg_ram_2p.sv || { echo "error: RAM wrapper copy is empty"; exit 1; }
 
 run_task() {
   local job=${1%%:*} task=${1#*:} dir status=0 verdict start
-  dir=$root/$out/${job}_$task
+  dir=$out/${job}_$task
   start=$(date +%s)
   (cd "$root/formal" && timeout "$limit" sby -f "$job.sby" -d "$dir" "$task") > "$dir.log" 2>&1 || status=$?
   if [ "$status" -eq 124 ]; then
@@ -42,7 +44,8 @@ run_task() {
       verdict="PASS (bounded)"
     fi
   else
-    verdict="FAIL ($(grep -o 'DONE ([A-Z]*' "$dir.log" | tail -1 | cut -c7- || echo 'no result'))"
+    verdict=$(grep -o 'DONE ([A-Z]*' "$dir.log" | tail -1 | cut -c7- || true)
+    verdict="FAIL (${verdict:-no result})"
   fi
   printf '%-28s %-24s %4d s\n' "$job:$task" "$verdict" $(($(date +%s) - start))
 }

@@ -103,7 +103,7 @@ run_row() {
             script=$(grep -o 'formal/mutant_m[0-9]*\.sh' <<< "$waiver" | head -1)
             if [ -z "$script" ]; then
               verdict="survived, proof script not named ($waiver)"
-            elif (cd "$MUTANT_ROOT" && timeout "$TEST_LIMIT" "$script") > "$MUTANT_OUT_DIR/$id.proof.log" 2>&1; then
+            elif (cd "$MUTANT_ROOT" && timeout "$TEST_LIMIT" bash "$script") > "$MUTANT_OUT_DIR/$id.proof.log" 2>&1; then
               verdict="survived, $waiver, proof passed in this run"
             else
               verdict="survived, equivalence proof $script failed in this run"

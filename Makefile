@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, test, elaboration, synthesis and mutant runs
+# Makefile : lint, test, elaboration, synthesis, layout and mutant runs
 # =============================================================================
 # The commands of the simulator and synthesis tools are in tools/tools.mk
 
@@ -40,7 +40,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-random-long test-verilator elab formal synth mutants mutant-units clean
+.PHONY: all lint test test-long test-random-long test-verilator coverage elab formal synth pnr mutants mutant-units clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -79,6 +79,20 @@ test-verilator:
 	TEST_OUT=$(OUT)/verilator scripts/run_verilator.sh $(VERILATOR_LISTS)
 
 # -----------------------------------------------------------------------------
+# Coverage (line and branch of rtl/, and the test plan's cover points)
+# -----------------------------------------------------------------------------
+# Every unit list and the test lists of make test, under Verilator. The
+# figures and their limits are judged by scripts/coverage.py, and the
+# waivers with their reasons are in dv/coverage_waivers.txt.
+COVERAGE_LISTS = $(wildcard dv/units/*/tests.list) $(wildcard dv/tests/*.list)
+
+coverage:
+	status=0; COVERAGE=1 TEST_OUT=$(OUT)/coverage scripts/run_verilator.sh $(COVERAGE_LISTS) || status=1; \
+	python3 scripts/coverage.py $(OUT)/coverage/run dv/coverage_waivers.txt \
+	  --report $(OUT)/coverage/summary.txt || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
 # Elaboration check
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,$(RUN_BUILDS))
@@ -101,6 +115,63 @@ formal:
 # -----------------------------------------------------------------------------
 synth:
 	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Layout of the layout build (synthesis, then the router), outside CI
+# -----------------------------------------------------------------------------
+# PNR_NETLIST names a netlist to lay out instead of synthesizing one, and
+# PNR_TARGET a stage target of the flow. A second call goes on from the last
+# stage that finished while the netlist is the same.
+PNR_CONFIG   := syn/layout/config.mk
+PNR_SYNTH    := $(OUT)/synth/$(TOP)-layout
+PNR_NETLIST  ?= $(PNR_SYNTH)/$(TOP).v
+PNR_WORK     := $(OUT)/pnr
+PNR_TARGET   ?=
+PNR_RESULTS  := reports/ihp-sg13g2/$(TOP)/base
+
+pnr:
+ifeq ($(origin PNR_NETLIST),file)
+	$(call SYNTH_RUN,$(TOP),$(FILELIST_layout),$(PNR_SYNTH),$(SYNTH_RESET),$(PARAMS_layout))
+endif
+	@test -f $(dir $(PNR_NETLIST))cells_per_instance.txt || { echo "error: no cells_per_instance.txt beside $(PNR_NETLIST)"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	$(PNR_RUN) $(PNR_CONFIG) $(PNR_NETLIST) $(PNR_WORK) $(PNR_TARGET) > $(PNR_WORK)/flow.log 2>&1 \
+	  || { tail -20 $(PNR_WORK)/flow.log; echo "pnr: failed, see $(PNR_WORK)/flow.log"; exit 1; }
+	python3 scripts/pnr_report.py $(PNR_WORK)/$(PNR_RESULTS) $(PNR_WORK)/logs/ihp-sg13g2/$(TOP)/base \
+	  $(dir $(PNR_NETLIST))cells_per_instance.txt | tee $(PNR_WORK)/pnr_report.txt
+
+# -----------------------------------------------------------------------------
+# Equivalence and gate level of the layout build, outside CI
+# -----------------------------------------------------------------------------
+# The synthesis of the layout build also writes its inner stages, which guide
+# the equivalence check and leave the netlist as it is. equiv proves the routed
+# netlist of make pnr, equiv-synth the synthesized one, and gate runs the
+# synthesized netlist in the simulator.
+GATE_BUILD     := layout
+GATE_SYNTH     := $(OUT)/synth/$(TOP)-$(GATE_BUILD)
+GATE_NETLIST   ?= $(GATE_SYNTH)/$(TOP).v
+GATE_STAGES    := $(GATE_SYNTH)/stages
+GATE_SOURCES   := $(FILELIST_$(GATE_BUILD)) $(shell grep -v '^[-+]' $(FILELIST_$(GATE_BUILD)) 2>/dev/null) \
+                  syn/constraints.sdc $(SYNTH_SCRIPT)
+ROUTED_NETLIST ?= $(OUT)/pnr/results/ihp-sg13g2/$(TOP)/base/6_final.v
+
+.PHONY: equiv equiv-synth gate
+
+$(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt &: $(GATE_SOURCES)
+	rm -rf $(GATE_STAGES)
+	SYNTH_STAGES=$(GATE_STAGES) SYNTH_THREADS=$${SYNTH_THREADS:-4} $(MAKE) synth BUILD=$(GATE_BUILD)
+
+equiv-synth: $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt
+	$(EQUIV_RUN) $(TOP) $(FILELIST_$(GATE_BUILD)) $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES) \
+	  $(OUT)/equiv/synth $(PARAMS_$(GATE_BUILD))
+
+equiv: $(GATE_STAGES)/ladder.txt
+	@test -f $(ROUTED_NETLIST) || { echo "error: no routed netlist $(ROUTED_NETLIST), run make pnr first"; exit 1; }
+	$(EQUIV_RUN) $(TOP) $(FILELIST_$(GATE_BUILD)) $(ROUTED_NETLIST) $(GATE_STAGES) \
+	  $(OUT)/equiv/routed $(PARAMS_$(GATE_BUILD))
+
+gate: $(GATE_NETLIST)
+	$(GATE_RUN) $(GATE_NETLIST) $(OUT)/gate
 
 # -----------------------------------------------------------------------------
 # Mutants

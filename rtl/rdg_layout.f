@@ -19,6 +19,7 @@ rtl/common/rdg_ram_2p.sv
 rtl/common/rdg_fifo.sv
 rtl/regs/rdg_regs_counter.sv
 rtl/regs/rdg_regs_chan_counters.sv
+rtl/regs/rdg_regs_named.sv
 rtl/regs/rdg_regs.sv
 rtl/afe/rdg_afe_ingest.sv
 rtl/ddc/rdg_ddc_lane.sv
@@ -28,6 +29,8 @@ rtl/health/rdg_health_stats.sv
 rtl/acq/rdg_slot_table.sv
 rtl/acq/rdg_acq_collect.sv
 rtl/acq/rdg_acq_pace.sv
+rtl/acq/rdg_acq_track.sv
+rtl/acq/rdg_acq_header.sv
 rtl/acq/rdg_acq_writer.sv
 rtl/axi/rdg_axi_wr.sv
 rtl/axi/rdg_axi_rd.sv
@@ -66,6 +69,7 @@ rtl/health/rdg_health_linear.sv
 rtl/health/rdg_health_repair.sv
 rtl/engine/rdg_ch_mask.sv
 rtl/engine/rdg_engine.sv
+rtl/seq/rdg_job_mul.sv
 rtl/seq/rdg_job_const.sv
 rtl/seq/rdg_desc_fetch.sv
 rtl/seq/rdg_desc_check.sv

@@ -94,12 +94,15 @@ module tb_top;
   );
   logic irq;
 
+  // A gate-level netlist (RDG_GATE) has the build's parameters built in
   rdg_top #(
+`ifndef RDG_GATE
       .NUM_LANES   (BUILD_NUM_LANES),
       .FFT_MAX_LOG2(BUILD_FFT_MAX_LOG2),
       .HEALTH_EN   (BUILD_HEALTH_EN),
       .SINC_EN     (BUILD_SINC_EN),
       .COMPOUND_EN (BUILD_COMPOUND_EN)
+`endif
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (ctl.rst_n),
@@ -199,6 +202,36 @@ module tb_top;
       .i_pslverr(apb.pslverr)
   );
 
+  rdg_port_x_checker u_x_checker (
+      .i_clk    (clk),
+      .i_rst_n  (ctl.rst_n),
+      .i_awid   (axi.awid),
+      .i_awaddr (axi.awaddr),
+      .i_awlen  (axi.awlen),
+      .i_awvalid(axi.awvalid),
+      .i_awready(axi.awready),
+      .i_wstrb  (axi.wstrb),
+      .i_wlast  (axi.wlast),
+      .i_wvalid (axi.wvalid),
+      .i_wready (axi.wready),
+      .i_bvalid (axi.bvalid),
+      .i_bready (axi.bready),
+      .i_arid   (axi.arid),
+      .i_araddr (axi.araddr),
+      .i_arlen  (axi.arlen),
+      .i_arvalid(axi.arvalid),
+      .i_arready(axi.arready),
+      .i_rvalid (axi.rvalid),
+      .i_rready (axi.rready),
+      .i_psel   (apb.psel),
+      .i_penable(apb.penable),
+      .i_pwrite (apb.pwrite),
+      .i_prdata (apb.prdata),
+      .i_pready (apb.pready),
+      .i_pslverr(apb.pslverr),
+      .i_irq    (irq)
+  );
+
   // Port rules of the top level
   a_irq_in_reset :
   assert property (@(posedge clk) !ctl.rst_n |=> !irq)
@@ -213,29 +246,89 @@ module tb_top;
     $error("TOP: RREADY or BREADY low out of reset");
   end
 
+`ifdef VERILATOR
+  // Values are never unknown in this simulator. The DUT's assertions on
+  // pipelines that hold no reset (a_angle_converged of the repair's
+  // rotations) see garbage before the first reset has flushed them, where
+  // Poppy sees unknowns and skips them. $assertoff here turns every assertion
+  // off, not only the DUT's, so they all start 32 cycles after the first
+  // release.
+  initial begin
+    $assertoff(0, u_dut);
+    @(posedge ctl.rst_n);
+    repeat (32) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
   rdg_tb_env    env;
   rdg_acq_model acq;
+  rdg_tb_cov    cov;
   int           errors;
-  string        test_name;
+  string        test_name = "reg_reset";
 
-  `include "rdg_top_tests.svh"
-  `include "rdg_top_tests_grid.svh"
-  `include "rdg_top_tests_health.svh"
-  `include "rdg_top_random.svh"
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // The tests are methods of a class, not tasks of the module. Verilator
+  // inlines every module task into its caller, which put all of them into one
+  // C++ function too large to compile optimized, and it keeps each class
+  // method a function of its own.
+  class top_tests;
+    `include "rdg_top_tests.svh"
+    `include "rdg_top_tests_grid.svh"
+    `include "rdg_top_tests_health.svh"
+    `include "rdg_top_random.svh"
+    `include "rdg_top_tests_limits.svh"
+    `include "rdg_top_tests_review.svh"
+    `include "rdg_top_tests_err.svh"
+  endclass
 
-  // Port cover points, sampled in every test
-  logic rst_n_prev;
+  top_tests tests;
+
+  // ---------------------------------------------------------------------------
+  // Cover points of the test plan, sampled in every test
+  // ---------------------------------------------------------------------------
+  logic  rst_n_prev;
+  int    afe_phase;
+  addr_t acq_aw_addr[$];
+  addr_t acq_b_addr;
+  bit    acq_b_error;
+  bit    acq_b_header;
+
+  // Three events of the block's own, which a gate-level netlist does not name
+  logic short_in_record;
+  logic lost_in_record;
+  logic dropped;
+`ifdef RDG_GATE
+  assign short_in_record = 1'b0;
+  assign lost_in_record  = 1'b0;
+  assign dropped         = 1'b0;
+`else
+  assign short_in_record = u_dut.evt_short_frame && u_dut.acq_active;
+  assign lost_in_record  = u_dut.evt_lost_sync && u_dut.acq_active;
+  assign dropped         = u_dut.evt_acq_dropped;
+`endif
+
   always @(posedge clk) begin
-    if (cov != null)
+    if (cov != null) begin
       cov.sample_ports(ctl.rst_n && axi.awvalid && !axi.awready, ctl.rst_n && axi.wvalid && !axi.wready,
                        int'(u_axi_checker.rd_outstanding_r) == MAX_OUTSTANDING,
                        int'(u_axi_checker.wr_outstanding_r) == MAX_OUTSTANDING,
                        ctl.rst_n && !rst_n_prev && apb.psel && apb.penable,
                        ctl.rst_n && !rst_n_prev && apb.psel && !apb.penable,
                        apb.psel && apb.penable && apb.pready && apb.pslverr);
+      cov.sample_plan(ctl.rst_n && afe.acq_start && !afe.frame && afe_phase == AFE_PHASES - 2,
+                      short_in_record, lost_in_record, dropped, acq_b_error && !acq_b_header,
+                      acq_b_error && acq_b_header,
+                      !ctl.rst_n && rst_n_prev && apb.psel,
+                      !ctl.rst_n && rst_n_prev && (u_axi_checker.rd_outstanding_r != 0 ||
+                                                   u_axi_checker.wr_outstanding_r != 0));
+    end
+    afe_phase  <= afe.frame ? 0 : afe_phase + 1;
     rst_n_prev <= ctl.rst_n;
   end
 
@@ -244,11 +337,34 @@ module tb_top;
     cov = new();
     env = new(ctl, axi, apb, afe);
     acq = new();
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_reset";
+    void'($value$plusargs("TEST=%s", test_name));
     env.start();
     env.reset(8);
-    run_test(test_name);
+    tests.run_test(test_name);
     env.finish(errors);
+  end
+
+  // Made in a process of its own, after the one above, so that making it
+  // leaves the random sequence of the test's own process unchanged. Poppy
+  // also seeds that process differently when the module holds no variable
+  // with an initial value, which test_name keeps.
+  initial tests = new();
+
+  // Address of each acquisition write burst, in the order of its response
+  always @(posedge clk) begin
+    acq_b_error  = 1'b0;
+    acq_b_header = 1'b0;
+    if (!ctl.rst_n) begin
+      acq_aw_addr.delete();
+    end else begin
+      if (axi.bvalid && axi.bready && axi.bid == WR_ID_ACQ && acq_aw_addr.size() > 0) begin
+        acq_b_addr   = acq_aw_addr.pop_front();
+        acq_b_error  = axi.bresp == AXI_RESP_SLVERR;
+        acq_b_header = acq.ring_stride != 0 && acq_b_addr >= acq.ring_base &&
+                       (acq_b_addr - acq.ring_base) % acq.ring_stride == 0;
+      end
+      if (axi.awvalid && axi.awready && axi.awid == WR_ID_ACQ) acq_aw_addr.push_back(axi.awaddr);
+    end
   end
 
 endmodule

@@ -125,11 +125,13 @@ module rdg_health_stats_m035_fv
   assign same_squares = (u_gold.beat_valid_r == u_mutant.beat_valid_r) &&
                         (u_gold.beat_first_r == u_mutant.beat_first_r) &&
                         (u_gold.beat_phase_r == u_mutant.beat_phase_r) &&
-                        (u_gold.beat_data_r == u_mutant.beat_data_r) &&
+                        (u_gold.sample_re_r == u_mutant.sample_re_r) &&
+                        (u_gold.sample_im_r == u_mutant.sample_im_r) &&
+                        (u_gold.imag_hold_r == u_mutant.imag_hold_r) &&
+                        (u_gold.imag_select_r == u_mutant.imag_select_r) &&
                         (u_gold.imag_r == u_mutant.imag_r) &&
                         (u_gold.square_write_r == u_mutant.square_write_r) &&
                         (u_gold.square_load_r == u_mutant.square_load_r) &&
-                        (u_gold.square_r == u_mutant.square_r) &&
                         (u_gold.square_cross_r == u_mutant.square_cross_r) &&
                         (u_gold.square_high_r == u_mutant.square_high_r) &&
                         (u_gold.square_low_r == u_mutant.square_low_r);

@@ -209,6 +209,10 @@ module rdg_slot_table
   endfunction
 
   for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot_check
+    slot_entry_t slot_now;
+
+    assign slot_now = slots_r[s];
+
     a_ring_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (!ring_changed && (s < int'(i_ring_slots)) &&
@@ -235,7 +239,7 @@ module rdg_slot_table
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (slots_r[s].state == SLOT_FILLED) && !(release_ok && (oldest == slot_t'(s))) |=>
         $stable(
-        slots_r[s]
+        slot_now
     ))
     else $error("%m: FILLED slot %0d changed before its release", s);
 

@@ -303,6 +303,8 @@ module rdg_corner_turn
     cplx16_t data;
   } oracle_t;
 
+  localparam int LANE_CNT_W = $clog2(LANE_BEATS);
+
   oracle_t                 oracle_r          [4];
   oracle_t                 oracle_in_place;
   idx_t                    draw_row_r;
@@ -316,13 +318,15 @@ module rdg_corner_turn
   logic    [OUT_ELEMS-1:0] oracle_out;
   logic                    oracle_match;
 
+  // Each place test reads only the fields and element index bits it needs
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic at_row_place(input logic [TILE_BEAT_W-1:0] count, input int e,
                                         input oracle_t oracle);
     return (idx_t'(count[TILE_BEAT_W-1:1]) == oracle.row) &&
         (idx_t'({count[0], 3'b000}) + idx_t'(e) == oracle.col);
   endfunction
 
-  function automatic logic at_lane_place(input logic [$clog2(LANE_BEATS)-1:0] count, input int e,
+  function automatic logic at_lane_place(input logic [LANE_CNT_W-1:0] count, input int e,
                                          input oracle_t oracle);
     idx_t line;
     idx_t pos;
@@ -331,6 +335,7 @@ module rdg_corner_turn
     return oracle.transpose ? (pos == oracle.row) && (line == oracle.col) :
         (line == oracle.row) && (pos == oracle.col);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic int oracle_first(input logic [IN_ELEMS-1:0] hits);
     for (int e = IN_ELEMS - 1; e >= 0; e--) begin
@@ -352,12 +357,12 @@ module rdg_corner_turn
   always_comb begin
     oracle_match = 1'b1;
     for (int e = 0; e < IN_ELEMS; e++) begin
-      oracle_in[e] = LANES_IN ? at_lane_place(in_count_r, e, oracle_in_place) :
-          at_row_place(in_count_r, e, oracle_in_place);
+      oracle_in[e] = LANES_IN ? at_lane_place(LANE_CNT_W'(in_count_r), e, oracle_in_place) :
+          at_row_place(TILE_BEAT_W'(in_count_r), e, oracle_in_place);
     end
     for (int e = 0; e < OUT_ELEMS; e++) begin
-      oracle_out[e] = LANES_IN ? at_row_place(oracle_beat_r, e, oracle_r[oracle_out_tile_r]) :
-          at_lane_place(oracle_beat_r, e, oracle_r[oracle_out_tile_r]);
+      oracle_out[e] = LANES_IN ? at_row_place(TILE_BEAT_W'(oracle_beat_r), e, oracle_r[oracle_out_tile_r]) :
+          at_lane_place(LANE_CNT_W'(oracle_beat_r), e, oracle_r[oracle_out_tile_r]);
       if (oracle_out[e] && (o_out_data[e] != oracle_r[oracle_out_tile_r].data)) begin
         oracle_match = 1'b0;
       end

@@ -271,9 +271,9 @@ def main():
     print(f"{'Run time (h:mm)':<28}{int(seconds // 3600):>9}:{int(seconds % 3600 // 60):02d}")
     print(f"{'Peak memory of a stage (GB)':<28}{peak_mb / 1024:>12.1f}")
     print()
-    print(f"{'Corner':<8}{'Check':<8}{'WNS (ns)':>10}{'TNS (ns)':>12}{'Failing ends':>14}")
+    print(f"{'Corner':<8}{'Check':<8}{'Worst slack':>12}{'WNS (ns)':>10}{'TNS (ns)':>12}{'Failing ends':>14}")
     for corner, check, slack, tns, count in rows:
-        print(f"{corner:<8}{check:<8}{min(slack, 0.0):>10.3f}{tns:>12.3f}{count:>14}")
+        print(f"{corner:<8}{check:<8}{slack:>12.3f}{min(slack, 0.0):>10.3f}{tns:>12.3f}{count:>14}")
     print()
     if failures:
         for failure in failures:

@@ -11,7 +11,8 @@ set units       [expr {double([$block getDbUnitsPerMicron])}]
 # -----------------------------------------------------------------------------
 # Cells and core
 # -----------------------------------------------------------------------------
-# Fill and decap cells count as physical, as does any cell that is not CORE
+# Fill and decap cells (CORE SPACER) count as physical, as does any cell that
+# is not of class CORE
 set std_cells 0
 set std_area  0.0
 set macros    0
@@ -23,7 +24,7 @@ foreach inst [$block getInsts] {
   if {[$master isBlock]} {
     incr macros
     set macro_area [expr {$macro_area + $area}]
-  } elseif {[$master getType] eq "CORE" && [$master getName] ni $::env(FILL_CELLS)} {
+  } elseif {[$master getType] eq "CORE"} {
     incr std_cells
     set std_area [expr {$std_area + $area}]
   } else {

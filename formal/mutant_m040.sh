@@ -17,31 +17,52 @@ awk '/for \(int p = 0; p < WIN; p\+\+\) begin/ { if (++seen == 1) sub(/p < WIN/,
   rtl/stolt/rdg_stolt_window.sv > "$work/rdg_stolt_window_m040.sv"
 [ "$(diff rtl/stolt/rdg_stolt_window.sv "$work/rdg_stolt_window_m040.sv" | grep -c '^>')" -eq 1 ] ||
   { echo "mutant line not found"; exit 1; }
-grep -n 'p <= WIN' "$work/rdg_stolt_window_m040.sv" | grep -q '^217:' ||
-  { echo "mutant line is not line 217"; exit 1; }
+line=$(awk -F'\t' '$1 == "M040" { print $4 }' dv/mutants.tsv)
+grep -n 'p <= WIN' "$work/rdg_stolt_window_m040.sv" | grep -q "^$line:" ||
+  { echo "mutant line is not line $line of row M040"; exit 1; }
 
-# The RAM wrapper is left a black box, the same in both copies, since the
-# mutant does not touch it
-cat > "$work/rdg_ram_2p_box.sv" <<'EOF2'
+# The FIFO and RAM wrappers are left black boxes, the same in both copies,
+# since the mutant does not touch them
+cat > "$work/rdg_fifo_box.sv" <<'EOF2'
 (* blackbox *)
-module rdg_ram_2p #(
-    parameter  int WIDTH  = 32,
-    parameter  int DEPTH  = 256,
-    localparam int ADDR_W = $clog2(DEPTH)
+module rdg_fifo #(
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 16,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_push,
+    input  logic [  WIDTH-1:0] i_wdata,
+    output logic               o_full,
+    input  logic               i_pop,
+    output logic [  WIDTH-1:0] o_rdata,
+    output logic               o_empty,
+    output logic [COUNT_W-1:0] o_count
+);
+endmodule
+EOF2
+cat > "$work/rdg_ram_1p_box.sv" <<'EOF2'
+(* blackbox *)
+module rdg_ram_1p #(
+    parameter  int WIDTH         = 32,
+    parameter  int DEPTH         = 256,
+    parameter  int MAX_FLOP_BITS = 4096,
+    parameter  bit SPLIT         = 1'b0,
+    localparam int ADDR_W        = $clog2(DEPTH)
 ) (
     input  logic              i_clk,
-    input  logic              i_wr_en,
-    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
     input  logic [ WIDTH-1:0] i_wdata,
-    input  logic              i_rd_en,
-    input  logic [ADDR_W-1:0] i_rd_addr,
     output logic [ WIDTH-1:0] o_rdata
 );
 endmodule
 EOF2
 
 build() {
-  echo "read_slang -DSYNTHESIS --top rdg_stolt_window $3 rtl/rdg_pkg.sv $work/rdg_ram_2p_box.sv $1"
+  echo "read_slang -DSYNTHESIS --top rdg_stolt_window $3 rtl/rdg_pkg.sv rtl/stolt/rdg_stolt_pkg.sv rtl/common/rdg_common_pkg.sv $work/rdg_fifo_box.sv $work/rdg_ram_1p_box.sv $1"
   echo "hierarchy -top rdg_stolt_window"
   echo "proc; flatten; chformal -remove; memory; opt_clean; rename rdg_stolt_window $2; design -stash $2"
 }

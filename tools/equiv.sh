@@ -21,6 +21,8 @@ wall=${EQUIV_WALL:-3600}
 rss_gb=${EQUIV_RSS_GB:-6}
 threads=${EQUIV_THREADS:-4}
 clock=${EQUIV_CLOCK:-i_clk}
+reset=${EQUIV_RESET:-i_rst_n}
+reset_cycles=${EQUIV_RESET_CYCLES:-2}
 pdk=$PDK_ROOT/ihp-sg13g2/libs.ref
 template=$(dirname "$0")/equiv_job.yaml.in
 
@@ -72,6 +74,8 @@ lib_list=$(printf "'%s', " "${libs[@]}")
 sed -e "s|@TOP@|$top|g" \
     -e "s|@LIBS@|${lib_list%, }|" \
     -e "s|@CLOCK@|$clock|" \
+    -e "s|@RESET@|$reset|" \
+    -e "s|@RESET_CYCLES@|$reset_cycles|" \
     -e "s|@THREADS@|$threads|" \
     -e "s|@WALL@|$wall|" \
     -e "s|@RSS_GB@|$rss_gb|" \

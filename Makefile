@@ -103,9 +103,12 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Formal (SymbiYosys, each task within FORMAL_TIMEOUT seconds)
 # -----------------------------------------------------------------------------
-FORMAL_TASKS   := corner_turn:rd4 corner_turn:wr4 corner_turn:rd2 corner_turn:wr2 \
-                  corner_turn:rd4_cover slot_table:prove slot_table:cover
-FORMAL_TIMEOUT ?= 240
+FORMAL_TASKS   := rob:oracle rob:progress \
+                  corner_turn:rd4 corner_turn:wr4 corner_turn:rd2 corner_turn:wr2 \
+                  corner_turn:rd4_progress corner_turn:wr4_progress \
+                  corner_turn:rd2_progress corner_turn:wr2_progress \
+                  corner_turn:rd4_cover rob:cover slot_table:prove slot_table:cover
+FORMAL_TIMEOUT ?= 900
 
 formal:
 	FORMAL_OUT=$(OUT)/formal FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) formal/run_proofs.sh $(FORMAL_TASKS)

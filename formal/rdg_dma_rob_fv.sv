@@ -479,17 +479,22 @@ module rdg_dma_rob_fv
         assert (slot_owners[t] == 4'(slot_offset(t) < occupancy));
       end
       a_stage :
-      assert (!u_dut.r_valid_r || ((u_dut.r_data_r == (hit_stage_r ? oracle_data_r :
-          ~oracle_data_r)) && (u_dut.r_resp_r == AXI_RESP_OKAY) &&
+      assert (!u_dut.r_valid_r || ((u_dut.r_resp_r == AXI_RESP_OKAY) &&
           (u_dut.r_idx_r < RD_IDX_W'(RD_DMA_IDS)) && (u_dut.tag_count_r[u_dut.r_idx_r] != '0)));
       a_stage_hit : assert (!hit_stage_r || u_dut.r_valid_r);
+      // The progress proofs leave the data out, which the bounds do not need
+`ifndef PROGRESS
+      a_stage_data :
+      assert (!u_dut.r_valid_r ||
+          (u_dut.r_data_r == (hit_stage_r ? oracle_data_r : ~oracle_data_r)));
       a_hold :
       assert (!u_dut.u_ram.g_macro.wr_valid_r ||
           (u_dut.u_ram.g_macro.wr_data_r == (hit_hold_r ? oracle_data_r : ~oracle_data_r)));
+      a_beat_data : assert (!beat_valid || (beat_data == beat_expect));
+`endif
       a_hold_hit :
       assert (!hit_hold_r || (u_dut.u_ram.g_macro.wr_valid_r &&
           (u_dut.u_ram.g_macro.wr_addr_r == {oracle_slot, oracle_beat_r})));
-      a_beat_data : assert (!beat_valid || (beat_data == beat_expect));
 `ifdef PROGRESS
       // Bursts ahead of the oracle in the queues, the oracle one included
       a_missing : assert ((state_r != ORACLE_IN) || (missing_r == count_t'(missing_count)));
@@ -521,6 +526,7 @@ module rdg_dma_rob_fv
       // Where the oracle beat is
       if (state_r == ORACLE_WAIT) begin
         a_wait : assert (!beat_in_r && !hit_stage_r && !hit_hold_r && (oracle_entries == '0));
+`ifndef PROGRESS
         for (int w = 0; w < WORDS; w++) begin
           assert (!word_held[w]);
         end
@@ -528,6 +534,7 @@ module rdg_dma_rob_fv
         for (int w = 0; w < WORDS; w++) begin
           assert (!word_held[w] || (word_held_addr[w] == {1'b0, oracle_slot, oracle_beat_r}));
         end
+`endif
       end
       if (state_r == ORACLE_IN) begin
         // The oracle burst holds its slot from a queue entry, the read data
@@ -540,10 +547,16 @@ module rdg_dma_rob_fv
             ((ahead_r == '0) && u_dut.beat_valid_r && (out_beat_r == beat_t'(BURST_BEATS - 1))));
         a_ahead :
         assert (ahead_r == count_t'(ptr_t'(oracle_ptr_r - out_ptr_r[BURST_BEAT_W+:ROB_SLOT_W+1])));
+`ifndef PROGRESS
         for (int w = 0; w < WORDS; w++) begin
           assert (word_held[w] == (beat_in_r && !hit_stage_r && !hit_hold_r));
         end
+`endif
         a_filled_in : assert (!u_dut.filled_r[oracle_slot] || beat_in_r);
+        // Only the oracle burst writes its slot
+        a_stage_only : assert (!(u_dut.r_valid_r && (u_dut.wr_tag == oracle_slot) &&
+                                 (u_dut.wr_beat == oracle_beat_r)) || hit_stage_r);
+        a_hold_only : assert (!hold_rewrites || hit_hold_r);
         a_oracle_entries :
         assert ((oracle_entries <= 2'd1) &&
             (beat_in_r == ((oracle_entries == '0) || oracle_at_head_past)));
@@ -554,9 +567,11 @@ module rdg_dma_rob_fv
         a_out : assert (!hit_stage_r && !hit_hold_r && (oracle_entries == '0));
         // The word is stale until the next burst in the slot rewrites it, and
         // that burst is not yet past it
+`ifndef PROGRESS
         for (int w = 0; w < WORDS; w++) begin
           assert (!word_held[w] || ((!u_dut.filled_r[oracle_slot] || hold_rewrites) && !reuse_past));
         end
+`endif
       end
     end
   end

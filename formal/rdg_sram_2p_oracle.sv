@@ -55,9 +55,12 @@ module rdg_sram_2p_oracle #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The progress proofs leave the data out
+`ifndef PROGRESS
   always_comb begin
     a_single :
     assert (!(held_r && i_wr_en && (i_wdata == oracle_data) && (i_wr_addr != held_addr_r)));
   end
+`endif
 
 endmodule

@@ -1,7 +1,7 @@
 [tasks]
-oracle plain
+oracle
 progress
-cover plain
+cover
 bmc
 
 [options]
@@ -22,9 +22,10 @@ cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-plain: read_slang -DFORMAL -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_common_pkg.sv rdg_dma_pkg.sv rdg_sram_2p_oracle.sv rdg_sram_2p_256x32_fv.sv rdg_ram_2p_macro.sv rdg_ram_2p.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
+oracle: read_slang -DFORMAL -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_common_pkg.sv rdg_dma_pkg.sv rdg_sram_2p_oracle.sv rdg_sram_2p_256x32_fv.sv rdg_ram_2p_macro.sv rdg_ram_2p.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
 progress: read_slang -DFORMAL -DPROGRESS -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_common_pkg.sv rdg_dma_pkg.sv rdg_sram_2p_oracle.sv rdg_sram_2p_256x32_fv.sv rdg_ram_2p_macro.sv rdg_ram_2p.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
 bmc: read_slang -DFORMAL -DSKIP_INVARIANTS -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_common_pkg.sv rdg_dma_pkg.sv rdg_sram_2p_oracle.sv rdg_sram_2p_256x32_fv.sv rdg_ram_2p_macro.sv rdg_ram_2p.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
+cover: read_slang -DFORMAL -DSKIP_INVARIANTS -DSYNTHESIS --top rdg_dma_rob_fv rdg_pkg.sv rdg_common_pkg.sv rdg_dma_pkg.sv rdg_sram_2p_oracle.sv rdg_sram_2p_256x32_fv.sv rdg_ram_2p_macro.sv rdg_ram_2p.sv rdg_dma_rob.sv rdg_dma_rob_fv.sv
 setundef -undriven -anyseq
 prep -flatten -top rdg_dma_rob_fv
 

@@ -526,7 +526,9 @@ module rdg_dma_rob_fv
       // Where the oracle beat is
       if (state_r == ORACLE_WAIT) begin
         a_wait : assert (!beat_in_r && !hit_stage_r && !hit_hold_r && (oracle_entries == '0));
+      end
 `ifndef PROGRESS
+      if (state_r == ORACLE_WAIT) begin
         for (int w = 0; w < WORDS; w++) begin
           assert (!word_held[w]);
         end
@@ -534,8 +536,8 @@ module rdg_dma_rob_fv
         for (int w = 0; w < WORDS; w++) begin
           assert (!word_held[w] || (word_held_addr[w] == {1'b0, oracle_slot, oracle_beat_r}));
         end
-`endif
       end
+`endif
       if (state_r == ORACLE_IN) begin
         // The oracle burst holds its slot from a queue entry, the read data
         // stage or the filled bit until its last beat is drained
@@ -554,7 +556,8 @@ module rdg_dma_rob_fv
 `endif
         a_filled_in : assert (!u_dut.filled_r[oracle_slot] || beat_in_r);
         // Only the oracle burst writes its slot
-        a_stage_only : assert (!(u_dut.r_valid_r && (u_dut.wr_tag == oracle_slot) &&
+        a_stage_only :
+        assert (!(u_dut.r_valid_r && (u_dut.wr_tag == oracle_slot) &&
                                  (u_dut.wr_beat == oracle_beat_r)) || hit_stage_r);
         a_hold_only : assert (!hold_rewrites || hit_hold_r);
         a_oracle_entries :

@@ -31,9 +31,9 @@ run_test() {
   # counterexample fails it; an undecided proof or an error does not.
   if [[ $name == formal:* ]]; then
     cd "$tree"
-    FORMAL_OUT="$log.formal" FORMAL_PARALLEL=1 timeout "$TEST_LIMIT" \
+    FORMAL_OUT="$log.formal" FORMAL_PARALLEL=1 FORMAL_TIMEOUT="$TEST_LIMIT" \
       formal/run_proofs.sh "${name#formal:}" > "$log" 2>&1 || status=$?
-    if [ $status -eq 124 ]; then
+    if grep -q ' TIMEOUT after' "$log"; then
       echo "timeout"
     elif [ $status -eq 0 ]; then
       echo "pass"

@@ -23,8 +23,11 @@ mkdir -p "$out" build/formal/rtl
 # The proof reader takes no concurrent assertions, so the RAM wrapper is read
 # from a copy of the RTL file without its assertion section, at the place the
 # proof files name
+# (written aside and moved, so a run that copies it at the same time never
+# sees it half written)
 awk '/^  \/\/ Assertions/ { skip = 1 } /^endmodule/ { skip = 0 } !skip' \
-  rtl/common/rdg_ram_2p.sv > build/formal/rtl/rdg_ram_2p.sv
+  rtl/common/rdg_ram_2p.sv > build/formal/rtl/rdg_ram_2p.sv.$$
+mv build/formal/rtl/rdg_ram_2p.sv.$$ build/formal/rtl/rdg_ram_2p.sv
 grep -q '^module rdg_ram_2p' build/formal/rtl/rdg_ram_2p.sv || { echo "error: RAM wrapper copy is empty"; exit 1; }
 
 run_task() {

@@ -9,11 +9,12 @@ The job sequencer (``rdg_seq``) turns descriptors into jobs. It fetches each
 descriptor from the descriptor ring (``rdg_desc_fetch``), checks it
 (``rdg_desc_check``) and holds it until the job before it has ended
 (``rdg_seq_queue``), pairs the job with its record in the raw-record ring
-(``rdg_pairing``), derives the per-job constants (``rdg_job_const``) and runs
-the four passes of the migration engine, whose configuration, compounder
-configuration and write-guard windows ``rdg_seq_pass`` forms. ``rdg_seq_status`` forms the status word,
-writes it and keeps the status registers, events and frame state. It ends every job with a status
-write into the job's own descriptor entry. On an error it stops the job's
+(``rdg_pairing``), derives the per-job constants (``rdg_job_const``, whose
+digit-serial multiplier is ``rdg_job_mul``) and runs the four passes of the
+migration engine, whose configuration, compounder configuration and
+write-guard windows ``rdg_seq_pass`` forms. ``rdg_seq_status`` forms the
+status word, writes it and keeps the status registers, events and frame state.
+It ends every job with a status write into the job's own descriptor entry. On an error it stops the job's
 traffic, waits for every outstanding response and clears the engine before it
 writes the status.
 

@@ -22,7 +22,6 @@ package rdg_pkg;
   // ---------------------------------------------------------------------------
   // Record and transform sizes
   // ---------------------------------------------------------------------------
-  localparam int MAX_LANES       = 4;
   localparam int LOG2_N_MIN      = 6;
   localparam int LOG2_N_MAX      = 10;
   localparam int LEN_W           = LOG2_N_MAX + 1;

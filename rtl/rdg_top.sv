@@ -788,11 +788,9 @@ module rdg_top
     assign det_sat_count          = '0;
 
     // The image output reads no accumulator and takes no detection settings
-    /* verilator lint_off UNUSEDSIGNAL */
     logic unused_compound;
     assign unused_compound = ^{ar_ready[RCLIENT_COMP], r_valid[RCLIENT_COMP], det_cfg.gain,
                                det_cfg.range, det_cfg.cplx_shift};
-    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // ===========================================================================

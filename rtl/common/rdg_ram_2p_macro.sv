@@ -17,9 +17,7 @@ module rdg_ram_2p_macro #(
 );
 
   // Port A only writes, so its read data is left open
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [MACRO_WIDTH-1:0] unused_dout_a;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Macro by shape

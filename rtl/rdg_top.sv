@@ -408,7 +408,6 @@ module rdg_top
 
   assign ring_stride = AXI_ADDR_W'(ring_cfg.stride);
 
-
   rdg_acq_pace u_acq_pace (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

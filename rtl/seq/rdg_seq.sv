@@ -122,7 +122,6 @@ module rdg_seq
   job_state_e state_r;
   job_state_e state_nxt;
 
-
   // ===========================================================================
   // Descriptor fetch, checks and the descriptor waiting for its job
   // ===========================================================================
@@ -658,7 +657,6 @@ module rdg_seq
   assign o_comp_start = comp_start_r;
   assign o_comp_flush = flush_r;
   assign o_comp_stop  = stop_r;
-
 
   assign o_slot_release = i_rst_n && (pair_release || own_release_r);
   assign o_frame_start  = const_start_r && job_desc_r.first_angle;

@@ -147,10 +147,7 @@ module rdg_top
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // The thresholds of channel health are unused in a build without it
-  /* verilator lint_off UNUSEDSIGNAL */
   acq_cfg_t acq_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   ring_cfg_t ring_cfg;
   desc_cfg_t desc_cfg;
   det_cfg_t det_cfg;

@@ -147,11 +147,7 @@ module rdg_ram_1p #(
         logic [       ROW_W-1:0] row;
         logic [       ROW_W-1:0] read_row_r;
         logic [   PAD_WIDTH-1:0] row_rdata  [ROWS];
-
-        // Padding bits above PART_W are never read
-        /* verilator lint_off UNUSEDSIGNAL */
         logic [   PAD_WIDTH-1:0] rdata_pad;
-        /* verilator lint_on UNUSEDSIGNAL */
 
         // Address split
         if (ROWS > 1) begin : g_rows

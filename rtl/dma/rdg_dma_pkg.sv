@@ -2,8 +2,6 @@
 // rdg_dma_pkg.sv : tiled DMA constants and types
 // =============================================================================
 
-// The read and write sides each use only part of these constants
-// verilator lint_off UNUSEDPARAM
 package rdg_dma_pkg;
 
   import rdg_pkg::*;
@@ -55,4 +53,3 @@ package rdg_dma_pkg;
   } dma_state_e;
 
 endpackage
-// verilator lint_on UNUSEDPARAM

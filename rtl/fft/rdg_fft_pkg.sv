@@ -2,8 +2,6 @@
 // rdg_fft_pkg.sv : FFT engine types, widths and pipeline offsets
 // =============================================================================
 
-// Not every module of the unit uses every constant
-// verilator lint_off UNUSEDPARAM
 package rdg_fft_pkg;
 
   import rdg_pkg::*;
@@ -239,4 +237,3 @@ package rdg_fft_pkg;
   endfunction
 
 endpackage
-// verilator lint_on UNUSEDPARAM

@@ -2,7 +2,8 @@
 // rdg_pkg.sv : shared constants, types and codes
 // =============================================================================
 
-// Not every build or unit uses every shared constant
+// Not every build or unit uses every shared constant, and some are read only by
+// the testbenches
 // verilator lint_off UNUSEDPARAM
 package rdg_pkg;
 

@@ -2,7 +2,7 @@
 // rdg_comp_pkg.sv : compounder and detector constants and types
 // =============================================================================
 
-// Not every module of the unit uses every constant
+// The build without the compounder reads only the constants of the image output
 // verilator lint_off UNUSEDPARAM
 package rdg_comp_pkg;
 

@@ -24,6 +24,7 @@ module rdg_fft_bfly
     output logic        [STAGE_SAT_W-1:0] o_sat_count,
     // Row of a delay line shared by the lanes
     output delay_row_t                    o_row_wdata,
+    // Read only when the delay line is shared
     /* verilator lint_off UNUSEDSIGNAL */
     input  delay_row_t                    i_row_rdata
     /* verilator lint_on UNUSEDSIGNAL */

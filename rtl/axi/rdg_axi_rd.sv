@@ -178,7 +178,8 @@ module rdg_axi_rd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_ar_valid[c] |-> (i_ar[c].len <= AXI_LEN_W'(MAX_LEN)) &&
         (i_ar[c].addr[BEAT_SHIFT-1:0] == '0) &&
-        ((32'(i_ar[c].addr[PAGE_OFS_W-1:0]) + ((32'(i_ar[c].len) + 1) << BEAT_SHIFT)) <= PAGE_BYTES))
+        ((32'(i_ar[c].addr[PAGE_OFS_W-1:0]) + ((32'(i_ar[c].len) + 1) << BEAT_SHIFT)) <=
+         PAGE_BYTES))
     else
       $error(
           "%m: read client %0d burst at %h length %0d is not legal", c, i_ar[c].addr, i_ar[c].len

@@ -541,7 +541,8 @@ module rdg_axi_wr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_aw_valid[c] |-> (i_aw[c].len <= AXI_LEN_W'(MAX_LEN)) &&
         (i_aw[c].addr[BEAT_SHIFT-1:0] == '0) &&
-        ((32'(i_aw[c].addr[PAGE_OFS_W-1:0]) + ((32'(i_aw[c].len) + 1) << BEAT_SHIFT)) <= PAGE_BYTES))
+        ((32'(i_aw[c].addr[PAGE_OFS_W-1:0]) + ((32'(i_aw[c].len) + 1) << BEAT_SHIFT)) <=
+         PAGE_BYTES))
     else
       $error(
           "%m: write client %0d burst at %h length %0d is not legal", c, i_aw[c].addr, i_aw[c].len

@@ -400,7 +400,7 @@ i_eng_err_resp       in    2                           its response
 o_comp_start         out   1                           pass-4 start pulse of the compounder
 o_comp_flush         out   1                           compounder flush pulse
 o_comp_stop          out   1                           load no new burst
-o_comp_cfg           out   comp_cfg_t                  frame flags, buffers, rows, log2 N
+o_comp_cfg           out   comp_cfg_t                  frame flags, buffers, rows
 i_comp_done          in    1                           every compounder response received
 i_comp_idle          in    1                           compounder idle
 i_comp_err           in    1                           compounder error pulse

@@ -116,8 +116,8 @@ module rdg_top
   logic comp_start;
   logic comp_flush;
   logic comp_stop;
-  // The compounder takes the row count, not its log2, and the image output of
-  // the build without it reads only the complex image fields
+  // The image output of the build without the compounder reads only the
+  // complex image fields
   /* verilator lint_off UNUSEDSIGNAL */
   rdg_seq_pkg::comp_cfg_t comp_cfg;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -175,7 +175,6 @@ module rdg_seq_pass
     o_comp_cfg.bmode       = i_desc.bmode;
     o_comp_cfg.cplx        = i_desc.cplx;
     o_comp_cfg.rows        = LEN_W'(axial_n);
-    o_comp_cfg.log2_n      = i_check.log2_n;
   end
 
   // ===========================================================================

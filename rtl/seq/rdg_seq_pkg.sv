@@ -78,7 +78,6 @@ package rdg_seq_pkg;
     logic [AXI_ADDR_W-1:0] bmode;
     logic [AXI_ADDR_W-1:0] cplx;
     logic [LEN_W-1:0]      rows;
-    logic [3:0]            log2_n;
   } comp_cfg_t;
 
   // ---------------------------------------------------------------------------

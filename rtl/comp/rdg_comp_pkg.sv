@@ -12,11 +12,12 @@ package rdg_comp_pkg;
   // Pass-4 geometry
   // ---------------------------------------------------------------------------
   localparam int QUAD_ROWS = 4;
+  localparam int QUAD_ROWS_W = $clog2(QUAD_ROWS);
   localparam int COLS = LAT_SIZE;
   localparam int COL_W = LOG2_LAT;
-  localparam int QUAD_IDX_W = LOG2_N_MAX + COL_W - 2;
+  localparam int QUAD_IDX_W = LOG2_N_MAX + COL_W - QUAD_ROWS_W;
   localparam int QUAD_CNT_W = QUAD_IDX_W + 1;
-  localparam int GROUP_W = LOG2_N_MAX - 2;
+  localparam int GROUP_W = LOG2_N_MAX - QUAD_ROWS_W;
   localparam int GROUPS_IN_STRIP_W = 2;
 
   typedef cplx16_t [QUAD_ROWS-1:0] quad_t;

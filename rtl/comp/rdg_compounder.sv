@@ -121,7 +121,7 @@ module rdg_compounder
   logic        [QUAD_CNT_W-1:0] quads;
 
   assign stop = stop_r || err_seen_r || rd_err || wr_err;
-  assign quads = QUAD_CNT_W'(i_rows) << (COL_W - 2);
+  assign quads = QUAD_CNT_W'(i_rows) << (COL_W - QUAD_ROWS_W);
   assign wr_mode = !i_last_angle ? WR_ACCUM : ((i_bmode_en || i_cplx_en) ? WR_IMAGE : WR_NONE);
   assign finish  = (state_r == COMP_RUN) && quads_done && !take_r && !total_valid_r &&
                    !add_valid_r && rd_done && wr_done && !err_seen_r;

@@ -65,7 +65,7 @@ module rdg_img_out
   logic        [QUAD_CNT_W-1:0] quads;
 
   assign stop   = stop_r || err_seen_r || wr_err;
-  assign quads  = QUAD_CNT_W'(i_rows) << (COL_W - 2);
+  assign quads  = QUAD_CNT_W'(i_rows) << (COL_W - QUAD_ROWS_W);
   assign finish = (state_r == COMP_RUN) && quads_done && !pixels_valid_r && wr_done && !err_seen_r;
 
   always_comb begin

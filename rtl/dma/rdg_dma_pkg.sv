@@ -10,6 +10,7 @@ package rdg_dma_pkg;
   // Tiles and beats
   // ---------------------------------------------------------------------------
   localparam int ELEM_W = 2 * SAMPLE_W;
+  localparam int ELEM_SHIFT = $clog2(ELEM_W / 8);
   localparam int BEAT_ELEMS = AXI_DATA_W / ELEM_W;
   localparam int TILE_W = $clog2(TILE_DIM);
   localparam int TILE_BEATS = TILE_BYTES / AXI_BEAT_BYTES;

@@ -498,7 +498,8 @@ module rdg_dma_rd
   a_pair_cfg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (start && i_rd_pair) |-> i_rd_by_col && (i_rd_rows[TILE_W:0] == '0) &&
-                               (i_rd_pair_ofs == ((addr_t'(i_rd_rows) >> 1) * addr_t'(i_rd_cols) << 2)));
+                               (i_rd_pair_ofs ==
+                                ((addr_t'(i_rd_rows) >> 1) * addr_t'(i_rd_cols) << ELEM_SHIFT)));
 
   // The early sums are current whenever a tile ends
   a_early_sums :

@@ -277,7 +277,7 @@ module rdg_dma_wr
   logic        half_carry_r;
 
   assign base        = i_wr_base[AXI_ADDR_W-1:BURST_SHIFT];
-  assign line_bursts = burst_addr_t'(i_wr_cols) >> (BURST_SHIFT - TILE_W - 2);
+  assign line_bursts = burst_addr_t'(i_wr_cols) >> (BURST_SHIFT - TILE_W - ELEM_SHIFT);
 
   // The half base is loaded with the base at the start and moved by one line
   // length in the next two cycles, low half first, so no adder sits behind

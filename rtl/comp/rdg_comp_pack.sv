@@ -228,7 +228,8 @@ module rdg_comp_pack
   // The complex words of a group are in the buffer before its B-mode burst
   a_group_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_complete && bmode_en_r && (unit_slots_r != unit_t'(1))) |-> (cplx_groups_r >= bmode_groups_r))
+      (o_complete && bmode_en_r && (unit_slots_r != unit_t'(1))) |->
+      (cplx_groups_r >= bmode_groups_r))
   else $error("%m: B-mode burst completed ahead of its complex rows");
 `endif
 

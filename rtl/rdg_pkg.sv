@@ -2,7 +2,8 @@
 // rdg_pkg.sv : shared constants, types and codes
 // =============================================================================
 
-// Not every build or unit uses every shared constant
+// Not every build or unit uses every shared constant, and some are read only by
+// the testbenches
 // verilator lint_off UNUSEDPARAM
 package rdg_pkg;
 
@@ -22,7 +23,6 @@ package rdg_pkg;
   // ---------------------------------------------------------------------------
   // Record and transform sizes
   // ---------------------------------------------------------------------------
-  localparam int MAX_LANES       = 4;
   localparam int LOG2_N_MIN      = 6;
   localparam int LOG2_N_MAX      = 10;
   localparam int LEN_W           = LOG2_N_MAX + 1;

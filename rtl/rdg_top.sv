@@ -116,7 +116,8 @@ module rdg_top
   logic comp_start;
   logic comp_flush;
   logic comp_stop;
-  // The compounder takes the row count, not its log2
+  // The image output of the build without the compounder reads only the
+  // complex image fields
   /* verilator lint_off UNUSEDSIGNAL */
   rdg_seq_pkg::comp_cfg_t comp_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -147,10 +148,7 @@ module rdg_top
   // ===========================================================================
   // Registers
   // ===========================================================================
-  // The thresholds of channel health are unused in a build without it
-  /* verilator lint_off UNUSEDSIGNAL */
   acq_cfg_t acq_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   ring_cfg_t ring_cfg;
   desc_cfg_t desc_cfg;
   det_cfg_t det_cfg;
@@ -407,7 +405,6 @@ module rdg_top
   end
 
   assign ring_stride = AXI_ADDR_W'(ring_cfg.stride);
-
 
   rdg_acq_pace u_acq_pace (
       .i_clk      (i_clk),
@@ -788,11 +785,9 @@ module rdg_top
     assign det_sat_count          = '0;
 
     // The image output reads no accumulator and takes no detection settings
-    /* verilator lint_off UNUSEDSIGNAL */
     logic unused_compound;
     assign unused_compound = ^{ar_ready[RCLIENT_COMP], r_valid[RCLIENT_COMP], det_cfg.gain,
                                det_cfg.range, det_cfg.cplx_shift};
-    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // ===========================================================================

@@ -2,8 +2,6 @@
 // rdg_dma_pkg.sv : tiled DMA constants and types
 // =============================================================================
 
-// The read and write sides each use only part of these constants
-// verilator lint_off UNUSEDPARAM
 package rdg_dma_pkg;
 
   import rdg_pkg::*;
@@ -12,6 +10,7 @@ package rdg_dma_pkg;
   // Tiles and beats
   // ---------------------------------------------------------------------------
   localparam int ELEM_W = 2 * SAMPLE_W;
+  localparam int ELEM_SHIFT = $clog2(ELEM_W / 8);
   localparam int BEAT_ELEMS = AXI_DATA_W / ELEM_W;
   localparam int TILE_W = $clog2(TILE_DIM);
   localparam int TILE_BEATS = TILE_BYTES / AXI_BEAT_BYTES;
@@ -55,4 +54,3 @@ package rdg_dma_pkg;
   } dma_state_e;
 
 endpackage
-// verilator lint_on UNUSEDPARAM

@@ -725,15 +725,13 @@ module rdg_health_repair
                    held_r == CREDIT_W'(fifo_count) + in_flight)
   else $error("%m: held beats differ from the stages and the queue");
 
-  // Every 12-bit phase is turned to within one unit of the angle. The check
-  // follows the beat of the last stage, which delay-line stage REP_STAGES - 1
-  // holds, so that a start from unknown registers is not checked.
+  // Every 12-bit phase is turned to within one unit of the angle
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check_turn
     for (genvar side = 0; side < 2; side++) begin : g_side
       a_angle_converged :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                       pipe_valid_r[REP_STAGES-1] |->
-                       ($signed(
+      assert property (@(posedge i_clk) !$isunknown(
+          last_turn[lane][side]
+      ) |-> ($signed(
           last_turn[lane][side]
       ) <= 1) && ($signed(
           last_turn[lane][side]

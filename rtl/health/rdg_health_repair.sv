@@ -725,11 +725,15 @@ module rdg_health_repair
                    held_r == CREDIT_W'(fifo_count) + in_flight)
   else $error("%m: held beats differ from the stages and the queue");
 
-  // Every 12-bit phase is turned to within one unit of the angle
+  // Every 12-bit phase is turned to within one unit of the angle. The check
+  // takes only known angles of beats that delay-line stage REP_STAGES - 1
+  // holds, because the phase of a neighbour that is never used can be unknown
+  // and the registers start from random values under Verilator.
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_check_turn
     for (genvar side = 0; side < 2; side++) begin : g_side
       a_angle_converged :
-      assert property (@(posedge i_clk) !$isunknown(
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+                       pipe_valid_r[REP_STAGES-1] && !$isunknown(
           last_turn[lane][side]
       ) |-> ($signed(
           last_turn[lane][side]

@@ -412,8 +412,8 @@ no estimate from neighbouring channels can rebuild a speckle field or the
 wide-angle echoes of a 64-sample record. Before the phase-step repair and the
 present impulse rule the same frames gave 17.8, 11.0, 25.8 and 14.7 dB.
 
-3.3 Random tests and Verilator
-------------------------------
+3.3 Random tests
+----------------
 
 ``+TEST=random`` runs rounds of constrained-random work from the classes of
 ``dv/tb/rdg_job_item.svh`` and ``dv/tb/rdg_rand_round.svh``: descriptors with
@@ -430,11 +430,51 @@ holds the seeds of ``make test``, ``dv/tests/long/random_long.list`` those of
 the cover points of section 4 and print their figures at the end of the
 random test.
 
+3.4 Verilator
+-------------
+
 ``make test-verilator`` builds the unit testbenches and ``tb_top`` under
-Verilator from the same sources. Every unit test and the self-test pass
-there. ``tb_top`` builds only without C++ optimization and runs at about 145
-cycles a second, so only a subset of its tests has been run under Verilator,
-and line and branch coverage has been collected for one unit only.
+Verilator 5.052 from the same sources that Poppy takes, one build per top
+and file list, and runs the lists of ``make test`` on them.
+``make coverage`` runs the same builds with coverage (section 4.1).
+
+The tests of ``tb_top`` are the methods of one class declared inside the
+module. Verilator inlines every task of a module into its caller, and as
+module tasks they had all become one C++ function of 280,000 lines, which
+could only be compiled without optimization and ran at about 145 cycles a
+second. As class methods they compile to a function each. The class object
+is made in an initial block of its own and the module keeps one initialized
+variable, so Poppy draws the same random sequence as before and its logs of
+the compared tests are unchanged to the cycle.
+
+The C++ is compiled at ``-O1``, and the code that runs once at ``-O0``. The
+following table gives the cost of each ``tb_top`` build with coverage,
+measured by ``make coverage`` with ``JOBS=2``.
+
+======== ================ ============================
+Build    CPU time         Peak memory of a compile job
+======== ================ ============================
+default  320 s            1.9 GiB
+noopt    393 s            1.9 GiB
+layout   264 s            1.7 GiB
+======== ================ ============================
+
+``tb_top`` of the default build runs at about 2,800 cycles a second with
+coverage, over the 53 tests of its first ``make coverage`` run that ended
+(1.75 million cycles in 619 s of CPU time). A profile of
+``job_single_angle`` (built without coverage) puts about half of the time
+in the block's own logic, 16% in Verilator's assertion enable checks and 14%
+in the signed divisions of a constant multiplier function of
+``rdg_health_impulse`` that Verilator evaluates every cycle. The classes, coroutines and clocking of the testbench take
+little.
+
+Values are never unknown under Verilator. ``a_angle_converged`` of the
+repair's rotations checks a pipeline without reset, which Poppy skips while
+it holds unknowns. Under Verilator it fails on the garbage of that pipeline
+before the first reset has flushed it, so ``tb_top`` turns assertions off
+until 32 cycles after the first reset release there. Because Verilator
+goes on past ``$error`` and exits 0, ``scripts/run_verilator.sh`` fails a
+test whose log holds ``%Error``.
 
 4. Assertions and cover points
 ==============================
@@ -476,19 +516,77 @@ c_rd_full, c_wr_full    16 bursts outstanding in one direction
 c_access_at_release     APB access phase in the first cycle out of reset
 c_setup_at_release      APB setup phase in the first cycle out of reset
 c_slave_error           An APB access completed with PSLVERR
-Start phase 3           A start pulse in phase 3, which skips one frame
-Short frame, lost sync  Each in the middle of a record
-Drop                    An acquisition start on a full ring
-Bus error               SLVERR on a data burst and on a header burst
-Reset in traffic        Reset with APB accesses and with AXI bursts in flight
+c_start_phase_3         A start pulse in phase 3, which skips one frame
+c_short_in_record       A short frame while a record is written
+c_lost_in_record        A lost frame sync while a record is written
+c_drop                  An acquisition start on a full ring
+c_data_slverr           SLVERR on an acquisition data burst
+c_header_slverr         SLVERR on an acquisition header burst
+c_reset_apb             Reset asserted during an APB access
+c_reset_axi             Reset asserted with AXI bursts in flight
 ======================= ==========================================================
 
-The cover points without a name are reached by construction of the tests that
-the previous section lists. Coverage is not yet collected, because the
-coverage run is not in place. The self-test also builds and passes under
-Verilator 5.052. There ``tb_model`` gives the figures of section 3.1 again,
-and ``tb_top`` passes ``job_single_angle``. No other job test has been run
-under Verilator.
+Every cover point is a bin of the cover groups ``cg_ports`` and ``cg_plan``
+of ``dv/tb/rdg_tb_cov.svh``, sampled in every cycle of every ``tb_top``
+test. ``c_short_in_record``, ``c_lost_in_record`` and ``c_drop`` observe the
+internal events ``evt_short_frame``, ``evt_lost_sync``, ``evt_acq_dropped``
+and ``acq_active`` of ``rdg_top``. The others are taken from the ports. A
+header burst is told from a data burst by its address, which is a slot base
+of the model's ring.
+
+4.1 Coverage
+------------
+
+``make coverage`` runs every unit list and the lists of ``make test`` under
+Verilator with line, branch and user coverage, one data file per test.
+``scripts/coverage.py`` merges them and judges each build. The points of a
+build are the line and branch points of ``rtl/`` (not ``rtl/macros/``) in
+its ``tb_top`` data, and a point is hit when any test of that build or any
+unit test hits it. A line is hit when any point that spans it is hit. Lines
+and branches must each reach 90% in the default build and in the build
+without options, and every cover point of section 4 must be hit. A missing
+data file, a waiver that matches no line or a missed cover point fails the
+run. The bins of the random test's own cover groups are shown and not
+judged, because their crosses hold cases that the plan does not require.
+The layout build's figures are shown and not judged.
+
+Waivers are listed with their reasons in ``dv/coverage_waivers.txt``, by file
+and by the text of the waived line. The lines and branches still missed are
+written to ``build/coverage/run/holes_<build>.txt``.
+
+The following table gives the figures of one ``make coverage`` run with
+``JOBS=2`` on the tree of section 5's note on the slot table, with the tests
+of that note rerun as it says. Every figure is the share of points hit.
+
+========== ============== ============== ============== ==============
+Unit       Default lines  Default branch No-option line No-option br.
+========== ============== ============== ============== ==============
+acq        99.8%          99.4%          99.8%          99.4%
+afe        100.0%         100.0%         100.0%         100.0%
+axi        100.0%         100.0%         100.0%         100.0%
+common     80.5%          90.3%          72.8%          86.4%
+comp       99.6%          98.4%          99.6%          100.0%
+ddc        100.0%         100.0%         100.0%         100.0%
+dma        99.6%          100.0%         99.6%          100.0%
+engine     100.0%         100.0%         100.0%         97.4%
+fft        99.3%          99.6%          99.3%          99.6%
+health     98.7%          97.3%          not built      not built
+regs       100.0%         100.0%         100.0%         100.0%
+seq        99.6%          99.5%          99.6%          99.5%
+steer      100.0%         98.7%          100.0%         98.7%
+stolt      98.2%          98.8%          98.2%          98.7%
+top        100.0%         no branch      100.0%         no branch
+all        99.1%          98.8%          99.1%          99.1%
+========== ============== ============== ============== ==============
+
+The run judged 6,840 lines and 1,700 branches of the default build and
+5,545 lines and 1,420 branches of the build without options. No waiver was
+needed. It failed on two cover points, ``c_setup_at_release`` and
+``c_wr_full``, which no test hits under Verilator. Its builds took 67 min
+and its tests 27 min of CPU time, so ``make coverage`` takes about 47 min on
+two cores, and longer once the tests of section 5 that fail under Verilator
+run to their end. The builds of ``tb_acq_writer``, ``tb_health`` and
+``tb_engine`` take 1,340 s of that.
 
 5. Known gaps
 =============
@@ -545,6 +643,32 @@ The following gaps remain in this plan.
   the model replays, so a start pulse refused by ``ACQ_EN = 0`` can only be
   placed before the point from which the model replays.
 * Per-channel counters are read for three random channels per check, not all 64.
+* Verilator 5.052 stops with an internal error on ``$stable(slots_r[s])`` in
+  ``a_filled_held`` of ``rdg_slot_table.sv``, so no build that holds the slot
+  table builds under Verilator, and ``make coverage`` fails, until that
+  operand is taken through a net. The figures of section 4.1 were measured
+  with it taken through a net in a copy of the tree. There ``a_filled_held``
+  failed under Verilator in every test with a filled slot, where Poppy passes
+  the same tests, so those lines were left out of the verdicts. Five tests
+  stopped at Verilator's error limit on them. Four random tests were rerun
+  with those lines filtered, and ``acq_counter_saturation`` was not.
+* Under Verilator the health tests of ``tb_top`` (``health_planted``,
+  ``health_blanking``, ``health_shadow``, ``health_abort``,
+  ``health_random``, ``health_impulse_*`` and ``layout_health_planted``) fail
+  on scoreboard mismatches of written image bytes, and ``health_edges``,
+  ``health_limits`` and ``health_repair_phase`` fail too. Poppy passes all of
+  them, and the cause has not been found.
+* Under Verilator ``rand_pass4_fault`` fails, because the solver reports
+  the round constraints of ``rdg_rand_round.svh`` unsatisfied and the rounds
+  differ from Poppy's. ``health_all`` and ``health_repair_*`` fail on
+  ``a_angle_converged`` before the first reset, which only ``tb_top`` holds
+  off, ``health_impulse_echo`` reports 22 expected replacements that the
+  unit did not make, and ``comp_flush_detect`` fails ``a_stream_order`` once.
+  Poppy passes all of them.
+* ``tb_acq_writer``, ``tb_health`` and ``tb_engine`` keep their checks in
+  module tasks, which Verilator inlines (a function of 203,000 lines in the
+  acquisition writer's health build), so their builds take 100 to 655 s of CPU
+  time.
 
 The known issues are listed in the following table.
 

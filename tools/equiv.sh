@@ -21,6 +21,8 @@ wall=${EQUIV_WALL:-3600}
 rss_gb=${EQUIV_RSS_GB:-6}
 threads=${EQUIV_THREADS:-4}
 clock=${EQUIV_CLOCK:-i_clk}
+reset=${EQUIV_RESET:-i_rst_n}
+reset_cycles=${EQUIV_RESET_CYCLES:-2}
 pdk=$PDK_ROOT/ihp-sg13g2/libs.ref
 template=$(dirname "$0")/equiv_job.yaml.in
 
@@ -65,12 +67,6 @@ if grep -q '^stop' "$job_dir/in/findings.txt"; then
   exit 1
 fi
 
-# Filler, tap and antenna cells of a routed netlist carry no logic
-ignored=""
-if grep -qE '\bsg13g2_(fill|decap|antennanp)' "$job_dir/in/netlist.v"; then
-  ignored="ignored_cells: ['sg13g2_fill_*', 'sg13g2_decap_*', 'sg13g2_antennanp']"
-fi
-
 # -----------------------------------------------------------------------------
 # Job
 # -----------------------------------------------------------------------------
@@ -78,7 +74,8 @@ lib_list=$(printf "'%s', " "${libs[@]}")
 sed -e "s|@TOP@|$top|g" \
     -e "s|@LIBS@|${lib_list%, }|" \
     -e "s|@CLOCK@|$clock|" \
-    -e "s|@IGNORED@|$ignored|" \
+    -e "s|@RESET@|$reset|" \
+    -e "s|@RESET_CYCLES@|$reset_cycles|" \
     -e "s|@THREADS@|$threads|" \
     -e "s|@WALL@|$wall|" \
     -e "s|@RSS_GB@|$rss_gb|" \

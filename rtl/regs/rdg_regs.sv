@@ -142,8 +142,6 @@ module rdg_regs
   fft_sched_t                                            sched_nxt;
   logic         [               CH_W-1:0]                ch_sel_r;
   logic         [               CH_W-1:0]                ch_sel_nxt;
-  logic         [               CH_W-1:0]                ch_sel_ahead_r;
-  logic                                                  ch_sel_load;
 
   reg_events_t                                           events_r;
   sat_counts_t                                           sat_r;
@@ -637,28 +635,15 @@ module rdg_regs
     );
   end
 
-  // The channel counters read the words of a new CH_SEL in the access cycle
-  // of its write. The value is formed in the setup phase, because PWDATA is
-  // stable from there, so that the read address comes from a register.
-  always_ff @(posedge i_clk) begin
-    if (apb_capture) begin
-      ch_sel_ahead_r <= CH_W'(merge(APB_DATA_W'(ch_sel_r), i_apb_pwdata, strobe_mask));
-    end
-  end
-
-  assign ch_sel_load = write_now && (addr_r == ADDR_CH_SEL);
-
   rdg_regs_chan_counters #(
       .HEALTH_EN(HEALTH_EN)
   ) u_chan_counters (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (cnt_clear_now),
-      .i_chan       (chan_r),
-      .i_ch_sel     (ch_sel_r),
-      .i_select_load(ch_sel_load),
-      .i_select_next(ch_sel_ahead_r),
-      .o_window     (ch_window)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (cnt_clear_now),
+      .i_chan  (chan_r),
+      .i_ch_sel(ch_sel_r),
+      .o_window(ch_window)
   );
 
   // ---------------------------------------------------------------------------
@@ -702,9 +687,6 @@ module rdg_regs
   a_pulse_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_abort || o_seq_restart || o_cnt_clear) |=> !(o_abort || o_seq_restart || o_cnt_clear));
-
-  a_ch_sel_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ch_sel_load |-> ch_sel_nxt == ch_sel_ahead_r);
 
   a_ring_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_en_r && $past(

@@ -13,43 +13,20 @@ module rdg_regs_chan_counters
     input  logic                                       i_clear,
     input  chan_events_t                               i_chan,
     input  logic         [     CH_W-1:0]               i_ch_sel,
-    // Write of CH_SEL in this cycle and its value, whose counters are read
-    // ahead
-    input  logic                                       i_select_load,
-    input  logic         [     CH_W-1:0]               i_select_next,
     output logic         [NUM_CHCNT-1:0][CH_CNT_W-1:0] o_window
 );
 
-  // Health counters are left out without channel health and read 0
-  localparam int KINDS = HEALTH_EN ? NUM_CHCNT : int'(CHCNT_IMPULSE);
-  localparam int WORD_W = KINDS * CH_CNT_W;
-  localparam int PENDING_W = 8;
-
-  typedef logic [KINDS-1:0][CH_CNT_W-1:0] word_t;
-  typedef logic [PENDING_W-1:0] pending_t;
-
-  // The health rows stay unread in a build without channel health
+  // Only the health rows are read, and none without channel health
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_CHCNT-1:0][NUM_CH-1:0] increment;
+  logic [NUM_CHCNT-1:0][NUM_CH-1:0]               increment;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_CHCNT-1:0][NUM_CH-1:0][CH_CNT_W-1:0] count;
 
   // ---------------------------------------------------------------------------
-  // Lane and phase decode
+  // Health increments
   // ---------------------------------------------------------------------------
-  function automatic logic [NUM_CH-1:0] lane_decode(input lane_pulses_t pulses);
-    logic [NUM_CH-1:0] channels;
-    channels = '0;
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      channels[AFE_PHASES*lane+int'(pulses.phase)] = pulses.lanes[lane];
-    end
-    return channels;
-  endfunction
-
   always_comb begin
-    increment                = '0;
-    increment[CHCNT_OVR]     = lane_decode(i_chan.ovr);
-    increment[CHCNT_DDC_SAT] = lane_decode(i_chan.ddc_sat);
-    increment[CHCNT_DC_SAT]  = lane_decode(i_chan.dc_sat);
+    increment = '0;
     if (HEALTH_EN) begin
       increment[CHCNT_IMPULSE] = i_chan.impulse;
       increment[CHCNT_DEAD]    = i_chan.dead & {NUM_CH{i_chan.mark_valid}};
@@ -58,131 +35,89 @@ module rdg_regs_chan_counters
   end
 
   // ---------------------------------------------------------------------------
-  // Sweep
+  // Lane counters
   // ---------------------------------------------------------------------------
-  // The counts of a channel are its word in the RAM plus its pending counts
-  // in registers. One word is read each cycle and written back the next with
-  // the pending counts added, so every channel is swept within 64 cycles,
-  // or 128 while CH_SEL is written back to back. A channel takes at most one
-  // count per cycle, so the pending counts stay below 2^PENDING_W.
-  logic     [  CH_W-1:0] sweep_r;
-  logic                  sweep_read_r;
-  logic     [  CH_W-1:0] sweep_ch_r;
-  logic                  select_read;
-  logic                  select_read_r;
-  logic     [  CH_W-1:0] read_addr;
-  word_t                 read_word;
-  word_t                 swept;
-  logic     [NUM_CH-1:0] stale_r;
-  pending_t              pending_r     [KINDS][NUM_CH];
+  // A lane pulse counts for one phase only, so the four channels of a lane
+  // share one saturating incrementer per kind
+  localparam int NUM_LANE_KINDS = 3;
 
-  // A new CH_SEL takes the read port for one cycle, unless its word is being
-  // written back in that cycle
-  logic     [  CH_W-1:0] select_next;
+  // Rows CHCNT_OVR, CHCNT_DDC_SAT and CHCNT_DC_SAT
+  lane_pulses_t [NUM_LANE_KINDS-1:0] pulses;
 
-  assign select_next = i_select_load ? i_select_next : i_ch_sel;
-  assign select_read = i_select_load && (i_select_next != i_ch_sel) &&
-                       !(sweep_read_r && (sweep_ch_r == i_select_next));
-  assign read_addr = select_read ? i_select_next : sweep_r;
+  assign pulses = {i_chan.dc_sat, i_chan.ddc_sat, i_chan.ovr};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweep_r       <= '0;
-      sweep_read_r  <= 1'b0;
-      select_read_r <= 1'b0;
-    end else begin
-      sweep_read_r  <= !select_read;
-      select_read_r <= select_read;
-      if (!select_read) begin
-        sweep_r <= sweep_r + CH_W'(1);
-      end
-    end
+  if ((CHCNT_OVR != 0) || (CHCNT_DDC_SAT != 1) || (CHCNT_DC_SAT != 2)) begin : g_bad_rows
+    $error("rdg_regs_chan_counters: lane counter rows out of order");
   end
 
-  always_ff @(posedge i_clk) begin
-    sweep_ch_r <= sweep_r;
-  end
+  for (genvar kind = 0; kind < NUM_LANE_KINDS; kind++) begin : g_lane_kind
+    for (genvar lane = 0; lane < AFE_LANES; lane++) begin : g_lane
+      logic [CH_CNT_W-1:0] count_r [AFE_PHASES];
+      logic [CH_CNT_W-1:0] current;
+      logic [ PHASE_W-1:0] phase;
 
-  rdg_ram_2p #(
-      .WIDTH(WORD_W),
-      .DEPTH(NUM_CH)
-  ) u_counts (
-      .i_clk    (i_clk),
-      .i_wr_en  (sweep_read_r),
-      .i_wr_addr(sweep_ch_r),
-      .i_wdata  (swept),
-      .i_rd_en  (i_rst_n),
-      .i_rd_addr(read_addr),
-      .o_rdata  (read_word)
-  );
+      assign phase   = pulses[kind].phase;
+      assign current = count_r[phase];
 
-  // Sum of a word and its pending counts, saturated at all ones
-  function automatic logic [CH_CNT_W-1:0] saturated(input logic [CH_CNT_W-1:0] count,
-                                                    input pending_t pending);
-    logic [CH_CNT_W:0] sum;
-    sum = {1'b0, count} + (CH_CNT_W + 1)'(pending);
-    return sum[CH_CNT_W] ? '1 : sum[CH_CNT_W-1:0];
-  endfunction
-
-  // A stale word was cleared and reads as zero until it is swept
-  always_comb begin
-    for (int kind = 0; kind < KINDS; kind++) begin
-      swept[kind] =
-          saturated(stale_r[sweep_ch_r] ? '0 : read_word[kind], pending_r[kind][sweep_ch_r]);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Pending counts
-  // ---------------------------------------------------------------------------
-  // A clear marks every word stale and drops the counts of its own cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      stale_r <= '1;
-      for (int kind = 0; kind < KINDS; kind++) begin
-        for (int channel = 0; channel < NUM_CH; channel++) begin
-          pending_r[kind][channel] <= '0;
-        end
-      end
-    end else begin
-      for (int kind = 0; kind < KINDS; kind++) begin
-        for (int channel = 0; channel < NUM_CH; channel++) begin
-          if (sweep_read_r && (sweep_ch_r == CH_W'(channel))) begin
-            pending_r[kind][channel] <= PENDING_W'(increment[kind][channel]);
-          end else begin
-            pending_r[kind][channel] <= pending_r[kind][channel] +
-                                        PENDING_W'(increment[kind][channel]);
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_clear) begin
+          for (int p = 0; p < AFE_PHASES; p++) begin
+            count_r[p] <= '0;
           end
+        end else if (pulses[kind].lanes[lane] && (current != '1)) begin
+          count_r[phase] <= current + CH_CNT_W'(1);
         end
       end
-      if (sweep_read_r) begin
-        stale_r[sweep_ch_r] <= 1'b0;
+
+      for (genvar p = 0; p < AFE_PHASES; p++) begin : g_phase
+        logic [CH_CNT_W-1:0] value;
+
+        assign value = count_r[p];
+        assign count[kind][AFE_PHASES*lane+p] = value;
+
+`ifndef SYNTHESIS
+        a_never_wraps :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> value >= $past(
+            value
+        ));
+
+        a_holds_at_full :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (value == '1) && !i_clear |=> value == '1);
+`endif
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channel counters
+  // ---------------------------------------------------------------------------
+  // Health counters are left out without channel health and read 0
+  for (genvar kind = NUM_LANE_KINDS; kind < NUM_CHCNT; kind++) begin : g_kind
+    if (HEALTH_EN) begin : g_used
+      for (genvar channel = 0; channel < NUM_CH; channel++) begin : g_channel
+        rdg_regs_counter #(
+            .WIDTH(CH_CNT_W),
+            .INC_W(1)
+        ) u_counter (
+            .i_clk  (i_clk),
+            .i_rst_n(i_rst_n),
+            .i_clear(i_clear),
+            .i_inc  (increment[kind][channel]),
+            .o_count(count[kind][channel])
+        );
+      end
+    end else begin : g_absent
+      assign count[kind] = '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Channel window
   // ---------------------------------------------------------------------------
-  // The word of CH_SEL is kept beside the RAM. It follows every write-back of
-  // that channel and is loaded from the read ahead of a new CH_SEL.
-  word_t select_word_r;
-  word_t select_word;
-
-  always_ff @(posedge i_clk) begin
-    if (sweep_read_r && (sweep_ch_r == select_next)) begin
-      select_word_r <= swept;
-    end else if (select_read_r) begin
-      select_word_r <= read_word;
-    end
-  end
-
-  assign select_word = stale_r[i_ch_sel] ? '0 : (select_read_r ? read_word : select_word_r);
-
   always_comb begin
-    o_window = '0;
-    for (int kind = 0; kind < KINDS; kind++) begin
-      o_window[kind] = saturated(select_word[kind], pending_r[kind][i_ch_sel]);
+    for (int kind = 0; kind < NUM_CHCNT; kind++) begin
+      o_window[kind] = count[kind][i_ch_sel];
     end
   end
 
@@ -190,25 +125,6 @@ module rdg_regs_chan_counters
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic pending_full;
-
-  always_comb begin
-    pending_full = 1'b0;
-    for (int kind = 0; kind < KINDS; kind++) begin
-      for (int channel = 0; channel < NUM_CH; channel++) begin
-        pending_full |= increment[kind][channel] && (pending_r[kind][channel] == '1);
-      end
-    end
-  end
-
-  a_pending_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !pending_full)
-  else $error("%m: pending count full at an increment");
-
-  // No two writes of CH_SEL are in consecutive cycles
-  a_select_read_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_read |=> !select_read);
-
   // The health unit is absent, so its count inputs must be tied off
   if (!HEALTH_EN) begin : g_no_health_inputs
     a_health_tied_off :

@@ -1,5 +1,4 @@
 -f rtl/regs/regs.f
--f rtl/macros/macros.f
 +incdir+dv/units/regs
 dv/units/regs/rdg_apb_if.sv
 dv/units/regs/rdg_regs_tb_pkg.sv

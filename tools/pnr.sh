@@ -5,6 +5,7 @@
 # Usage: tools/pnr.sh <config.mk> <netlist> <work folder> [flow target ...]
 set -euo pipefail
 
+tools=$(dirname "$(realpath "$0")")
 config=$(realpath "$1")
 netlist=$(realpath "$2")
 work=$3
@@ -38,4 +39,5 @@ exec make -f "$FLOW_HOME/Makefile" "${keep[@]}" \
   OPENROAD_EXE="$router" NUM_CORES="$PNR_CORES" \
   SYNTH_NETLIST_FILES="$netlist" \
   CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 0.4" \
+  PRE_FILLCELL_TCL="$tools/pnr_post_route.tcl" \
   "${targets[@]}"

@@ -50,6 +50,7 @@ ENDPOINT_LINE = re.compile(
 )
 GROUP_LINE = re.compile(r"^(max_delay/setup|min_delay/hold) group \S+$")
 TABLE_LINES = (
+    re.compile(r"^\[INFO [A-Z]+-\d+\] .*$"),
     re.compile(r"^Required\s+Actual$"),
     re.compile(r"^Endpoint\s+Delay\s+Delay\s+Slack$"),
     re.compile(r"^-+$"),

@@ -58,7 +58,7 @@ corner_turn:wr4_progress write turn, four lanes  Bitwuzla k-induction 15 s
 corner_turn:rd2_progress read turn, two lanes    Bitwuzla k-induction 9 s
 corner_turn:wr2_progress write turn, two lanes   Bitwuzla k-induction 14 s
 corner_turn:rd4_cover    read turn, four lanes   Bitwuzla cover       11 s
-rob:cover                reorder buffer          Yices    cover       ROBCOV
+rob:cover                reorder buffer          Bitwuzla cover       ROBCOV
 slot_table:prove         slot table, ring 1 to 4 Bitwuzla k-induction 4 s
 slot_table:cover         slot table, ring 1 to 4 Bitwuzla cover       5 s
 ======================== ======================= ======== =========== =======

@@ -18,7 +18,7 @@ bmc: aigsmt none
 [engines]
 oracle: smtbmc bitwuzla
 progress: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 bmc: abc bmc3
 
 [script]

@@ -617,7 +617,7 @@ The line exponents of a pass are kept in a table of ``2 N_max`` entries, since
 pass 2 has up to ``2 N`` lines. Without channel health, channels whose CH_MASK
 bit is 0 are zeroed in pass 2. With it, every channel that is not in CH_MASK
 or that is flagged in the record is repaired (section 4.3), and pass 2
-takes 64 I + 20 cycles more for an interleave of I lines per lane.
+takes 64 I + 19 cycles more for an interleave of I lines per lane.
 
 6.4 Status word
 ---------------
@@ -859,7 +859,7 @@ Instance                                                           Words x bits 
 ``u_engine.u_align.g_table[*].g_bank[*].u_bank``                   1024 x 8     1P    1 x 1024x8               4
 ``u_engine.u_ch_mask.g_repair.u_repair.u_buffer``                  256 x 128    2P    4 x 256x32               1
 ``u_engine.u_ch_mask.g_repair.u_repair.u_phase``                   256 x 48     2P    3 x 256x16               1
-``u_engine.u_stolt.g_lane[*].u_lane.u_window.g_quarter[*].u_bank`` 2048 x 32    2P    2 x 1024x32              16
+``u_engine.u_stolt.g_lane[*].u_lane.u_window.g_bank[*].u_bank``    1024 x 64    1P    1 x 1024x64              16
 ``u_engine.u_fft.g_delay[0].g_shared.u_delay``                     1024 x 288   1P    4 x 1024x64, 1 x 1024x32 1
 ``u_engine.u_fft.g_delay[1].g_shared.u_delay``                     512 x 288    1P    4 x 512x64, 1 x 512x32   1
 ``u_engine.u_fft.g_delay[2].g_shared.u_delay``                     256 x 288    1P    3 x 256x64, 2 x 256x48   1
@@ -889,9 +889,9 @@ logic.
 ======= ========= ========= ================ =================
 Build   1P macros 2P macros Macro area (mm2) RAM register bits
 ======= ========= ========= ================ =================
-default 48        119       20.63            4,544
-noopt   48        104       19.31            4,544
-layout  30        99        13.44            1,984
+default 64        87        16.40            4,544
+noopt   64        72        15.08            4,544
+layout  38        83        11.32            1,984
 ======= ========= ========= ================ =================
 
 11.2 Other builds
@@ -930,23 +930,24 @@ two-port RAM above. In the default build only the compounder read buffer, which
 is listed in section 11.1, is above the limit. The register FIFOs of the
 default build are listed in the following table.
 
-=================================================== ============ =====
-Instance                                            Words x bits Count
-=================================================== ============ =====
-``u_acq_pace.u_queue``                              4 x 543      1
-``u_acq_writer.u_wq``                               4 x 289      1
-``u_acq_writer.u_wcmd_fifo``                        4 x 5        1
-``u_acq_writer.u_tag_fifo``                         16 x 4       1
-``u_axi_mgr.u_wr.u_awq``                            4 x 51       1
-``u_axi_mgr.u_wr.u_wq``                             2 x 289      1
-``u_axi_mgr.u_wr.g_pend[*].u_pend``                 4 x 49       4
-``u_axi_mgr.u_rd.u_arq``                            2 x 51       1
-``u_engine.u_align.u_fifo``                         5 x 278      1
-``u_engine.u_ch_mask.g_repair.u_repair.u_out_fifo`` 24 x 150     1
-``u_engine.u_steer.u_out_fifo``                     4 x 154      1
-``u_engine.u_stolt.u_out_fifo``                     4 x 149      1
-``u_engine.u_fft.u_in_fifo``                        2 x 150      1
-``u_engine.u_fft.u_obuf.u_fifo``                    8 x 150      1
-``u_engine.u_sign.u_stage``                         2 x 150      1
-``g_compound.u_compounder.u_wr.u_skid``             4 x 256      1
-=================================================== ============ =====
+================================================================ ============ =====
+Instance                                                         Words x bits Count
+================================================================ ============ =====
+``u_acq_pace.u_queue``                                           4 x 543      1
+``u_acq_writer.u_wq``                                            4 x 289      1
+``u_acq_writer.u_wcmd_fifo``                                     4 x 5        1
+``u_acq_writer.u_tag_fifo``                                      16 x 4       1
+``u_axi_mgr.u_wr.u_awq``                                         4 x 51       1
+``u_axi_mgr.u_wr.u_wq``                                          2 x 289      1
+``u_axi_mgr.u_wr.g_pend[*].u_pend``                              4 x 49       4
+``u_axi_mgr.u_rd.u_arq``                                         2 x 51       1
+``u_engine.u_align.u_fifo``                                      5 x 278      1
+``u_engine.u_ch_mask.g_repair.u_repair.u_out_fifo``              24 x 150     1
+``u_engine.u_steer.u_out_fifo``                                  4 x 154      1
+``u_engine.u_stolt.g_lane[*].u_lane.u_window.g_bank[*].u_queue`` 4 x 90       16
+``u_engine.u_stolt.u_out_fifo``                                  4 x 149      1
+``u_engine.u_fft.u_in_fifo``                                     2 x 150      1
+``u_engine.u_fft.u_obuf.u_fifo``                                 8 x 150      1
+``u_engine.u_sign.u_stage``                                      2 x 150      1
+``g_compound.u_compounder.u_wr.u_skid``                          4 x 256      1
+================================================================ ============ =====

@@ -5,8 +5,9 @@
 """Summarize a layout run of the flow and check it against the layout targets.
 
 Reads the flow's reports and logs of one run: 6_layout.rpt (written by the
-final report hook of syn/layout), 5_route_drc.rpt and the elapsed time of every
-stage log, and the totals of the synthesized netlist (cells_per_instance.txt). The exit status is 1 when a report is missing, a line of it is not
+final report hook of syn/layout), 5_route_drc.rpt, the violation count of the
+last detailed route in 5_3_fillcell.log, the elapsed time of every stage log,
+and the totals of the synthesized netlist (cells_per_instance.txt). The exit status is 1 when a report is missing, a line of it is not
 understood, or a figure is out of bounds.
 """
 
@@ -149,6 +150,24 @@ def read_drc(path):
     return count
 
 
+DRC_COUNT_LINE = re.compile(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$")
+
+
+def read_repair_drc(path):
+    """Return the violations left by the last detailed route of a later step, or None."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    count = None
+    for line in path.read_text(errors="replace").splitlines():
+        if "DRT-0199" not in line:
+            continue
+        match = DRC_COUNT_LINE.match(line.strip())
+        if not match:
+            raise ReportError(f"{path}: unparsed line {line!r}")
+        count = int(match.group(1))
+    return count
+
+
 # -----------------------------------------------------------------------------
 # Run time
 # -----------------------------------------------------------------------------
@@ -214,7 +233,8 @@ def main():
     try:
         netlist_cells, netlist_macros = read_netlist_totals(args.totals)
         values, slacks = read_layout(args.reports / "6_layout.rpt")
-        drc = read_drc(args.reports / "5_route_drc.rpt")
+        route_drc = read_drc(args.reports / "5_route_drc.rpt")
+        repair_drc = read_repair_drc(args.logs / "5_3_fillcell.log")
         seconds, peak_mb = read_elapsed(args.logs)
     except ReportError as error:
         print(f"pnr_report: error: {error}")
@@ -227,6 +247,10 @@ def main():
     used_area = values["cell_area_um2"][0] + values["macro_area_um2"][0]
     utilisation = 100.0 * used_area / core_area if core_area > 0 else 0.0
     open_nets = int(values["open_nets"][0])
+
+    # The routed design is repaired and routed again ahead of the fill cells,
+    # so the last count of that step is the one of the final layout
+    drc = route_drc if repair_drc is None else repair_drc
 
     failures = []
     if cells <= 0:
@@ -268,7 +292,8 @@ def main():
     print(f"{'Core area (mm2)':<28}{core_area / 1e6:>12.2f}")
     print(f"{'Utilisation (%)':<28}{utilisation:>12.1f}")
     print(f"{'Signal nets not routed':<28}{open_nets:>12}")
-    print(f"{'Router DRC violations':<28}{drc:>12}")
+    print(f"{'Router DRC, route stage':<28}{route_drc:>12}")
+    print(f"{'Router DRC, final':<28}{drc:>12}")
     print(f"{'Run time (h:mm)':<28}{int(seconds // 3600):>9}:{int(seconds % 3600 // 60):02d}")
     print(f"{'Peak memory of a stage (GB)':<28}{peak_mb / 1024:>12.1f}")
     print()

@@ -42,25 +42,26 @@ Every proof is unbounded, by k-induction at depth 3 (depth 4 for the slot
 table). The harness carries the invariants that the induction needs as further
 assertions, so they are proved as well. The following table lists the tasks of
 ``make formal`` with their run times in one run of the target, two tasks at a
-time on a shared machine.
+time on a shared machine. That run took 11 min 20 s and 16 min 19 s of
+processor time.
 
 ======================== ======================= ======== =========== =======
 Task                     Unit and build          Engine   Method      Time
 ======================== ======================= ======== =========== =======
-rob:oracle               reorder buffer          Bitwuzla k-induction 368 s
-rob:progress             reorder buffer          Bitwuzla k-induction ROBPROG
-corner_turn:rd4          read turn, four lanes   Bitwuzla k-induction 14 s
-corner_turn:wr4          write turn, four lanes  Bitwuzla k-induction 24 s
-corner_turn:rd2          read turn, two lanes    Bitwuzla k-induction 13 s
-corner_turn:wr2          write turn, two lanes   Bitwuzla k-induction 18 s
-corner_turn:rd4_progress read turn, four lanes   Bitwuzla k-induction 13 s
-corner_turn:wr4_progress write turn, four lanes  Bitwuzla k-induction 15 s
+rob:oracle               reorder buffer          Bitwuzla k-induction 374 s
+rob:progress             reorder buffer          Bitwuzla k-induction 473 s
+corner_turn:rd4          read turn, four lanes   Bitwuzla k-induction 17 s
+corner_turn:wr4          write turn, four lanes  Bitwuzla k-induction 17 s
+corner_turn:rd2          read turn, two lanes    Bitwuzla k-induction 8 s
+corner_turn:wr2          write turn, two lanes   Bitwuzla k-induction 17 s
+corner_turn:rd4_progress read turn, four lanes   Bitwuzla k-induction 14 s
+corner_turn:wr4_progress write turn, four lanes  Bitwuzla k-induction 25 s
 corner_turn:rd2_progress read turn, two lanes    Bitwuzla k-induction 9 s
-corner_turn:wr2_progress write turn, two lanes   Bitwuzla k-induction 14 s
-corner_turn:rd4_cover    read turn, four lanes   Bitwuzla cover       11 s
-rob:cover                reorder buffer          Bitwuzla cover       ROBCOV
-slot_table:prove         slot table, ring 1 to 4 Bitwuzla k-induction 4 s
-slot_table:cover         slot table, ring 1 to 4 Bitwuzla cover       5 s
+corner_turn:wr2_progress write turn, two lanes   Bitwuzla k-induction 15 s
+corner_turn:rd4_cover    read turn, four lanes   Bitwuzla cover       13 s
+rob:cover                reorder buffer          Bitwuzla cover       191 s
+slot_table:prove         slot table, ring 1 to 4 Bitwuzla k-induction 5 s
+slot_table:cover         slot table, ring 1 to 4 Bitwuzla cover       6 s
 ======================== ======================= ======== =========== =======
 
 The cover tasks show that the oracle leaves the unit (step 35 for the read
@@ -211,8 +212,16 @@ bug, by the rows M053 to M060 of ``dv/mutants.tsv``. Their test is a proof
 task, written ``formal:JOB:TASK``, which the mutant runner runs with
 ``formal/run_proofs.sh``. A counterexample kills the mutant. An undecided
 proof, an error or the time limit is no kill. The tasks used are bounded model
-checks of the same harness without the induction invariants, to 40 steps for
-the read corner turn, 24 for the reorder buffer and 10 for the slot table.
+checks of the same harness without the induction invariants, to 37 steps for
+the read corner turn, 23 for the reorder buffer and 10 for the slot table.
+A run of the mutant runner on these eight rows and M018 killed all eight, and
+the M018 proof passed in that run. Rows M053 and M054 fault the read corner
+turn (a write lane shifted by one, a read lane swapped), M055 and M056 the
+reorder buffer (every burst of an ID on its first tag, beats drained in
+swapped pairs), and M057 to M060 the slot table (a start into a taken slot, a
+discarded slot made FILLED, a release that keeps the used count, marks written
+into a FILLED slot). No row faults the progress bounds, ``a_no_early``,
+``a_no_error`` or ``a_single`` on its own.
 
 The rows proved equivalent (M018, M025, M035, M040 and M052) run their proof
 scripts ``formal/mutant_m*.sh`` again in every ``make mutants``, and such a

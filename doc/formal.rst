@@ -42,26 +42,26 @@ Every proof is unbounded, by k-induction at depth 3 (depth 4 for the slot
 table). The harness carries the invariants that the induction needs as further
 assertions, so they are proved as well. The following table lists the tasks of
 ``make formal`` with their run times in one run of the target, two tasks at a
-time on a shared machine. That run took 11 min 20 s and 16 min 19 s of
+time on a shared machine. That run took 9 min 10 s and 13 min 39 s of
 processor time.
 
 ======================== ======================= ======== =========== =======
 Task                     Unit and build          Engine   Method      Time
 ======================== ======================= ======== =========== =======
-rob:oracle               reorder buffer          Bitwuzla k-induction 374 s
-rob:progress             reorder buffer          Bitwuzla k-induction 473 s
-corner_turn:rd4          read turn, four lanes   Bitwuzla k-induction 17 s
-corner_turn:wr4          write turn, four lanes  Bitwuzla k-induction 17 s
+rob:oracle               reorder buffer          Bitwuzla k-induction 246 s
+rob:progress             reorder buffer          Bitwuzla k-induction 309 s
+corner_turn:rd4          read turn, four lanes   Bitwuzla k-induction 10 s
+corner_turn:wr4          write turn, four lanes  Bitwuzla k-induction 14 s
 corner_turn:rd2          read turn, two lanes    Bitwuzla k-induction 8 s
 corner_turn:wr2          write turn, two lanes   Bitwuzla k-induction 17 s
 corner_turn:rd4_progress read turn, four lanes   Bitwuzla k-induction 14 s
-corner_turn:wr4_progress write turn, four lanes  Bitwuzla k-induction 25 s
-corner_turn:rd2_progress read turn, two lanes    Bitwuzla k-induction 9 s
+corner_turn:wr4_progress write turn, four lanes  Bitwuzla k-induction 28 s
+corner_turn:rd2_progress read turn, two lanes    Bitwuzla k-induction 7 s
 corner_turn:wr2_progress write turn, two lanes   Bitwuzla k-induction 15 s
-corner_turn:rd4_cover    read turn, four lanes   Bitwuzla cover       13 s
-rob:cover                reorder buffer          Bitwuzla cover       191 s
+corner_turn:rd4_cover    read turn, four lanes   Bitwuzla cover       14 s
+rob:cover                reorder buffer          Bitwuzla cover       213 s
 slot_table:prove         slot table, ring 1 to 4 Bitwuzla k-induction 5 s
-slot_table:cover         slot table, ring 1 to 4 Bitwuzla cover       6 s
+slot_table:cover         slot table, ring 1 to 4 Bitwuzla cover       8 s
 ======================== ======================= ======== =========== =======
 
 The cover tasks show that the oracle leaves the unit (step 35 for the read

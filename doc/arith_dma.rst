@@ -413,29 +413,10 @@ cycles with a new oracle each, on both corner turns in the four-lane and
 two-lane builds and on the reorder buffer. Every run must deliver the oracle
 exactly once in each harness.
 
-The proofs (``make formal``) are bounded model checks with
-the engine ``abc bmc3``. They replace the RAM wrapper and the macro wrapper of
-the corner-turn banks by a model that stores
-only the word holding a fixed marker and returns its complement for every
-other read, which is sound because the units never look at data. To keep the
-depth in reach, the corner-turn input never stalls and the reorder buffer is
-offered a new burst and a read beat in every cycle it can take them (the ID of
-each beat stays free). The following table lists the proofs as run.
-
-=================== =================== ===== ======= ========== ==================================
-Proof               Unit                Depth Result  Run time   Output covered
-=================== =================== ===== ======= ========== ==================================
-corner_turn_rd.sby  read corner turn    48    passed  about 5 min first 13 beats of tile 0
-corner_turn_wr.sby  write corner turn   80    passed  about 7 min first 13 beats of tile 0
-rob.sby             reorder buffer      36    passed  about 5 min up to 16 beats of the first burst
-=================== =================== ===== ======= ========== ==================================
-
-These results are of the corner turn with its banks in macros. Each proof
-was also run on a copy of the unit with one deliberate test bug (a lane
-rotation off by one in the corner turn, and the reorder buffer writing every
-burst of an ID to its first tag), and failed at step 36 and step 22. With the
-banks in macros only the read corner-turn copy was run again, and it failed
-at step 36. The reorder proof reports its failure but gives no trace.
+The corner turns and the reorder buffer are proved by k-induction with a free
+oracle place and datum, held after reset (``make formal``, described with its
+limits in ``doc/formal.rst``). The same rules are concurrent assertions at the
+end of each unit.
 
 9.3 Synthesis
 -------------
@@ -487,13 +468,6 @@ The known weaknesses of the unit and its checks are the following.
   flush, stop and error terms, which end the pass's bursts for good, so the
   path is gone (section 9.3).
 
-* The proofs are bounded and shallow. Their run time grows about 1.5 times
-  per step beyond these depths. Neither corner turn reaches its second buffer
-  and the reorder buffer never reuses a slot within the depth, so buffer and
-  slot reuse are covered only by simulation. Unbounded proofs need
-  strengthening invariants that have not been written.
-* The proofs never flush, and the flush and error paths are checked only in
-  simulation.
 * A one-cycle late stop after a read error (a burst loaded in the cycle of
   ``o_err``) is caught only when a reorder slot is free in that cycle, which
   the error tests with 25% ready reach on some seeds only.

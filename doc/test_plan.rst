@@ -681,13 +681,13 @@ health_robust_*              Repaired image below the 35 dB target (section 3.2)
 health_model_*_all,          The same target for the model alone at 64 x 64 and 64 x 512
 health_model_*_channels      (section 3.2)
 model_acc_points_30_*_long   One point peaks 2 columns off, as in the float64 migration
-throughput_middle_long       100,419 cycles, target 90,000 (pass 4 is bound by its
+throughput_middle_long       100,414 cycles, target 90,000 (pass 4 is bound by its
                              accumulator reads)
-throughput_single_b1024_long 98,752 cycles at a band of 1,024 bins, beyond the band of
+throughput_single_b1024_long 98,818 cycles at a band of 1,024 bins, beyond the band of
                              about 830 bins up to which the budget holds
 ============================ =============================================================
 
 The long list ``dv/tests/long/top_long.list`` runs with ``make test-long``.
-It measured 86,038 cycles for one angle at 64 x 512 with a band of 768 bins
+It measured 86,027 cycles for one angle at 64 x 512 with a band of 768 bins
 (``throughput_single_long``), within the 90,000-cycle target. The job cycles
 are counted from the cycle in which the job becomes the running job.

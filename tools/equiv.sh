@@ -17,7 +17,7 @@ job_dir=$5
 shift 5
 parameters=("$@")
 
-wall=${EQUIV_WALL:-3600}
+wall=${EQUIV_WALL:-7200}
 rss_gb=${EQUIV_RSS_GB:-6}
 threads=${EQUIV_THREADS:-4}
 clock=${EQUIV_CLOCK:-i_clk}

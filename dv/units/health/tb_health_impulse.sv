@@ -362,6 +362,14 @@ module tb_health_impulse #(
     echo_at = $urandom_range(4 * len - 60);
     echo_w  = $urandom_range(40, 24);
     if (mode == "blank") echo_at = blank_n;
+
+    // Keep a clean echo clear of the blanking and the record end. The rule
+    // predicts a cut echo from one side only and may replace samples near the
+    // cut, which the model does too.
+    if (mode == "echo") begin
+      if (echo_at < blank_n) echo_at = blank_n;
+      if (echo_at + 4 * echo_w > 4 * len) echo_at = 4 * len - 4 * echo_w;
+    end
     slots = 16 * len;
     for (int c = 0; c < NUM_CH; c++) delivered[c] = 0;
     @(negedge clk);

@@ -551,9 +551,16 @@ module tb_comp #(
   // With +single_flush the second flush is left out.
   task automatic contain();
     int waited;
+    bit taken;
+
+    // A beat that the stream left offered may be taken at the next edge. It
+    // is then dropped with the flush, because the stop is registered and the
+    // same beat would be taken again, and otherwise held through the flush.
+    taken = in_valid && in_ready;
     @(negedge clk);
     stop  = 1'b1;
     flush = 1'b1;
+    if (taken) in_valid = 1'b0;
     @(negedge clk);
     flush    = 1'b0;
     in_valid = 1'b0;

@@ -57,8 +57,16 @@ class rdg_health_model;
     return (n % 4 < 2) ? 1 : -1;
   endfunction
 
+  // Sorted by insertion, because Verilator 5.052 sorts a queue of signed
+  // values as unsigned and then takes a wrong middle of mixed signs
   static function longint middle(longint values[$]);
-    values.sort();
+    for (int i = 1; i < values.size(); i++) begin
+      for (int j = i; j > 0 && values[j] < values[j-1]; j--) begin
+        longint swap = values[j];
+        values[j]   = values[j-1];
+        values[j-1] = swap;
+      end
+    end
     return values[values.size()/2];
   endfunction
 

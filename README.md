@@ -56,7 +56,8 @@ clock and has one AXI4 manager, one APB4 register file and one interrupt.
   paired tiles, linearly or with a six-tap Kaiser-windowed sinc (option).
 - Tiled DMA with a read reorder buffer and double-buffered 16 x 16 corner
   turns in SRAM macros, FFT engine with radix-2^2 single-path delay-feedback
-  lanes in one-port macros, steering unit with a 256-entry sine table.
+  lanes in one-port macros, steering unit with a 256-entry sine table, and a
+  Stolt column buffer of four one-port banks a lane with a load queue each.
 - Compounder with 32+32-bit accumulation, CORDIC magnitude and table log
   compression, or per-angle complex images without the option.
 - APB4 registers with shadowed parameters, global and per-channel counters and
@@ -75,10 +76,12 @@ test plan `doc/test_plan.rst`.
 | noopt   | NUM_LANES 4, FFT_MAX_LOG2 10, no health, sinc, compound | `rtl/rdg_noopt.f`  |
 | layout  | NUM_LANES 2, FFT_MAX_LOG2 9, all three options          | `rtl/rdg_layout.f` |
 
-The layout build (two FFT pipelines at 512 points) is the one that the layout
-flow is meant to take, because the full design is far above 40,000 cells. It
-keeps the DDC, the corner turns and the per-lane RAM, so it is still a large
-block. The layout flow has not been run yet.
+The layout build (two FFT pipelines at 512 points) is the one that `make pnr`
+takes, because the full design is far above 40,000 cells. It keeps the DDC,
+the corner turns and the per-lane RAM, so it is still a large block. `make
+pnr` synthesizes it and takes it through the router under
+OpenROAD-flow-scripts, with the settings in `syn/layout/`, the constraints of
+`syn/constraints.sdc` and the router call in `tools/`.
 
 ## Running
 
@@ -92,11 +95,22 @@ make lint test elab
 which lints the three builds with Verilator and slang, runs every unit test,
 top-level test and fixed random seed on the simulator, and elaborates the
 three builds for latches, loops and undriven or multiply driven nets. `.ci/run`
-installs what the tests import, runs these targets and the mutants. Outside CI,
-`make test-long` runs the throughput, full-size, accuracy and robustness cases,
-`make test-random-long` a longer list of random seeds, `make test-verilator`
-the unit and top-level testbenches under Verilator, `make formal` the bounded
-proofs and `make synth` synthesis with a report by unit instance.
+installs what the tests import and runs these targets, `make formal` and
+`make mutants`. Those two and the targets that run outside CI are listed in
+the following table.
+
+| Target | What it runs |
+|---|---|
+| `make formal` | SymbiYosys proofs of the corner turns, the reorder buffer and the slot table (`doc/formal.rst`) |
+| `make mutants` | every row of `dv/mutants.tsv` on a copy of the tree, and the equivalence proofs that rows cite |
+| `make test-long` | throughput, full-size, accuracy and robustness cases |
+| `make test-random-long` | a longer list of random seeds |
+| `make test-verilator` | the unit and top-level testbenches under Verilator |
+| `make coverage` | the unit and `make test` lists under Verilator, judging line and branch coverage of `rtl/` and the test plan's cover points |
+| `make synth` | synthesis at the slow corner with a report by unit instance |
+| `make pnr` | synthesis and layout of the layout build, with a summary that fails on a missing report or a figure out of bounds |
+| `make equiv`, `make equiv-synth` | equivalence of the routed or the synthesized netlist of the layout build with the RTL |
+| `make gate` | the synthesized netlist of the layout build in the simulator: a single-angle job and a reset from unknown values |
 
 ## Results
 
@@ -105,13 +119,14 @@ it, against the requirements' figures in the following table.
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
-| One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready | 86,038 cycles | 90,000 | `make test-long` (throughput_single_long) |
-| The same at a band of 1,024 bins | 98,752 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
-| Middle angle of a frame with an acquisition running, band of 768 bins | 100,419 cycles | 90,000 | `make test-long` (throughput_middle_long) |
+| One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready | 86,027 cycles | 90,000 | `make test-long` (throughput_single_long) |
+| The same at a band of 1,024 bins | 98,818 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
+| Middle angle of a frame with an acquisition running, band of 768 bins | 100,414 cycles | 90,000 | `make test-long` (throughput_middle_long) |
+| Cycles of each pass at 64 x 512 (passes 1 to 4) and of the pass-3 reads | 20,337, 26,300, 21,189 and 17,779; reads 15,658 | reads 16,640 (DMA arithmetic) | `make test-long` (job_pass_cycles_long) |
 | Image error of the specified arithmetic at 64 x 512, points at 0, 10 and 30 degrees, linear and sinc | 67.9 to 75.7 dB below peak | 60 dB | `make test-long` (model_acc_points_*_long) |
 | Image error at 64 x 512, speckle at 0, 10 and 30 degrees, linear and sinc | 61.2 to 67.9 dB below peak | 60 dB | `make test-long` (model_acc_speckle_*_long) |
-| Image error at 64 x 128, points at 0 and 30 degrees and speckle at 10 degrees | 68.3 to 77.7 dB below peak | 60 dB | `make test` (model_acc_*) |
-| Point peaks against their true positions | within one pixel at 0 and 10 degrees and with the time offset at 512 samples; one point 2 columns off at 30 degrees and one 1.04 rows off at 128 samples (both in the float64 migration too) | one pixel | `make test-long`, `make test` (model_acc_*) |
+| Image error at 64 x 128, points at 0, 20 and 30 degrees and speckle at 10 degrees | 68.3 to 77.7 dB below peak | 60 dB | `make test` (model_acc_*) |
+| Point peaks against their true positions | within one pixel at 0, 10 and 20 degrees and with the time offset at 512 samples; one point 2 columns off at 30 degrees and one 1.04 rows off at 128 samples (both in the float64 migration too) | one pixel | `make test-long`, `make test` (model_acc_*) |
 | Dead, hot and impulse channels flagged in the first acquisition (4 dead, 2 hot, 1% impulses) | every bad channel flagged | every channel | `make test` (health_robust_*) |
 | Repaired image against the float64 image of the clean data, worst pixel | 18.2 dB (points) and 13.6 dB (speckle) at 64 x 64, 32.4 and 15.7 dB at 64 x 512 | 35 dB | `make test`, `make test-long` (health_robust_*) |
 | The same with the spikes alone planted | 48.4 and 43.0 dB at 64 x 64, 53.9 and 45.6 dB at 64 x 512 | 35 dB | `make test-long` (health_model_*_impulses) |
@@ -120,23 +135,16 @@ The accuracy figures compare the bit-exact reference model with a float64
 f-k migration of the same record on the 2N source grid. The RTL matches the
 model bit for bit in every top-level job, grid and health test, in all three
 builds, and at 64 x 1,024 with a band of 1,536 bins (`make test-long`,
-grid_1024_long), but the accuracy cases themselves run on the model.
+grid_1024_long), but the accuracy cases themselves run on the model. The
+64 x 512 robustness figures were measured before the last area changes of the
+health units, which leave the RTL bit-exact against the same model.
 
-`make test` runs 353 unit, top-level and random tests: 350 pass, and three
+`make test` runs 375 unit, top-level and random tests: 372 pass, and three
 known issues fail for the reasons below (model_acc_time_offset,
-health_robust_points and health_robust_speckle). `.ci/run` takes about
-10 minutes on 8 cores. `make formal` proves the read and write
-corner turns (now in SRAM macros) and the read reorder buffer lose, duplicate
-or misplace no element, by bounded proofs to depths 48, 80 and 36 (outside
-CI). The mutant table `dv/mutants.tsv` holds 43 deliberate one-line faults,
-and `make mutants` kills 37 of them. Five are proved equivalent by the scripts
-`formal/mutant_m*.sh` and one is waived as equivalent by reading.
-
-The testbenches also build under Verilator (`make test-verilator`). Every unit
-test and the top-level self-test pass there. The top-level testbench builds
-only without C++ optimization and runs at about 145 cycles a second, so only
-reg_reset, apb_reset, acq_64, acq_lost_sync, acq_reset, job_single_angle,
-job_decerr_status and two random seeds have been run under it.
+health_robust_points and health_robust_speckle). `make mutants` kills 46 of
+the 53 rows, proves six equivalent in the same run and waives one.
+`.ci/run` passed on a clean clone with an empty HOME in 32 minutes on 8 cores,
+99 CPU-minutes in all.
 
 Synthesis at the slow corner and 12.5 ns (`make synth`, the reset left out of
 timing before placement) gives the figures in the following table, with the
@@ -145,81 +153,155 @@ budget.
 
 | Build | Cells | Registers | SRAM macros | Area | Worst slack, layout estimate | Budget | Make target |
 |---|---|---|---|---|---|---|---|
-| default | 1,370,534 | 210,820 | 167 | 41.97 mm2 | -0.87 ns (a CORDIC step of the repair's rotators) | 35 mm2 | `make synth BUILD=default` |
-| layout | 983,385 | 163,020 | 129 | 29.24 mm2 | -0.18 ns (the AXI write output register) | 800,000 cells | `make synth BUILD=layout` |
+| default | 1,383,228 | 211,054 | 151 | 37.84 mm2 | -0.04 ns (a channel energy accumulator of the statistics unit) | 35 mm2 | `make synth BUILD=default` |
+| layout | 992,038 | 162,418 | 121 | 27.16 mm2 | -0.69 ns (a weight product of the repair's linear fallback) | 800,000 cells | `make synth BUILD=layout` |
 
 `make synth` writes the cells, registers, macros and area of every top-level
 unit instance (the engine by its sub-units) into `cells_per_instance.txt`. In
-the default build the Stolt interpolator takes 13.8 mm2 (8.5 mm2 of it in 32
-two-port macros), the FFT engine 8.9 mm2, the DMA 3.6 mm2, the DDC 3.0 mm2,
-the compounder 2.6 mm2, the channel repair 2.6 mm2 and the impulse detector
-1.6 mm2.
+the default build the Stolt interpolator takes 9.9 mm2 (4.2 mm2 of it in 16
+one-port macros), the FFT engine 8.9 mm2, the DMA 3.6 mm2, the DDC 3.0 mm2,
+the compounder 2.7 mm2, the channel repair 2.4 mm2, the acquisition writer
+2.0 mm2 and the impulse detector 1.5 mm2.
+
+The layout of the layout build at 12.5 ns, with the separate minimum and
+maximum port delays of `syn/constraints.sdc` at the slow and fast corners
+(`make pnr`), gives the figures in the following table. It was made from a
+netlist of an earlier revision of the RTL (946,908 cells after synthesis),
+before the last round of timing, health and register changes, and it was
+resumed once at the fill step after the repair of the routed design was
+added to the flow.
+
+| Cells | SRAM macros | Core | Utilisation | Unrouted nets | Router DRC | Worst setup slack, slow / fast | Worst hold slack, slow / fast | Run time | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| 1,167,609 | 124 | 6.39 x 6.39 mm (40.9 mm2) | 70.1% | 0 | 0 | +0.50 / +1.48 ns | +0.21 / +0.11 ns | 56 min, 4 cores | `make pnr` |
+
+The synthesized netlist of the layout build (990,493 cells, from an earlier
+revision of the RTL) passes the single-angle job bit for bit against the model
+in the simulator in 242 s, and, started from unknown values with no random
+initialisation, leaves an 8-cycle reset with every AXI valid and ready, the
+APB ready and error and the interrupt known over the next 2,000 cycles, in
+9 s (`make gate`). The reset test fails, as it must, when reset is not
+applied. The equivalence check of that netlist against the RTL gave no
+answer and counts as failed (`make equiv-synth`, see the known issues).
+
+`make formal` (in CI, 14 tasks, about 9 minutes on a shared 8-core machine)
+proves by k-induction, without a bound, that the read and write corner turns
+(four and two lanes) and the read reorder buffer lose, duplicate or misplace
+no element and hand it on within a stated number of cycles, and that the slot
+table keeps slot ownership at ring sizes 1 to 4 (`doc/formal.rst`). The
+mutant table `dv/mutants.tsv` holds 53 deliberate one-line faults. Rows M053
+to M060 are planted for the proofs and killed by them. M018, M022, M025,
+M035, M040 and M052 are proved equivalent by the scripts in `formal/`, which
+every `make mutants` runs again, and M031 is waived as equivalent by reading.
+
+The top-level testbench builds optimized under Verilator and runs at
+about 2,800 cycles a second with coverage. `make coverage` is in place but
+does not pass, so it is not in CI (see the known issues). One run on an
+earlier revision, with a local fix of the slot-table assertion that the RTL
+now has, gave 99.1% of lines and 98.8% of branches in the default build and
+99.1% and 99.1% in the no-option build, merged over the unit tests and the
+`make test` list, with the common RAM wrappers lowest (80.5% and 72.8% of
+lines). 13 of the test plan's 15 cover points were hit. It took about 94
+CPU-minutes.
 
 ## Known issues
 
-Each line gives a failing test, a missed target or a feature not yet built,
-with its reason.
+Each line gives a failing test, a missed target or a check that was not run
+or does not pass, with its reason.
 
 - Timing: neither build meets 12.5 ns in synthesis with the layout estimate
-  (`make synth`). After six rounds of fixes the worst slack is -0.87 ns
-  (default, a CORDIC step of the channel repair's rotators) and -0.18 ns
-  (layout, the AXI write output register, with the DDC half-band sums next).
-  Also late in the default build: the write walk's half base of the DMA
-  (-0.75 ns) and a geometry product of the descriptor checks (-0.43 ns).
-  Which path is worst moves between runs by up to about 1 ns, because
-  synthesis relaxes the whole clock while one path misses.
-- Area: the default build is 41.97 mm2 against the 35 mm2 budget and the
-  layout build 983,385 cells against 800,000. 20.6 mm2 of the default build
-  is SRAM macros (Stolt column buffers 8.5 mm2). The second design of channel
-  health added about 3.3 mm2, and the FFT delay lines and output buffers in
-  shared macros saved about 2.7 mm2.
+  (`make synth`). After several rounds of fixes the worst slack is -0.04 ns
+  in the default build (a channel energy accumulator of the health
+  statistics) and -0.69 ns in the layout build (a weight product of the
+  repair's linear fallback, with a steering sine correction and a repair
+  phase read next). The best layout-build figure seen was -0.18 ns, before
+  the last health changes. The worst path moves between runs by up to about
+  1 ns, because synthesis relaxes the whole clock while one path misses. The
+  per-channel counters were taken back from a swept RAM to registers, because
+  the RAM read into the saturating sum missed by 0.96 ns for a saving of
+  0.09 mm2.
+- Area: the default build is 37.84 mm2 against the 35 mm2 budget and the
+  layout build 992,038 cells against 800,000. 16.4 mm2 of the default build
+  is SRAM macros. The Stolt column buffer in one-port banks saved 4.2 mm2 of
+  macros, and the repair, impulse detector and register file about 0.4 mm2.
+  Every multiply, square root and reciprocal keeps two register stages, and
+  the DDC delay lines, the steering generators and rotators and the Stolt
+  lanes are needed at one element a lane each cycle, so no further unit can
+  shrink at the same throughput without a new structure.
 - Robustness: the repaired image misses the 35 dB target, after a second
   design of the impulse rule and the channel repair. The best figures are
   18.2 and 13.6 dB (points and speckle) at 64 x 64 and 32.4 and 15.7 dB at
-  64 x 512, worst pixel (`health_robust_*`). The spikes alone now leave 43 to
+  64 x 512, worst pixel (`health_robust_*`). The spikes alone leave 43 to
   54 dB, so the miss comes from the dead and hot channels. The element pitch
   is about one wavelength, so the channel axis is undersampled for oblique
   arrivals, and no estimate from neighbouring channels can rebuild a speckle
   field or the wide-angle echoes of a short record. Every bad channel is
   flagged in the first acquisition.
-- Channel health area: the impulse detector takes 1.58 mm2 and the repair
-  2.63 mm2 when synthesized alone (0.19 and 0.72 mm2 before the second
-  design). A spike pair on an echo peak also replaces a few echo samples, and
-  a masked channel with fewer than two good channels on either side falls
-  back to linear interpolation, which a probe measured at 2.7 to 4.5 dB from
-  the unmasked image at steep phase steps. Runs of the float stimulus on
-  other seeds, outside the test suite, put 4 of 16 frames below 35 dB for the
-  spikes alone (an opposite-sign spike on an echo peak is missed).
+- Channel health: a spike pair on an echo peak also replaces a few echo
+  samples, and a masked channel with fewer than two good channels on either
+  side falls back to linear interpolation, which a probe measured at 2.7 to
+  4.5 dB from the unmasked image at steep phase steps. Runs of the float
+  stimulus on other seeds, outside the test suite, put 4 of 16 frames below
+  35 dB for the spikes alone (an opposite-sign spike on an echo peak is
+  missed). health_limits meets the dead, hot and floor limits exactly only at
+  small energies; at medians of 0.8 to 4 million its closest cases are 2,762
+  to 200,814 from the limit.
 - Throughput: the middle angle of a frame with an acquisition running takes
-  100,419 cycles against 90,000, because pass 4 is bound by its accumulator
+  100,414 cycles against 90,000, because pass 4 is bound by its accumulator
   reads (`make test-long`, throughput_middle_long). One angle at a band of
-  1,024 bins takes 98,752 cycles; the budget holds up to about 830 bins.
+  1,024 bins takes 98,818 cycles; the budget holds up to about 830 bins.
 - Peak positions: at 30 degrees one point of the 512-sample case peaks 2
   columns from its true position, and at 128 samples with the time offset
-  the deepest point peaks 1.04 rows off. The float64 migration places them
-  the same way, so the cause is the steered exploding-reflector mapping and
-  the pixel grid, not the arithmetic.
+  the deepest point peaks 1.04 rows off (model_acc_time_offset). The float64
+  migration places them the same way, so the cause is the steered
+  exploding-reflector mapping and the pixel grid, not the arithmetic.
 - The default schedules of passes 1 and 3 (0x3E0 and 0x3F8) trade headroom
   for accuracy: a coherent full-scale line (a tone over the whole record) can
   saturate there, which `CNT_FFT_SAT` counts. 0x3FC restores the guarantee.
-- `make pnr`, `make coverage`, the equivalence check and the gate-level reset
-  test are not in place, so none of their checks has been run. Under
-  Verilator only a subset of the top-level tests has run, and line and branch
-  coverage has been collected for one unit only. The formal proofs are
-  bounded and shallow.
-- Mutant M031 is waived as equivalent by reading, not by a tool. M018, M022,
-  M025, M035 and M040 are proved equivalent by the Yosys and SymbiYosys
-  scripts in `formal/`, run by hand, not in CI. M004, M020, M033 and M045 left
-  the table with their lines.
-- The health tests do not catch faults in the carry-save ratio-limit
-  arithmetic of the statistics unit, and the top-level memory model stores
-  unknown write data as 0 without a failure.
+- Layout: the layout was made from an earlier revision of the RTL, as stated
+  above, and the later RTL has not been laid out. KLayout DRC and LVS and IR
+  drop analysis were not run. The power grid logs 608 warnings where a
+  Metal5 strap only grazes the end of a partial SRAM supply pin, and no grid
+  connectivity check was run.
+- Coverage: `make coverage` does not pass and is not in CI. Two cover
+  points of the test plan are never hit (an APB setup phase in the first
+  cycle after reset, and 16 write bursts outstanding). Under Verilator the
+  slot table's concurrent assertion a_filled_held fires in every test with a
+  filled slot, which the simulator never reports, and rand_pass4_fault stops
+  because Verilator's solver finds its round constraints unsatisfiable. The
+  other Verilator failures were traced to the testbench and the model, not
+  the RTL, and fixed: Verilator sorts a queue of signed values as unsigned,
+  which moved the model's impulse median, a flush in the compounder
+  testbench offered one beat twice, and the impulse echo test could cut its
+  echo at the record end. Those fixes were run in the simulator and on single
+  tests under Verilator, but `make coverage` has not been run since. A full
+  run took about 94 CPU-minutes, near the whole CI budget on 2 cores. Three
+  cover points read internal events of `rdg_top` rather than the ports.
+- Equivalence: the check of the whole synthesized layout build against its
+  RTL gives no answer. Without the reset no register relation was found after
+  67 minutes, and with the reset held the run ended at its 4,200 s budget
+  (`make equiv-synth`). It was not taken unit by unit, because synthesis
+  optimizes across the kept module borders, so the unit ports of the netlist
+  do not match the RTL. The routed netlist has not been checked (`make
+  equiv`). `make gate` and `make equiv-synth` were run on an earlier revision
+  of the RTL.
+- Formal limits: the reorder buffer is proved with discard tied low, reset is
+  applied only in the first cycle, the progress proofs leave the data checks
+  out, and no planted fault targets the progress bounds. Mutant M031 is
+  waived as equivalent by reading, not by a tool.
+- `i_rst_n` reaches `o_axi_rready`, `o_axi_bready` and the AXI valids through
+  logic only, so that every handshake is low in reset. The SoC's timing must
+  include that port-to-port path.
+- Counters at saturation: only CH_OVR is driven to saturation by a test
+  (acq_counter_saturation). The 32-bit global counters and the other
+  per-channel counters would take from 17 to 65,535 records of 1,024 samples.
+  The write-one-to-clear strobe rule is tested on byte 0 of `IRQ_STATUS` only.
+- A guard fault cannot be provoked through the ports, because every buffer that
+  passes the descriptor checks lies inside its window. The guard is tested in
+  the AXI manager and sequencer unit tests only.
 - The acquisition queue ahead of the writer has no unit test of its own and
   is exercised by the top-level tests only. The row split of the one-port RAM
   wrapper (used by the FFT delay lines) is not in the wrapper's random
   checker, only in the FFT unit and top-level tests.
-- A guard fault cannot be provoked through the ports, because every buffer that
-  passes the descriptor checks lies inside its window. The guard is tested in
-  the AXI manager and sequencer unit tests only.
 - The acquisition path keeps every acquisition only while the memory gives the
   service stated in `doc/arith_acq.rst` section 2.9.

@@ -643,28 +643,25 @@ The following gaps remain in this plan.
   the model replays, so a start pulse refused by ``ACQ_EN = 0`` can only be
   placed before the point from which the model replays.
 * Per-channel counters are read for three random channels per check, not all 64.
-* Verilator 5.052 stops with an internal error on ``$stable(slots_r[s])`` in
-  ``a_filled_held`` of ``rdg_slot_table.sv``, so no build that holds the slot
-  table builds under Verilator, and ``make coverage`` fails, until that
-  operand is taken through a net. The figures of section 4.1 were measured
-  with it taken through a net in a copy of the tree. There ``a_filled_held``
-  failed under Verilator in every test with a filled slot, where Poppy passes
-  the same tests, so those lines were left out of the verdicts. Five tests
-  stopped at Verilator's error limit on them. Four random tests were rerun
-  with those lines filtered, and ``acq_counter_saturation`` was not.
-* Under Verilator the health tests of ``tb_top`` (``health_planted``,
-  ``health_blanking``, ``health_shadow``, ``health_abort``,
-  ``health_random``, ``health_impulse_*`` and ``layout_health_planted``) fail
-  on scoreboard mismatches of written image bytes, and ``health_edges``,
-  ``health_limits`` and ``health_repair_phase`` fail too. Poppy passes all of
-  them, and the cause has not been found.
-* Under Verilator ``rand_pass4_fault`` fails, because the solver reports
-  the round constraints of ``rdg_rand_round.svh`` unsatisfied and the rounds
-  differ from Poppy's. ``health_all`` and ``health_repair_*`` fail on
-  ``a_angle_converged`` before the first reset, which only ``tb_top`` holds
-  off, ``health_impulse_echo`` reports 22 expected replacements that the
-  unit did not make, and ``comp_flush_detect`` fails ``a_stream_order`` once.
-  Poppy passes all of them.
+* ``a_filled_held`` of ``rdg_slot_table.sv`` takes its operand through a
+  net, which Verilator 5.052 needs. The figures of section 4.1 were measured
+  with that change in a copy of the tree. There ``a_filled_held`` failed under
+  Verilator in every test with a filled slot, where Poppy passes the same
+  tests, so those lines were left out of the verdicts, and the cause has not
+  been found. Five tests stopped at Verilator's error limit on them.
+* Under Verilator ``rand_pass4_fault`` fails, because the solver reports the
+  round constraints of ``rdg_rand_round.svh`` unsatisfied and the rounds
+  differ from Poppy's.
+* Three other Verilator failures of that run came from the testbench and the
+  model, and were fixed after it. Verilator sorts a queue of signed values as
+  unsigned, which moved the median of the model's impulse predictions on hot
+  channels, so the model's median now sorts by insertion. The compounder
+  testbench offered a beat again in the cycle of a flush, which took it twice.
+  The impulse echo test could place its echo where the blanking or the record
+  end cut it near its peak, which the rule and the model both replace. The
+  repair's ``a_angle_converged`` now checks only known angles of valid beats.
+  These fixes were run in Poppy and on single tests under Verilator, but the
+  whole ``make coverage`` has not been run since.
 * ``tb_acq_writer``, ``tb_health`` and ``tb_engine`` keep their checks in
   module tasks, which Verilator inlines (a function of 203,000 lines in the
   acquisition writer's health build), so their builds take 100 to 655 s of CPU

@@ -143,8 +143,8 @@ health units, which leave the RTL bit-exact against the same model.
 known issues fail for the reasons below (model_acc_time_offset,
 health_robust_points and health_robust_speckle). `make mutants` kills 46 of
 the 53 rows, proves six equivalent in the same run and waives one.
-`.ci/run` passed on a clean clone with an empty HOME in 32 minutes on 8 cores,
-99 CPU-minutes in all.
+`.ci/run` passed on a clean clone with an empty HOME in 25 minutes on 8 cores,
+95 CPU-minutes in all.
 
 Synthesis at the slow corner and 12.5 ns (`make synth`, the reset left out of
 timing before placement) gives the figures in the following table, with the

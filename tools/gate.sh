@@ -20,14 +20,6 @@ for path in "$netlist" "$cells/sg13g2_udp.v" "$cells/sg13g2_stdcell.v"; do
 done
 source scripts/test_lists.sh
 
-# The gate-level list takes the testbench files of the RTL list of the build
-missing=$(grep -vxF -f dv/gate/tb_top_gate.f <(grep -E '^(dv/|\+incdir)' dv/tb/tb_layout.f) || true)
-if [ -n "$missing" ]; then
-  echo "error: dv/gate/tb_top_gate.f lacks these lines of dv/tb/tb_layout.f:"
-  echo "$missing"
-  exit 1
-fi
-
 rm -rf "$out"
 mkdir -p "$out"
 

@@ -63,7 +63,16 @@ set_design_rules -same_polarity
 if {$reset_port ne "-"} {
   set_reset_inputs $reset_port
 }
-set_keep_hierarchy -all -across -min_size 200
+
+# Kept borders: the units named by SYNTH_KEPT_UNITS keep the ports of the text
+# and nothing passes them, so each unit can be proved alone. Without the list,
+# logic is optimized over the module borders.
+if {[info exists ::env(SYNTH_KEPT_UNITS)] && [string trim $::env(SYNTH_KEPT_UNITS)] ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEPT_UNITS)
+} else {
+  set_keep_hierarchy -all -across -min_size 200
+}
+
 if {[info exists ::env(SYNTH_THREADS)]} {
   set_thread_count $::env(SYNTH_THREADS)
 } else {

@@ -15,12 +15,14 @@ ELAB_RUN     = tools/elab.sh
 SYNTH_TOOL   = gatesyn
 SYNTH_SCRIPT = tools/synth.tcl
 
-# $(call SYNTH_RUN,top,filelist,out_dir,reset,parameters)
+# $(call SYNTH_RUN,top,filelist,out_dir,reset,parameters,kept_units)
+# With kept units, each of those modules keeps the ports of its text and no
+# logic crosses its border (set_keep_hierarchy -in_place).
 define SYNTH_RUN
 	@command -v $(SYNTH_TOOL) >/dev/null || { echo "error: synthesis tool '$(SYNTH_TOOL)' is not on PATH"; exit 1; }
 	@test -f $(2) || { echo "error: file list $(2) is missing"; exit 1; }
 	@mkdir -p $(3)
-	$(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) syn/constraints.sdc $(4) $(5) > $(3)/synth.log 2>&1 \
+	SYNTH_KEPT_UNITS="$(strip $(6))" $(SYNTH_TOOL) $(SYNTH_SCRIPT) $(1) $(2) $(3) syn/constraints.sdc $(4) $(5) > $(3)/synth.log 2>&1 \
 	  || { tail -20 $(3)/synth.log; echo "synth: failed, see $(3)/synth.log"; exit 1; }
 	@grep -E '^Note: \[FLOW-04[0-26]\]' $(3)/synth.log
 	@python3 tools/cells_per_instance.py $(3)/$(1).v $(3)/cells.rpt $(1) | tee $(3)/cells_per_instance.txt

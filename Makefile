@@ -34,6 +34,19 @@ SYNTH_LIST   ?= $(FILELIST_$(SYNTH_BUILD))
 SYNTH_PARAMS ?= $(PARAMS_$(SYNTH_BUILD))
 SYNTH_RESET  ?= i_rst_n
 
+# Units whose module borders the layout build keeps through synthesis, so that
+# each is proved alone against its RTL: the instances of rdg_top and the
+# sub-units of the engine (the layout build has the compounder, so no image
+# output). The default and no-option builds optimize across the borders.
+KEPT_UNITS   := rdg_regs rdg_afe_ingest rdg_health_impulse rdg_ddc rdg_acq_pace \
+                rdg_acq_writer rdg_axi_mgr rdg_seq rdg_engine rdg_compounder \
+                rdg_dma_rd rdg_dma_wr rdg_fft_align rdg_ch_mask rdg_stolt rdg_steer \
+                rdg_fft_engine rdg_stolt_sign
+KEEP_default :=
+KEEP_noopt   :=
+KEEP_layout  := $(KEPT_UNITS)
+SYNTH_KEEP   ?= $(KEEP_$(SYNTH_BUILD))
+
 # Units whose mutant rows run; a unit joins once its own tests pass
 MUTANT_UNITS ?= afe ddc regs common seq engine acq axi steer stolt fft dma comp health
 UNIT         ?=
@@ -117,7 +130,7 @@ formal:
 # Synthesis
 # -----------------------------------------------------------------------------
 synth:
-	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS))
+	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS),$(SYNTH_KEEP))
 
 # -----------------------------------------------------------------------------
 # Layout of the layout build (synthesis, then the router), outside CI
@@ -134,7 +147,7 @@ PNR_RESULTS  := reports/ihp-sg13g2/$(TOP)/base
 
 pnr:
 ifeq ($(origin PNR_NETLIST),file)
-	$(call SYNTH_RUN,$(TOP),$(FILELIST_layout),$(PNR_SYNTH),$(SYNTH_RESET),$(PARAMS_layout))
+	$(call SYNTH_RUN,$(TOP),$(FILELIST_layout),$(PNR_SYNTH),$(SYNTH_RESET),$(PARAMS_layout),$(KEEP_layout))
 endif
 	@test -f $(dir $(PNR_NETLIST))cells_per_instance.txt || { echo "error: no cells_per_instance.txt beside $(PNR_NETLIST)"; exit 1; }
 	@mkdir -p $(PNR_WORK)
@@ -154,11 +167,18 @@ GATE_BUILD     := layout
 GATE_SYNTH     := $(OUT)/synth/$(TOP)-$(GATE_BUILD)
 GATE_NETLIST   ?= $(GATE_SYNTH)/$(TOP).v
 GATE_STAGES    := $(GATE_SYNTH)/stages
+GATE_KEPT      := $(GATE_SYNTH)/kept_units.txt
 GATE_SOURCES   := $(FILELIST_$(GATE_BUILD)) $(shell grep -v '^[-+]' $(FILELIST_$(GATE_BUILD)) 2>/dev/null) \
-                  syn/constraints.sdc $(SYNTH_SCRIPT)
+                  syn/constraints.sdc $(SYNTH_SCRIPT) $(GATE_KEPT)
 ROUTED_NETLIST ?= $(OUT)/pnr/results/ihp-sg13g2/$(TOP)/base/6_final.v
 
-.PHONY: equiv equiv-synth gate
+.PHONY: equiv equiv-synth gate FORCE
+
+# The list of kept units is rewritten only when it changes, so that a new
+# list synthesizes again and an unchanged one does not
+$(GATE_KEPT): FORCE
+	@mkdir -p $(@D)
+	@echo '$(KEEP_$(GATE_BUILD))' | cmp -s - $@ || echo '$(KEEP_$(GATE_BUILD))' > $@
 
 $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt &: $(GATE_SOURCES)
 	rm -rf $(GATE_STAGES)

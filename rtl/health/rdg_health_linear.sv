@@ -22,12 +22,17 @@ module rdg_health_linear
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
   localparam int OFFSET_SPLIT = CH_W / 2;
-  localparam int WEIGHT_SPLIT = (WEIGHT_W + 2) / 2;
+  localparam int PARTS = 4;
+  localparam int PART_W = (WEIGHT_W + PARTS) / PARTS;
+  localparam int PAIR_SHIFT = 2 * PART_W;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
   typedef logic [RECIP_TABLE_W+OFFSET_SPLIT-1:0] weight_part_t;
-  typedef logic signed [DIFF_W+WEIGHT_SPLIT:0] prod_part_t;
+  typedef logic signed [DIFF_W+PART_W:0] prod_part_t;
+  typedef logic signed [DIFF_W+PAIR_SHIFT:0] pair_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
 
   // ---------------------------------------------------------------------------
   // Interpolation weights
@@ -48,15 +53,16 @@ module rdg_health_linear
   // ---------------------------------------------------------------------------
   // Weight
   // ---------------------------------------------------------------------------
-  // The inputs are registered first, because they come from the window
-  // multiplexers behind the buffer.
-  logic   [CH_W-1:0] gap_r;
-  logic   [CH_W-1:0] offset_r;
-  lanes_t            right_r;
-  lanes_t            left_r;
+  // The table is read from the registered gap, so the weight products start
+  // from registers. The elements are registered too, because they come from
+  // the window multiplexers behind the buffer.
+  logic   [RECIP_TABLE_W-1:0] recip_r;
+  logic   [         CH_W-1:0] offset_r;
+  lanes_t                     right_r;
+  lanes_t                     left_r;
 
   always_ff @(posedge i_clk) begin
-    gap_r    <= i_gap;
+    recip_r  <= RECIP[i_gap];
     offset_r <= i_offset;
     right_r  <= i_right;
     left_r   <= i_left;
@@ -68,57 +74,60 @@ module rdg_health_linear
   logic         [WEIGHT_W:0] weight_r;
 
   always_ff @(posedge i_clk) begin
-    weight_low_r  <= weight_part_t'(offset_r[OFFSET_SPLIT-1:0]) * weight_part_t'(RECIP[gap_r]);
-    weight_high_r <= weight_part_t'(offset_r[CH_W-1:OFFSET_SPLIT]) * weight_part_t'(RECIP[gap_r]);
+    weight_low_r  <= weight_part_t'(offset_r[OFFSET_SPLIT-1:0]) * weight_part_t'(recip_r);
+    weight_high_r <= weight_part_t'(offset_r[CH_W-1:OFFSET_SPLIT]) * weight_part_t'(recip_r);
     weight_r      <= (WEIGHT_W + 1)'(weight_low_r + (weight_high_r << OFFSET_SPLIT));
   end
 
   // ---------------------------------------------------------------------------
   // Step
   // ---------------------------------------------------------------------------
-  // Difference times weight from two partial products
-  diff_t                    diff_r     [        2][NUM_LANES] [2];
-  prod_part_t               prod_low_r [NUM_LANES][        2];
-  prod_part_t               prod_high_r[NUM_LANES][        2];
-  logic signed [PROD_W-1:0] prod_r     [NUM_LANES][        2];
+  // Difference times weight from one partial product per PART_W bits of the
+  // weight. The pairs of partial products are added in the next stage, the
+  // rounding constant with the lower pair, and the pairs in the stage after.
+  localparam prod_t ROUND_HALF = prod_t'(2 ** (WEIGHT_W - 1));
+
+  diff_t      diff_r [        2][NUM_LANES] [2];
+  prod_part_t part_r [NUM_LANES][        2] [PARTS];
+  pair_t      low_r  [NUM_LANES][        2];
+  pair_t      high_r [NUM_LANES][        2];
+  sample_t    step_r [NUM_LANES][        2];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       diff_r[0][lane][0] <= DIFF_W'(right_r[lane].re) - DIFF_W'(left_r[lane].re);
       diff_r[0][lane][1] <= DIFF_W'(right_r[lane].im) - DIFF_W'(left_r[lane].im);
-      for (int part = 0; part < 2; part++) begin
-        diff_r[1][lane][part] <= diff_r[0][lane][part];
-        prod_low_r[lane][part] <= prod_part_t'(diff_r[1][lane][part]) *
-                                  prod_part_t'({1'b0, weight_r[WEIGHT_SPLIT-1:0]});
-        prod_high_r[lane][part] <= prod_part_t'(diff_r[1][lane][part]) *
-                                   prod_part_t'({1'b0, weight_r[WEIGHT_W:WEIGHT_SPLIT]});
-        prod_r[lane][part] <= (PROD_W'(prod_high_r[lane][part]) <<< WEIGHT_SPLIT) +
-                              PROD_W'(prod_low_r[lane][part]);
+      for (int side = 0; side < 2; side++) begin
+        diff_r[1][lane][side] <= diff_r[0][lane][side];
+        for (int k = 0; k < PARTS; k++) begin
+          part_r[lane][side][k] <= prod_part_t'(diff_r[1][lane][side]) *
+                                   prod_part_t'({1'b0, PART_W'(weight_r >> (k * PART_W))});
+        end
+        low_r[lane][side] <= pair_t'(part_r[lane][side][0]) +
+                             (pair_t'(part_r[lane][side][1]) <<< PART_W) + pair_t'(ROUND_HALF);
+        high_r[lane][side] <= pair_t'(part_r[lane][side][2]) +
+                              (pair_t'(part_r[lane][side][3]) <<< PART_W);
+        step_r[lane][side] <= sample_t'((prod_t'(low_r[lane][side]) +
+                                         (prod_t'(high_r[lane][side]) <<< PAIR_SHIFT)) >>> WEIGHT_W);
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Rounded step
-  // ---------------------------------------------------------------------------
   // The step lies within the difference, so its upper bits are not needed
-  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (WEIGHT_W - 1));
-
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [PROD_W-1:0] rounded;
-    /* verilator lint_on UNUSEDSIGNAL */
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      rounded = prod_r[lane][0] + ROUND_HALF;
-      o_step[lane].re = rounded[WEIGHT_W+:SAMPLE_W];
-      rounded = prod_r[lane][1] + ROUND_HALF;
-      o_step[lane].im = rounded[WEIGHT_W+:SAMPLE_W];
+      o_step[lane].re = step_r[lane][0];
+      o_step[lane].im = step_r[lane][1];
     end
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  if (PARTS * PART_W <= WEIGHT_W) begin : g_bad_parts
+    $error("rdg_health_linear: the weight parts do not cover the weight");
+  end
+
   // k < d, so the weight stays below 2^16
   a_weight_below_one :
   assert property (@(posedge i_clk) $past(i_valid, 3) |-> !weight_r[WEIGHT_W])

@@ -40,7 +40,7 @@ module rdg_health_repair
   localparam int FIFO_DEPTH = 23;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int CREDIT_W = $clog2(FIFO_DEPTH + STAGES + 1);
-  localparam int LINEAR_DONE = 5;
+  localparam int LINEAR_DONE = 6;
   localparam int VECTOR_DELAY = REP_STAGES + 1;
   localparam int FETCH_POS = 6;
   localparam int SUM_W = REP_PROD_W + 2;

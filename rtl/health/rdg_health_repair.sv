@@ -444,28 +444,20 @@ module rdg_health_repair
     end
   end
 
-  lanes_t  b_here;
-  lanes_t  b_left;
-  lanes_t  b_right;
-  phases_t forward_step;
-  phases_t backward_step;
+  lanes_t b_here;
+  lanes_t b_left;
+  lanes_t b_right;
 
   assign b_here  = cur_r[b_slot_r];
   assign b_left  = last_good_r[b_slot_r];
   assign b_right = b_right_next_r ? next_r[b_slot_r] : b_buffer;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      forward_step[lane]  = prev_phase_r[b_slot_r][lane] - before_phase_r[b_slot_r][lane];
-      backward_step[lane] = next_phase_r[b_slot_r][lane] - b_phase[lane];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Phase-step estimates
   // ---------------------------------------------------------------------------
   // An estimate that does not exist is rotated from zero by zero, so that no
   // unknown phase of an unused neighbour reaches the pair sum in simulation.
+  // Each rotator takes the phase step from the far neighbour to the near one.
   // Rotated elements of both estimates before the last stage,
   // [lane][forward, backward]
   rep_coord_t rotated_re  [NUM_LANES][2];
@@ -474,21 +466,23 @@ module rdg_health_repair
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
     rdg_health_rotate u_forward (
-        .i_clk  (i_clk),
-        .i_data (b_forward_r ? prev_r[b_slot_r][lane] : '0),
-        .i_phase(b_forward_r ? forward_step[lane] : '0),
-        .o_re   (rotated_re[lane][0]),
-        .o_im   (rotated_im[lane][0]),
-        .o_turn (rotated_turn[lane][0])
+        .i_clk       (i_clk),
+        .i_data      (b_forward_r ? prev_r[b_slot_r][lane] : '0),
+        .i_near_phase(b_forward_r ? prev_phase_r[b_slot_r][lane] : '0),
+        .i_far_phase (b_forward_r ? before_phase_r[b_slot_r][lane] : '0),
+        .o_re        (rotated_re[lane][0]),
+        .o_im        (rotated_im[lane][0]),
+        .o_turn      (rotated_turn[lane][0])
     );
 
     rdg_health_rotate u_backward (
-        .i_clk  (i_clk),
-        .i_data (b_backward_r ? next_r[b_slot_r][lane] : '0),
-        .i_phase(b_backward_r ? backward_step[lane] : '0),
-        .o_re   (rotated_re[lane][1]),
-        .o_im   (rotated_im[lane][1]),
-        .o_turn (rotated_turn[lane][1])
+        .i_clk       (i_clk),
+        .i_data      (b_backward_r ? next_r[b_slot_r][lane] : '0),
+        .i_near_phase(b_backward_r ? next_phase_r[b_slot_r][lane] : '0),
+        .i_far_phase (b_backward_r ? b_phase[lane] : '0),
+        .o_re        (rotated_re[lane][1]),
+        .o_im        (rotated_im[lane][1]),
+        .o_turn      (rotated_turn[lane][1])
     );
   end
 

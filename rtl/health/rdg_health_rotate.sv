@@ -8,7 +8,9 @@ module rdg_health_rotate
 (
     input  logic       i_clk,
     input  cplx16_t    i_data,
-    input  rep_phase_t i_phase,
+    // The rotation is by the phase step i_near_phase - i_far_phase
+    input  rep_phase_t i_near_phase,
+    input  rep_phase_t i_far_phase,
     // Element and angle before the steps of the last stage, which the caller
     // takes together with the pair sum
     output rep_coord_t o_re,
@@ -46,11 +48,13 @@ module rdg_health_rotate
   // Half turn and first step
   // ---------------------------------------------------------------------------
   // The inputs are registered first, because they come from the window
-  // multiplexers and the phase subtraction behind the buffer. The half turn
-  // and the first step are then taken together, each coordinate as one sum
-  // of the two inputs, either of them negated.
+  // multiplexers and the phase buffer, whose read takes half the clock. The
+  // phase step, the half turn and the first step are then taken together,
+  // each coordinate as one sum of the two inputs, either of them negated.
   cplx16_t                    data_r;
-  rep_phase_t                 phase_r;
+  rep_phase_t                 near_phase_r;
+  rep_phase_t                 far_phase_r;
+  rep_phase_t                 phase;
   rep_coord_t                 re_in;
   rep_coord_t                 im_in;
   logic                       flip;
@@ -61,14 +65,16 @@ module rdg_health_rotate
   angle_t                     z_start;
 
   always_ff @(posedge i_clk) begin
-    data_r  <= i_data;
-    phase_r <= i_phase;
+    data_r       <= i_data;
+    near_phase_r <= i_near_phase;
+    far_phase_r  <= i_far_phase;
   end
 
+  assign phase     = near_phase_r - far_phase_r;
   assign re_in     = rep_coord_t'(data_r.re) <<< REP_GUARD;
   assign im_in     = rep_coord_t'(data_r.im) <<< REP_GUARD;
-  assign flip      = phase_r[REP_PHASE_W-1] ^ phase_r[REP_PHASE_W-2];
-  assign rest      = {phase_r[REP_PHASE_W-1] ^ flip, phase_r[REP_PHASE_W-2:0]};
+  assign flip      = phase[REP_PHASE_W-1] ^ phase[REP_PHASE_W-2];
+  assign rest      = {phase[REP_PHASE_W-1] ^ flip, phase[REP_PHASE_W-2:0]};
   assign z_start   = {rest, (REP_ANGLE_W - REP_PHASE_W)'(0)};
   assign clockwise = z_start[REP_ANGLE_W-1];
 
@@ -118,7 +124,7 @@ module rdg_health_rotate
 
       a_first_step :
       assert property (@(posedge i_clk) !$isunknown(
-          {data_r, phase_r}
+          {data_r, near_phase_r, far_phase_r}
       ) |-> (x_unused == x_first) && (y_unused == y_first))
       else $error("%m: first step differs from the shared step");
     end else begin : g_next

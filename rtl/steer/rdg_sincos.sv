@@ -122,7 +122,7 @@ module rdg_sincos
       .A_W     (ANGLE_W),
       .B_W     (MID_W),
       .OUT_W   (SUM_W),
-      .SLICE   (11),
+      .SLICE   (8),
       .CHUNK   (23),
       .PRODUCTS(1)
   ) u_sin_corr (
@@ -140,7 +140,7 @@ module rdg_sincos
       .A_W     (ANGLE_W),
       .B_W     (MID_W),
       .OUT_W   (SUM_W),
-      .SLICE   (11),
+      .SLICE   (8),
       .CHUNK   (23),
       .PRODUCTS(1)
   ) u_cos_corr (

@@ -131,7 +131,7 @@ module rdg_health_stats_m035_fv
                         (u_gold.imag_select_r == u_mutant.imag_select_r) &&
                         (u_gold.imag_r == u_mutant.imag_r) &&
                         (u_gold.square_write_r == u_mutant.square_write_r) &&
-                        (u_gold.square_load_r == u_mutant.square_load_r) &&
+                        (u_gold.square_select_r == u_mutant.square_select_r) &&
                         (u_gold.square_cross_r == u_mutant.square_cross_r) &&
                         (u_gold.square_high_r == u_mutant.square_high_r) &&
                         (u_gold.square_low_r == u_mutant.square_low_r);
@@ -139,7 +139,7 @@ module rdg_health_stats_m035_fv
   assign same_accumulators = (u_gold.acc_low_r == u_mutant.acc_low_r) &&
                              (u_gold.acc_high_r == u_mutant.acc_high_r) &&
                              (u_gold.high_write_r == u_mutant.high_write_r) &&
-                             (u_gold.high_load_r == u_mutant.high_load_r) &&
+                             (u_gold.high_select_r == u_mutant.high_select_r) &&
                              (u_gold.high_carry_r == u_mutant.high_carry_r) &&
                              (u_gold.high_square_r == u_mutant.high_square_r);
 

@@ -58,7 +58,7 @@ module rdg_health_stats
   logic [  PHASE_W-1:0]                 beat_phase_r;
   logic                                 imag_r;
   logic [AFE_LANES-1:0][AFE_PHASES-1:0] square_write_r;
-  logic [AFE_LANES-1:0]                 square_load_r;
+  logic [AFE_LANES-1:0][AFE_PHASES-1:0] square_select_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -77,24 +77,22 @@ module rdg_health_stats
     end
   end
 
-  // The write enables and the load flag are kept once per lane, because a
-  // single phase register would drive every accumulator bit of the unit
+  // The write enables and the operand selects are kept once per lane,
+  // because a single phase register would drive every accumulator bit of the
+  // unit
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      square_write_r <= '0;
+      square_write_r  <= '0;
+      square_select_r <= '0;
     end else begin
       for (int lane = 0; lane < AFE_LANES; lane++) begin
         for (int phase = 0; phase < AFE_PHASES; phase++) begin
-          square_write_r[lane][phase] <= (beat_valid_r || imag_r) &&
-                                         (beat_phase_r == PHASE_W'(phase));
+          square_write_r[lane][phase]  <= (beat_valid_r || imag_r) &&
+                                          (beat_phase_r == PHASE_W'(phase));
+          square_select_r[lane][phase] <= (beat_phase_r == PHASE_W'(phase)) &&
+                                          !(beat_valid_r && beat_first_r);
         end
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < AFE_LANES; lane++) begin
-      square_load_r[lane] <= beat_valid_r && beat_first_r;
     end
   end
 
@@ -165,13 +163,15 @@ module rdg_health_stats
   acc_high_t                                 acc_high_r    [AFE_LANES][AFE_PHASES];
   acc_t                                      acc_r         [AFE_LANES][AFE_PHASES];
   logic      [AFE_LANES-1:0][AFE_PHASES-1:0] high_write_r;
-  logic      [AFE_LANES-1:0]                 high_load_r;
+  logic      [AFE_LANES-1:0][AFE_PHASES-1:0] high_select_r;
   logic      [AFE_LANES-1:0][           1:0] high_carry_r;
   acc_high_t [AFE_LANES-1:0]                 high_square_r;
   logic      [AFE_LANES-1:0][ LOW_SUM_W-1:0] low_sum;
   acc_high_t [AFE_LANES-1:0]                 high_sum;
 
-  // One adder per half and lane, its operand picked by the one-hot enables
+  // One adder per half and lane. Its operand is picked by the one-hot
+  // selects, which are empty at the first sample of a channel, so that the
+  // enables drive no multiplexer and the load needs no gate of its own.
   always_comb begin
     acc_low_t  low_previous;
     acc_high_t high_previous;
@@ -179,14 +179,14 @@ module rdg_health_stats
       low_previous  = '0;
       high_previous = '0;
       for (int phase = 0; phase < AFE_PHASES; phase++) begin
-        low_previous |= acc_low_r[lane][phase] & {ACC_LOW_W{square_write_r[lane][phase]}};
-        high_previous |= acc_high_r[lane][phase] & {ACC_HIGH_W{high_write_r[lane][phase]}};
+        low_previous |= acc_low_r[lane][phase] & {ACC_LOW_W{square_select_r[lane][phase]}};
+        high_previous |= acc_high_r[lane][phase] & {ACC_HIGH_W{high_select_r[lane][phase]}};
       end
-      low_sum[lane] = LOW_SUM_W'(square_load_r[lane] ? '0 : low_previous) +
+      low_sum[lane] = LOW_SUM_W'(low_previous) +
                       (LOW_SUM_W'(square_high_r[lane][HIGH_SPLIT-1:0]) << (2 * BYTE_W)) +
                       (LOW_SUM_W'(square_cross_r[lane][CROSS_SPLIT-1:0]) << (BYTE_W + 1)) +
                       LOW_SUM_W'(square_low_r[lane]);
-      high_sum[lane] = (high_load_r[lane] ? '0 : high_previous) + high_square_r[lane] +
+      high_sum[lane] = high_previous + high_square_r[lane] +
                        ACC_HIGH_W'(high_carry_r[lane]);
     end
   end
@@ -201,7 +201,7 @@ module rdg_health_stats
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      high_load_r[lane] <= square_load_r[lane];
+      high_select_r[lane] <= square_select_r[lane];
       high_carry_r[lane] <= low_sum[lane][LOW_SUM_W-1:ACC_LOW_W];
       high_square_r[lane] <= ACC_HIGH_W'(square_high_r[lane] >> HIGH_SPLIT) +
                              ACC_HIGH_W'(square_cross_r[lane] >>> CROSS_SPLIT);

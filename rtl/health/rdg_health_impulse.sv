@@ -310,8 +310,6 @@ module rdg_health_impulse
     return value[IMP_DIFF_W-1] ? (~value >= limit) : (value > limit);
   endfunction
 
-  localparam int SHARED_PRED = 3;
-
   pred_t [   AFE_LANES-1:0] pred_s2_r     [NUM_PRED];
   pred_t [   AFE_LANES-1:0] interp_s2_r;
   logic  [   AFE_LANES-1:0] suspect1_s2_r;
@@ -334,7 +332,6 @@ module rdg_health_impulse
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       pred_t h1, h2, h3, f1, f2, f3;
-      pred_t shared;
 
       // Predictions of 16 z
       h1 = pred_t'(earlier_s1_r[0][lane]);
@@ -343,21 +340,14 @@ module rdg_health_impulse
       f1 = pred_t'(later_s1_r[0][lane]);
       f2 = pred_t'(later_s1_r[1][lane]);
       f3 = pred_t'(later_s1_r[2][lane]);
-      for (int i = 0; i < SHARED_PRED; i++) begin
+      // Each prediction is one sum, so that its terms meet in one carry network
+      for (int i = 0; i < NUM_PRED; i++) begin
         pred[i][lane] = times(h1, PRED_WEIGHTS[i][0]) + times(h2, PRED_WEIGHTS[i][1]) +
             times(h3, PRED_WEIGHTS[i][2]);
         if (i >= 2) begin
           pred[i][lane] = pred[i][lane] + times(pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);
         end
       end
-
-      // The last two predictions have the same weight of h2 and none of h3, so
-      // they share one sum of h1 and h2
-      shared = times(h1, PRED_WEIGHTS[SHARED_PRED][0]) + times(h2, PRED_WEIGHTS[SHARED_PRED][1]);
-      pred[SHARED_PRED][lane] = shared + times(f2, PRED_WEIGHTS[SHARED_PRED][3]);
-      pred[SHARED_PRED+1][lane] = shared +
-          times(h1, PRED_WEIGHTS[SHARED_PRED+1][0] - PRED_WEIGHTS[SHARED_PRED][0]) +
-          times(f3, PRED_WEIGHTS[SHARED_PRED+1][3]);
       interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
       suspect1[lane] = beyond(diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1)), limit3);
       suspect2[lane] = beyond(diff_t'((f2 <<< 1) - f1 - f3), limit2);

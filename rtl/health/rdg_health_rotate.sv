@@ -49,8 +49,9 @@ module rdg_health_rotate
   // ---------------------------------------------------------------------------
   // The inputs are registered first, because they come from the window
   // multiplexers and the phase buffer, whose read takes half the clock. The
-  // phase step, the half turn and the first step are then taken together,
-  // each coordinate as one sum of the two inputs, either of them negated.
+  // phase step, the half turn and the first step are then taken together.
+  // The four signed sums of the two coordinates do not wait for the phase
+  // step, which only picks one of them for each output.
   cplx16_t                    data_r;
   rep_phase_t                 near_phase_r;
   rep_phase_t                 far_phase_r;
@@ -62,6 +63,10 @@ module rdg_health_rotate
   rep_phase_t                 rest;
   rep_coord_t                 x_first;
   rep_coord_t                 y_first;
+  rep_coord_t                 sum_pp;
+  rep_coord_t                 sum_pn;
+  rep_coord_t                 sum_np;
+  rep_coord_t                 sum_nn;
   angle_t                     z_start;
 
   always_ff @(posedge i_clk) begin
@@ -85,8 +90,33 @@ module rdg_health_rotate
         rep_coord_t'(negate_a) + rep_coord_t'(negate_b);
   endfunction
 
-  assign x_first = signed_sum(re_in, flip, im_in, clockwise == flip);
-  assign y_first = signed_sum(im_in, flip, re_in, clockwise != flip);
+  assign sum_pp = signed_sum(re_in, 1'b0, im_in, 1'b0);
+  assign sum_pn = signed_sum(re_in, 1'b0, im_in, 1'b1);
+  assign sum_np = signed_sum(re_in, 1'b1, im_in, 1'b0);
+  assign sum_nn = signed_sum(re_in, 1'b1, im_in, 1'b1);
+
+  // For the flip f and the direction c of the first step:
+  // x' = (-1)^f re + (-1)^(c == f) im and y' = (-1)^(c != f) re + (-1)^f im
+  always_comb begin
+    unique case ({flip, clockwise})
+      2'b00: begin
+        x_first = sum_pn;
+        y_first = sum_pp;
+      end
+      2'b01: begin
+        x_first = sum_pp;
+        y_first = sum_np;
+      end
+      2'b10: begin
+        x_first = sum_np;
+        y_first = sum_nn;
+      end
+      default: begin
+        x_first = sum_nn;
+        y_first = sum_pn;
+      end
+    endcase
+  end
 
   assign turn[0+:START_WIDTH] = START_WIDTH'(z_start);
 

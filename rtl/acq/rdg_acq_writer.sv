@@ -373,6 +373,8 @@ module rdg_acq_writer
   logic      [TILE_STRIDE_W-1:0] act_stride_r;
   logic      [  BURST_IDX_W-1:0] act_burst_r;
   logic      [   AXI_ADDR_W-1:0] act_tile_r;
+  logic      [   AXI_ADDR_W-1:0] act_upper_next_r;
+  logic      [TILE_STRIDE_W:0]   act_lower_next;
   logic                          aw_valid_r;
   logic      [   AXI_ADDR_W-1:0] aw_addr_r;
   logic                          aw_fire;
@@ -424,12 +426,24 @@ module rdg_acq_writer
     end else if (aw_fire) begin
       act_burst_r <= act_burst_r + BURST_IDX_W'(1);
       if (act_burst_r[0]) begin
-        act_tile_r <= act_tile_r + AXI_ADDR_W'(act_stride_r);
+        act_tile_r <= act_lower_next[TILE_STRIDE_W] ? act_upper_next_r : act_tile_r;
+        act_tile_r[TILE_STRIDE_W-1:0] <= act_lower_next[TILE_STRIDE_W-1:0];
       end
     end
     if (act_present) begin
       aw_addr_r <= act_burst_r[0] ? act_tile_r + AXI_ADDR_W'(HALF_TILE) : act_tile_r;
     end
+  end
+
+  // Next tile address. The stride is added to the lower bits at the burst,
+  // and the upper bits take the carry from a copy incremented beforehand, which
+  // is current because a burst is never issued in the cycle after the address
+  // changes.
+  assign act_lower_next = (TILE_STRIDE_W + 1)'(act_tile_r[TILE_STRIDE_W-1:0]) +
+                          (TILE_STRIDE_W + 1)'(act_stride_r);
+
+  always_ff @(posedge i_clk) begin
+    act_upper_next_r <= act_tile_r + AXI_ADDR_W'(1 << TILE_STRIDE_W);
   end
 
   assign o_aw_valid = aw_valid_r && i_rst_n;
@@ -685,6 +699,11 @@ module rdg_acq_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_fire |-> (o_slots[act_slot_r].state == SLOT_FILLING))
   else $error("%m: burst issued to slot %0d that is not filling", act_slot_r);
+
+  a_tile_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_fire && act_burst_r[0] |-> $stable(act_tile_r))
+  else $error("%m: burst issued before the incremented tile address is ready");
 
   a_jobq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -147,31 +147,57 @@ module rdg_stolt_window
   logic                          read_normal;
   logic                          read_prefetch;
   logic signed [     SROW_W-1:0] read_top;
-  logic signed [     SROW_W-2:0] read_word;
   logic        [            2:0] read_count;
   logic        [      BANKS-1:0] rd_en;
   logic        [     ADDR_W-1:0] rd_addr       [BANKS];
   cplx16_t     [      BANKS-1:0][1:0] rdata;
 
-  assign read_normal   = i_en_up && i_v_rd && valid_rd_r;
-  assign read_prefetch = i_prefetch && o_reload_rd;
-  assign read_top      = read_prefetch ? ($signed({1'b0, top_rd_r}) - SROW_W'(SINC_RELOAD_ROWS))
-                                       : $signed({1'b0, top_rd_r});
-  assign read_count    = read_prefetch ? 3'(PREFETCH_ROWS) : count_rd_r;
-  assign read_word     = (SROW_W - 1)'(read_top >>> 1);
+  // Both kinds of read, normal and prefetch, are planned from the read stage
+  // registers, and the enables of the stage, which come late from the other
+  // lanes and the output queue, only pick one plan
+  localparam int PLANS = 2;
+
+  logic signed [SROW_W-1:0] plan_top    [PLANS];
+  logic        [       2:0] plan_count  [PLANS];
+  logic        [ BANKS-1:0] plan_en     [PLANS];
+  logic        [ADDR_W-1:0] plan_addr   [PLANS][BANKS];
+
+  assign plan_top[0]   = $signed({1'b0, top_rd_r});
+  assign plan_top[1]   = plan_top[0] - SROW_W'(SINC_RELOAD_ROWS);
+  assign plan_count[0] = count_rd_r;
+  assign plan_count[1] = 3'(PREFETCH_ROWS);
 
   always_comb begin
-    rd_en = '0;
-    for (int k = 0; k < READ_ROWS; k++) begin
-      logic signed [SROW_W-1:0] row;
-      logic        [BANK_W-1:0] bank;
-      row  = read_top - SROW_W'(k);
-      bank = BANK_W'((row >>> 1) + SROW_W'(slot_rd_r));
-      if ((read_normal || read_prefetch) && (3'(k) < read_count) && (row >= 0)
-          && (row <= $signed({2'b0, i_band_last}))) begin
-        rd_en[bank] = 1'b1;
+    for (int plan = 0; plan < PLANS; plan++) begin
+      logic signed [SROW_W-2:0] plan_word;
+      plan_en[plan] = '0;
+      for (int k = 0; k < READ_ROWS; k++) begin
+        logic signed [SROW_W-1:0] row;
+        logic        [BANK_W-1:0] bank;
+        row  = plan_top[plan] - SROW_W'(k);
+        bank = BANK_W'((row >>> 1) + SROW_W'(slot_rd_r));
+        if ((3'(k) < plan_count[plan]) && (row >= 0) && (row <= $signed({2'b0, i_band_last}))) begin
+          plan_en[plan][bank] = 1'b1;
+        end
+      end
+      plan_word = (SROW_W - 1)'(plan_top[plan] >>> 1);
+      for (int b = 0; b < BANKS; b++) begin
+        logic signed [SROW_W-2:0] word;
+        word = plan_word - (SROW_W - 1)'(BANK_W'(plan_word + (SROW_W - 1)'(slot_rd_r)
+            - (SROW_W - 1)'(b)));
+        plan_addr[plan][b] = {slot_rd_r, COLUMN_W'(word >>> BANK_W)};
       end
     end
+  end
+
+  assign read_normal   = i_en_up && i_v_rd && valid_rd_r;
+  assign read_prefetch = i_prefetch && o_reload_rd;
+  assign read_top      = read_prefetch ? plan_top[1] : plan_top[0];
+  assign read_count    = read_prefetch ? plan_count[1] : plan_count[0];
+  assign rd_en         = read_prefetch ? plan_en[1] : (read_normal ? plan_en[0] : '0);
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_read_address
+    assign rd_addr[b] = read_prefetch ? plan_addr[1][b] : plan_addr[0][b];
   end
 
   // ---------------------------------------------------------------------------
@@ -192,11 +218,6 @@ module rdg_stolt_window
   assign wr_addr = {i_wr_slot, COLUMN_W'(i_wr_pos >> BANK_W)};
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic signed [SROW_W-2:0] word;
-
-    assign word = read_word - (SROW_W - 1)'(BANK_W'(read_word + (SROW_W - 1)'(slot_rd_r)
-        - (SROW_W - 1)'(b)));
-    assign rd_addr[b] = {slot_rd_r, COLUMN_W'(word >>> BANK_W)};
 
     rdg_fifo #(
         .WIDTH(ENTRY_W),

@@ -182,18 +182,39 @@ module rdg_acq_writer
   // ---------------------------------------------------------------------------
   // Slot address
   // ---------------------------------------------------------------------------
-  // base + slot * stride in KiB units, one two-input sum per stage: partial
-  // products of the four slot bits, their sum, the base, then the first group
+  // base + slot * stride in KiB units. The base and the partial products of
+  // the slot bits are reduced to two carry-save words in the first stage and
+  // added in two halves in the next two, and the first group follows.
+  localparam int KIB_LOW_W = KIB_ADDR_W / 2;
+  localparam int KIB_HIGH_W = KIB_ADDR_W - KIB_LOW_W;
+
   kib_addr_t       base_kib_r;
   kib_addr_t       stride_kib_r;
   slot_t           addr_slot_r;
   logic      [3:0] addr_stage_r;
-  kib_addr_t       part_low_r;
-  kib_addr_t       part_high_r;
-  kib_addr_t       offset_kib_r;
+  kib_addr_t       save_sum;
+  kib_addr_t       save_carry;
+  kib_addr_t       save_sum_r;
+  kib_addr_t       save_carry_r;
+  logic            low_carry_r;
   kib_addr_t       slot_kib_r;
   kib_addr_t       group_kib_r;
   logic            group_done;
+
+  // Sum and carry of three words, the carry shifted into its place
+  function automatic void save_add(input kib_addr_t a, input kib_addr_t b, input kib_addr_t c,
+                                   output kib_addr_t sum, output kib_addr_t carry);
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  always_comb begin
+    save_sum   = base_kib_r;
+    save_carry = '0;
+    for (int k = 0; k < $bits(slot_t); k++) begin
+      save_add(save_sum, save_carry, addr_slot_r[k] ? stride_kib_r << k : '0, save_sum, save_carry);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,16 +231,17 @@ module rdg_acq_writer
       addr_slot_r  <= newest;
     end
     if (addr_stage_r[0]) begin
-      part_low_r  <= (addr_slot_r[0] ? stride_kib_r : '0) +
-                     (addr_slot_r[1] ? stride_kib_r << 1 : '0);
-      part_high_r <= (addr_slot_r[2] ? stride_kib_r << 2 : '0) +
-                     (addr_slot_r[3] ? stride_kib_r << 3 : '0);
+      save_sum_r   <= save_sum;
+      save_carry_r <= save_carry;
     end
     if (addr_stage_r[1]) begin
-      offset_kib_r <= part_low_r + part_high_r;
+      {low_carry_r, slot_kib_r[KIB_LOW_W-1:0]} <= (KIB_LOW_W + 1)'(save_sum_r[KIB_LOW_W-1:0]) +
+                                                  (KIB_LOW_W + 1)'(save_carry_r[KIB_LOW_W-1:0]);
     end
     if (addr_stage_r[2]) begin
-      slot_kib_r <= base_kib_r + offset_kib_r;
+      slot_kib_r[KIB_ADDR_W-1:KIB_LOW_W] <= save_sum_r[KIB_ADDR_W-1:KIB_LOW_W] +
+                                            save_carry_r[KIB_ADDR_W-1:KIB_LOW_W] +
+                                            KIB_HIGH_W'(low_carry_r);
     end
     if (addr_stage_r[3]) begin
       group_kib_r <= slot_kib_r + kib_addr_t'(1);

@@ -52,20 +52,32 @@ module rdg_seq_pass
   // ===========================================================================
   localparam int STRIDE_LOW_W = STRIDE_W / 2;
   localparam int SLOT_OFS_W = STRIDE_W + SLOT_W;
+  localparam int BASE_LOW_W = AXI_ADDR_W / 2;
+  localparam int BASE_HIGH_W = AXI_ADDR_W - BASE_LOW_W;
 
   logic  [         STRIDE_LOW_W+SLOT_W-1:0] slot_part_low_r;
   logic  [STRIDE_W-STRIDE_LOW_W+SLOT_W-1:0] slot_part_high_r;
   logic  [                SLOT_OFS_W-1:0] slot_ofs_q_r;
+  logic  [                  BASE_LOW_W:0] base_low_r;
+  logic  [               BASE_HIGH_W-1:0] ring_high_r;
+  logic  [               BASE_HIGH_W-1:0] ofs_high_r;
   addr_t                                  record_base_r;
 
   // The product is formed from two half-stride products, registered before
-  // they are added, so the multiply spans two stages
+  // they are added, so the multiply spans two stages. The base is then added
+  // in two halves, the carry of the lower one registered.
   always_ff @(posedge i_clk) begin
     slot_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_slot;
     slot_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_slot;
     slot_ofs_q_r     <= (SLOT_OFS_W'(slot_part_high_r) << STRIDE_LOW_W) +
                         SLOT_OFS_W'(slot_part_low_r);
-    record_base_r    <= i_ring_base + addr_t'(slot_ofs_q_r) + addr_t'(SLOT_HDR_BYTES);
+    base_low_r       <= (BASE_LOW_W + 1)'(i_ring_base[BASE_LOW_W-1:0]) +
+                        (BASE_LOW_W + 1)'(slot_ofs_q_r[BASE_LOW_W-1:0]) +
+                        (BASE_LOW_W + 1)'(SLOT_HDR_BYTES);
+    ring_high_r      <= i_ring_base[AXI_ADDR_W-1:BASE_LOW_W];
+    ofs_high_r       <= BASE_HIGH_W'(slot_ofs_q_r >> BASE_LOW_W);
+    record_base_r    <= {ring_high_r + ofs_high_r + BASE_HIGH_W'(base_low_r[BASE_LOW_W]),
+                         base_low_r[BASE_LOW_W-1:0]};
   end
 
   // ===========================================================================
@@ -234,6 +246,13 @@ module rdg_seq_pass
   // ===========================================================================
   // Assertions
   // ===========================================================================
+  // The record base follows the slot four cycles later
+  a_record_base_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_setup |-> $stable(i_slot) && $past($stable(i_slot)) && $past($stable(i_slot), 2) &&
+                  $past($stable(i_slot), 3))
+  else $error("%m: pass set up before the record base of the slot is ready");
+
   a_windows_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_traffic |-> (END_W'(i_desc.scratch_a) <= i_buf_end[BUF_SCRATCH_A]) &&

@@ -256,29 +256,31 @@ module rdg_stolt_window
   // Oldest head, or the next beat of the load when every queue is empty. The
   // front is registered, which only delays a read that waits for it. The
   // tag of a new pass reaches it long before the first read of that pass.
-  logic [TAG_W-1:0] pair_tag  [2];
-  logic [      1:0] pair_pend;
+  // Every pair of heads is compared side by side, equal tags going to the
+  // higher bank, and the head that comes first against all others is taken.
+  logic [BANKS-1:0] oldest;
   logic [TAG_W-1:0] front;
 
-  for (genvar h = 0; h < 2; h++) begin : g_front_pair
-    always_comb begin
-      pair_pend[h] = !queue_empty[2*h] || !queue_empty[2*h+1];
-      if (queue_empty[2*h+1]
-          || (!queue_empty[2*h] && (head_tag[2*h] < head_tag[2*h+1]))) begin
-        pair_tag[h] = head_tag[2*h];
-      end else begin
-        pair_tag[h] = head_tag[2*h+1];
+  always_comb begin
+    logic [BANKS-1:0] earlier[BANKS];
+    for (int i = 0; i < BANKS; i++) begin
+      for (int j = 0; j < BANKS; j++) begin
+        earlier[i][j] = (i < j) ? (head_tag[i] < head_tag[j]) : 1'b0;
       end
     end
-  end
-
-  always_comb begin
-    if (!pair_pend[0] && !pair_pend[1]) begin
-      front = i_wr_tag;
-    end else if (!pair_pend[1] || (pair_pend[0] && (pair_tag[0] < pair_tag[1]))) begin
-      front = pair_tag[0];
-    end else begin
-      front = pair_tag[1];
+    for (int i = 0; i < BANKS; i++) begin
+      oldest[i] = !queue_empty[i];
+      for (int j = 0; j < BANKS; j++) begin
+        if (i < j) begin
+          oldest[i] &= queue_empty[j] || earlier[i][j];
+        end else if (i > j) begin
+          oldest[i] &= queue_empty[j] || !earlier[j][i];
+        end
+      end
+    end
+    front = (queue_empty == '1) ? i_wr_tag : '0;
+    for (int i = 0; i < BANKS; i++) begin
+      front |= oldest[i] ? head_tag[i] : '0;
     end
   end
 

@@ -32,7 +32,7 @@ module rdg_fft_twmul
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [HIGH_W-1:0] high_t;
   typedef logic signed [ROUND_W-1:0] round_t;
-  typedef logic signed [ROUND_W-ROUND_SPLIT-1:0] round_upper_t;
+  typedef logic [DATA_W-ROUND_SPLIT-1:0] round_upper_t;
   typedef logic signed [ROUND_SPLIT+1:0] round_lower_t;
 
   // A complex sum is kept as high * 2^16 + low, with each part summed on its
@@ -134,37 +134,45 @@ module rdg_fft_twmul
   // The low part lies in (-2^16, 2^17). The quotient by 2^16 is high plus
   // low[17:16] as a signed value, and low[15:0] is the remainder.
   // The adjustment of -2 to 2 is added to the lowest ROUND_SPLIT bits of
-  // high, and their carry of -1, 0 or 1 picks the upper bits, decremented,
-  // as they are or incremented, so no carry runs through the whole word.
+  // high, and their carry of -1, 0 or 1 picks the upper bits of the result,
+  // decremented, as they are or incremented. The saturation compares high
+  // with the limits moved by each adjustment, so it does not wait for the sum.
   function automatic logic [DATA_W:0] round_saturate(split_t value);
-    logic signed [         2:0] adjust;
-    round_lower_t               lower;
-    round_upper_t               upper;
-    round_t                     rounded;
-    logic                       kept_lsb;
-    logic signed [DATA_W-1:0]   component;
-    logic                       saturated;
+    logic signed [       2:0] adjust;
+    round_lower_t             lower;
+    round_upper_t             upper;
+    logic                     kept_lsb;
+    logic                     above;
+    logic                     below;
+    logic signed [DATA_W-1:0] component;
     kept_lsb = value.high[0] ^ value.overflow[0];
     adjust = 3'($signed(value.overflow)) + 3'(value.guard && (value.sticky || kept_lsb));
+
+    above = 1'b0;
+    below = 1'b0;
+    for (int step = -2; step <= 2; step++) begin
+      if (adjust == 3'(step)) begin
+        above = round_t'(value.high) > round_t'(2 ** (DATA_W - 1) - 1 - step);
+        below = round_t'(value.high) < round_t'(-(2 ** (DATA_W - 1)) - step);
+      end
+    end
+
     lower = round_lower_t'({1'b0, value.high[ROUND_SPLIT-1:0]}) + round_lower_t'(adjust);
-    upper = round_upper_t'(round_t'(value.high) >>> ROUND_SPLIT);
+    upper = value.high[DATA_W-1:ROUND_SPLIT];
     unique case (lower[ROUND_SPLIT+1:ROUND_SPLIT])
       2'b01:   upper = upper + round_upper_t'(1);
       2'b11:   upper = upper - round_upper_t'(1);
       default: upper = upper;
     endcase
-    rounded = {upper, lower[ROUND_SPLIT-1:0]};
-    saturated = 1'b0;
-    if (rounded > round_t'(2 ** (DATA_W - 1) - 1)) begin
+
+    if (above) begin
       component = {1'b0, {(DATA_W - 1) {1'b1}}};
-      saturated = 1'b1;
-    end else if (rounded < -round_t'(2 ** (DATA_W - 1))) begin
+    end else if (below) begin
       component = {1'b1, {(DATA_W - 1) {1'b0}}};
-      saturated = 1'b1;
     end else begin
-      component = DATA_W'(rounded);
+      component = {upper, lower[ROUND_SPLIT-1:0]};
     end
-    return {saturated, component};
+    return {above || below, component};
   endfunction
 
   // ---------------------------------------------------------------------------

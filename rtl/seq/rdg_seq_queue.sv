@@ -52,15 +52,19 @@ module rdg_seq_queue
   // ===========================================================================
   // Raw-record ring extent
   // ===========================================================================
-  // The product is formed from two half-stride products, registered before
-  // they are added, so the multiply spans two stages. The end is summed in
-  // halves, the low half with its carry first, because the ring base comes
-  // from a register with a wide fan-out.
+  // The stride and the slot count are registered here first, because their
+  // registers drive the register file as well. The product is formed from
+  // two half-stride products, registered before they are added, so the
+  // multiply spans two stages. The end is summed in halves, the low half with
+  // its carry first, because the ring base comes from a register with a wide
+  // fan-out.
   localparam int STRIDE_LOW_W = STRIDE_W / 2;
   localparam int RING_BYTES_W = STRIDE_W + RING_SLOTS_W;
   localparam int END_LOW_W = END_W / 2;
   localparam int END_HIGH_W = END_W - END_LOW_W;
 
+  logic [                          STRIDE_W-1:0] ring_stride_r;
+  logic [                      RING_SLOTS_W-1:0] ring_slots_r;
   logic [         STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_low_r;
   logic [STRIDE_W-STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_high_r;
   logic [                      RING_BYTES_W-1:0] ring_bytes_q_r;
@@ -74,6 +78,8 @@ module rdg_seq_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ring_stride_r    <= '0;
+      ring_slots_r     <= '0;
       ring_part_low_r  <= '0;
       ring_part_high_r <= '0;
       ring_bytes_q_r   <= '0;
@@ -81,8 +87,10 @@ module rdg_seq_queue
       ring_end_high_r  <= '0;
       o_ring_end       <= '0;
     end else begin
-      ring_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_ring_slots;
-      ring_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_ring_slots;
+      ring_stride_r    <= i_ring_stride;
+      ring_slots_r     <= i_ring_slots;
+      ring_part_low_r  <= ring_stride_r[STRIDE_LOW_W-1:0] * ring_slots_r;
+      ring_part_high_r <= ring_stride_r[STRIDE_W-1:STRIDE_LOW_W] * ring_slots_r;
       ring_bytes_q_r   <= (RING_BYTES_W'(ring_part_high_r) << STRIDE_LOW_W) +
                           RING_BYTES_W'(ring_part_low_r);
       ring_end_low_r   <= (END_LOW_W + 1)'(ring_base_ext[END_LOW_W-1:0]) +

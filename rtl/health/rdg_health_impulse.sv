@@ -260,10 +260,17 @@ module rdg_health_impulse
     end
   end
 
+  // The last predictions read h1 and h2 from copies of their own, which
+  // halves the fan-out of those registers
+  localparam int COPY_PRED = 3;
+
+  value_t [AFE_LANES-1:0] earlier_copy_s1_r[2];
+
   always_ff @(posedge i_clk) begin
-    earlier_s1_r <= earlier_in;
-    later_s1_r   <= later_in;
-    tested_s1_r  <= tested;
+    earlier_s1_r      <= earlier_in;
+    earlier_copy_s1_r <= earlier_in[0:1];
+    later_s1_r        <= later_in;
+    tested_s1_r       <= tested;
   end
 
   // ---------------------------------------------------------------------------
@@ -332,6 +339,7 @@ module rdg_health_impulse
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       pred_t h1, h2, h3, f1, f2, f3;
+      pred_t h1_copy, h2_copy;
 
       // Predictions of 16 z
       h1 = pred_t'(earlier_s1_r[0][lane]);
@@ -340,9 +348,12 @@ module rdg_health_impulse
       f1 = pred_t'(later_s1_r[0][lane]);
       f2 = pred_t'(later_s1_r[1][lane]);
       f3 = pred_t'(later_s1_r[2][lane]);
+      h1_copy = pred_t'(earlier_copy_s1_r[0][lane]);
+      h2_copy = pred_t'(earlier_copy_s1_r[1][lane]);
       // Each prediction is one sum, so that its terms meet in one carry network
       for (int i = 0; i < NUM_PRED; i++) begin
-        pred[i][lane] = times(h1, PRED_WEIGHTS[i][0]) + times(h2, PRED_WEIGHTS[i][1]) +
+        pred[i][lane] = times((i < COPY_PRED) ? h1 : h1_copy, PRED_WEIGHTS[i][0]) +
+            times((i < COPY_PRED) ? h2 : h2_copy, PRED_WEIGHTS[i][1]) +
             times(h3, PRED_WEIGHTS[i][2]);
         if (i >= 2) begin
           pred[i][lane] = pred[i][lane] + times(pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);

@@ -38,7 +38,7 @@ module rdg_rotator
       .A_W     (SAMPLE_W),
       .B_W     (TRIG_W),
       .OUT_W   (SUM_W),
-      .SLICE   (10),
+      .SLICE   (9),
       .CHUNK   (19),
       .PRODUCTS(2)
   ) u_real (
@@ -56,7 +56,7 @@ module rdg_rotator
       .A_W     (SAMPLE_W),
       .B_W     (TRIG_W),
       .OUT_W   (SUM_W),
-      .SLICE   (10),
+      .SLICE   (9),
       .CHUNK   (19),
       .PRODUCTS(2)
   ) u_imag (

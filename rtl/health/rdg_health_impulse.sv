@@ -260,17 +260,10 @@ module rdg_health_impulse
     end
   end
 
-  // The last predictions read h1 and h2 from copies of their own, which
-  // halves the fan-out of those registers
-  localparam int COPY_PRED = 3;
-
-  value_t [AFE_LANES-1:0] earlier_copy_s1_r[2];
-
   always_ff @(posedge i_clk) begin
-    earlier_s1_r      <= earlier_in;
-    earlier_copy_s1_r <= earlier_in[0:1];
-    later_s1_r        <= later_in;
-    tested_s1_r       <= tested;
+    earlier_s1_r <= earlier_in;
+    later_s1_r   <= later_in;
+    tested_s1_r  <= tested;
   end
 
   // ---------------------------------------------------------------------------
@@ -289,28 +282,61 @@ module rdg_health_impulse
       '{22, -9, 0, 3}
   };
 
-  // Product by a constant, as shifted terms with digits of -1, 0 and +1 and
-  // no two adjacent nonzero digits. Synthesis then builds each prediction as
-  // one sum of at most eight terms, where plain products by the weights gave
-  // a chain of adders behind the multiples.
-  function automatic pred_t times(input pred_t value, input int weight);
-    pred_t sum;
-    int    magnitude;
-    logic  negative;
-    sum       = '0;
+  // Each prediction is a sum of shifted inputs, one for each digit of -1 or
+  // +1 of its weights, with no two adjacent nonzero digits. A negative digit
+  // adds the inverted input, and its missing one joins the constant word.
+  // The words are reduced to two carry-save words, which are added in two
+  // halves, the upper half formed for both carries of the lower, so that no
+  // carry runs through the whole sum.
+  localparam int MAX_WORDS = 9;
+  localparam int PRED_LOW_W = (IMP_PRED_W + 1) / 2;
+  localparam int PRED_HIGH_W = IMP_PRED_W - PRED_LOW_W;
+
+  typedef pred_t words_t[MAX_WORDS];
+
+  // The digit words of value * weight, appended from position count. Word 0
+  // holds the constant.
+  function automatic void push_words(inout words_t words, inout int count, input pred_t value,
+                                     input int weight);
+    int   magnitude;
+    logic negative;
+    logic minus;
     negative  = weight < 0;
     magnitude = negative ? -weight : weight;
     for (int shift = 0; shift < IMP_PRED_W; shift++) begin
-      if (magnitude % 4 == 1) begin
-        sum       = negative ? sum - (value <<< shift) : sum + (value <<< shift);
-        magnitude = magnitude - 1;
-      end else if (magnitude % 4 == 3) begin
-        sum       = negative ? sum + (value <<< shift) : sum - (value <<< shift);
-        magnitude = magnitude + 1;
+      if (magnitude % 2 == 1) begin
+        minus        = (magnitude % 4 == 3) != negative;
+        words[count] = minus ? ~(value <<< shift) : (value <<< shift);
+        words[0]     = minus ? words[0] + pred_t'(1) : words[0];
+        count        = count + 1;
+        magnitude    = (magnitude % 4 == 1) ? magnitude - 1 : magnitude + 1;
       end
       magnitude = magnitude / 2;
     end
-    return sum;
+  endfunction
+
+  function automatic pred_t word_sum(input words_t words);
+    pred_t                 save     [MAX_WORDS];
+    pred_t                 sum_word;
+    pred_t                 carry_word;
+    logic [PRED_LOW_W:0]   low;
+    logic [PRED_HIGH_W-1:0] high;
+    logic [PRED_HIGH_W-1:0] high_carry;
+    save = words;
+    for (int step = 0; step < MAX_WORDS - 2; step++) begin
+      sum_word   = save[0] ^ save[1] ^ save[2];
+      carry_word = ((save[0] & save[1]) | (save[0] & save[2]) | (save[1] & save[2])) << 1;
+      for (int k = 0; k < MAX_WORDS - 3; k++) begin
+        save[k] = save[k+3];
+      end
+      save[MAX_WORDS-3-step] = sum_word;
+      save[MAX_WORDS-2-step] = carry_word;
+    end
+    low = (PRED_LOW_W + 1)'(save[0][PRED_LOW_W-1:0]) + (PRED_LOW_W + 1)'(save[1][PRED_LOW_W-1:0]);
+    high = save[0][IMP_PRED_W-1:PRED_LOW_W] + save[1][IMP_PRED_W-1:PRED_LOW_W];
+    high_carry = save[0][IMP_PRED_W-1:PRED_LOW_W] + save[1][IMP_PRED_W-1:PRED_LOW_W] +
+        PRED_HIGH_W'(1);
+    return {low[PRED_LOW_W] ? high_carry : high, low[PRED_LOW_W-1:0]};
   endfunction
 
   function automatic logic beyond(input diff_t value, input diff_t limit);
@@ -339,7 +365,6 @@ module rdg_health_impulse
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       pred_t h1, h2, h3, f1, f2, f3;
-      pred_t h1_copy, h2_copy;
 
       // Predictions of 16 z
       h1 = pred_t'(earlier_s1_r[0][lane]);
@@ -348,16 +373,21 @@ module rdg_health_impulse
       f1 = pred_t'(later_s1_r[0][lane]);
       f2 = pred_t'(later_s1_r[1][lane]);
       f3 = pred_t'(later_s1_r[2][lane]);
-      h1_copy = pred_t'(earlier_copy_s1_r[0][lane]);
-      h2_copy = pred_t'(earlier_copy_s1_r[1][lane]);
-      // Each prediction is one sum, so that its terms meet in one carry network
       for (int i = 0; i < NUM_PRED; i++) begin
-        pred[i][lane] = times((i < COPY_PRED) ? h1 : h1_copy, PRED_WEIGHTS[i][0]) +
-            times((i < COPY_PRED) ? h2 : h2_copy, PRED_WEIGHTS[i][1]) +
-            times(h3, PRED_WEIGHTS[i][2]);
+        words_t words;
+        // The position after the last word is not needed once all are in
+        /* verilator lint_off UNUSEDSIGNAL */
+        int     count;
+        /* verilator lint_on UNUSEDSIGNAL */
+        words = '{default: '0};
+        count = 1;
+        push_words(words, count, h1, PRED_WEIGHTS[i][0]);
+        push_words(words, count, h2, PRED_WEIGHTS[i][1]);
+        push_words(words, count, h3, PRED_WEIGHTS[i][2]);
         if (i >= 2) begin
-          pred[i][lane] = pred[i][lane] + times(pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);
+          push_words(words, count, pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);
         end
+        pred[i][lane] = word_sum(words);
       end
       interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
       suspect1[lane] = beyond(diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1)), limit3);

@@ -96,17 +96,12 @@ module rdg_ddc
   // ---------------------------------------------------------------------------
   // Tap i of step s is h[4 i + 3 - s], and it is used only once the channel
   // has a sample 4 i inputs back. The Booth digits and the inversion carries
-  // of the digit sums are formed once here for all lanes, and registered once
-  // for every COEF_LANES lanes, so that no register drives the term selects
-  // of all 16 lanes.
-  localparam int COEF_LANES = 4;
-  localparam int COEF_COPIES = AFE_LANES / COEF_LANES;
-
+  // of the digit sums are formed once here for all lanes.
   booth_coef_t  [BRANCH_TAPS-1:0] coef_nxt;
-  booth_coef_t  [BRANCH_TAPS-1:0] coef_r   [COEF_COPIES];
+  booth_coef_t  [BRANCH_TAPS-1:0] coef_r;
   digit_carry_t                   carry_nxt;
-  digit_carry_t                   carry_r  [COEF_COPIES];
-  logic         [BRANCH_TAPS-1:0] tap_en_r [COEF_COPIES];
+  digit_carry_t                   carry_r;
+  logic         [BRANCH_TAPS-1:0] tap_en_r;
 
   always_comb begin
     for (int i = 0; i < BRANCH_TAPS; i++) begin
@@ -124,12 +119,10 @@ module rdg_ddc
   end
 
   always_ff @(posedge i_clk) begin
-    for (int copy = 0; copy < COEF_COPIES; copy++) begin
-      coef_r[copy]  <= coef_nxt;
-      carry_r[copy] <= carry_nxt;
-      for (int i = 0; i < BRANCH_TAPS; i++) begin
-        tap_en_r[copy][i] <= (int'(i_slot_group) >= i);
-      end
+    coef_r  <= coef_nxt;
+    carry_r <= carry_nxt;
+    for (int i = 0; i < BRANCH_TAPS; i++) begin
+      tap_en_r[i] <= (int'(i_slot_group) >= i);
     end
   end
 
@@ -148,9 +141,9 @@ module rdg_ddc
     ) u_lane (
         .i_clk     (i_clk),
         .i_sample  (i_slot_data[lane]),
-        .i_coef    (coef_r[lane/COEF_LANES]),
-        .i_carry   (carry_r[lane/COEF_LANES]),
-        .i_tap_en  (tap_en_r[lane/COEF_LANES]),
+        .i_coef    (coef_r),
+        .i_carry   (carry_r),
+        .i_tap_en  (tap_en_r),
         .i_acc_step(side_r[STAGE_SIGN].step),
         .i_out_en  (out_en),
         .o_data    (o_smp_data[lane]),

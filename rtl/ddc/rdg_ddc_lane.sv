@@ -76,17 +76,31 @@ module rdg_ddc_lane
     return digit.neg ? ~magnitude : magnitude;
   endfunction
 
+  // The nine words of a digit sum are added by carry_save_sum
+  localparam int HSUM_SPLIT = (HSUM_W + 1) / 2;
+
+  if (2 * HALF_TAPS + 1 > SUM_WORDS) begin : g_bad_words
+    $error("rdg_ddc_lane: a digit sum has more words than carry_save_sum takes");
+  end
+
   always_comb begin
-    booth_t low;
-    booth_t high;
+    booth_t                   low;
+    booth_t                   high;
+    logic signed [HSUM_W-1:0] term;
+    sum_words_t               words;
     for (int h = 0; h < 2; h++) begin
       for (int d = 0; d < DIGITS; d++) begin
-        hsum[h][d] = $signed(HSUM_W'(i_carry[h][d]));
-        for (int i = h * HALF_TAPS; i < (h + 1) * HALF_TAPS; i++) begin
-          low  = i_coef[i][BOOTH_PER_DIGIT*d];
-          high = i_coef[i][BOOTH_PER_DIGIT*d+1];
-          hsum[h][d] += booth_term(tap[i], low) + (booth_term(tap[i], high) <<< 2);
+        words    = '{default: '0};
+        words[0] = sum_word_t'(i_carry[h][d]);
+        for (int t = 0; t < HALF_TAPS; t++) begin
+          low              = i_coef[h*HALF_TAPS+t][BOOTH_PER_DIGIT*d];
+          high             = i_coef[h*HALF_TAPS+t][BOOTH_PER_DIGIT*d+1];
+          term             = booth_term(tap[h*HALF_TAPS+t], low);
+          words[2*t+1]     = sum_word_t'(term);
+          term             = booth_term(tap[h*HALF_TAPS+t], high) <<< 2;
+          words[2*t+2]     = sum_word_t'(term);
         end
+        hsum[h][d] = HSUM_W'(carry_save_sum(words, HSUM_SPLIT));
       end
     end
   end

@@ -309,9 +309,11 @@ sum of four digit sums. A digit sum is the sum over taps of the tap times its
 two Booth digits, and each such term is a selection of 0, the tap or twice
 the tap, inverted for a negative digit, with the missing ones of the
 inversions added as one small term. That term depends on the coefficients
-only, so it is formed once for all lanes beside the Booth digits. Both are
-registered once for every four lanes, which keeps the fan-out of each
-register to the term selects of four lanes. The recoding is exact, so ``A`` is unchanged. The multiplication spans four register stages, listed in the
+only, so it is formed and registered once for all lanes beside the Booth
+digits. The nine words of a digit sum are reduced to two carry-save words and
+added in two halves, the upper half formed for both carries of the lower
+(``carry_save_sum`` of ``rdg_ddc_pkg``, which the impulse detector uses
+too). The recoding is exact, so ``A`` is unchanged. The multiplication spans four register stages, listed in the
 following table with the cycle after the slot enters the lane.
 
 ====== ================================================================

@@ -502,7 +502,9 @@ The following points are known and accepted for this revision.
 * The statistics unit meets the clock with 1.85 ns to spare before layout
   repair and 0.91 ns in the layout estimate of section 12, after its samples
   were registered before the squarers and the byte products were added
-  straight into the accumulator halves. The 33-bit ratio products and
+  straight into the accumulator halves. Each lane picks the accumulator
+  operand by one-hot selects in registers of their own, which are empty at
+  the first sample of a channel, apart from the write enables. The 33-bit ratio products and
   limits were split up earlier. The repair meets the clock with 0.13 ns to
   spare both before layout repair and in the layout estimate, on the search
   for the nearest good channels, which starts at the input tag and so
@@ -556,11 +558,15 @@ Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns. With a gain product for each rotator and the full angle in
 every stage it had 120,211 cells and 2.634 mm2. The phase units keep only
-the bits of ``y`` that each stage needs, each rotator takes its
-half turn together with the first step, the last CORDIC stage of both
+the bits of ``y`` that each stage needs, each rotator takes the phase step
+of its two neighbours, its half turn and the first step in one stage, with
+the four signed sums of the coordinates formed beside the phase step, the
+last CORDIC stage of both
 rotators of a lane ends in the registered sum of the pair, the linear
-interpolation adds its step to the left value carried by the delay line, and
-the count of beats held for the credit is a register. The worst path before
+interpolation reads the reciprocal table into a register, forms its step
+from four partial products of five weight bits and adds it to the left value
+carried by the delay line six stages after its inputs, and the count of
+beats held for the credit is a register. The worst path before
 layout repair is the search for the nearest good channels, which starts at
 the input tag with the input delay of 40 % of the clock. Inside the whole
 design the tag comes from a register of the engine, so that delay is not
@@ -568,7 +574,8 @@ there.
 
 The detector registers the substituted neighbours before the predictions,
 and each prediction is written as one sum of signed-digit terms of its
-weights, the last two sharing their sum of ``h1`` and ``h2``. The two suspect
+weights, reduced to two carry-save words and added in two halves, the upper
+half formed for both carries of the lower. The two suspect
 tests are made beside the predictions, so only their outcomes are
 registered. The median of five is taken by rank from ten compares that are
 made side by side on the registered predictions and selected in the same

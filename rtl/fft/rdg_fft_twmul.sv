@@ -98,10 +98,32 @@ module rdg_fft_twmul
     return value;
   endfunction
 
+  // The four partial products are reduced to two carry-save words, which are
+  // added in two halves, the upper half formed for both carries of the lower
+  localparam int COMBINE_LOW_W = PROD_W / 2;
+  localparam int COMBINE_HIGH_W = PROD_W - COMBINE_LOW_W;
+
   function automatic prod_t combine(partial_t value);
-    return (prod_t'(value.high_high) <<< (2 * HALF_W)) +
-        ((prod_t'(value.high_low) + prod_t'(value.low_high)) <<< HALF_W) +
-        prod_t'(value.low_low);
+    prod_t                     word      [4];
+    prod_t                     sum_word;
+    prod_t                     carry_word;
+    logic [COMBINE_LOW_W:0]    low;
+    logic [COMBINE_HIGH_W-1:0] high;
+    logic [COMBINE_HIGH_W-1:0] high_carry;
+    word[0]    = prod_t'(value.low_low);
+    word[1]    = prod_t'(value.high_low) <<< HALF_W;
+    word[2]    = prod_t'(value.low_high) <<< HALF_W;
+    word[3]    = prod_t'(value.high_high) <<< (2 * HALF_W);
+    sum_word   = word[0] ^ word[1] ^ word[2];
+    carry_word = ((word[0] & word[1]) | (word[0] & word[2]) | (word[1] & word[2])) <<< 1;
+    word[0]    = sum_word ^ carry_word ^ word[3];
+    word[1]    = ((sum_word & carry_word) | (sum_word & word[3]) | (carry_word & word[3])) <<< 1;
+    low        = (COMBINE_LOW_W + 1)'(word[0][COMBINE_LOW_W-1:0]) +
+                 (COMBINE_LOW_W + 1)'(word[1][COMBINE_LOW_W-1:0]);
+    high       = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W];
+    high_carry = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W] +
+                 COMBINE_HIGH_W'(1);
+    return {low[COMBINE_LOW_W] ? high_carry : high, low[COMBINE_LOW_W-1:0]};
   endfunction
 
   function automatic split_t split_sum(prod_t left, prod_t right, logic subtract);

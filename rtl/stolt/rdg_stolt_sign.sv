@@ -54,25 +54,21 @@ module rdg_stolt_sign
   // fifo_count is kept for the occupancy assertion only
   assign beat    = i_valid && o_ready;
 
+  // The saturated parts are counted as the ones of a flag word, not by a
+  // chain of increments behind the compares
+  logic [2*NUM_LANES-1:0] sat_flags;
+
   always_comb begin
-    sat_count = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      signed_data[l] = i_data[l];
+      signed_data[l]     = i_data[l];
+      sat_flags[2*l]     = negate && (i_data[l].re == MOST_NEG);
+      sat_flags[2*l+1]   = negate && (i_data[l].im == MOST_NEG);
       if (negate) begin
-        if (i_data[l].re == MOST_NEG) begin
-          signed_data[l].re = MOST_POS;
-          sat_count = sat_count + SAT_W'(1);
-        end else begin
-          signed_data[l].re = -i_data[l].re;
-        end
-        if (i_data[l].im == MOST_NEG) begin
-          signed_data[l].im = MOST_POS;
-          sat_count = sat_count + SAT_W'(1);
-        end else begin
-          signed_data[l].im = -i_data[l].im;
-        end
+        signed_data[l].re = sat_flags[2*l] ? MOST_POS : -i_data[l].re;
+        signed_data[l].im = sat_flags[2*l+1] ? MOST_POS : -i_data[l].im;
       end
     end
+    sat_count = SAT_W'($countones(sat_flags));
   end
 
   rdg_fifo #(

@@ -310,10 +310,7 @@ two Booth digits, and each such term is a selection of 0, the tap or twice
 the tap, inverted for a negative digit, with the missing ones of the
 inversions added as one small term. That term depends on the coefficients
 only, so it is formed and registered once for all lanes beside the Booth
-digits. The nine words of a digit sum are reduced to two carry-save words and
-added in two halves, the upper half formed for both carries of the lower
-(``carry_save_sum`` of ``rdg_ddc_pkg``, which the impulse detector uses
-too). The recoding is exact, so ``A`` is unchanged. The multiplication spans four register stages, listed in the
+digits. The recoding is exact, so ``A`` is unchanged. The multiplication spans four register stages, listed in the
 following table with the cycle after the slot enters the lane.
 
 ====== ================================================================
@@ -331,9 +328,10 @@ Cycle  Stage
 The slots of an acquisition are contiguous, so ``e[n - 4 i]`` of a channel is
 the sample that entered ``16 i`` cycles earlier. Each lane keeps its samples
 in a delay line of 112 registers of 14 bits that shifts every cycle, and the
-taps are taken from every sixteenth register. Taps with ``n - 4 i < 0`` are
-forced to zero, which also keeps samples of an earlier acquisition and
-unknown values after reset out of the products.
+taps are taken from every sixteenth register. Taps with ``n - 4 i < 0`` meet
+Booth digits of zero, set once for all lanes where the digits are formed,
+which also keeps samples of an earlier acquisition and unknown values after
+reset out of the products.
 
 The accumulator holds one entry per channel in two rings of four places, one
 for the lower and one for the upper half of every entry. The upper ring runs
@@ -460,6 +458,6 @@ inversion carries itself. A lane now takes about 10,900 cells, of which
 2,153 are registers. The delay line accounts for 1,568 of them. The products
 cannot be shared between lanes, because every lane forms eight of them in
 every cycle. The longest DDC paths are the digit sums of cycle 2 in section
-7.3, from the tap enables, and the longest ingest path runs from
+7.3, from the coefficient registers, and the longest ingest path runs from
 ``i_acq_en`` to ``o_acq_begin``. The ingest figures are from the earlier run
 and were not repeated.

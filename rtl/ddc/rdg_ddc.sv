@@ -95,17 +95,18 @@ module rdg_ddc
   // Branch coefficients and tap enables
   // ---------------------------------------------------------------------------
   // Tap i of step s is h[4 i + 3 - s], and it is used only once the channel
-  // has a sample 4 i inputs back. The Booth digits and the inversion carries
-  // of the digit sums are formed once here for all lanes.
+  // has a sample 4 i inputs back, so before that its coefficient is zero. The
+  // Booth digits and the inversion carries of the digit sums are formed once
+  // here for all lanes, so that no enable gates the taps of every lane.
   booth_coef_t  [BRANCH_TAPS-1:0] coef_nxt;
   booth_coef_t  [BRANCH_TAPS-1:0] coef_r;
   digit_carry_t                   carry_nxt;
   digit_carry_t                   carry_r;
-  logic         [BRANCH_TAPS-1:0] tap_en_r;
 
   always_comb begin
     for (int i = 0; i < BRANCH_TAPS; i++) begin
-      coef_nxt[i] = booth_recode(i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)]);
+      coef_nxt[i] = (int'(i_slot_group) >= i) ?
+          booth_recode(i_fir_coef[DECIM*i+DECIM-1-int'(i_slot_step)]) : '0;
     end
     for (int h = 0; h < 2; h++) begin
       for (int d = 0; d < DIGITS; d++) begin
@@ -121,9 +122,6 @@ module rdg_ddc
   always_ff @(posedge i_clk) begin
     coef_r  <= coef_nxt;
     carry_r <= carry_nxt;
-    for (int i = 0; i < BRANCH_TAPS; i++) begin
-      tap_en_r[i] <= (int'(i_slot_group) >= i);
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -143,7 +141,6 @@ module rdg_ddc
         .i_sample  (i_slot_data[lane]),
         .i_coef    (coef_r),
         .i_carry   (carry_r),
-        .i_tap_en  (tap_en_r),
         .i_acc_step(side_r[STAGE_SIGN].step),
         .i_out_en  (out_en),
         .o_data    (o_smp_data[lane]),

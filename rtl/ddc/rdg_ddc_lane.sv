@@ -17,7 +17,6 @@ module rdg_ddc_lane
     // Booth digits of the branch coefficients, one cycle after the sample
     input booth_coef_t  [BRANCH_TAPS-1:0] i_coef,
     input digit_carry_t                   i_carry,
-    input logic        [BRANCH_TAPS-1:0] i_tap_en,
 
     // Step of the branch three cycles after the sample, output control
     input  logic    [STEP_W-1:0] i_acc_step,
@@ -35,8 +34,8 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   // The slots of an acquisition are contiguous, so e[n - 4 i] of the same
   // channel is the sample of 16 i cycles earlier. The delay line shifts every
-  // cycle without an enable. Samples from before the acquisition are masked
-  // by the tap enables.
+  // cycle without an enable. Samples from before the acquisition meet a
+  // coefficient of zero, which the DDC applies once for all lanes.
   logic        [ADC_W-1:0] sample_r;
   logic        [ADC_W-1:0] delay_r  [  DELAY_LEN];
   logic signed [ADC_W-1:0] tap      [BRANCH_TAPS];
@@ -54,7 +53,7 @@ module rdg_ddc_lane
   always_comb begin
     tap[0] = $signed(sample_r);
     for (int i = 1; i < BRANCH_TAPS; i++) begin
-      tap[i] = i_tap_en[i] ? $signed(delay_r[DELAY_STEP*i-1]) : '0;
+      tap[i] = $signed(delay_r[DELAY_STEP*i-1]);
     end
   end
 
@@ -76,31 +75,17 @@ module rdg_ddc_lane
     return digit.neg ? ~magnitude : magnitude;
   endfunction
 
-  // The nine words of a digit sum are added by carry_save_sum
-  localparam int HSUM_SPLIT = (HSUM_W + 1) / 2;
-
-  if (2 * HALF_TAPS + 1 > SUM_WORDS) begin : g_bad_words
-    $error("rdg_ddc_lane: a digit sum has more words than carry_save_sum takes");
-  end
-
   always_comb begin
-    booth_t                   low;
-    booth_t                   high;
-    logic signed [HSUM_W-1:0] term;
-    sum_words_t               words;
+    booth_t low;
+    booth_t high;
     for (int h = 0; h < 2; h++) begin
       for (int d = 0; d < DIGITS; d++) begin
-        words    = '{default: '0};
-        words[0] = sum_word_t'(i_carry[h][d]);
-        for (int t = 0; t < HALF_TAPS; t++) begin
-          low              = i_coef[h*HALF_TAPS+t][BOOTH_PER_DIGIT*d];
-          high             = i_coef[h*HALF_TAPS+t][BOOTH_PER_DIGIT*d+1];
-          term             = booth_term(tap[h*HALF_TAPS+t], low);
-          words[2*t+1]     = sum_word_t'(term);
-          term             = booth_term(tap[h*HALF_TAPS+t], high) <<< 2;
-          words[2*t+2]     = sum_word_t'(term);
+        hsum[h][d] = $signed(HSUM_W'(i_carry[h][d]));
+        for (int i = h * HALF_TAPS; i < (h + 1) * HALF_TAPS; i++) begin
+          low  = i_coef[i][BOOTH_PER_DIGIT*d];
+          high = i_coef[i][BOOTH_PER_DIGIT*d+1];
+          hsum[h][d] += booth_term(tap[i], low) + (booth_term(tap[i], high) <<< 2);
         end
-        hsum[h][d] = HSUM_W'(carry_save_sum(words, HSUM_SPLIT));
       end
     end
   end

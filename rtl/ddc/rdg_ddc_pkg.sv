@@ -63,45 +63,6 @@ package rdg_ddc_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Sum of words
-  // ---------------------------------------------------------------------------
-  // The digit sums of the branch and the predictions of the impulse detector
-  // add up to nine words. The words are reduced to two carry-save words,
-  // which are added in two halves, the upper half formed for both carries of
-  // the lower, so no carry runs through the whole sum. The sum is taken
-  // modulo 2^32, and a caller keeps the bits of its own width, split being the
-  // width of the lower half.
-  localparam int SUM_WORDS = 9;
-
-  typedef logic [31:0] sum_word_t;
-  typedef sum_word_t sum_words_t[SUM_WORDS];
-
-  function automatic sum_word_t carry_save_sum(input sum_words_t words, input int split);
-    sum_word_t save[SUM_WORDS];
-    sum_word_t sum_word;
-    sum_word_t carry_word;
-    sum_word_t low_mask;
-    logic [32:0] low;
-    sum_word_t high;
-    sum_word_t high_carry;
-    save = words;
-    for (int step = 0; step < SUM_WORDS - 2; step++) begin
-      sum_word   = save[0] ^ save[1] ^ save[2];
-      carry_word = ((save[0] & save[1]) | (save[0] & save[2]) | (save[1] & save[2])) << 1;
-      for (int k = 0; k < SUM_WORDS - 3; k++) begin
-        save[k] = save[k+3];
-      end
-      save[SUM_WORDS-3-step] = sum_word;
-      save[SUM_WORDS-2-step] = carry_word;
-    end
-    low_mask   = (sum_word_t'(1) << split) - sum_word_t'(1);
-    low        = 33'(save[0] & low_mask) + 33'(save[1] & low_mask);
-    high       = (save[0] >> split) + (save[1] >> split);
-    high_carry = (save[0] >> split) + (save[1] >> split) + sum_word_t'(1);
-    return ((low[split] ? high_carry : high) << split) | (sum_word_t'(low) & low_mask);
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // Output scaling
   // ---------------------------------------------------------------------------
   localparam int OUT_SHIFT = 13;

@@ -7,9 +7,6 @@ module rdg_health_impulse
   import rdg_afe_pkg::*;
   import rdg_ddc_pkg::side_t;
   import rdg_ddc_pkg::slot_side;
-  import rdg_ddc_pkg::sum_word_t;
-  import rdg_ddc_pkg::sum_words_t;
-  import rdg_ddc_pkg::carry_save_sum;
   import rdg_health_pkg::*;
 (
     input logic i_clk,
@@ -287,30 +284,59 @@ module rdg_health_impulse
 
   // Each prediction is a sum of shifted inputs, one for each digit of -1 or
   // +1 of its weights, with no two adjacent nonzero digits. A negative digit
-  // adds the inverted input, and its missing one joins the constant word 0.
-  // The words are added by carry_save_sum of the DDC package.
+  // adds the inverted input, and its missing one joins the constant word.
+  // The words are reduced to two carry-save words, which are added in two
+  // halves, the upper half formed for both carries of the lower, so that no
+  // carry runs through the whole sum.
+  localparam int MAX_WORDS = 9;
   localparam int PRED_LOW_W = (IMP_PRED_W + 1) / 2;
+  localparam int PRED_HIGH_W = IMP_PRED_W - PRED_LOW_W;
 
-  // The digit words of value * weight, appended from position count
-  function automatic void push_words(inout sum_words_t words, inout int count, input pred_t value,
+  typedef pred_t words_t[MAX_WORDS];
+
+  // The digit words of value * weight, appended from position count. Word 0
+  // holds the constant.
+  function automatic void push_words(inout words_t words, inout int count, input pred_t value,
                                      input int weight);
-    int    magnitude;
-    logic  negative;
-    logic  minus;
-    pred_t term;
+    int   magnitude;
+    logic negative;
+    logic minus;
     negative  = weight < 0;
     magnitude = negative ? -weight : weight;
     for (int shift = 0; shift < IMP_PRED_W; shift++) begin
       if (magnitude % 2 == 1) begin
         minus        = (magnitude % 4 == 3) != negative;
-        term         = minus ? ~(value <<< shift) : value <<< shift;
-        words[count] = sum_word_t'(term);
-        words[0]     = minus ? words[0] + sum_word_t'(1) : words[0];
+        words[count] = minus ? ~(value <<< shift) : (value <<< shift);
+        words[0]     = minus ? words[0] + pred_t'(1) : words[0];
         count        = count + 1;
         magnitude    = (magnitude % 4 == 1) ? magnitude - 1 : magnitude + 1;
       end
       magnitude = magnitude / 2;
     end
+  endfunction
+
+  function automatic pred_t word_sum(input words_t words);
+    pred_t                 save     [MAX_WORDS];
+    pred_t                 sum_word;
+    pred_t                 carry_word;
+    logic [PRED_LOW_W:0]   low;
+    logic [PRED_HIGH_W-1:0] high;
+    logic [PRED_HIGH_W-1:0] high_carry;
+    save = words;
+    for (int step = 0; step < MAX_WORDS - 2; step++) begin
+      sum_word   = save[0] ^ save[1] ^ save[2];
+      carry_word = ((save[0] & save[1]) | (save[0] & save[2]) | (save[1] & save[2])) << 1;
+      for (int k = 0; k < MAX_WORDS - 3; k++) begin
+        save[k] = save[k+3];
+      end
+      save[MAX_WORDS-3-step] = sum_word;
+      save[MAX_WORDS-2-step] = carry_word;
+    end
+    low = (PRED_LOW_W + 1)'(save[0][PRED_LOW_W-1:0]) + (PRED_LOW_W + 1)'(save[1][PRED_LOW_W-1:0]);
+    high = save[0][IMP_PRED_W-1:PRED_LOW_W] + save[1][IMP_PRED_W-1:PRED_LOW_W];
+    high_carry = save[0][IMP_PRED_W-1:PRED_LOW_W] + save[1][IMP_PRED_W-1:PRED_LOW_W] +
+        PRED_HIGH_W'(1);
+    return {low[PRED_LOW_W] ? high_carry : high, low[PRED_LOW_W-1:0]};
   endfunction
 
   function automatic logic beyond(input diff_t value, input diff_t limit);
@@ -348,10 +374,10 @@ module rdg_health_impulse
       f2 = pred_t'(later_s1_r[1][lane]);
       f3 = pred_t'(later_s1_r[2][lane]);
       for (int i = 0; i < NUM_PRED; i++) begin
-        sum_words_t words;
+        words_t words;
         // The position after the last word is not needed once all are in
         /* verilator lint_off UNUSEDSIGNAL */
-        int         count;
+        int     count;
         /* verilator lint_on UNUSEDSIGNAL */
         words = '{default: '0};
         count = 1;
@@ -361,7 +387,7 @@ module rdg_health_impulse
         if (i >= 2) begin
           push_words(words, count, pred_t'(later_s1_r[i-2][lane]), PRED_WEIGHTS[i][3]);
         end
-        pred[i][lane] = pred_t'(carry_save_sum(words, PRED_LOW_W));
+        pred[i][lane] = word_sum(words);
       end
       interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
       suspect1[lane] = beyond(diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1)), limit3);

@@ -75,7 +75,6 @@ module tb_health_impulse #(
         .i_clk     (clk),
         .i_sample  (out_data[lane]),
         .i_coef    ('0),
-        .i_tap_en  ('0),
         .i_acc_step('0),
         .i_out_en  (1'b0),
         .o_data    (),

@@ -597,19 +597,20 @@ widens the history port between the two units.
 
 Inside the whole design, ``make synth BUILD=default`` gave the figures of
 the following table for the health units (the statistics are counted with
-the writer, ``u_acq_writer``). The design missed 12.5 ns by 0.87 ns under the
-layout estimate, on a CORDIC step of the repair's backward rotator, and the
-layout build (``make synth BUILD=layout``) by 0.18 ns outside the health
-units. These runs came before the changes behind the unit figures above, and
-the whole design has not been synthesized since. In the unit runs above no
-CORDIC step is among the 40 worst endpoints.
+the writer, ``u_acq_writer``). The design meets 12.5 ns with 0.04 ns to spare
+under the layout estimate and 0.08 ns in the timing of the whole before
+layout repair, on a DDC digit sum. The layout build (``make synth
+BUILD=layout``, with the unit borders kept) meets it with 0.13 ns, also on a
+DDC digit sum. The latest health paths of the default build end in the
+repair's pair sum (+0.37 ns) and the detector's suspect test (+0.52 ns), and
+none is among the 40 latest endpoints of the layout build.
 
 =================== ======= ========= ====== =========
 Instance            Cells   Registers Macros Area
 =================== ======= ========= ====== =========
-u_acq_writer        78,188  13,871    8      2.039 mm2
-u_health_impulse    83,310  19,322    0      1.573 mm2
-u_repair            119,473 22,835    7      2.626 mm2
+u_acq_writer        78,041  13,891    8      2.035 mm2
+u_health_impulse    89,881  17,244    0      1.544 mm2
+u_repair            105,049 20,649    7      2.394 mm2
 =================== ======= ========= ====== =========
 
 The ratio products are kept in carry-save form and the limits are added in

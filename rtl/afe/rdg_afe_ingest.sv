@@ -304,8 +304,8 @@ module rdg_afe_ingest
     end
 
     // Loop update
-    /* verilator lint_off UNUSEDSIGNAL */
     // The sum stays inside the state range, so its top bit is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DC_DIFF_W-1:0] sum;
     /* verilator lint_on UNUSEDSIGNAL */
     assign sum           = DC_DIFF_W'(base_r) + step_r;

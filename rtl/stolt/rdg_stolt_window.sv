@@ -210,6 +210,7 @@ module rdg_stolt_window
         .i_pop  (drain[b]),
         .o_rdata({head_tag[b], head_addr[b], head_data[b]}),
         .o_empty(queue_empty[b]),
+        // Occupancy is not needed, o_full holds the column load back
         /* verilator lint_off PINCONNECTEMPTY */
         .o_count()
         /* verilator lint_on PINCONNECTEMPTY */

@@ -121,9 +121,7 @@ package rdg_reg_pkg;
   // ---------------------------------------------------------------------------
   localparam int WORD_LSB = 2;
   localparam int BUILD_LANES_LSB = 0;
-  localparam int BUILD_LANES_W = 3;
   localparam int BUILD_LOG2_LSB = 4;
-  localparam int BUILD_LOG2_W = 4;
   localparam int BUILD_HEALTH_BIT = 8;
   localparam int BUILD_SINC_BIT = 9;
   localparam int BUILD_COMPOUND_BIT = 10;

@@ -7,13 +7,13 @@
 #ifndef RDG_REGS_H
 #define RDG_REGS_H
 
-/* ID */
+/* ID, read only */
 #define RDG_ID_OFFSET                            0x000u
 #define RDG_ID_RESET                             0x52444746u
 #define RDG_ID_ID_SHIFT                          0u
 #define RDG_ID_ID_MASK                           0xFFFFFFFFu
 
-/* BUILD */
+/* BUILD, read only */
 #define RDG_BUILD_OFFSET                         0x004u
 /* The reset value depends on the build. */
 #define RDG_BUILD_NUM_LANES_SHIFT                0u
@@ -27,7 +27,8 @@
 #define RDG_BUILD_COMPOUND_EN_SHIFT              10u
 #define RDG_BUILD_COMPOUND_EN_MASK               0x00000400u
 
-/* CTRL */
+/* CTRL, SEQ_EN and ACQ_EN read-write and ABORT, SEQ_RESTART and CNT_CLEAR
+ * write 1 to pulse */
 #define RDG_CTRL_OFFSET                          0x008u
 #define RDG_CTRL_RESET                           0x00000000u
 #define RDG_CTRL_SEQ_EN_SHIFT                    0u
@@ -41,7 +42,7 @@
 #define RDG_CTRL_CNT_CLEAR_SHIFT                 10u
 #define RDG_CTRL_CNT_CLEAR_MASK                  0x00000400u
 
-/* STATUS */
+/* STATUS, read only */
 #define RDG_STATUS_OFFSET                        0x00Cu
 #define RDG_STATUS_RESET                         0x00000000u
 #define RDG_STATUS_SEQ_BUSY_SHIFT                0u
@@ -55,7 +56,7 @@
 #define RDG_STATUS_JOB_ACQ_NUM_SHIFT             16u
 #define RDG_STATUS_JOB_ACQ_NUM_MASK              0xFFFF0000u
 
-/* IRQ_STATUS */
+/* IRQ_STATUS, write 1 to clear */
 #define RDG_IRQ_STATUS_OFFSET                    0x010u
 #define RDG_IRQ_STATUS_RESET                     0x00000000u
 #define RDG_IRQ_STATUS_JOB_DONE_SHIFT            0u
@@ -77,205 +78,205 @@
 #define RDG_IRQ_STATUS_DESC_EMPTY_SHIFT          8u
 #define RDG_IRQ_STATUS_DESC_EMPTY_MASK           0x00000100u
 
-/* IRQ_ENABLE */
+/* IRQ_ENABLE, read-write */
 #define RDG_IRQ_ENABLE_OFFSET                    0x014u
 #define RDG_IRQ_ENABLE_RESET                     0x00000000u
 #define RDG_IRQ_ENABLE_ENABLE_SHIFT              0u
 #define RDG_IRQ_ENABLE_ENABLE_MASK               0x000001FFu
 
-/* DESC_BASE_LO */
+/* DESC_BASE_LO, read-write */
 #define RDG_DESC_BASE_LO_OFFSET                  0x020u
 #define RDG_DESC_BASE_LO_RESET                   0x00000000u
 #define RDG_DESC_BASE_LO_BASE_SHIFT              7u
 #define RDG_DESC_BASE_LO_BASE_MASK               0xFFFFFF80u
 
-/* DESC_BASE_HI */
+/* DESC_BASE_HI, read-write */
 #define RDG_DESC_BASE_HI_OFFSET                  0x024u
 #define RDG_DESC_BASE_HI_RESET                   0x00000000u
 #define RDG_DESC_BASE_HI_BASE_SHIFT              0u
 #define RDG_DESC_BASE_HI_BASE_MASK               0x000000FFu
 
-/* DESC_COUNT */
+/* DESC_COUNT, read-write */
 #define RDG_DESC_COUNT_OFFSET                    0x028u
 #define RDG_DESC_COUNT_RESET                     0x00000000u
 #define RDG_DESC_COUNT_COUNT_SHIFT               0u
 #define RDG_DESC_COUNT_COUNT_MASK                0x00001FFFu
 
-/* DESC_HEAD */
+/* DESC_HEAD, read only */
 #define RDG_DESC_HEAD_OFFSET                     0x02Cu
 #define RDG_DESC_HEAD_RESET                      0x00000000u
 #define RDG_DESC_HEAD_HEAD_SHIFT                 0u
 #define RDG_DESC_HEAD_HEAD_MASK                  0x00001FFFu
 
-/* DESC_TAIL */
+/* DESC_TAIL, read-write */
 #define RDG_DESC_TAIL_OFFSET                     0x030u
 #define RDG_DESC_TAIL_RESET                      0x00000000u
 #define RDG_DESC_TAIL_TAIL_SHIFT                 0u
 #define RDG_DESC_TAIL_TAIL_MASK                  0x00001FFFu
 
-/* RING_BASE_LO */
+/* RING_BASE_LO, read-write and written only while CTRL.ACQ_EN is 0 */
 #define RDG_RING_BASE_LO_OFFSET                  0x040u
 #define RDG_RING_BASE_LO_RESET                   0x00000000u
 #define RDG_RING_BASE_LO_BASE_SHIFT              10u
 #define RDG_RING_BASE_LO_BASE_MASK               0xFFFFFC00u
 
-/* RING_BASE_HI */
+/* RING_BASE_HI, read-write and written only while CTRL.ACQ_EN is 0 */
 #define RDG_RING_BASE_HI_OFFSET                  0x044u
 #define RDG_RING_BASE_HI_RESET                   0x00000000u
 #define RDG_RING_BASE_HI_BASE_SHIFT              0u
 #define RDG_RING_BASE_HI_BASE_MASK               0x000000FFu
 
-/* RING_STRIDE */
+/* RING_STRIDE, read-write and written only while CTRL.ACQ_EN is 0 */
 #define RDG_RING_STRIDE_OFFSET                   0x048u
 #define RDG_RING_STRIDE_RESET                    0x00000000u
 #define RDG_RING_STRIDE_STRIDE_SHIFT             10u
 #define RDG_RING_STRIDE_STRIDE_MASK              0x00FFFC00u
 
-/* RING_SLOTS */
+/* RING_SLOTS, read-write and written only while CTRL.ACQ_EN is 0 */
 #define RDG_RING_SLOTS_OFFSET                    0x04Cu
 #define RDG_RING_SLOTS_RESET                     0x00000000u
 #define RDG_RING_SLOTS_SLOTS_SHIFT               0u
 #define RDG_RING_SLOTS_SLOTS_MASK                0x0000001Fu
 
-/* ACQ_LEN */
+/* ACQ_LEN, read-write and shadowed at each acquisition start */
 #define RDG_ACQ_LEN_OFFSET                       0x050u
 #define RDG_ACQ_LEN_RESET                        0x00000040u
 #define RDG_ACQ_LEN_LEN_SHIFT                    0u
 #define RDG_ACQ_LEN_LEN_MASK                     0x000007FFu
 
-/* ACQ_BLANK */
+/* ACQ_BLANK, read-write and shadowed at each acquisition start */
 #define RDG_ACQ_BLANK_OFFSET                     0x054u
 #define RDG_ACQ_BLANK_RESET                      0x00000000u
 #define RDG_ACQ_BLANK_BLANK_SHIFT                0u
 #define RDG_ACQ_BLANK_BLANK_MASK                 0x00000FFFu
 
-/* ACQ_DC_SHIFT */
+/* ACQ_DC_SHIFT, read-write and shadowed at each acquisition start */
 #define RDG_ACQ_DC_SHIFT_OFFSET                  0x058u
 #define RDG_ACQ_DC_SHIFT_RESET                   0x00000008u
 #define RDG_ACQ_DC_SHIFT_SHIFT_SHIFT             0u
 #define RDG_ACQ_DC_SHIFT_SHIFT_MASK              0x0000000Fu
 
-/* ACQ_NEXT_NUM */
+/* ACQ_NEXT_NUM, read only */
 #define RDG_ACQ_NEXT_NUM_OFFSET                  0x05Cu
 #define RDG_ACQ_NEXT_NUM_RESET                   0x00000000u
 #define RDG_ACQ_NEXT_NUM_NUM_SHIFT               0u
 #define RDG_ACQ_NEXT_NUM_NUM_MASK                0x0000FFFFu
 
-/* SLOT_STATE */
+/* SLOT_STATE, read only */
 #define RDG_SLOT_STATE_OFFSET                    0x060u
 #define RDG_SLOT_STATE_RESET                     0x00000000u
 #define RDG_SLOT_STATE_STATE_SHIFT               0u
 #define RDG_SLOT_STATE_STATE_MASK                0xFFFFFFFFu
 
-/* ARRAY_PITCH */
+/* ARRAY_PITCH, read-write */
 #define RDG_ARRAY_PITCH_OFFSET                   0x064u
 #define RDG_ARRAY_PITCH_RESET                    0x000013A9u
 #define RDG_ARRAY_PITCH_PITCH_SHIFT              0u
 #define RDG_ARRAY_PITCH_PITCH_MASK               0x0000FFFFu
 
-/* ADC_RATE */
+/* ADC_RATE, read-write */
 #define RDG_ADC_RATE_OFFSET                      0x068u
 #define RDG_ADC_RATE_RESET                       0x00004C4Bu
 #define RDG_ADC_RATE_RATE_SHIFT                  0u
 #define RDG_ADC_RATE_RATE_MASK                   0x0000FFFFu
 
-/* HEALTH_OVR */
+/* HEALTH_OVR, read-write and shadowed at each acquisition start */
 #define RDG_HEALTH_OVR_OFFSET                    0x06Cu
 #define RDG_HEALTH_OVR_RESET                     0x0000FFFFu
 #define RDG_HEALTH_OVR_LIMIT_SHIFT               0u
 #define RDG_HEALTH_OVR_LIMIT_MASK                0x0000FFFFu
 
-/* HEALTH_DEAD */
+/* HEALTH_DEAD, read-write and shadowed at each acquisition start */
 #define RDG_HEALTH_DEAD_OFFSET                   0x070u
 #define RDG_HEALTH_DEAD_RESET                    0x00000000u
 #define RDG_HEALTH_DEAD_RATIO_SHIFT              0u
 #define RDG_HEALTH_DEAD_RATIO_MASK               0x0000FFFFu
 
-/* HEALTH_HOT */
+/* HEALTH_HOT, read-write and shadowed at each acquisition start */
 #define RDG_HEALTH_HOT_OFFSET                    0x074u
 #define RDG_HEALTH_HOT_RESET                     0x00000000u
 #define RDG_HEALTH_HOT_RATIO_SHIFT               0u
 #define RDG_HEALTH_HOT_RATIO_MASK                0x0000FFFFu
 
-/* HEALTH_IMPULSE */
+/* HEALTH_IMPULSE, read-write and shadowed at each acquisition start */
 #define RDG_HEALTH_IMPULSE_OFFSET                0x078u
 #define RDG_HEALTH_IMPULSE_RESET                 0x00000000u
 #define RDG_HEALTH_IMPULSE_THRESHOLD_SHIFT       0u
 #define RDG_HEALTH_IMPULSE_THRESHOLD_MASK        0x0000FFFFu
 
-/* HEALTH_FLOOR */
+/* HEALTH_FLOOR, read-write and shadowed at each acquisition start */
 #define RDG_HEALTH_FLOOR_OFFSET                  0x07Cu
 #define RDG_HEALTH_FLOOR_RESET                   0x00000000u
 #define RDG_HEALTH_FLOOR_FLOOR_SHIFT             0u
 #define RDG_HEALTH_FLOOR_FLOOR_MASK              0xFFFFFFFFu
 
-/* DET_GAIN */
+/* DET_GAIN, read-write and shadowed at each frame start */
 #define RDG_DET_GAIN_OFFSET                      0x080u
 #define RDG_DET_GAIN_RESET                       0x0000FAF7u
 #define RDG_DET_GAIN_GAIN_SHIFT                  0u
 #define RDG_DET_GAIN_GAIN_MASK                   0x0000FFFFu
 
-/* DET_RANGE */
+/* DET_RANGE, read-write and shadowed at each frame start */
 #define RDG_DET_RANGE_OFFSET                     0x084u
 #define RDG_DET_RANGE_RESET                      0x00001996u
 #define RDG_DET_RANGE_RANGE_SHIFT                0u
 #define RDG_DET_RANGE_RANGE_MASK                 0x0000FFFFu
 
-/* CPLX_SHIFT */
+/* CPLX_SHIFT, read-write and shadowed at each frame start */
 #define RDG_CPLX_SHIFT_OFFSET                    0x088u
 #define RDG_CPLX_SHIFT_RESET                     0x00000000u
 #define RDG_CPLX_SHIFT_SHIFT_SHIFT               0u
 #define RDG_CPLX_SHIFT_SHIFT_MASK                0x0000001Fu
 
-/* OUT_EXP */
+/* OUT_EXP, read-write and shadowed at each frame start */
 #define RDG_OUT_EXP_OFFSET                       0x08Cu
 #define RDG_OUT_EXP_RESET                        0x00000000u
 #define RDG_OUT_EXP_EXP_SHIFT                    0u
 #define RDG_OUT_EXP_EXP_MASK                     0x000000FFu
 
-/* FFT_SCHED_P1 */
+/* FFT_SCHED_P1, read-write */
 #define RDG_FFT_SCHED_P1_OFFSET                  0x090u
 #define RDG_FFT_SCHED_P1_RESET                   0x000003E0u
 #define RDG_FFT_SCHED_P1_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P1_SCHED_MASK              0x000003FFu
 
-/* FFT_SCHED_P2 */
+/* FFT_SCHED_P2, read-write */
 #define RDG_FFT_SCHED_P2_OFFSET                  0x094u
 #define RDG_FFT_SCHED_P2_RESET                   0x000003F8u
 #define RDG_FFT_SCHED_P2_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P2_SCHED_MASK              0x000003FFu
 
-/* FFT_SCHED_P3 */
+/* FFT_SCHED_P3, read-write */
 #define RDG_FFT_SCHED_P3_OFFSET                  0x098u
 #define RDG_FFT_SCHED_P3_RESET                   0x000003F8u
 #define RDG_FFT_SCHED_P3_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P3_SCHED_MASK              0x000003FFu
 
-/* FFT_SCHED_P4 */
+/* FFT_SCHED_P4, read-write */
 #define RDG_FFT_SCHED_P4_OFFSET                  0x09Cu
 #define RDG_FFT_SCHED_P4_RESET                   0x000003FCu
 #define RDG_FFT_SCHED_P4_SCHED_SHIFT             0u
 #define RDG_FFT_SCHED_P4_SCHED_MASK              0x000003FFu
 
-/* JOB_CYCLES */
+/* JOB_CYCLES, read only */
 #define RDG_JOB_CYCLES_OFFSET                    0x0A0u
 #define RDG_JOB_CYCLES_RESET                     0x00000000u
 #define RDG_JOB_CYCLES_CYCLES_SHIFT              0u
 #define RDG_JOB_CYCLES_CYCLES_MASK               0xFFFFFFFFu
 
-/* LAST_STATUS_LO */
+/* LAST_STATUS_LO, read only */
 #define RDG_LAST_STATUS_LO_OFFSET                0x0A8u
 #define RDG_LAST_STATUS_LO_RESET                 0x00000000u
 #define RDG_LAST_STATUS_LO_STATUS_SHIFT          0u
 #define RDG_LAST_STATUS_LO_STATUS_MASK           0xFFFFFFFFu
 
-/* LAST_STATUS_HI */
+/* LAST_STATUS_HI, read only */
 #define RDG_LAST_STATUS_HI_OFFSET                0x0ACu
 #define RDG_LAST_STATUS_HI_RESET                 0x00000000u
 #define RDG_LAST_STATUS_HI_STATUS_SHIFT          0u
 #define RDG_LAST_STATUS_HI_STATUS_MASK           0xFFFFFFFFu
 
-/* FATAL_STATUS */
+/* FATAL_STATUS, read only */
 #define RDG_FATAL_STATUS_OFFSET                  0x0B0u
 #define RDG_FATAL_STATUS_RESET                   0x00000000u
 #define RDG_FATAL_STATUS_CODE_SHIFT              0u
@@ -283,146 +284,146 @@
 #define RDG_FATAL_STATUS_INDEX_SHIFT             16u
 #define RDG_FATAL_STATUS_INDEX_MASK              0x1FFF0000u
 
-/* FIR_COEF */
+/* FIR_COEF, read-write and shadowed at each acquisition start */
 #define RDG_FIR_COEF_OFFSET(k)                   (0x100u + 4u * (k))
 #define RDG_FIR_COEF_COUNT                       32u
 #define RDG_FIR_COEF_RESET                       0x00000000u
 #define RDG_FIR_COEF_COEF_SHIFT                  0u
 #define RDG_FIR_COEF_COEF_MASK                   0x0000FFFFu
 
-/* CNT_JOBS_DONE */
+/* CNT_JOBS_DONE, read only */
 #define RDG_CNT_JOBS_DONE_OFFSET                 0x200u
 #define RDG_CNT_JOBS_DONE_RESET                  0x00000000u
 #define RDG_CNT_JOBS_DONE_COUNT_SHIFT            0u
 #define RDG_CNT_JOBS_DONE_COUNT_MASK             0xFFFFFFFFu
 
-/* CNT_JOBS_ERR */
+/* CNT_JOBS_ERR, read only */
 #define RDG_CNT_JOBS_ERR_OFFSET                  0x204u
 #define RDG_CNT_JOBS_ERR_RESET                   0x00000000u
 #define RDG_CNT_JOBS_ERR_COUNT_SHIFT             0u
 #define RDG_CNT_JOBS_ERR_COUNT_MASK              0xFFFFFFFFu
 
-/* CNT_ACQ_DONE */
+/* CNT_ACQ_DONE, read only */
 #define RDG_CNT_ACQ_DONE_OFFSET                  0x208u
 #define RDG_CNT_ACQ_DONE_RESET                   0x00000000u
 #define RDG_CNT_ACQ_DONE_COUNT_SHIFT             0u
 #define RDG_CNT_ACQ_DONE_COUNT_MASK              0xFFFFFFFFu
 
-/* CNT_ACQ_DROP */
+/* CNT_ACQ_DROP, read only */
 #define RDG_CNT_ACQ_DROP_OFFSET                  0x20Cu
 #define RDG_CNT_ACQ_DROP_RESET                   0x00000000u
 #define RDG_CNT_ACQ_DROP_COUNT_SHIFT             0u
 #define RDG_CNT_ACQ_DROP_COUNT_MASK              0xFFFFFFFFu
 
-/* CNT_ACQ_DAMAGED */
+/* CNT_ACQ_DAMAGED, read only */
 #define RDG_CNT_ACQ_DAMAGED_OFFSET               0x210u
 #define RDG_CNT_ACQ_DAMAGED_RESET                0x00000000u
 #define RDG_CNT_ACQ_DAMAGED_COUNT_SHIFT          0u
 #define RDG_CNT_ACQ_DAMAGED_COUNT_MASK           0xFFFFFFFFu
 
-/* CNT_SLOT_STALE */
+/* CNT_SLOT_STALE, read only */
 #define RDG_CNT_SLOT_STALE_OFFSET                0x214u
 #define RDG_CNT_SLOT_STALE_RESET                 0x00000000u
 #define RDG_CNT_SLOT_STALE_COUNT_SHIFT           0u
 #define RDG_CNT_SLOT_STALE_COUNT_MASK            0xFFFFFFFFu
 
-/* CNT_SHORT_FRAME */
+/* CNT_SHORT_FRAME, read only */
 #define RDG_CNT_SHORT_FRAME_OFFSET               0x218u
 #define RDG_CNT_SHORT_FRAME_RESET                0x00000000u
 #define RDG_CNT_SHORT_FRAME_COUNT_SHIFT          0u
 #define RDG_CNT_SHORT_FRAME_COUNT_MASK           0xFFFFFFFFu
 
-/* CNT_LOST_SYNC */
+/* CNT_LOST_SYNC, read only */
 #define RDG_CNT_LOST_SYNC_OFFSET                 0x21Cu
 #define RDG_CNT_LOST_SYNC_RESET                  0x00000000u
 #define RDG_CNT_LOST_SYNC_COUNT_SHIFT            0u
 #define RDG_CNT_LOST_SYNC_COUNT_MASK             0xFFFFFFFFu
 
-/* CNT_DC_SAT */
+/* CNT_DC_SAT, read only */
 #define RDG_CNT_DC_SAT_OFFSET                    0x220u
 #define RDG_CNT_DC_SAT_RESET                     0x00000000u
 #define RDG_CNT_DC_SAT_COUNT_SHIFT               0u
 #define RDG_CNT_DC_SAT_COUNT_MASK                0xFFFFFFFFu
 
-/* CNT_DDC_SAT */
+/* CNT_DDC_SAT, read only */
 #define RDG_CNT_DDC_SAT_OFFSET                   0x224u
 #define RDG_CNT_DDC_SAT_RESET                    0x00000000u
 #define RDG_CNT_DDC_SAT_COUNT_SHIFT              0u
 #define RDG_CNT_DDC_SAT_COUNT_MASK               0xFFFFFFFFu
 
-/* CNT_FFT_SAT */
+/* CNT_FFT_SAT, read only */
 #define RDG_CNT_FFT_SAT_OFFSET                   0x228u
 #define RDG_CNT_FFT_SAT_RESET                    0x00000000u
 #define RDG_CNT_FFT_SAT_COUNT_SHIFT              0u
 #define RDG_CNT_FFT_SAT_COUNT_MASK               0xFFFFFFFFu
 
-/* CNT_STEER_SAT */
+/* CNT_STEER_SAT, read only */
 #define RDG_CNT_STEER_SAT_OFFSET                 0x22Cu
 #define RDG_CNT_STEER_SAT_RESET                  0x00000000u
 #define RDG_CNT_STEER_SAT_COUNT_SHIFT            0u
 #define RDG_CNT_STEER_SAT_COUNT_MASK             0xFFFFFFFFu
 
-/* CNT_STOLT_SAT */
+/* CNT_STOLT_SAT, read only */
 #define RDG_CNT_STOLT_SAT_OFFSET                 0x230u
 #define RDG_CNT_STOLT_SAT_RESET                  0x00000000u
 #define RDG_CNT_STOLT_SAT_COUNT_SHIFT            0u
 #define RDG_CNT_STOLT_SAT_COUNT_MASK             0xFFFFFFFFu
 
-/* CNT_ALIGN_SAT */
+/* CNT_ALIGN_SAT, read only */
 #define RDG_CNT_ALIGN_SAT_OFFSET                 0x234u
 #define RDG_CNT_ALIGN_SAT_RESET                  0x00000000u
 #define RDG_CNT_ALIGN_SAT_COUNT_SHIFT            0u
 #define RDG_CNT_ALIGN_SAT_COUNT_MASK             0xFFFFFFFFu
 
-/* CNT_COMP_SAT */
+/* CNT_COMP_SAT, read only */
 #define RDG_CNT_COMP_SAT_OFFSET                  0x238u
 #define RDG_CNT_COMP_SAT_RESET                   0x00000000u
 #define RDG_CNT_COMP_SAT_COUNT_SHIFT             0u
 #define RDG_CNT_COMP_SAT_COUNT_MASK              0xFFFFFFFFu
 
-/* CNT_DET_SAT */
+/* CNT_DET_SAT, read only */
 #define RDG_CNT_DET_SAT_OFFSET                   0x23Cu
 #define RDG_CNT_DET_SAT_RESET                    0x00000000u
 #define RDG_CNT_DET_SAT_COUNT_SHIFT              0u
 #define RDG_CNT_DET_SAT_COUNT_MASK               0xFFFFFFFFu
 
-/* CH_SEL */
+/* CH_SEL, read-write */
 #define RDG_CH_SEL_OFFSET                        0x300u
 #define RDG_CH_SEL_RESET                         0x00000000u
 #define RDG_CH_SEL_CHANNEL_SHIFT                 0u
 #define RDG_CH_SEL_CHANNEL_MASK                  0x0000003Fu
 
-/* CH_OVR */
+/* CH_OVR, read only */
 #define RDG_CH_OVR_OFFSET                        0x304u
 #define RDG_CH_OVR_RESET                         0x00000000u
 #define RDG_CH_OVR_COUNT_SHIFT                   0u
 #define RDG_CH_OVR_COUNT_MASK                    0x0000FFFFu
 
-/* CH_DDC_SAT */
+/* CH_DDC_SAT, read only */
 #define RDG_CH_DDC_SAT_OFFSET                    0x308u
 #define RDG_CH_DDC_SAT_RESET                     0x00000000u
 #define RDG_CH_DDC_SAT_COUNT_SHIFT               0u
 #define RDG_CH_DDC_SAT_COUNT_MASK                0x0000FFFFu
 
-/* CH_DC_SAT */
+/* CH_DC_SAT, read only */
 #define RDG_CH_DC_SAT_OFFSET                     0x30Cu
 #define RDG_CH_DC_SAT_RESET                      0x00000000u
 #define RDG_CH_DC_SAT_COUNT_SHIFT                0u
 #define RDG_CH_DC_SAT_COUNT_MASK                 0x0000FFFFu
 
-/* CH_IMPULSE */
+/* CH_IMPULSE, read only */
 #define RDG_CH_IMPULSE_OFFSET                    0x310u
 #define RDG_CH_IMPULSE_RESET                     0x00000000u
 #define RDG_CH_IMPULSE_COUNT_SHIFT               0u
 #define RDG_CH_IMPULSE_COUNT_MASK                0x0000FFFFu
 
-/* CH_DEAD */
+/* CH_DEAD, read only */
 #define RDG_CH_DEAD_OFFSET                       0x314u
 #define RDG_CH_DEAD_RESET                        0x00000000u
 #define RDG_CH_DEAD_COUNT_SHIFT                  0u
 #define RDG_CH_DEAD_COUNT_MASK                   0x0000FFFFu
 
-/* CH_HOT */
+/* CH_HOT, read only */
 #define RDG_CH_HOT_OFFSET                        0x318u
 #define RDG_CH_HOT_RESET                         0x00000000u
 #define RDG_CH_HOT_COUNT_SHIFT                   0u

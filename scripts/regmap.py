@@ -13,6 +13,7 @@ import argparse
 import csv
 import pathlib
 import sys
+import textwrap
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SOURCE = ROOT / "doc" / "registers.csv"
@@ -127,6 +128,45 @@ def define(name, value):
     return f"#define {name:<40} {value}"
 
 
+ACCESS_WORDS = {
+    "RO": "read only",
+    "RW": "read-write",
+    "W1C": "write 1 to clear",
+    "W1P": "write 1 to pulse",
+}
+SHADOW_WORDS = {
+    "acq": "shadowed at each acquisition start",
+    "frame": "shadowed at each frame start",
+}
+
+
+def names(items):
+    items = list(items)
+    if len(items) == 1:
+        return items[0]
+    return ", ".join(items[:-1]) + " and " + items[-1]
+
+
+def register_note(register):
+    """Access, shadowing and lock of a register, as one comment line."""
+    groups = {}
+    for field in register.fields:
+        groups.setdefault(field.access, []).append(field.name)
+    if len(groups) == 1:
+        notes = [ACCESS_WORDS[register.fields[0].access]]
+    else:
+        notes = [f"{names(fields)} {ACCESS_WORDS[access]}" for access, fields in groups.items()]
+    if register.shadow:
+        notes.append(SHADOW_WORDS[register.shadow])
+    if register.lock:
+        notes.append(f"written only while CTRL.{register.lock} is 0")
+    text = f"{register.name}, {names(notes)}"
+    lines = textwrap.wrap(text, width=74)
+    if len(lines) == 1:
+        return [f"/* {lines[0]} */"]
+    return [f"/* {lines[0]}"] + [f" * {line}" for line in lines[1:-1]] + [f" * {lines[-1]} */"]
+
+
 def c_header(registers):
     lines = [
         f"/* {RULE[3:]}",
@@ -141,7 +181,7 @@ def c_header(registers):
     ]
     for register in registers:
         prefix = f"RDG_{register.name}"
-        lines.append(f"/* {register.name} */")
+        lines += register_note(register)
         if register.count == 1:
             lines.append(define(f"{prefix}_OFFSET", f"0x{register.offset:03X}u"))
         else:

@@ -59,7 +59,7 @@ The top-level parameters select the build. The following table lists them.
 ============== ======= ===============================================================
 Parameter      Default Meaning
 ============== ======= ===============================================================
-NUM_LANES      4       FFT pipelines (4 or 2); 16 lines are always in flight
+NUM_LANES      4       FFT pipelines (4 or 2), with 16 lines in flight in either case
 FFT_MAX_LOG2   10      Largest axial transform, 2^FFT_MAX_LOG2 points (10 or 9)
 HEALTH_EN      1       Channel health and repair
 SINC_EN        1       Six-tap windowed-sinc Stolt interpolation
@@ -118,22 +118,35 @@ o_irq                 out   1         Interrupt, level, active high
 2.2 Reset
 ---------
 
-While ``i_rst_n`` is low, and in the cycle in which it is sampled low, the
-block accepts no transfer on any port. ``o_apb_pready`` is low, every AXI valid
-and ready output is low, ``o_irq`` is low and AFE samples are ignored. The
-first cycle after ``i_rst_n`` is sampled high is a normal cycle: an APB access
-whose setup phase falls in that cycle completes normally, an acquisition-start
-pulse in that cycle is honoured if ``CTRL.ACQ_EN`` could already be set (it
-cannot, since the register resets to 0), and the AXI manager may issue requests
-from that cycle on.
+In every cycle in which ``i_rst_n`` is low the block accepts no transfer on
+any port. ``o_apb_pready`` is low, every AXI valid and ready output is low,
+``o_irq`` is low and the AFE inputs are ignored. These outputs are gated by
+``i_rst_n`` itself, so they are low from the first cycle in which the pin is
+low, before any register has taken its reset, and the SoC timing must include
+the path from ``i_rst_n`` to them.
+
+A reset returns the whole block to its idle state. Every register takes the
+reset value of section 3, the counters and ``IRQ_STATUS`` are 0, the slot
+table is empty, the acquisition number and ``DESC_HEAD`` restart at 0, the
+AFE ingest is out of sync, the DC tracking state of every channel is 0, no
+frame is open and the sequencer is idle. Memory is not touched. Records and
+images written before the reset stay in memory, but no slot refers to them.
 
 A reset in the middle of traffic abandons everything in flight. An
-acquisition in progress is dropped without an abort, since the slot table is
-cleared as well. Bursts that
-were outstanding on AXI are not waited for, because the memory subsystem is
-reset by the same signal and never returns their responses. After reset every
-register holds its reset value, the slot table is empty, the acquisition number
-restarts at 0 and the descriptor ring head is 0.
+acquisition in progress ends with nothing recorded, because the slot table is
+cleared as well. Bursts that were outstanding on AXI are not waited for,
+because the memory subsystem is reset by the same signal and never returns
+their responses.
+
+The first cycle in which ``i_rst_n`` is sampled high is a normal cycle. An APB
+setup phase in that cycle completes in the next cycle without a wait state.
+An access phase whose setup phase fell in reset gets one wait state, because
+its address is decoded again in the first cycle after reset. A frame strobe in
+that cycle is the first one the ingest sees, and the port is in sync from it.
+An acquisition-start pulse in that cycle is ignored, because ``CTRL.ACQ_EN``
+resets to 0. The AXI outputs stay idle until software sets ``CTRL.ACQ_EN`` or
+``CTRL.SEQ_EN``, and ``o_axi_rready`` and ``o_axi_bready`` are high from that
+cycle on.
 
 2.3 AFE port
 ------------
@@ -141,19 +154,22 @@ restarts at 0 and the descriptor ring head is 0.
 Four consecutive cycles carry the 64 channels of one sampling instant, so each
 channel is sampled at 20 MS/s. Lane ``l`` carries channel ``4l + p`` in phase
 ``p`` of the frame, and phase 0 is the cycle in which ``i_afe_frame`` is high.
-The port has no backpressure and the acquisition path never stalls.
+The port has no backpressure and the acquisition path never stalls. The
+ingest registers every AFE input, so the rules below act one cycle after the
+pins.
 
 Frame alignment, lost sync, short frames, the acquisition window, blanking and
-DC tracking are specified to the bit in the DDC arithmetic document
-(``doc/arith_ddc.rst``). The rules that concern the rest of the block are the
+DC tracking are specified to the bit in *AFE ingest and DDC arithmetic*,
+sections 3 and 4. The rules that concern the rest of the block are the
 following.
 
-* An acquisition starts at the first phase-0 cycle that is at least two
-  cycles after the last accepted ``i_afe_acq_start`` pulse, while
-  ``CTRL.ACQ_EN`` is 1 and the port is in sync. The two-cycle gap keeps the end
-  of one record and the start of the next apart. It lasts ``4 L`` sampling
-  instants for a record of ``L`` output samples, where ``L`` is the shadowed
-  ``ACQ_LEN`` limited to 64 to 1,024 and rounded down to a multiple of 16.
+* An ``i_afe_acq_start`` pulse is accepted while ``CTRL.ACQ_EN`` is 1 and the
+  port is in sync. The acquisition begins at the first phase-0 cycle that is
+  at least two cycles after the last accepted pulse, a gap that keeps the end
+  of one record and the start of the next apart. The acquisition lasts ``4 L``
+  sampling instants for a record of ``L`` output samples, where ``L`` is the
+  shadowed ``ACQ_LEN`` limited to 64 to 1,024 and rounded down to a multiple
+  of 16.
 * A strobe in any phase other than 0 is a short frame. The port realigns to
   it and the event is counted. The acquisition in progress keeps its own slot
   schedule, so the rest of its record has its channels rotated, and it ends
@@ -164,6 +180,8 @@ following.
   completed.
 * A start pulse during an acquisition ends the acquisition in progress as
   damaged and starts a new one, which takes a new acquisition number.
+* Clearing ``CTRL.ACQ_EN`` ignores later start pulses. It neither drops a
+  start that is already pending nor ends the acquisition in progress.
 * The DC tracking state of each channel carries over from one acquisition to
   the next and is cleared only by reset.
 
@@ -171,9 +189,11 @@ following.
 ------------
 
 The APB4 completer has no wait states. ``o_apb_pready`` is high in every access
-phase outside reset, and a setup phase that falls inside reset gets exactly one
-wait state. The read data is taken in the setup phase, so a read sees the
-register state of the setup cycle. An access to an unmapped address (including
+phase outside reset, and an access whose setup phase falls inside reset gets
+one wait state after reset ends (section 2.2). The read data is taken in the
+setup phase, so a read sees the register state of the setup cycle. A write
+takes effect at the end of its access phase, so a read whose setup phase
+follows it sees the written value. An access to an unmapped address (including
 any address with ``PADDR[1:0]`` not 0), a write to a read-only register (even
 with every strobe off) and a write to a ``RING_*`` register while
 ``CTRL.ACQ_EN`` is 1 complete with ``o_apb_pslverr`` high and have no effect.
@@ -191,11 +211,14 @@ INCR with 32-byte beats (``AWSIZE`` and ``ARSIZE`` are 5), at most 16 beats long
 and never crosses a 4 KiB boundary. ``o_axi_rready`` and ``o_axi_bready`` are
 high whenever the block is out of reset, because every client reserves room
 for its responses before it issues a burst. At most 16 read bursts and 16
-write bursts are outstanding. Write data is never interleaved: the W beats
-follow the order in which the AW requests were accepted. ``AWLOCK``,
-``AWCACHE``, ``AWPROT``, ``AWQOS`` and their read counterparts are not ports of
-the block; the integration ties them to normal, non-cacheable, unprivileged,
-secure-or-not as the SoC requires.
+write bursts are outstanding, and the block counts a read burst as complete
+at its RLAST beat. The last 8 of the 16 write bursts are kept for the
+acquisition writer, so the other clients together have at most 8 write bursts
+outstanding. Write data is never interleaved, and the W beats follow the order
+in which the AW requests were accepted. ``AWLOCK``, ``AWCACHE``, ``AWPROT``,
+``AWQOS`` and their read counterparts are not ports of the block. The
+integration ties them to the values that the SoC requires for normal,
+non-exclusive accesses.
 
 Each client of the manager owns fixed IDs, as the following table lists. Read
 data and write responses are routed back by ID. Responses with the same ID
@@ -220,8 +243,14 @@ tiled DMA only the running job's scratch buffers A and B, the compounder only
 the running job's accumulator, B-mode and complex image buffers, and the
 sequencer only the last 32 bytes of the running job's own descriptor entry, in
 which it writes exactly the eight status bytes (section 6.4). A burst that does
-not lie wholly inside one window of its client is never issued. Its job ends
-with the guard error.
+not lie wholly inside one window of its client is never issued on AXI. Its
+W beats are taken from the client and dropped, and the client receives an
+SLVERR response after the responses of all its older bursts. A guard fault of
+the tiled DMA or the compounder ends the running job with ERR_GUARD, one of
+the acquisition writer damages its acquisition (section 4.2) and one of the
+status write is a fatal error (section 6.6). The descriptor checks of section
+5.3 keep every buffer inside its window, so a guard fault is not expected in
+operation.
 
 3. Register map
 ===============
@@ -229,9 +258,10 @@ with the guard error.
 The registers are 32 bits wide at word-aligned byte addresses. The following
 table lists them with their reset values. Access types are RO (read only), RW
 (read-write), W1C (write 1 to clear) and W1P (write 1 for a one-cycle pulse,
-reads 0). Registers marked *acq* are copied into a shadow at every acquisition
-start and those marked *frame* at the start of every job with the FIRST flag;
-the hardware uses only the shadow. Unlisted bits read 0 and ignore writes.
+reads 0). Registers marked *acq* are copied into a shadow in the cycle in
+which an acquisition begins, and those marked *frame* when a job with the
+FIRST flag has paired with its record and passed the frame rule (section 6.2).
+The hardware uses only the shadow. Unlisted bits read 0 and ignore writes.
 
 ================ ===== ======= ============ =================================================
 Name             Addr  Access  Reset        Fields
@@ -239,7 +269,7 @@ Name             Addr  Access  Reset        Fields
 ID               0x000 RO      0x52444746   Identification
 BUILD            0x004 RO      build        [2:0] NUM_LANES, [7:4] FFT_MAX_LOG2,
                                             [8] HEALTH_EN, [9] SINC_EN, [10] COMPOUND_EN
-CTRL             0x008 RW/W1P  0            [0] SEQ_EN, [1] ACQ_EN (RW);
+CTRL             0x008 RW/W1P  0            [0] SEQ_EN, [1] ACQ_EN (RW),
                                             [8] ABORT, [9] SEQ_RESTART, [10] CNT_CLEAR (W1P)
 STATUS           0x00C RO      0            [0] SEQ_BUSY, [1] SEQ_STOPPED, [2] ACQ_ACTIVE,
                                             [6:4] PASS, [31:16] JOB_ACQ_NUM
@@ -285,7 +315,7 @@ CNT_JOBS_DONE    0x200 RO      0            jobs ended done
 CNT_JOBS_ERR     0x204 RO      0            jobs ended with an error
 CNT_ACQ_DONE     0x208 RO      0            acquisitions filled
 CNT_ACQ_DROP     0x20C RO      0            acquisitions dropped on a full ring
-CNT_ACQ_DAMAGED  0x210 RO      0            acquisitions damaged
+CNT_ACQ_DAMAGED  0x210 RO      0            acquisitions damaged, discarded ones included
 CNT_SLOT_STALE   0x214 RO      0            older slots freed without a job
 CNT_SHORT_FRAME  0x218 RO      0            short frames
 CNT_LOST_SYNC    0x21C RO      0            lost-sync events
@@ -312,21 +342,39 @@ saturation counter counts saturated components, so a complex element with both
 parts clipped counts two. Counters of a unit that the build leaves out read 0.
 Reads of *acq* and *frame* registers return the live value, not the shadow.
 
+The registers without a shadow are read by the hardware at fixed points.
+``ARRAY_PITCH`` and ``ADC_RATE`` are sampled when a descriptor is checked, which
+for a prefetched descriptor is during pass 4 of the job before it.
+``FFT_SCHED_Pn`` is sampled when pass ``n`` is set up. The ``DESC_*``
+registers are read at every fetch decision, and the ``RING_*`` registers when
+an acquisition starts, when a descriptor is checked and when pass 1 is set up
+(sections 4.1 and 5.1 give the rules for changing them). Software changes the
+geometry and schedule registers only between jobs, because a change while a
+job runs reaches the job's later passes or the next job, depending on its
+timing.
+
 Every event reaches the register file as a one-cycle pulse and is registered
 there first. An event pulsed in cycle ``t`` is counted and sets its
 ``IRQ_STATUS`` bit at the end of cycle ``t + 1``, a read whose setup phase is
 in ``t + 2`` or later sees it, and ``o_irq``, the registered OR of
-``IRQ_STATUS & IRQ_ENABLE``, rises in ``t + 3``. ``CTRL.CNT_CLEAR`` clears
-every event pulsed up to and including its access cycle. A W1C write leaves its
-bit set if the event was pulsed in the cycle before the access phase or in the
-access cycle. The SAT bit is set by every nonzero saturation count, even when
-the counter is already full, and AFE_SYNC by a short frame or lost sync.
+``IRQ_STATUS & IRQ_ENABLE``, rises in ``t + 3``. A write to ``CTRL`` or
+``IRQ_STATUS`` acts at the end of its access phase in cycle ``a``. The W1P
+pulses reach the sequencer in cycle ``a + 1``. ``CTRL.CNT_CLEAR`` clears every
+event pulsed up to cycle ``a - 1``, and an event pulsed in cycle ``a`` or later
+is counted after the clear. A W1C write leaves its bit set if the event was
+pulsed in cycle ``a - 1`` or later, and a write to ``IRQ_STATUS`` or
+``IRQ_ENABLE`` reaches ``o_irq`` in cycle ``a + 2``. The SAT bit is set by every
+nonzero saturation count, even when the counter is already full, and AFE_SYNC
+by a short frame or lost sync.
 
 The BUILD register reads 0x7A4 in the default build, 0xA4 in the build without
 options and 0x792 in the layout build.
 
 The register header ``include/rdg_regs.h`` is generated from the same register
-description as the table above, and a test checks it against the RTL.
+description as the table above. The register unit tests take their expected
+offsets, masks, access types and reset values from that description, and one
+of them reads every register at the offset and reset value that the header
+gives.
 
 4. Raw-record ring
 ==================
@@ -337,8 +385,18 @@ description as the table above, and a test checks it against the RTL.
 The raw-record ring has ``RING_SLOTS`` slots. Slot ``s`` starts at
 ``RING_BASE + s * RING_STRIDE``. A slot holds a 1 KiB header followed by the
 record. ``RING_STRIDE`` must be at least ``1 KiB + 256 L`` bytes for the
-longest record that will be taken, which software ensures. The ring registers
-can be written only while ``CTRL.ACQ_EN`` is 0.
+longest record that will be taken, which software ensures. With
+``RING_SLOTS`` at 0 every acquisition is dropped. Values of ``RING_SLOTS``
+above 16 are reserved and must not be written.
+
+A write to a ``RING_*`` register while ``CTRL.ACQ_EN`` is 1 completes with
+``o_apb_pslverr`` and has no effect. Clearing ``CTRL.ACQ_EN`` does not end an
+acquisition in progress, and it does not empty the slot table. A change of
+``RING_SLOTS`` moves the slot table's pointers to slot 0 but keeps the state
+of every slot, and a job forms its record address from the ``RING_BASE`` and
+``RING_STRIDE`` of the time at which its pass 1 is set up. Software therefore
+changes the ring registers only while ``CTRL.ACQ_EN`` is 0,
+``STATUS.ACQ_ACTIVE`` is 0, ``SLOT_STATE`` reads 0 and no job is running.
 
 The record is a matrix of 64 rows (channels) by ``L`` columns (output samples)
 of 16+16-bit complex elements in the tile format of section 7.1. The header
@@ -348,8 +406,8 @@ contains the words in the following table. Words not listed are written as 0.
 Word      Content
 ========= ========================================================================
 0         [15:0] acquisition number, [26:16] L
-1         damage flags: bit 0 short frame, 1 lost sync, 2 bus error, 3 overflow,
-          4 restarted
+1         damage flags, bit 0 short frame, 1 lost sync, 2 bus error, 3 overflow
+          and 4 restarted
 2 to 3    dead-channel mask (channel 0 in bit 0 of word 2)
 4 to 5    hot-channel mask
 6         impulse threshold ``HEALTH_IMPULSE`` of the acquisition
@@ -363,8 +421,12 @@ Word      Content
 
 Words 2 to 71 and 104 are 0 in a build without channel health.
 
-The exact burst order of the acquisition writer is given in
-``doc/arith_acq.rst``.
+The writer writes the header after the last group of the record, and only for
+an acquisition that delivered its whole record. A FILLED slot therefore holds
+its header and its whole record. A DAMAGED slot may hold part of a record and
+no header, and its contents must not be used. The exact burst order of the
+writer is given in *Acquisition writer, slot table and AXI manager*, section
+2.5.
 
 4.2 Acquisition numbers and the slot table
 ------------------------------------------
@@ -384,50 +446,58 @@ State     Code  Meaning
 FREE      0     Available to the writer
 FILLING   1     The writer is storing an acquisition into it
 FILLED    2     Every burst of record and header has an OKAY response
-DAMAGED   3     The acquisition ended early or a burst failed
+DAMAGED   3     The acquisition ended early, saw a short frame or had a burst fail
 ========= ===== ============================================================
 
 The writer takes slots in ring order. At an acquisition start the next slot in
-ring order must be FREE. Otherwise the acquisition is dropped: it is counted in
+ring order must be FREE. Otherwise the acquisition is dropped. It is counted in
 ``CNT_ACQ_DROP``, raises the ACQ_DROP interrupt, writes nothing and leaves the
 ring and the queued jobs untouched. A kept acquisition makes its slot FILLING.
 The slot becomes FILLED only when every burst of the record and of the header
 has an OKAY response. An error response on any of its bursts, an overflow of
 the writer's collection buffer, lost sync or a restart ends the acquisition.
 No further bursts of it are issued, and the slot becomes DAMAGED once all its
-outstanding responses are back. The writer's errors never reach a job.
+outstanding responses are back. An acquisition that saw a short frame writes
+its whole record and header and then becomes DAMAGED as well. The writer's
+errors never reach a job.
 
 The sequencer releases slots in ring order from the oldest. A release frees a
 FILLED or DAMAGED slot at once. A release of a FILLING slot sets its discard
 flag instead. The writer then frees the slot when the acquisition has ended and
 all its responses are back, and a discarded slot never becomes FILLED. The
-sequencer's oldest pointer moves past a released slot at once.
+sequencer's oldest pointer moves past a released slot at once. A discarded
+slot whose acquisition ended damaged is counted in ``CNT_ACQ_DAMAGED`` and
+raises ACQ_DAMAGED when it is freed. A discarded slot with a good outcome is
+freed without an event.
 
 4.3 Channel health
 ------------------
 
 Channel health is an option (``HEALTH_EN``). Its arithmetic is given to the
-bit in ``doc/arith_health.rst``. Impulses are detected after DC tracking and
-the fs/4 mixing and before the FIR, because after the decimation filter a
-single-sample spike is spread over about eight outputs and looks like an
-echo. Each sample is compared with the mean of its two neighbours of the same
-mixer branch, two ADC samples away, and replaced by that mean when it departs
-from it by more than ``HEALTH_IMPULSE``. The energy of each channel is taken
-on the DDC output of the repaired samples, so that spikes cannot hide a dead
-channel.
+bit in *Channel health arithmetic*. Impulses are detected after DC tracking
+and the fs/4 mixing and before the FIR, because after the decimation filter a
+single-sample spike is spread over about eight outputs and looks like an echo.
+Each sample is tested against five predictions from its neighbours of the same
+mixer branch (the three earlier outputs and three later inputs, two ADC
+samples apart). When it departs from the median of the predictions by more
+than ``HEALTH_IMPULSE``, it is replaced by a four-tap interpolation of its
+neighbours, or by a prediction that leaves out a neighbour that looks like an
+impulse itself. The energy of each channel is taken on the DDC output of the
+repaired samples, so that spikes cannot hide a dead channel.
 
-At the end of every complete record a channel is dead when its energy is
-below ``HEALTH_FLOOR`` or below ``HEALTH_DEAD`` times the median energy of the
-channels above the floor, and hot when its energy is above ``HEALTH_HOT``
-times that median or its overrange count is above ``HEALTH_OVR``. A record
-with more than 32 flagged channels is unusable. The marks go into the slot
-header and the slot table before the slot can become FILLED, so a job never
-sees a record without its marks. A job that takes the record masks the
-flagged channels in addition to those of its ``CH_MASK``, and pass 2 replaces
-every masked channel by continuing the phase step of the two good channels on
-either side along the channel axis. Where neither side has two good channels
-next to it, the channel is interpolated linearly between its nearest good
-neighbours, or takes the nearest good channel at the edges of the array.
+At the end of every complete record a channel is dead when its energy is below
+``HEALTH_FLOOR`` or below ``HEALTH_DEAD`` times the median energy of the
+channels not below the floor, and hot when it is not dead and its energy is above
+``HEALTH_HOT`` times that median or its overrange count is above
+``HEALTH_OVR``. A record with more than 32 flagged channels is unusable. The
+marks go into the slot header and the slot table before the slot can become
+FILLED, so a job never sees a record without its marks. A job that takes the
+record masks the flagged channels in addition to those of its ``CH_MASK``, and
+pass 2 replaces every masked channel by continuing the phase step of the two
+good channels on either side along the channel axis. Where neither side has
+two good channels next to it, the channel is interpolated linearly between its
+nearest good neighbours, or takes the nearest good channel at the edges of the
+array.
 
 Without the option the health words of the slot header are 0, channels whose
 ``CH_MASK`` bit is 0 are zeroed in pass 2, and the impulse, dead and hot
@@ -441,22 +511,34 @@ counters stay 0.
 
 Descriptors are 128 bytes long and sit in a ring of ``DESC_COUNT`` entries
 from ``DESC_BASE``. Software owns ``DESC_TAIL`` and the hardware owns
-``DESC_HEAD``. The ring is empty when they are equal. While ``CTRL.SEQ_EN`` is
-1, the sequencer is not stopped and the ring is not empty, it fetches the
-descriptor at ``DESC_HEAD`` with one 4-beat read burst and advances
-``DESC_HEAD`` by one (modulo ``DESC_COUNT``) when the fetch has completed.
-``DESC_TAIL`` is sampled when the sequencer decides whether to fetch, so a tail
-write during a fetch is seen at the next decision. Software must write only
-descriptors between ``DESC_TAIL`` and ``DESC_HEAD`` and must never move the tail
-backwards. The next descriptor is fetched and checked while pass 4 of the
-running job runs.
+``DESC_HEAD``. The ring is empty when they are equal, so it holds at most
+``DESC_COUNT - 1`` descriptors and a ring of one entry runs nothing. While
+``CTRL.SEQ_EN`` is 1, ``DESC_COUNT`` is not 0, the sequencer is not stopped
+and the ring is not empty, it fetches the descriptor at ``DESC_HEAD`` with one
+4-beat read burst and advances ``DESC_HEAD`` by one (modulo ``DESC_COUNT``)
+when the whole descriptor has arrived with OKAY responses. ``DESC_TAIL`` is
+sampled when the sequencer decides whether to fetch, so a tail write during a
+fetch is seen at the next decision. The next descriptor is fetched and checked
+while pass 4 of the running job runs. Clearing ``CTRL.SEQ_EN`` stops further
+fetches, and the running job and a descriptor already fetched still run.
+
+Software adds descriptors at ``DESC_TAIL`` and moves the tail forward, never
+backwards, and keeps ``DESC_TAIL`` below ``DESC_COUNT``. ``DESC_HEAD`` moves
+past an entry before its job runs, and the job writes its status word into
+that entry when it ends. An entry behind ``DESC_HEAD`` may therefore be
+written again only after its status word has arrived (the JOB_DONE or JOB_ERR
+event of its job). ``DESC_HEAD`` is cleared only by reset. Software changes
+``DESC_BASE`` and ``DESC_COUNT`` only while ``CTRL.SEQ_EN`` is 0 and
+``STATUS.SEQ_BUSY`` is 0, and starts a new ring with ``DESC_TAIL`` equal to
+``DESC_HEAD``.
 
 5.2 Descriptor format
 ---------------------
 
 The descriptor holds the fields in the following table. Multi-byte fields are
 little-endian. Addresses are 64-bit fields of which bits 39:0 are used and bits
-63:40 must be 0.
+63:40 must be 0. Bits that the table does not list are ignored, except the
+STATUS field, which the block overwrites.
 
 ====== ========== ==============================================================
 Offset Bits       Field
@@ -505,7 +587,8 @@ ERR_LEN         L below 64, above 2^FFT_MAX_LOG2 or not a multiple of 16
 ERR_ANGLE       abs(ANGLE) above 5461 (30 degrees)
 ERR_SPEED       SOUND_SPEED below 1000 or above 2000
 ERR_GEOMETRY    ARRAY_PITCH * ADC_RATE below 2^14 * SOUND_SPEED or at or above
-                2^18 * SOUND_SPEED (``rho`` of ``doc/arith_stolt.rst`` outside 1/4 to 4)
+                2^18 * SOUND_SPEED (the ratio ``rho`` of *Steering, Stolt and
+                per-job constants* outside 1/4 to 4)
 ERR_DEMOD       DEMOD equal to 0 or at or above 32768
 ERR_BAND        BAND_LO below -N, BAND_HI above N - 1, BAND_LO above BAND_HI,
                 or BAND_LO or BAND_HI + 1 not a multiple of 32
@@ -544,7 +627,9 @@ the ring. The following rules are applied until one ends the search.
 1. If no slot is used and the acquisition counter has passed the job's number
    (``ACQ_NEXT_NUM`` is newer than ``ACQ_NUM``), the record was dropped and the
    job ends with ERR_NO_RECORD. If no slot is used and the number has not been
-   taken yet, the job waits.
+   taken yet, the job waits until an acquisition takes it or the job is
+   aborted. This wait has no bound, because it depends on the AFE and on
+   ``CTRL.ACQ_EN``.
 2. A slot with an older number belongs to no job. It is released and counted
    in ``CNT_SLOT_STALE``, and the search goes on.
 3. A slot with the job's number that is FILLING makes the job wait. The wait is
@@ -572,7 +657,9 @@ FIRST while no frame is open ends with ERR_FRAME. A job with FIRST while a frame
 is open abandons the open frame. After a job of a frame ends with an error,
 the later jobs of the same frame end with ERR_FRAME without migrating. The
 frame rules are applied after pairing, so such a job still pairs with and
-releases its record. ``CTRL.SEQ_RESTART`` closes the open frame.
+releases its record. The frame state changes when the status write of a job
+is answered. A fatal error (section 6.6) closes the open frame, so the first
+job after ``CTRL.SEQ_RESTART`` must carry FIRST.
 
 6.3 Passes
 ----------
@@ -583,17 +670,18 @@ after writes nor responses across IDs. The following table lists the passes
 for a record of ``L`` samples, axial size ``N`` and a band window of ``B``
 bins of the 2N grid.
 
-==== ===================== ========== ============ ==================== =============================================
-Pass Reads                 Lines      Transform    Writes               Applied on the way
-==== ===================== ========== ============ ==================== =============================================
-1    record, rows (64 x L) 128        N forward    M1 in A (64 x B)     zero padding L to N and half-bin rotation of
-                                                                        the odd half-grid in; band window out
-2    M1, columns           B          128 forward  M2 in B (B x 128)    channel repair or mask, steering delay and
-                                                                        time origin in; aperture padding 64 to 128
-3    M2, columns           128        N inverse    M3 in A (128 x N)    Stolt interpolation from B source bins to N
-                                                                        output bins in; (-1)^n sign out
-4    M3, columns           N          128 inverse  accumulator, images  lateral correction in; alignment to OUT_EXP
-==== ===================== ========== ============ ==================== =============================================
+==== ===================== ======= =========== =================== ============================== ======================
+Pass Reads                 Lines   Transform   Writes              On input                       On output
+==== ===================== ======= =========== =================== ============================== ======================
+1    record, rows (64 x L) 128     N forward   M1 in A (64 x B)    zero padding L to N, half-bin  band window
+                                                                   rotation of the odd half-grid
+2    M1, columns           B       128 forward M2 in B (B x 128)   channel repair or mask,        none
+                                                                   steering delay, time origin,
+                                                                   aperture padding 64 to 128
+3    M2, columns           128     N inverse   M3 in A (128 x N)   Stolt interpolation from B     (-1)^n sign
+                                                                   source bins to N output bins
+4    M3, columns           N       128 inverse accumulator, images lateral correction             alignment to OUT_EXP
+==== ===================== ======= =========== =================== ============================== ======================
 
 Pass 1 transforms every channel twice. Line ``l`` (0 to 127) is channel
 ``l mod 64`` of half-grid ``h = l div 64``. Half-grid 0 is the record as it
@@ -601,8 +689,9 @@ is and gives the even bins of the 2N grid. Half-grid 1 is the record with
 sample ``n`` rotated by ``e^(-j pi n / N)`` and gives the odd bins. Strips 0
 to 3 are half-grid 0 and strips 4 to 7 half-grid 1. Each line keeps only the
 ``B / 2`` bins of its half-grid that lie in the band window, in increasing
-frequency: position ``c`` of a half-grid-0 line is 2N-grid bin
-``BAND_LO + 2 c`` and of a half-grid-1 line bin ``BAND_LO + 2 c + 1``.
+frequency. Position ``c`` of a half-grid-0 line is 2N-grid bin
+``BAND_LO + 2 c``, and position ``c`` of a half-grid-1 line is bin
+``BAND_LO + 2 c + 1``.
 
 M1 and M2 store the band window as two half-grids. Column ``c`` of M1 and row
 ``c`` of M2 hold 2N-grid bin ``BAND_LO + 2 c`` for ``c < B / 2`` and bin
@@ -636,7 +725,8 @@ Bits    Field
 11      SAT, a saturation counter of the job's units was incremented
 15:12   reserved, 0
 31:16   ACQ_NUM of the descriptor
-63:32   CYCLES from the job becoming the running job to the status write
+63:32   CYCLES from the job becoming the running job to the forming of
+        this word, one cycle before the status write address is presented
 ======= ================================================================
 
 6.5 Status codes
@@ -680,7 +770,9 @@ whether it ends DONE or with an error, at every record length and in every
 build. A job that completes ends DONE once the last write response of its
 last pass has arrived. The job ends when the status write's response
 arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in that cycle, and the
-counters and interrupt follow the event timing of section 3.
+counters and interrupt follow the event timing of section 3. The next job is
+taken only after that response, so the memory traffic of two jobs never
+overlaps, apart from the fetch of the next descriptor.
 
 Pass 4 is empty for a job that writes nothing in it, which is a job with LAST
 set and both BMODE_EN and CPLX_EN clear, or, in a build without
@@ -703,12 +795,16 @@ reciprocal and sine units must not answer a flushed requester.
 An error response on a descriptor fetch or on a status write is final. Its
 code and descriptor index go into ``FATAL_STATUS``, the SEQ_STOP interrupt is
 raised, it is never retried, and the sequencer stops until software writes
-``CTRL.SEQ_RESTART``. After a fatal fetch error ``DESC_HEAD`` still points at
-the failed descriptor. A fetch error on the descriptor prefetched during pass 4
-lets the running job finish and write its status before the sequencer stops.
+``CTRL.SEQ_RESTART``, which has no effect at any other time. After a fatal
+fetch error ``DESC_HEAD`` still points at the failed descriptor. A fetch error
+on the descriptor prefetched during pass 4 lets the running job finish and
+write its status before the sequencer stops. A status write with an error
+response still updates ``LAST_STATUS`` and ``JOB_CYCLES`` and raises the
+JOB_DONE or JOB_ERR event of the job's own code, beside SEQ_STOP, although the
+status word in memory may not have been written.
 
 The exact order of the sequencer's steps, its pass configuration and its cycle
-counts are given in ``doc/arith_seq.rst``.
+counts are given in *Job sequencer and engine routing*.
 
 7. Memory formats
 =================
@@ -754,8 +850,9 @@ The complex image has ``N`` rows of 128 16+16-bit pixels, row-major, so pixel
 =============
 
 The interrupt sources are the bits of ``IRQ_STATUS`` in the following table.
-A bit is set by its event and cleared by writing 1. An event in the same cycle
-as the clear of its bit leaves the bit set.
+A bit is set by its event and cleared by writing 1. An event that meets the
+clear of its bit leaves the bit set, with the timing of section 3. Every job
+event is raised when the job's status write is answered.
 
 === ============= =========================================================
 Bit Name          Event
@@ -764,67 +861,95 @@ Bit Name          Event
 1   JOB_ERR       a job ended with an error code
 2   ACQ_DONE      a slot became FILLED
 3   ACQ_DROP      an acquisition was dropped on a full ring
-4   ACQ_DAMAGED   a slot became DAMAGED
+4   ACQ_DAMAGED   a slot became DAMAGED, or a discarded slot with a damaged
+                  acquisition was freed
 5   SEQ_STOP      the sequencer stopped on a fatal error
 6   AFE_SYNC      a short frame or lost sync
 7   SAT           a saturation counter was incremented
-8   DESC_EMPTY    the sequencer found the descriptor ring empty after a job
+8   DESC_EMPTY    a job ended while the descriptor ring was empty and no
+                  descriptor was fetched or waiting
 === ============= =========================================================
 
 9. Arithmetic
 =============
 
 The arithmetic of every stage is specified to the bit in the unit documents,
-which also give the meaning of the geometry, detection and schedule registers of
-section 3. The following
-table lists them.
+which also give the meaning of the geometry, detection and schedule registers
+of section 3. The following table lists them by title.
 
-=========================== ==========================================================
-Document                    Content
-=========================== ==========================================================
-``doc/arith_ddc.rst``       AFE ingest, DC tracking, mixing, FIR, saturation
-``doc/arith_health.rst``    impulse detection, energy, median, dead and hot marks,
-                            unusable records, channel repair
-``doc/arith_acq.rst``       acquisition writer bursts, slot table, AXI manager
-``doc/arith_dma.rst``       tile walks, padding, reorder and corner turns
-``doc/arith_fft.rst``       FFT stages, twiddles, schedules, output normalization,
-                            line exponents, input alignment, pass-4 alignment
-``doc/arith_stolt.rst``     NCO, sine and cosine, rotators, per-job constants,
-                            Stolt mapping, square root, reciprocal, interpolation
-``doc/arith_seq.rst``       descriptor fetch, checks, pairing, pass configuration,
-                            error containment and status write
-``doc/arith_comp.rst``      accumulation, CORDIC magnitude, log table, pixels,
-                            complex image
-=========================== ==========================================================
+=============================================== ==========================================================
+Document                                        Content
+=============================================== ==========================================================
+AFE ingest and DDC arithmetic                   AFE ingest, DC tracking, mixing, FIR, saturation
+Channel health arithmetic                       impulse detection, energy, median, dead and hot marks,
+                                                unusable records, channel repair
+Acquisition writer, slot table and AXI manager  acquisition writer bursts, slot table, AXI manager
+Tiled DMA                                       tile walks, padding, reorder and corner turns
+FFT engine arithmetic                           FFT stages, twiddles, schedules, output normalization,
+                                                line exponents, input alignment, pass-4 alignment
+Steering, Stolt and per-job constants           NCO, sine and cosine, rotators, per-job constants,
+                                                Stolt mapping, square root, reciprocal, interpolation
+Job sequencer and engine routing                descriptor fetch, checks, pairing, pass configuration,
+                                                error containment and status write
+Compounder and detector arithmetic              accumulation, CORDIC magnitude, log table, pixels,
+                                                complex image
+=============================================== ==========================================================
 
 10. Requests that meet
 ======================
 
 Where two requests can meet on one address or resource, the outcome is fixed
-as the following table lists.
+as the following table lists. A cycle ``a`` is the access phase of the APB
+write concerned, and the timing is that of section 3.
 
-============================================== ==============================================
+============================================== ==================================================
 Case                                           Outcome
-============================================== ==============================================
-Register write in the cycle of a shadow load   The shadow takes the old value; the write
+============================================== ==================================================
+Register write in the cycle of a shadow load   The shadow takes the old value, and the write
                                                lands in the live register for the next load
-Counter increment in the cycle of CNT_CLEAR    The counter is cleared
-Interrupt event in the cycle of its W1C clear  The bit stays set
-ABORT while the job writes its status          No effect; the status reports the outcome
+APB read of a register that the hardware       The read returns the value of its setup cycle,
+updates in the same cycle                      before the update
+``CNT_CLEAR`` and a counted event              Events pulsed up to cycle ``a - 1`` are cleared,
+                                               events from cycle ``a`` on are counted
+W1C clear and the event of the same bit        The bit stays set for an event pulsed in cycle
+                                               ``a - 1`` or later
+``DESC_TAIL`` write during a descriptor fetch  Seen at the next fetch decision
+``ABORT`` with no job running                  No effect, also on a descriptor that is fetched
+                                               and waiting, which then runs
+``ABORT`` while a job waits for its record     The job ends with ERR_ABORT, takes nothing and
+                                               uses up its number
+``ABORT`` while a rejected descriptor is       The check error is reported
+decided
+``ABORT`` while the per-job constants are      ERR_ABORT when they are complete (section 6.6)
+computed
+``ABORT`` in the cycle in which the last pass  The abort wins, and the job ends with ERR_ABORT
+is seen complete                               after containment
+``ABORT`` while the job writes its status      No effect, and the status reports the outcome
                                                already reached
-ABORT with no job running                      No effect
-ABORT while a job waits for its record         The job ends with ERR_ABORT and its number
-                                               is used up
-Tail write during a descriptor fetch           Seen at the next fetch decision
-Acquisition start while the writer drains      The new acquisition takes the next slot; the
-                                               earlier one's bursts complete first
+Abort, error response and guard fault in one   The code is ERR_GUARD, then the engine's error,
+cycle                                          then the compounder's error, then ERR_ABORT
+A further error during containment             The first code is kept
+Two jobs on one buffer                         Jobs run one after the other (section 6.6), so
+                                               consecutive jobs may share buffers, and the
+                                               angles of a frame share the accumulator
+A job's buffer and a ring                      The job ends with ERR_OVERLAP (section 5.3)
+A job's record slot and the writer             The writer writes only FREE slots, and the job
+                                               holds its slot until pass 1 has read it
+Status write into an entry that software       Not allowed, an entry is reused only after its
+writes again                                   status has arrived (section 5.1)
+Acquisition start while the writer drains      The new acquisition takes the next slot, and
+                                               the bursts of the earlier one complete first
 Acquisition start during an acquisition        The running one ends DAMAGED (restarted)
-Release of a FILLING slot by the sequencer     Discard flag set; the writer frees it after
-                                               its last response
-Write bursts of two clients in one cycle       Fixed priority (section 2.5); no interleaving
-Read responses of two clients                  Routed by ID; order across IDs is free
-Reset with bursts outstanding                  Abandoned; the memory is reset with the block
-============================================== ==============================================
+Acquisition start and the release of the slot  The start sees the slot state of the cycle
+it needs in one cycle                          before, so the acquisition is dropped
+Release of a FILLING slot by the sequencer     The discard flag is set, and the writer frees
+                                               the slot after its last response
+Release of a slot in the cycle of its outcome  The slot is freed at once
+Start pulse in a lost-sync cycle               Ignored and counted as one lost-sync event
+Write bursts of two clients in one cycle       Fixed priority (section 2.5), no interleaving
+Read responses of two clients                  Routed by ID, order across IDs is free
+Reset with bursts outstanding                  Abandoned, the memory is reset with the block
+============================================== ==================================================
 
 11. RAMs
 ========
@@ -927,13 +1052,14 @@ Instance                                           Words x bits Mapping
 
 A FIFO ``rdg_fifo`` keeps its words in registers up to 4,096 bits and in a
 two-port RAM above. In the default build only the compounder read buffer, which
-is listed in section 11.1, is above the limit. The register FIFOs of the
-default build are listed in the following table.
+is listed in section 11.1, is above the limit. The queue of four record
+events ahead of the acquisition writer (``u_acq_pace``) is not an ``rdg_fifo``.
+It shifts its entries toward the head, so that the head is always a register.
+The register FIFOs of the default build are listed in the following table.
 
 ================================================================ ============ =====
 Instance                                                         Words x bits Count
 ================================================================ ============ =====
-``u_acq_pace.u_queue``                                           4 x 543      1
 ``u_acq_writer.u_wq``                                            4 x 289      1
 ``u_acq_writer.u_wcmd_fifo``                                     4 x 5        1
 ``u_acq_writer.u_tag_fifo``                                      16 x 4       1

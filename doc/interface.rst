@@ -851,8 +851,8 @@ The complex image has ``N`` rows of 128 16+16-bit pixels, row-major, so pixel
 
 The interrupt sources are the bits of ``IRQ_STATUS`` in the following table.
 A bit is set by its event and cleared by writing 1. An event that meets the
-clear of its bit leaves the bit set, with the timing of section 3. Every job
-event is raised when the job's status write is answered.
+clear of its bit leaves the bit set, with the timing of section 3. JOB_DONE,
+JOB_ERR and DESC_EMPTY are raised when the job's status write is answered.
 
 === ============= =========================================================
 Bit Name          Event

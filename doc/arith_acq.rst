@@ -165,7 +165,7 @@ Word       Value
 ========== ====================================================================
 0          ``{5'b0, L, number}``
 1          ``i_acq_flags`` of the end pulse in bits 4:0
-2 to 7     health marks, threshold and counts (``doc/arith_health.rst`` section 6)
+2 to 7     health marks, threshold and counts (*Channel health arithmetic*, section 6)
 8 to 71    channel energies
 72 to 103  overrange counts, channel ``2w`` in bits 15:0 of word ``72 + w``
 104        median energy

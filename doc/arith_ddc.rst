@@ -376,7 +376,7 @@ Sample beat (slot with s = 3)      10
 ================================== ===============================
 
 In the build with channel health the impulse detector sits between the ingest
-and the DDC and delays the slot stream by 30 cycles (``doc/arith_health.rst``
+and the DDC and delays the slot stream by 30 cycles (*Channel health arithmetic*,
 section 3.3), so every DDC output of the table except the DC saturation and
 sync pulses is 30 cycles later at the top level. The unit testbench runs the
 ingest and the DDC without it.

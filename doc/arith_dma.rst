@@ -196,7 +196,7 @@ Field          Value
 ``o_pos``      position along the line, ``0`` to ``i_rd_line_len - 1``
 ``o_last``     1 on the beat of position ``i_rd_line_len - 1``, slot ``I - 1``
 ``o_data``     lane ``l``, element 0: element of line ``16 s + j NUM_LANES + l``
-               at position ``o_pos``; element 1: its paired element, or 0
+               at position ``o_pos``, element 1 its paired element, or 0
                when the pass is not paired
 ============== ===========================================================
 
@@ -213,13 +213,13 @@ The write side expects the stream order of section 5 for a pass of
 ``i_line``, ``i_pos`` and ``i_last`` against that order. Where line ``L``
 position ``p`` goes is chosen by ``i_wr_split`` as the following table lists.
 
-============= ============================ ===========================================
-``i_wr_split`` Output matrix               Element of line ``L``, position ``p``
-============= ============================ ===========================================
-0             ``i_wr_rows x i_wr_cols``    ``(L, p)``
-1             ``(i_wr_rows / 2) x          ``(L mod H, (L div H) i_wr_cols + p)`` with
-              (2 i_wr_cols)``              ``H = i_wr_rows / 2``
-============= ============================ ===========================================
+============== ============================ ===========================================
+``i_wr_split`` Output matrix                Element of line ``L``, position ``p``
+============== ============================ ===========================================
+0              ``i_wr_rows x i_wr_cols``    ``(L, p)``
+1              ``(i_wr_rows / 2) x          ``(L mod H, (L div H) i_wr_cols + p)`` with
+               (2 i_wr_cols)``              ``H = i_wr_rows / 2``
+============== ============================ ===========================================
 
 Pass 1 writes M1 with the split set, so that half-grid ``h`` of channel ``x``
 fills columns ``h B / 2`` to ``h B / 2 + B / 2 - 1`` of row ``x``. ``H`` must
@@ -279,39 +279,39 @@ first cycle after reset is accepted.
 The read side has the ports in the following table. ``NUM_LANES`` is a
 parameter (4 or 2).
 
-================= ===== ============ ===========================================
-Port              Dir   Width        Meaning
-================= ===== ============ ===========================================
-``i_clk``         in    1            clock
-``i_rst_n``       in    1            synchronous reset, active low
-``i_rd_base``     in    40           matrix base, 1 KiB aligned
-``i_rd_rows``     in    12           matrix rows, multiple of 16
-``i_rd_cols``     in    12           matrix columns, multiple of 16
-``i_rd_by_col``   in    1            lines are columns
-``i_rd_lines``    in    12           lines of the pass, ``M`` or ``2 M``
-``i_rd_line_len`` in    12           padded line length, at least the extent
-``i_rd_pair``     in    1            paired tiles (section 2.2)
-``i_rd_pair_ofs`` in    40           byte offset of the odd tile of a pair
-``i_rd_start``    in    1            start pulse
-``o_rd_done``     out   1            last beat delivered (pulse)
-``i_flush``       in    1            abandon the pass
-``i_stop``        in    1            load no new burst
-``o_idle``        out   1            idle, nothing outstanding
-``o_err``         out   1            error response (pulse)
-``o_err_resp``    out   2            response of the error
-``o_ar_valid``    out   1            read request
-``o_ar``          out   axi_ax_t     ID, address, length
-``i_ar_ready``    in    1            read request accepted
-``i_r_valid``     in    1            read data, never refused
-``i_r``           in    axi_r_t      ID, data, response, last
-``o_valid``       out   1            element beat valid
-``i_ready``       in    1            element beat accepted
+================= ===== ============= ===========================================
+Port              Dir   Width         Meaning
+================= ===== ============= ===========================================
+``i_clk``         in    1             clock
+``i_rst_n``       in    1             synchronous reset, active low
+``i_rd_base``     in    40            matrix base, 1 KiB aligned
+``i_rd_rows``     in    12            matrix rows, multiple of 16
+``i_rd_cols``     in    12            matrix columns, multiple of 16
+``i_rd_by_col``   in    1             lines are columns
+``i_rd_lines``    in    12            lines of the pass, ``M`` or ``2 M``
+``i_rd_line_len`` in    12            padded line length, at least the extent
+``i_rd_pair``     in    1             paired tiles (section 2.2)
+``i_rd_pair_ofs`` in    40            byte offset of the odd tile of a pair
+``i_rd_start``    in    1             start pulse
+``o_rd_done``     out   1             last beat delivered (pulse)
+``i_flush``       in    1             abandon the pass
+``i_stop``        in    1             load no new burst
+``o_idle``        out   1             idle, nothing outstanding
+``o_err``         out   1             error response (pulse)
+``o_err_resp``    out   2             response of the error
+``o_ar_valid``    out   1             read request
+``o_ar``          out   axi_ax_t      ID, address, length
+``i_ar_ready``    in    1             read request accepted
+``i_r_valid``     in    1             read data, never refused
+``i_r``           in    axi_r_t       ID, data, response, last
+``o_valid``       out   1             element beat valid
+``i_ready``       in    1             element beat accepted
 ``o_data``        out   NUM_LANES x 2 two ``cplx16_t`` per lane
-``o_strip``       out   7            strip number
-``o_line``        out   4            line of lane 0 within the strip
-``o_pos``         out   10           position along the line
-``o_last``        out   1            last beat of the strip
-================= ===== ============ ===========================================
+``o_strip``       out   7             strip number
+``o_line``        out   4             line of lane 0 within the strip
+``o_pos``         out   10            position along the line
+``o_last``        out   1             last beat of the strip
+================= ===== ============= ===========================================
 
 The write side has the ports in the following table.
 
@@ -415,8 +415,8 @@ exactly once in each harness.
 
 The corner turns and the reorder buffer are proved by k-induction with a free
 oracle place and datum, held after reset (``make formal``, described with its
-limits in ``doc/formal.rst``). The same rules are concurrent assertions at the
-end of each unit.
+limits in *Formal proofs of the corner turns, reorder buffer and slot table*).
+The same rules are concurrent assertions at the end of each unit.
 
 9.3 Synthesis
 -------------

@@ -327,8 +327,8 @@ The input alignment of section 8 cannot saturate.
 
 The aligner holds two tables of ``2 * N_max`` exponents (``exp_t``,
 ``N_max = 2^LOG2_N_MAX``), each in two banks of ``N_max`` entries. At every
-``i_start`` the tables swap roles: the table written in the previous pass
-becomes the read table and the other table is written in the new pass. While a
+``i_start`` the tables swap roles. The table written in the previous pass
+becomes the read table, and the other table is written in the new pass. While a
 pass runs, the engine writes the exponent of each output line at the global
 line index ``l = strip * 16 + line``. With ``H = i_lines / 2`` (64 in passes
 1 and 3, ``B / 2`` in pass 2), line ``l`` is stored in bank ``b = (l >= H)``
@@ -351,7 +351,8 @@ Pass   Element 0                                   Element 1
 2      line ``64 h + p`` (bank ``h``, address      not shifted
        ``p``) for ``p < 64``, with ``h = 1`` when
        the strip's first line ``16 * strip`` is
-       at least ``H``; not shifted for ``p >= 64``
+       at least ``H``, and not shifted for
+       ``p >= 64``
 3      line ``p`` (bank 0, address ``p``)          line ``B / 2 + p`` (bank
                                                    1, address ``p``)
 4      line ``p`` (bank ``p >= 64``, address       not shifted
@@ -542,7 +543,7 @@ Exponent tables, four banks        1p       4 x 1,024 x 8    4 of 1P_1024x8 (ali
 
 The layout build (``I = 8``, ``FFT_MAX_LOG2 = 9``) has delay lines of
 ``I * 2^(8 - t)`` steps, from 2,048 down to 8, whose shared rows are 144 bits
-wide. Its macros are listed in section 11 of ``doc/interface.rst``.
+wide. Its macros are listed in the interface datasheet, section 11.
 
 A one-port delay line of ``D`` steps holds ``D - 4`` words. A word
 takes one step in the lower output register of the butterfly, one in a write

@@ -32,7 +32,7 @@ zero.
 
 The health registers are in the following table. All of them are *acq*
 registers, so an acquisition uses the values of its start (the shadow load of
-``doc/arith_ddc.rst`` section 4.2). Every threshold at its reset value turns
+*AFE ingest and DDC arithmetic*, section 4.2). Every threshold at its reset value turns
 its test off, so the reset state marks nothing and replaces nothing.
 
 ============== ===== ====== =========== ======================================================
@@ -51,8 +51,8 @@ HEALTH_FLOOR   0x07C 31:0   0           Absolute energy floor ``F``, units of se
 3.1 Rule
 --------
 
-Let ``e[n]`` be the corrected samples of one channel (``doc/arith_ddc.rst``
-section 6), ``n = 0 .. 4 L - 1``, with ``e[n] = 0`` for the blanked samples
+Let ``e[n]`` be the corrected samples of one channel (*AFE ingest and DDC
+arithmetic*, section 6), ``n = 0 .. 4 L - 1``, with ``e[n] = 0`` for the blanked samples
 ``n < B``. The detector works on each channel separately and in the order of
 ``n``. It forms the output ``r[n]``, which enters the FIR in place of
 ``e[n]``. Blanked samples pass unchanged, and with ``T = 0`` every sample
@@ -127,7 +127,7 @@ never counted.
 Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
 detector delays the slot stream and every record event of the ingest by 30
 cycles, so in the build with channel health every DDC output of
-``doc/arith_ddc.rst`` section 8.2 is 30 cycles later. It runs at the full
+*AFE ingest and DDC arithmetic*, section 8.2, is 30 cycles later. It runs at the full
 rate of 16 lanes per cycle and has no backpressure.
 
 3.4 Threshold
@@ -216,8 +216,8 @@ of every hot channel count one, whatever the later outcome of the slot.
 7. Records and the writer
 =========================
 
-Only a record that ends complete and gets a header (``doc/arith_acq.rst``
-section 2.7) is marked. The energies are copied into the marking registers
+Only a record that ends complete and gets a header (*Acquisition writer, slot
+table and AXI manager*, section 2.7) is marked. The energies are copied into the marking registers
 four cycles after its end pulse at the writer input, when the last squares
 have been added, the accumulation of the next record starts afresh at its
 first sample, and the marks are complete 121 cycles after the end pulse. The writer presents the header's first AW request only when the

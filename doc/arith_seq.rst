@@ -155,7 +155,7 @@ twice, so the slot is released after the second reading (section 2.3).
 
 Pass 4 of a job that writes nothing in it is empty (interface datasheet,
 section 6.6). The sequencer decides this from the buffers that the checks
-found in use: the pass is empty when neither BMODE nor CPLX is used and the
+found in use. The pass is empty when neither BMODE nor CPLX is used and the
 job does not write the accumulator (LAST set, or no compounder). The empty
 pass is set up and its configuration loaded as usual, but neither the engine
 nor the compounder is started. Both are taken as done in the setup cycle, so
@@ -459,7 +459,7 @@ table lists the tests, which ``make test`` runs.
 Test                   Content
 ====================== ==========================================================
 seq_clean_jobs         six jobs of 64 to 256 samples in one frame, passes with
-                       their per-job values and DMA windows, events; the last
+                       their per-job values and DMA windows, events, and the last
                        job's SCRATCH_B ends exactly at 2^40
 seq_clean_slow_bus     the same at 30% ready
 seq_random_init        the same from a random start state

@@ -346,9 +346,10 @@ The registers without a shadow are read by the hardware at fixed points.
 ``ARRAY_PITCH`` and ``ADC_RATE`` are sampled when a descriptor is checked, which
 for a prefetched descriptor is during pass 4 of the job before it.
 ``FFT_SCHED_Pn`` is sampled when pass ``n`` is set up. The ``DESC_*``
-registers are read at every fetch decision, and the ``RING_*`` registers when
-an acquisition starts, when a descriptor is checked and when pass 1 is set up
-(sections 4.1 and 5.1 give the rules for changing them). Software changes the
+registers are read at every fetch decision. The ``RING_*`` registers are read
+when an acquisition starts, when a descriptor is checked and when pass 1 is set
+up, and the slot table follows ``RING_SLOTS`` in every cycle (sections 4.1 and
+5.1 give the rules for changing them). Software changes the
 geometry and schedule registers only between jobs, because a change while a
 job runs reaches the job's later passes or the next job, depending on its
 timing.

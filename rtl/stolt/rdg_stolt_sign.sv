@@ -46,12 +46,12 @@ module rdg_stolt_sign
   logic                    negate;
   logic                    fifo_full;
   logic                    fifo_empty;
+  // Read by the occupancy assertion only
   logic    [          1:0] fifo_count;
   logic                    beat;
 
   assign negate  = i_en && i_pos[0];
   assign o_ready = !fifo_full;
-  // fifo_count is kept for the occupancy assertion only
   assign beat    = i_valid && o_ready;
 
   always_comb begin

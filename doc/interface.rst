@@ -657,8 +657,9 @@ A frame is the run of jobs from one with FIRST to one with LAST. A job without
 FIRST while no frame is open ends with ERR_FRAME. A job with FIRST while a frame
 is open abandons the open frame. After a job of a frame ends with an error,
 the later jobs of the same frame end with ERR_FRAME without migrating. The
-frame rules are applied after pairing, so such a job still pairs with and
-releases its record. The frame state changes when the status write of a job
+frame rules are applied after the descriptor checks and after pairing, so a job
+that fails a check reports the check's code, and a job that breaks a frame rule
+still pairs with and releases its record. The frame state changes when the status write of a job
 is answered. A fatal error (section 6.6) closes the open frame, so the first
 job after ``CTRL.SEQ_RESTART`` must carry FIRST.
 

@@ -51,6 +51,8 @@
 #define RDG_STATUS_SEQ_STOPPED_MASK              0x00000002u
 #define RDG_STATUS_ACQ_ACTIVE_SHIFT              2u
 #define RDG_STATUS_ACQ_ACTIVE_MASK               0x00000004u
+#define RDG_STATUS_RING_LOCKED_SHIFT             3u
+#define RDG_STATUS_RING_LOCKED_MASK              0x00000008u
 #define RDG_STATUS_PASS_SHIFT                    4u
 #define RDG_STATUS_PASS_MASK                     0x00000070u
 #define RDG_STATUS_JOB_ACQ_NUM_SHIFT             16u
@@ -84,19 +86,22 @@
 #define RDG_IRQ_ENABLE_ENABLE_SHIFT              0u
 #define RDG_IRQ_ENABLE_ENABLE_MASK               0x000001FFu
 
-/* DESC_BASE_LO, read-write */
+/* DESC_BASE_LO, read-write and written only while STATUS.SEQ_BUSY is 0 and
+ * DESC_HEAD equals DESC_TAIL */
 #define RDG_DESC_BASE_LO_OFFSET                  0x020u
 #define RDG_DESC_BASE_LO_RESET                   0x00000000u
 #define RDG_DESC_BASE_LO_BASE_SHIFT              7u
 #define RDG_DESC_BASE_LO_BASE_MASK               0xFFFFFF80u
 
-/* DESC_BASE_HI, read-write */
+/* DESC_BASE_HI, read-write and written only while STATUS.SEQ_BUSY is 0 and
+ * DESC_HEAD equals DESC_TAIL */
 #define RDG_DESC_BASE_HI_OFFSET                  0x024u
 #define RDG_DESC_BASE_HI_RESET                   0x00000000u
 #define RDG_DESC_BASE_HI_BASE_SHIFT              0u
 #define RDG_DESC_BASE_HI_BASE_MASK               0x000000FFu
 
-/* DESC_COUNT, read-write */
+/* DESC_COUNT, read-write and written only while STATUS.SEQ_BUSY is 0 and
+ * DESC_HEAD equals DESC_TAIL */
 #define RDG_DESC_COUNT_OFFSET                    0x028u
 #define RDG_DESC_COUNT_RESET                     0x00000000u
 #define RDG_DESC_COUNT_COUNT_SHIFT               0u
@@ -114,25 +119,25 @@
 #define RDG_DESC_TAIL_TAIL_SHIFT                 0u
 #define RDG_DESC_TAIL_TAIL_MASK                  0x00001FFFu
 
-/* RING_BASE_LO, read-write and written only while CTRL.ACQ_EN is 0 */
+/* RING_BASE_LO, read-write and written only while STATUS.RING_LOCKED is 0 */
 #define RDG_RING_BASE_LO_OFFSET                  0x040u
 #define RDG_RING_BASE_LO_RESET                   0x00000000u
 #define RDG_RING_BASE_LO_BASE_SHIFT              10u
 #define RDG_RING_BASE_LO_BASE_MASK               0xFFFFFC00u
 
-/* RING_BASE_HI, read-write and written only while CTRL.ACQ_EN is 0 */
+/* RING_BASE_HI, read-write and written only while STATUS.RING_LOCKED is 0 */
 #define RDG_RING_BASE_HI_OFFSET                  0x044u
 #define RDG_RING_BASE_HI_RESET                   0x00000000u
 #define RDG_RING_BASE_HI_BASE_SHIFT              0u
 #define RDG_RING_BASE_HI_BASE_MASK               0x000000FFu
 
-/* RING_STRIDE, read-write and written only while CTRL.ACQ_EN is 0 */
+/* RING_STRIDE, read-write and written only while STATUS.RING_LOCKED is 0 */
 #define RDG_RING_STRIDE_OFFSET                   0x048u
 #define RDG_RING_STRIDE_RESET                    0x00000000u
 #define RDG_RING_STRIDE_STRIDE_SHIFT             10u
 #define RDG_RING_STRIDE_STRIDE_MASK              0x00FFFC00u
 
-/* RING_SLOTS, read-write and written only while CTRL.ACQ_EN is 0 */
+/* RING_SLOTS, read-write and written only while STATUS.RING_LOCKED is 0 */
 #define RDG_RING_SLOTS_OFFSET                    0x04Cu
 #define RDG_RING_SLOTS_RESET                     0x00000000u
 #define RDG_RING_SLOTS_SLOTS_SHIFT               0u

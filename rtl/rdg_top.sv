@@ -160,11 +160,9 @@ module rdg_top
   reg_status_t reg_status;
   logic ctl_abort;
   logic ctl_seq_restart;
-  // The register file clears its own counters
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic ctl_cnt_clear;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic acq_begin;
+  logic acq_pending;
+  logic pace_start;
   logic frame_start;
 
   rdg_regs #(
@@ -187,6 +185,7 @@ module rdg_top
       .o_apb_prdata (o_apb_prdata),
       .o_apb_pslverr(o_apb_pslverr),
       .i_acq_start  (acq_begin),
+      .i_slot_start (pace_start),
       .i_frame_start(frame_start),
       .i_events     (reg_events),
       .i_sat        (sat_counts),
@@ -200,7 +199,6 @@ module rdg_top
       .o_fft_sched  (fft_sched),
       .o_abort      (ctl_abort),
       .o_seq_restart(ctl_seq_restart),
-      .o_cnt_clear  (ctl_cnt_clear),
       .o_irq        (o_irq)
   );
 
@@ -236,6 +234,7 @@ module rdg_top
       .i_acq_blank    (acq_cfg.blank),
       .i_acq_dc_shift (acq_cfg.dc_shift),
       .o_acq_begin    (acq_begin),
+      .o_acq_pending  (acq_pending),
       .o_slot_valid   (slot_valid),
       .o_slot_phase   (slot_phase),
       .o_slot_step    (slot_step),
@@ -378,7 +377,6 @@ module rdg_top
   // ===========================================================================
   // Acquisition writer and slot table
   // ===========================================================================
-  logic                         pace_start;
   logic        [     LEN_W-1:0] pace_len;
   logic                         pace_valid;
   logic        [   PHASE_W-1:0] pace_phase;
@@ -572,6 +570,7 @@ module rdg_top
 
     reg_status                = job_status;
     reg_status.acq_active     = acq_active;
+    reg_status.acq_pending    = acq_pending;
     reg_status.acq_next_num   = acq_next_num;
     for (int slot = 0; slot < MAX_SLOTS; slot++) begin
       reg_status.slot_state[slot] = slots[slot].state;

@@ -22,6 +22,7 @@ SV_MAP = ROOT / "dv" / "units" / "regs" / "rdg_regs_map.svh"
 
 ACCESS_TYPES = ("RO", "RW", "W1C", "W1P")
 SHADOW_CODES = {"": 0, "acq": 1, "frame": 2}
+LOCK_CODES = ("", "ring", "desc")
 RULE = "=" * 77
 
 
@@ -71,6 +72,8 @@ class Register:
             raise ValueError(f"{self.name}: offset not word aligned")
         if self.shadow not in SHADOW_CODES:
             raise ValueError(f"{self.name}: unknown shadow {self.shadow}")
+        if self.lock not in LOCK_CODES:
+            raise ValueError(f"{self.name}: unknown lock {self.lock}")
 
     def add(self, field):
         if any(f.mask & field.mask for f in self.fields):
@@ -138,6 +141,10 @@ SHADOW_WORDS = {
     "acq": "shadowed at each acquisition start",
     "frame": "shadowed at each frame start",
 }
+LOCK_WORDS = {
+    "ring": "written only while STATUS.RING_LOCKED is 0",
+    "desc": "written only while STATUS.SEQ_BUSY is 0 and DESC_HEAD equals DESC_TAIL",
+}
 
 
 def names(items):
@@ -159,7 +166,7 @@ def register_note(register):
     if register.shadow:
         notes.append(SHADOW_WORDS[register.shadow])
     if register.lock:
-        notes.append(f"written only while CTRL.{register.lock} is 0")
+        notes.append(LOCK_WORDS[register.lock])
     text = f"{register.name}, {names(notes)}"
     lines = textwrap.wrap(text, width=74)
     if len(lines) == 1:
@@ -260,7 +267,8 @@ def sv_map(registers):
         ("RDG_WORD_W1C_MASK", lambda o, r: f"32'h{r.mask_of('W1C'):08X}"),
         ("RDG_WORD_W1P_MASK", lambda o, r: f"32'h{r.mask_of('W1P'):08X}"),
         ("RDG_WORD_SHADOW", lambda o, r: f"{SHADOW_CODES[r.shadow]}"),
-        ("RDG_WORD_ACQ_LOCK", lambda o, r: f"{int(r.lock == 'ACQ_EN')}"),
+        ("RDG_WORD_RING_LOCK", lambda o, r: f"{int(r.lock == 'ring')}"),
+        ("RDG_WORD_DESC_LOCK", lambda o, r: f"{int(r.lock == 'desc')}"),
         ("RDG_WORD_FROM_BUILD", lambda o, r: f"{int(r.from_build)}"),
     )
     for name, value in columns:

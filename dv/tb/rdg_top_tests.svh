@@ -217,21 +217,29 @@ endtask
 // Register tests
 // -----------------------------------------------------------------------------
 task automatic test_reg_reset();
-  // Read data of an access that must fail is not checked
-  /* verilator lint_off UNUSEDSIGNAL */
   bit [31:0] value;
-  /* verilator lint_on UNUSEDSIGNAL */
   build_reg_table();
   env.apb.read_check(REG_BUILD, BUILD_WORD, '1, 1'b0, "BUILD of the build under test");
   check_reset_values("after reset");
 
-  // Write and read back every writable field, with random strobes
+  // Write and read back every writable field, with random strobes. The
+  // tail is kept below the random ring size, which refuses any other value.
   foreach (reg_table[i]) begin
     bit [31:0] data = $urandom;
     bit [3:0]  strb = 4'($urandom);
-    bit [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    bit [31:0] byte_mask;
     if (reg_table[i].read_only || reg_table[i].rw_mask == 0) continue;
     if (reg_table[i].addr >= REG_RING_BASE_LO && reg_table[i].addr <= REG_RING_SLOTS) data = data & 32'hFFFF_FFF0;
+    if (reg_table[i].addr == REG_DESC_TAIL) begin
+      env.apb.read(REG_DESC_COUNT, value);
+      if (value == 0) begin
+        env.apb.write(REG_DESC_TAIL, data, 4'hF, 1'b1);
+        continue;
+      end
+      data = $urandom_range(value - 1, 0);
+      strb = 4'hF;
+    end
+    byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     env.apb.write(reg_table[i].addr, data, strb);
     env.apb.read_check(reg_table[i].addr,
                        ((data & byte_mask) | (reg_table[i].reset & ~byte_mask)) & reg_table[i].rw_mask,

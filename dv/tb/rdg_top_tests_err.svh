@@ -429,9 +429,21 @@ task automatic test_reg_fields();
     env.apb.read_check(reg_table[i].addr, reg_table[i].reset, '1, 1'b0, {reg_table[i].name, " after writes"});
   end
 
-  // Every field stores all ones and all zeros, and unlisted bits read 0
+  // Every field stores all ones and all zeros, and unlisted bits read 0.
+  // RING_SLOTS refuses all ones as above 16 slots, and DESC_TAIL every value
+  // while DESC_COUNT is back at 0.
   foreach (reg_table[i]) begin
     if (reg_table[i].read_only || reg_table[i].rw_mask == 0 || reg_table[i].addr == REG_CTRL) continue;
+    if (reg_table[i].addr == REG_RING_SLOTS || reg_table[i].addr == REG_DESC_TAIL) begin
+      env.apb.write(reg_table[i].addr, 32'hFFFF_FFFF, 4'hF, 1'b1);
+      env.apb.read_check(reg_table[i].addr, 32'h0, '1, 1'b0, {reg_table[i].name, " after all ones"});
+      if (reg_table[i].addr == REG_RING_SLOTS) begin
+        env.apb.write(REG_RING_SLOTS, 32'd16);
+        env.apb.read_check(REG_RING_SLOTS, 32'd16, '1, 1'b0, "RING_SLOTS 16");
+        env.apb.write(REG_RING_SLOTS, 32'h0);
+      end
+      continue;
+    end
     env.apb.write(reg_table[i].addr, 32'hFFFF_FFFF);
     env.apb.read_check(reg_table[i].addr, reg_table[i].rw_mask, '1, 1'b0, {reg_table[i].name, " all ones"});
     env.apb.write(reg_table[i].addr, 32'h0);

@@ -21,6 +21,7 @@ module rdg_afe_ingest
     input  logic [   BLANK_W-1:0] i_acq_blank,
     input  logic [DC_SHIFT_W-1:0] i_acq_dc_shift,
     output logic                  o_acq_begin,
+    output logic                  o_acq_pending,
 
     // Slot stream
     output logic                                  o_slot_valid,
@@ -151,7 +152,8 @@ module rdg_afe_ingest
   end
 
   // The register file loads its shadow at the end of this cycle
-  assign o_acq_begin = begin_now;
+  assign o_acq_begin   = begin_now;
+  assign o_acq_pending = pending_r;
 
   // ---------------------------------------------------------------------------
   // Stage 1: slot registers

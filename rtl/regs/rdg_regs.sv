@@ -30,8 +30,9 @@ module rdg_regs
     output logic [APB_DATA_W-1:0] o_apb_prdata,
     output logic                  o_apb_pslverr,
 
-    // Shadow loads
+    // Shadow loads and acquisition starts
     input logic i_acq_start,
+    input logic i_slot_start,
     input logic i_frame_start,
 
     // Events and status
@@ -51,7 +52,6 @@ module rdg_regs
     // Control pulses and interrupt
     output logic o_abort,
     output logic o_seq_restart,
-    output logic o_cnt_clear,
     output logic o_irq
 );
 
@@ -95,6 +95,15 @@ module rdg_regs
   logic                                                  addr_mapped;
   logic                                                  addr_read_only;
   logic                                                  addr_ring;
+  logic                                                  addr_desc;
+  logic                                                  ring_in_use;
+  logic                                                  ring_locked;
+  logic                                                  desc_in_use;
+  logic                                                  slots_taken;
+  logic                                                  value_refused;
+  logic         [       RING_SLOTS_W-1:0]                slots_written;
+  logic         [         DESC_IDX_W-1:0]                tail_written;
+  logic         [       ACQ_FLIGHT_W-1:0]                acq_flight_r;
   logic                                                  case_mapped;
   logic                                                  case_read_only;
   logic                                                  word_aligned;
@@ -148,7 +157,6 @@ module rdg_regs
   chan_events_t                                          chan_r;
   logic                                                  abort_r;
   logic                                                  restart_r;
-  logic                                                  cnt_clear_r;
   logic                                                  ctrl_write;
   logic                                                  cnt_clear_now;
 
@@ -180,6 +188,12 @@ module rdg_regs
   end
 
   assign ones_written = i_apb_pwdata & strobe_mask;
+
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_word,
+                                                  input logic [APB_DATA_W-1:0] new_word,
+                                                  input logic [APB_DATA_W-1:0] mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Address decode and read mux
@@ -235,6 +249,7 @@ module rdg_regs
       .i_ring_base  (ring_base_r),
       .i_ring_stride(ring_stride_r),
       .i_ring_slots (ring_slots_r),
+      .i_ring_locked(ring_locked),
       .i_acq_live   (acq_live_r),
       .i_det_live   (det_live_r),
       .i_geom       (geom_r),
@@ -243,8 +258,40 @@ module rdg_regs
       .o_value      (read_value),
       .o_mapped     (case_mapped),
       .o_read_only  (case_read_only),
-      .o_ring       (addr_ring)
+      .o_ring       (addr_ring),
+      .o_desc       (addr_desc)
   );
+
+  // ---------------------------------------------------------------------------
+  // Ring locks and refused values
+  // ---------------------------------------------------------------------------
+  // An acquisition is counted from its begin at the ingest until its start
+  // reaches the slot table, which covers the DDC and health pipelines that
+  // neither STATUS.ACQ_ACTIVE nor the slot states see.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_flight_r <= '0;
+    end else begin
+      acq_flight_r <= acq_flight_r + ACQ_FLIGHT_W'(i_acq_start) - ACQ_FLIGHT_W'(i_slot_start);
+    end
+  end
+
+  // The descriptor checks compare a job's buffers with the raw-record ring, so
+  // a busy sequencer also holds the ring
+  assign slots_taken = (i_status.slot_state != '0);
+  assign ring_in_use = i_status.acq_pending || i_status.acq_active || (acq_flight_r != '0) ||
+                       slots_taken || i_status.seq_busy;
+  assign ring_locked = acq_en_r || ring_in_use;
+
+  // A size or base change moves entries under a fetch or a queued descriptor
+  assign desc_in_use = i_status.seq_busy || (i_status.desc_head != desc_tail_r);
+
+  // Values are judged after the strobes, as the register would hold them
+  assign slots_written = RING_SLOTS_W'(merge(APB_DATA_W'(ring_slots_r), i_apb_pwdata, strobe_mask));
+  assign tail_written = DESC_IDX_W'(merge(APB_DATA_W'(desc_tail_r), i_apb_pwdata, strobe_mask));
+  assign value_refused =
+      ((i_apb_paddr == ADDR_RING_SLOTS) && (slots_written > RING_SLOTS_W'(MAX_SLOTS))) ||
+      ((i_apb_paddr == ADDR_DESC_TAIL) && (tail_written >= desc_count_r));
 
   // ---------------------------------------------------------------------------
   // Transfer capture
@@ -254,7 +301,7 @@ module rdg_regs
   // decode. All six window words are held in the setup phase and the word is
   // picked after the register, because the address decode and the 64-way
   // channel select do not fit in the setup cycle together.
-  assign addr_mapped    = case_mapped || fir_hit || sched_hit || gcnt_hit || chcnt_hit;
+  assign addr_mapped = case_mapped || fir_hit || sched_hit || gcnt_hit || chcnt_hit;
   assign addr_read_only = case_read_only || gcnt_hit || chcnt_hit;
 
   always_comb begin
@@ -265,6 +312,8 @@ module rdg_regs
     if (apb_capture) begin
       slverr_nxt = !addr_mapped ||
           (i_apb_pwrite && addr_read_only) ||
+          (i_apb_pwrite && (value_refused || (addr_desc && desc_in_use))) ||
+          (i_apb_pwrite && addr_ring && ring_in_use) ||
           (i_apb_pwrite && addr_ring && acq_en_r);
       if (!i_apb_pwrite) begin
         rdata_nxt = read_value;
@@ -312,12 +361,6 @@ module rdg_regs
   // ---------------------------------------------------------------------------
   // Writes decode the address held from the setup phase, which keeps the APB
   // inputs off the decode path. PADDR is stable across the transfer.
-  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_word,
-                                                  input logic [APB_DATA_W-1:0] new_word,
-                                                  input logic [APB_DATA_W-1:0] mask);
-    return (old_word & ~mask) | (new_word & mask);
-  endfunction
-
   always_comb begin
     logic [APB_DATA_W-1:0] word;
 
@@ -378,6 +421,10 @@ module rdg_regs
         ADDR_DESC_COUNT: begin
           word           = merge(APB_DATA_W'(desc_count_r), i_apb_pwdata, strobe_mask);
           desc_count_nxt = word[DESC_IDX_W-1:0];
+          // A new size restarts the ring at entry 0, where the fetch moves its head
+          if (desc_count_nxt != desc_count_r) begin
+            desc_tail_nxt = '0;
+          end
         end
         ADDR_DESC_TAIL: begin
           word          = merge(APB_DATA_W'(desc_tail_r), i_apb_pwdata, strobe_mask);
@@ -477,19 +524,16 @@ module rdg_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      abort_r     <= 1'b0;
-      restart_r   <= 1'b0;
-      cnt_clear_r <= 1'b0;
+      abort_r   <= 1'b0;
+      restart_r <= 1'b0;
     end else begin
-      abort_r     <= ctrl_write && ones_written[CTRL_ABORT_BIT];
-      restart_r   <= ctrl_write && ones_written[CTRL_RESTART_BIT];
-      cnt_clear_r <= cnt_clear_now;
+      abort_r   <= ctrl_write && ones_written[CTRL_ABORT_BIT];
+      restart_r <= ctrl_write && ones_written[CTRL_RESTART_BIT];
     end
   end
 
   assign o_abort       = abort_r;
   assign o_seq_restart = restart_r;
-  assign o_cnt_clear   = cnt_clear_r;
 
   // ---------------------------------------------------------------------------
   // Event inputs
@@ -686,14 +730,29 @@ module rdg_regs
 
   a_pulse_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_abort || o_seq_restart || o_cnt_clear) |=> !(o_abort || o_seq_restart || o_cnt_clear));
+    (o_abort || o_seq_restart) |=> !(o_abort || o_seq_restart));
 
+  // A ring register changes only after a setup phase that saw the ring free
   a_ring_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) acq_en_r && $past(
-      acq_en_r
-  ) |-> $stable(
-      o_ring_cfg
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$stable(
+      {o_ring_cfg.base, o_ring_cfg.stride, o_ring_cfg.slots}
+  ) |-> $past(
+      !ring_locked, 2
   ));
+
+  a_ring_slots_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_slots_r <= RING_SLOTS_W'(MAX_SLOTS));
+
+  a_tail_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (desc_count_r == '0) ? (desc_tail_r == '0) : (desc_tail_r < desc_count_r));
+
+  a_flight_bounds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_slot_start && !i_acq_start && (acq_flight_r == '0)) &&
+    !(i_acq_start && !i_slot_start && (acq_flight_r == '1)));
 `endif
 
 endmodule

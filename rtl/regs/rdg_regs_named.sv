@@ -20,6 +20,7 @@ module rdg_regs_named
     input  logic        [AXI_ADDR_W-1:RING_ALIGN] i_ring_base,
     input  logic        [  STRIDE_W-1:RING_ALIGN] i_ring_stride,
     input  logic        [       RING_SLOTS_W-1:0] i_ring_slots,
+    input  logic                                  i_ring_locked,
     // The FIR taps are read through the table decode
     /* verilator lint_off UNUSEDSIGNAL */
     input  acq_cfg_t                              i_acq_live,
@@ -27,12 +28,16 @@ module rdg_regs_named
     input  det_cfg_t                              i_det_live,
     input  geom_cfg_t                             i_geom,
     input  logic        [               CH_W-1:0] i_ch_sel,
+    // A pending acquisition start reaches only the ring lock
+    /* verilator lint_off UNUSEDSIGNAL */
     input  reg_status_t                           i_status,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Read value and decode
     output logic        [         APB_DATA_W-1:0] o_value,
     output logic                                  o_mapped,
     output logic                                  o_read_only,
-    output logic                                  o_ring
+    output logic                                  o_ring,
+    output logic                                  o_desc
 );
 
   always_comb begin
@@ -40,6 +45,7 @@ module rdg_regs_named
     o_mapped    = 1'b1;
     o_read_only = 1'b0;
     o_ring      = 1'b0;
+    o_desc      = 1'b0;
 
     unique case (i_addr)
       ADDR_ID: begin
@@ -58,6 +64,7 @@ module rdg_regs_named
         o_value[STATUS_BUSY_BIT]               = i_status.seq_busy;
         o_value[STATUS_STOPPED_BIT]            = i_status.seq_stopped;
         o_value[STATUS_ACQ_BIT]                = i_status.acq_active;
+        o_value[STATUS_RING_LOCKED_BIT]        = i_ring_locked;
         o_value[STATUS_PASS_LSB+:PASS_NUM_W]   = i_status.pass;
         o_value[STATUS_ACQ_NUM_LSB+:ACQ_NUM_W] = i_status.job_acq_num;
         o_read_only                            = 1'b1;
@@ -70,12 +77,15 @@ module rdg_regs_named
       end
       ADDR_DESC_BASE_LO: begin
         o_value[ADDR_HI_LSB-1:DESC_ALIGN] = i_desc_base[ADDR_HI_LSB-1:DESC_ALIGN];
+        o_desc                            = 1'b1;
       end
       ADDR_DESC_BASE_HI: begin
         o_value[ADDR_HI_W-1:0] = i_desc_base[AXI_ADDR_W-1:ADDR_HI_LSB];
+        o_desc                 = 1'b1;
       end
       ADDR_DESC_COUNT: begin
         o_value[DESC_IDX_W-1:0] = i_desc_count;
+        o_desc                  = 1'b1;
       end
       ADDR_DESC_HEAD: begin
         o_value[DESC_IDX_W-1:0] = i_status.desc_head;

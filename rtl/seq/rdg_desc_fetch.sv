@@ -47,6 +47,10 @@ module rdg_desc_fetch
   fetch_state_e                   state_r;
   fetch_state_e                   state_nxt;
   index_t                         head_r;
+  index_t                         head;
+  index_t                         count_r;
+  logic                           count_changed;
+  logic                           head_moved;
   index_t                         index_r;
   logic         [ AXI_ADDR_W-1:0] entry_r;
   logic         [DESC_BEAT_W-1:0] beat_r;
@@ -62,8 +66,16 @@ module rdg_desc_fetch
   // ---------------------------------------------------------------------------
   // Fetch decision
   // ---------------------------------------------------------------------------
-  assign o_empty = (head_r == i_desc_tail);
-  assign launch    = (state_r == FETCH_IDLE) && i_allow && i_seq_en && (i_desc_count != '0) && !o_empty;
+  // A new ring size restarts the head at entry 0 in the cycle it is seen. The
+  // register file takes a size only with the ring idle and empty, and moves
+  // its tail to 0 at the same edge, so the ring stays empty.
+  assign count_changed = (i_desc_count != count_r);
+  assign head = count_changed ? '0 : head_r;
+  assign head_moved = count_changed && (head_r != '0);
+
+  assign o_empty = (head == i_desc_tail);
+  assign launch    = (state_r == FETCH_IDLE) && i_allow && i_seq_en && (i_desc_count != '0) &&
+                     !head_moved && !o_empty;
   assign last_beat = (state_r == FETCH_DATA) && i_r_valid && (beat_r == DESC_BEAT_W'(DESC_BEATS - 1));
   assign resp_bad = resp_bad_r || (i_r_valid && (i_r.resp != AXI_RESP_OKAY));
   assign head_next = (head_r >= i_desc_count - index_t'(1)) ? '0 : head_r + index_t'(1);
@@ -85,12 +97,14 @@ module rdg_desc_fetch
     if (!i_rst_n) begin
       state_r    <= FETCH_IDLE;
       head_r     <= '0;
+      count_r    <= '0;
       beat_r     <= '0;
       resp_bad_r <= 1'b0;
       valid_r    <= 1'b0;
       fatal_r    <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      count_r <= i_desc_count;
       valid_r <= last_beat && !resp_bad;
       fatal_r <= last_beat && resp_bad;
 
@@ -103,7 +117,9 @@ module rdg_desc_fetch
       end
 
       // The head moves only past a descriptor that arrived whole and clean
-      if (last_beat && !resp_bad) begin
+      if (count_changed) begin
+        head_r <= '0;
+      end else if (last_beat && !resp_bad) begin
         head_r <= head_next;
       end
     end
@@ -115,7 +131,8 @@ module rdg_desc_fetch
   // Entry address, one cycle ahead
   // The low sum and both candidates for the upper bits are registered before
   // the launch, which then only selects by the carry. The head never moves in
-  // the cycle before a launch, because the fetch is still busy in that cycle.
+  // the cycle before a launch, because the fetch is still busy in that cycle,
+  // and a restart that moves it holds the launch for the cycle it is seen.
   // A base written in the cycle before a launch takes effect from the next
   // fetch.
   localparam int ENTRY_LOW_W = DESC_IDX_W + DESC_SHIFT;
@@ -127,7 +144,7 @@ module rdg_desc_fetch
   logic [ENTRY_HIGH_W-1:0] base_high_inc_r;
 
   assign entry_low = (ENTRY_LOW_W + 1)'(i_desc_base[ENTRY_LOW_W-1:0]) +
-                     ((ENTRY_LOW_W + 1)'(head_r) << DESC_SHIFT);
+                     ((ENTRY_LOW_W + 1)'(head) << DESC_SHIFT);
 
   always_ff @(posedge i_clk) begin
     entry_low_r     <= entry_low;
@@ -191,7 +208,7 @@ module rdg_desc_fetch
     end
   end
 
-  assign o_head  = head_r;
+  assign o_head  = head;
   assign o_busy  = (state_r != FETCH_IDLE) || valid_r || fatal_r;
   assign o_valid = valid_r;
   assign o_fatal = fatal_r;
@@ -227,8 +244,18 @@ module rdg_desc_fetch
   else $error("%m: descriptor entry not aligned to its size");
 
   a_entry_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> $stable(head_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> $stable(head))
   else $error("%m: fetch launched in the cycle after the head moved");
+
+  a_head_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_desc_count != '0) && !count_changed |-> (head_r < i_desc_count))
+  else $error("%m: head %0d outside a ring of %0d entries", head_r, i_desc_count);
+
+  a_resize_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_changed |-> (state_r == FETCH_IDLE) && !valid_r && !fatal_r)
+  else $error("%m: ring size changed during a fetch");
 
   a_outcome_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_r && fatal_r))

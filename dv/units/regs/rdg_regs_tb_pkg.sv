@@ -29,6 +29,7 @@ package rdg_regs_tb_pkg;
     logic [31:0]  prdata;
     logic         pslverr;
     logic         acq_start;
+    logic         slot_start;
     logic         frame_start;
     reg_events_t  events;
     sat_counts_t  sat;
@@ -42,7 +43,6 @@ package rdg_regs_tb_pkg;
     fft_sched_t   fft_sched;
     logic         abort;
     logic         seq_restart;
-    logic         cnt_clear;
     logic         irq;
   } regs_sample_t;
 
@@ -138,7 +138,7 @@ package rdg_regs_tb_pkg;
     logic                slverr;
     logic                abort;
     logic                restart;
-    logic                cnt_clear;
+    int                  acq_flight;
     logic         [31:0] gcnt                      [     NUM_GCNT];
     logic         [15:0] chcnt                     [    NUM_CHCNT] [NUM_CH];
 
@@ -157,6 +157,11 @@ package rdg_regs_tb_pkg;
     int unsigned         hit_sixteen_lanes;
     int unsigned         hit_chcnt_full;
     int unsigned         hit_b2b;
+    int unsigned         hit_ring_refused;
+    int unsigned         hit_desc_refused;
+    int unsigned         hit_value_refused;
+    int unsigned         hit_ring_accepted;
+    int unsigned         hit_desc_accepted;
     reg_events_t         late_events;
     sat_counts_t         late_sat;
     chan_events_t        late_chan;
@@ -184,7 +189,7 @@ package rdg_regs_tb_pkg;
       slverr     = 1'b0;
       abort      = 1'b0;
       restart    = 1'b0;
-      cnt_clear  = 1'b0;
+      acq_flight = 0;
       foreach (gcnt[i]) gcnt[i] = '0;
       foreach (chcnt[k, c]) chcnt[k][c] = '0;
     endfunction
@@ -214,6 +219,33 @@ package rdg_regs_tb_pkg;
       return from_shadow ? (shadow[w] & mask) >> shift : (live[w] & mask) >> shift;
     endfunction
 
+    // The ring is locked while acquisitions are enabled, begun, pending or
+    // active, while a slot is not FREE and while the sequencer is busy
+    function bit ring_locked(input regs_sample_t s);
+      return field(RDG_CTRL_OFFSET, RDG_CTRL_ACQ_EN_MASK, 0) != 0 || acq_flight != 0 ||
+          s.status.acq_pending || s.status.acq_active || s.status.slot_state != '0 ||
+          s.status.seq_busy;
+    endfunction
+
+    function bit desc_locked(input regs_sample_t s);
+      return s.status.seq_busy ||
+          32'(s.status.desc_head) != field(RDG_DESC_TAIL_OFFSET, RDG_DESC_TAIL_TAIL_MASK, 0);
+    endfunction
+
+    // A refused value is judged after the strobes
+    function bit value_refused(input int w, input regs_sample_t s, input logic [31:0] strobe_mask);
+      logic [31:0] word;
+      word = (live[w] & ~strobe_mask) | (s.pwdata & strobe_mask);
+      case (RDG_WORD_OFFSET[w])
+        RDG_RING_SLOTS_OFFSET: return (word & RDG_RING_SLOTS_SLOTS_MASK) > MAX_SLOTS;
+        RDG_DESC_TAIL_OFFSET: begin
+          return (word & RDG_DESC_TAIL_TAIL_MASK) >=
+              field(RDG_DESC_COUNT_OFFSET, RDG_DESC_COUNT_COUNT_MASK, 0);
+        end
+        default: return 1'b0;
+      endcase
+    endfunction
+
     function logic [31:0] read_word(input int w, input regs_sample_t s);
       logic [31:0] value;
       int unsigned offset;
@@ -229,6 +261,7 @@ package rdg_regs_tb_pkg;
           value = 32'(s.status.seq_busy) << RDG_STATUS_SEQ_BUSY_SHIFT |
                   32'(s.status.seq_stopped) << RDG_STATUS_SEQ_STOPPED_SHIFT |
                   32'(s.status.acq_active) << RDG_STATUS_ACQ_ACTIVE_SHIFT |
+                  32'(ring_locked(s)) << RDG_STATUS_RING_LOCKED_SHIFT |
                   32'(s.status.pass) << RDG_STATUS_PASS_SHIFT |
                   32'(s.status.job_acq_num) << RDG_STATUS_JOB_ACQ_NUM_SHIFT;
         end
@@ -345,7 +378,6 @@ package rdg_regs_tb_pkg;
       if (!s.rst_n) return;
       if (s.abort !== abort) fail($sformatf("o_abort %b, expected %b", s.abort, abort));
       if (s.seq_restart !== restart) fail($sformatf("o_seq_restart %b", s.seq_restart));
-      if (s.cnt_clear !== cnt_clear) fail($sformatf("o_cnt_clear %b", s.cnt_clear));
       if (s.acq_cfg !== expected_acq()) fail("o_acq_cfg differs");
       if (s.det_cfg !== expected_det()) fail("o_det_cfg differs");
       if (s.ring_cfg !== expected_ring()) fail("o_ring_cfg differs");
@@ -494,10 +526,25 @@ package rdg_regs_tb_pkg;
           if (s.pwrite && (RDG_WORD_RW_MASK[w] | RDG_WORD_W1C_MASK[w] | RDG_WORD_W1P_MASK[w]) == 0) begin
             next_slverr = 1'b1;
           end
-          if (s.pwrite && RDG_WORD_ACQ_LOCK[w] != 0 && field(
-                  RDG_CTRL_OFFSET, RDG_CTRL_ACQ_EN_MASK, 0
-              ) != 0) begin
+          if (s.pwrite && RDG_WORD_RING_LOCK[w] != 0) begin
+            if (ring_locked(s)) begin
+              next_slverr = 1'b1;
+              hit_ring_refused++;
+            end else begin
+              hit_ring_accepted++;
+            end
+          end
+          if (s.pwrite && RDG_WORD_DESC_LOCK[w] != 0) begin
+            if (desc_locked(s)) begin
+              next_slverr = 1'b1;
+              hit_desc_refused++;
+            end else begin
+              hit_desc_accepted++;
+            end
+          end
+          if (s.pwrite && value_refused(w, s, strobe_mask)) begin
             next_slverr = 1'b1;
+            hit_value_refused++;
           end
           if (!s.pwrite) next_rdata = read_word(w, s);
         end
@@ -508,7 +555,6 @@ package rdg_regs_tb_pkg;
       abort = ctrl_write && (ones & RDG_CTRL_ABORT_MASK) != 0;
       restart = ctrl_write && (ones & RDG_CTRL_SEQ_RESTART_MASK) != 0;
       clear = ctrl_write && (ones & RDG_CTRL_CNT_CLEAR_MASK) != 0;
-      cnt_clear = clear;
 
       // Interrupts
       enable = 9'(field(RDG_IRQ_ENABLE_OFFSET, RDG_IRQ_ENABLE_ENABLE_MASK, 0));
@@ -547,11 +593,19 @@ package rdg_regs_tb_pkg;
       if (write_now && s.acq_start && RDG_WORD_SHADOW[w] == 1) hit_acq_load_with_write++;
       if (write_now && s.frame_start && RDG_WORD_SHADOW[w] == 2) hit_frame_load_with_write++;
 
-      // Writes
+      // Writes, of which a new ring size also restarts the tail
       if (write_now) begin
+        logic [31:0] old_value;
+        old_value = live[w];
         live[w] = (live[w] & ~(RDG_WORD_RW_MASK[w] & strobe_mask)) |
             (s.pwdata & RDG_WORD_RW_MASK[w] & strobe_mask);
+        if (RDG_WORD_OFFSET[w] == RDG_DESC_COUNT_OFFSET && live[w] != old_value) begin
+          live[index_of[RDG_DESC_TAIL_OFFSET]] = '0;
+        end
       end
+
+      // Acquisitions begun and not yet at the slot table
+      acq_flight += int'(s.acq_start) - int'(s.slot_start);
 
       held       = capture;
       slverr     = next_slverr;
@@ -571,6 +625,9 @@ package rdg_regs_tb_pkg;
                hit_acq_load_with_write, hit_frame_load_with_write);
       $display("model: sixteen lanes %0d, increments at full %0d", hit_sixteen_lanes,
                hit_chcnt_full);
+      $display("model: ring writes refused %0d, accepted %0d, descriptor ring %0d and %0d",
+               hit_ring_refused, hit_ring_accepted, hit_desc_refused, hit_desc_accepted);
+      $display("model: values refused %0d", hit_value_refused);
     endfunction
   endclass
   /* verilator lint_on UNUSEDSIGNAL */

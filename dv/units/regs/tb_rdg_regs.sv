@@ -19,6 +19,10 @@ module tb_rdg_regs #(
 
   localparam int CHAN_FULL_CYCLES = AFE_PHASES * (1 << CH_CNT_W) + 16;
 
+  // Cycles from an acquisition begin to its start at the slot table, about
+  // those of the DDC and health pipelines at the top level
+  localparam int SLOT_DELAY = 40;
+
   localparam logic [31:0] BUILD_EXPECTED =
       (32'(NUM_LANES) << RDG_BUILD_NUM_LANES_SHIFT) |
       (32'(FFT_MAX_LOG2) << RDG_BUILD_FFT_MAX_LOG2_SHIFT) |
@@ -54,6 +58,7 @@ module tb_rdg_regs #(
   chan_events_t chan;
   chan_events_t chan_raw;
   logic         acq_start;
+  logic         slot_start;
   logic         frame_start;
 
   acq_cfg_t     acq_cfg;
@@ -64,7 +69,6 @@ module tb_rdg_regs #(
   fft_sched_t   fft_sched;
   logic         abort;
   logic         seq_restart;
-  logic         cnt_clear;
   logic         irq;
 
   // Rates in events per thousand cycles
@@ -79,6 +83,16 @@ module tb_rdg_regs #(
   assign chan_raw    = chan_force_en ? chan_force : chan_rand;
   assign acq_start   = acq_start_rand | acq_start_force;
   assign frame_start = frame_start_rand | frame_start_force;
+
+  // Every begun acquisition reaches the slot table SLOT_DELAY cycles later
+  logic [SLOT_DELAY-1:0] slot_line;
+
+  always @(posedge clk) begin
+    if (!apb.rst_n) slot_line <= '0;
+    else slot_line <= {slot_line[SLOT_DELAY-2:0], acq_start};
+  end
+
+  assign slot_start = slot_line[SLOT_DELAY-1];
 
   // The health inputs are tied off when the unit is not built
   always_comb begin
@@ -114,6 +128,7 @@ module tb_rdg_regs #(
       .o_apb_prdata (apb.prdata),
       .o_apb_pslverr(apb.pslverr),
       .i_acq_start  (acq_start),
+      .i_slot_start (slot_start),
       .i_frame_start(frame_start),
       .i_events     (events),
       .i_sat        (sat),
@@ -127,7 +142,6 @@ module tb_rdg_regs #(
       .o_fft_sched  (fft_sched),
       .o_abort      (abort),
       .o_seq_restart(seq_restart),
-      .o_cnt_clear  (cnt_clear),
       .o_irq        (irq)
   );
 
@@ -173,11 +187,21 @@ module tb_rdg_regs #(
     end
     chan_rand <= next_chan;
 
+    // The inputs that lock the rings are clear in about half of the draws
     if (chance(rate_status)) begin
+      reg_status_t next_status;
       for (int i = 0; i < $bits(reg_status_t); i += 32) begin
         status_bits[i+:32] = $urandom;
       end
-      status <= reg_status_t'(status_bits);
+      next_status = reg_status_t'(status_bits);
+      if (chance(500)) begin
+        next_status.acq_pending = 1'b0;
+        next_status.acq_active  = 1'b0;
+        next_status.slot_state  = '0;
+        next_status.seq_busy    = 1'b0;
+      end
+      if (chance(500)) next_status.desc_head = desc_cfg.tail;
+      status <= next_status;
     end
 
     acq_start_rand   <= chance(rate_start);
@@ -194,7 +218,6 @@ module tb_rdg_regs #(
   int unsigned   tb_errors;
   int unsigned   abort_pulses;
   int unsigned   restart_pulses;
-  int unsigned   clear_pulses;
 
   always @(posedge clk) begin
     regs_sample_t s;
@@ -209,6 +232,7 @@ module tb_rdg_regs #(
     s.prdata      = apb.prdata;
     s.pslverr     = apb.pslverr;
     s.acq_start   = acq_start;
+    s.slot_start  = slot_start;
     s.frame_start = frame_start;
     s.events      = events;
     s.sat         = sat;
@@ -222,12 +246,10 @@ module tb_rdg_regs #(
     s.fft_sched   = fft_sched;
     s.abort       = abort;
     s.seq_restart = seq_restart;
-    s.cnt_clear   = cnt_clear;
     s.irq         = irq;
     if (model != null) model.step(s);
     abort_pulses <= abort_pulses + 32'(abort);
     restart_pulses <= restart_pulses + 32'(seq_restart);
-    clear_pulses <= clear_pulses + 32'(cnt_clear);
 
     cycle <= cycle + 1;
     if (cycle > watchdog_limit) begin
@@ -282,6 +304,50 @@ module tb_rdg_regs #(
     drv.transfer(write, addr, data, 4'hF, rdata, slverr, aborted);
     check(slverr === expect_error, $sformatf("%s at 0x%03h: PSLVERR %b", what, addr, slverr));
     if (!write && expect_error) check(rdata === '0, $sformatf("%s: read data not 0", what));
+  endtask
+
+  task automatic strobe_check(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input bit expect_error, input string what);
+    // Write data only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] rdata;
+    bit          aborted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        slverr;
+    drv.transfer(1'b1, addr, data, strb, rdata, slverr, aborted);
+    check(slverr === expect_error, $sformatf("%s at 0x%03h: PSLVERR %b", what, addr, slverr));
+  endtask
+
+  // Writes refused for their value or the descriptor ring lock, from the
+  // outputs that the model checks
+  function automatic bit refused_value(input logic [11:0] addr, input logic [31:0] data);
+    word_index_t w;
+    if (addr == 12'(RDG_RING_SLOTS_OFFSET)) return (data & RDG_RING_SLOTS_SLOTS_MASK) > MAX_SLOTS;
+    if (addr == 12'(RDG_DESC_TAIL_OFFSET)) begin
+      return (data & RDG_DESC_TAIL_TAIL_MASK) >= 32'(desc_cfg.count);
+    end
+    w = word_index_t'(model.word_index(addr));
+    if (RDG_WORD_DESC_LOCK[w] != 0) return status.seq_busy || (status.desc_head != desc_cfg.tail);
+    return 1'b0;
+  endfunction
+
+  task automatic status_check(input bit locked, input string what);
+    logic [31:0] data;
+    drv.read(12'(RDG_STATUS_OFFSET), data);
+    check(data[RDG_STATUS_RING_LOCKED_SHIFT] === locked, $sformatf(
+          "%s: STATUS.RING_LOCKED %b", what, data[RDG_STATUS_RING_LOCKED_SHIFT]));
+  endtask
+
+  // Every ring register refused, or each written with a legal value
+  task automatic ring_writes(input bit refused, input string what);
+    for (int w = 0; w < RDG_NUM_WORDS; w++) begin
+      logic [31:0] data;
+      if (RDG_WORD_RING_LOCK[w] == 0) continue;
+      data = $urandom;
+      if (RDG_WORD_OFFSET[w] == RDG_RING_SLOTS_OFFSET) data = $urandom_range(MAX_SLOTS, 1);
+      access_check(1'b1, 12'(RDG_WORD_OFFSET[w]), data, refused, {what, " ", rdg_word_name(w)});
+    end
+    status_check(refused, what);
   endtask
 
   function automatic logic [11:0] random_addr();
@@ -363,7 +429,8 @@ module tb_rdg_regs #(
       if (addr == 12'(RDG_CTRL_OFFSET)) continue;
       pattern[2] = $urandom;
       foreach (pattern[p]) begin
-        access_check(1'b1, addr, pattern[p], read_only, rdg_word_name(w));
+        access_check(1'b1, addr, pattern[p], read_only || refused_value(addr, pattern[p]),
+                     rdg_word_name(w));
         access_check(1'b0, addr, '0, 1'b0, rdg_word_name(w));
       end
     end
@@ -371,15 +438,18 @@ module tb_rdg_regs #(
     // The ring registers are locked while acquisition is enabled
     drv.write(12'(RDG_CTRL_OFFSET), RDG_CTRL_ACQ_EN_MASK);
     for (int w = 0; w < RDG_NUM_WORDS; w++) begin
-      if (RDG_WORD_ACQ_LOCK[w] != 0) begin
+      if (RDG_WORD_RING_LOCK[w] != 0) begin
         access_check(1'b1, 12'(RDG_WORD_OFFSET[w]), $urandom, 1'b1, "locked ring");
         access_check(1'b0, 12'(RDG_WORD_OFFSET[w]), '0, 1'b0, "locked ring read");
       end
     end
     drv.write(12'(RDG_CTRL_OFFSET), RDG_CTRL_SEQ_EN_MASK);
     for (int w = 0; w < RDG_NUM_WORDS; w++) begin
-      if (RDG_WORD_ACQ_LOCK[w] != 0) begin
-        access_check(1'b1, 12'(RDG_WORD_OFFSET[w]), $urandom, 1'b0, "unlocked ring");
+      if (RDG_WORD_RING_LOCK[w] != 0) begin
+        logic [31:0] data;
+        data = $urandom;
+        access_check(1'b1, 12'(RDG_WORD_OFFSET[w]), data, refused_value(
+                     12'(RDG_WORD_OFFSET[w]), data), "unlocked ring");
         drv.read(12'(RDG_WORD_OFFSET[w]), pattern[0]);
       end
     end
@@ -474,15 +544,10 @@ module tb_rdg_regs #(
     drv.write(12'(RDG_CTRL_OFFSET), RDG_CTRL_SEQ_RESTART_MASK);
     repeat (2) @(posedge clk);
     check(restart_pulses == pulses_before + 1, "one SEQ_RESTART pulse");
-    pulses_before = clear_pulses;
-    drv.write(12'(RDG_CTRL_OFFSET),
-              RDG_CTRL_CNT_CLEAR_MASK | RDG_CTRL_ABORT_MASK | RDG_CTRL_SEQ_RESTART_MASK);
-    repeat (2) @(posedge clk);
-    check(clear_pulses == pulses_before + 1, "one CNT_CLEAR pulse");
-    pulses_before = abort_pulses + restart_pulses + clear_pulses;
+    pulses_before = abort_pulses + restart_pulses;
     drv.write(12'(RDG_CTRL_OFFSET), '1, 4'b1101);
     repeat (2) @(posedge clk);
-    check(abort_pulses + restart_pulses + clear_pulses == pulses_before, "pulse without strobe");
+    check(abort_pulses + restart_pulses == pulses_before, "pulse without strobe");
     read_check(12'(RDG_CTRL_OFFSET), RDG_CTRL_SEQ_EN_MASK | RDG_CTRL_ACQ_EN_MASK,
                "CTRL reads only its RW bits");
     check(model.hit_w1c_with_event >= NUM_IRQ, "W1C in the event cycle not reached");
@@ -740,6 +805,117 @@ module tb_rdg_regs #(
     check(checked >= 50, $sformatf("only %0d registers found in the header", checked));
   endtask
 
+  // RING_SLOTS above 16 is refused and leaves the count as it was, also when
+  // the value comes from a partial write
+  task automatic test_ring_slots_limit();
+    quiet();
+    access_check(1'b1, 12'(RDG_RING_SLOTS_OFFSET), 32'd16, 1'b0, "RING_SLOTS 16");
+    for (int value = MAX_SLOTS + 1; value < 32; value++) begin
+      access_check(1'b1, 12'(RDG_RING_SLOTS_OFFSET), 32'(value), 1'b1, "RING_SLOTS above 16");
+      check(ring_cfg.slots == RING_SLOTS_W'(MAX_SLOTS), "refused RING_SLOTS reached the ring");
+    end
+    read_check(12'(RDG_RING_SLOTS_OFFSET), 32'd16, "RING_SLOTS after refused writes");
+    access_check(1'b1, 12'(RDG_RING_SLOTS_OFFSET), 32'hFFFF_FFF1, 1'b1,
+                 "RING_SLOTS 17 in a wide word");
+    access_check(1'b1, 12'(RDG_RING_SLOTS_OFFSET), 32'h20, 1'b0, "RING_SLOTS with an unlisted bit");
+    read_check(12'(RDG_RING_SLOTS_OFFSET), 32'd0, "RING_SLOTS field of an unlisted bit");
+    access_check(1'b1, 12'(RDG_RING_SLOTS_OFFSET), 32'd4, 1'b0, "RING_SLOTS 4");
+    strobe_check(12'(RDG_RING_SLOTS_OFFSET), 32'h11, 4'b1110, 1'b0,
+                 "RING_SLOTS 17 without its strobe");
+    read_check(12'(RDG_RING_SLOTS_OFFSET), 32'd4, "RING_SLOTS after a write without its strobe");
+  endtask
+
+  // DESC_TAIL at or above DESC_COUNT is refused, with every ring size refusing
+  // every tail while DESC_COUNT is 0
+  task automatic test_desc_tail_limit();
+    quiet();
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'd0, 1'b1, "DESC_TAIL with no ring");
+    access_check(1'b1, 12'(RDG_DESC_COUNT_OFFSET), 32'd8, 1'b0, "DESC_COUNT 8");
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'd7, 1'b0, "DESC_TAIL 7 of 8");
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'd8, 1'b1, "DESC_TAIL at DESC_COUNT");
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'h1FFF, 1'b1, "DESC_TAIL at its largest");
+    strobe_check(12'(RDG_DESC_TAIL_OFFSET), 32'h0000_0100, 4'b0010, 1'b1,
+                 "DESC_TAIL 263 by byte 1");
+    check(desc_cfg.tail == 13'd7, "refused DESC_TAIL reached the sequencer");
+    read_check(12'(RDG_DESC_TAIL_OFFSET), 32'd7, "DESC_TAIL after refused writes");
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'hFFFF_E003, 1'b0,
+                 "DESC_TAIL 3 in a wide word");
+    read_check(12'(RDG_DESC_TAIL_OFFSET), 32'd3, "DESC_TAIL of unlisted bits");
+  endtask
+
+  // DESC_BASE and DESC_COUNT only while the sequencer is idle and the ring
+  // empty, and a new size restarts the tail at entry 0
+  task automatic test_desc_lock();
+    logic [11:0] desc_regs[3];
+    desc_regs = '{
+        12'(RDG_DESC_BASE_LO_OFFSET),
+        12'(RDG_DESC_BASE_HI_OFFSET),
+        12'(RDG_DESC_COUNT_OFFSET)
+    };
+    quiet();
+    access_check(1'b1, 12'(RDG_DESC_COUNT_OFFSET), 32'd16, 1'b0, "DESC_COUNT 16");
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'd5, 1'b0, "DESC_TAIL 5");
+
+    // A descriptor queued
+    status.desc_head = 13'd3;
+    foreach (desc_regs[i]) access_check(1'b1, desc_regs[i], 32'h80, 1'b1, "ring not empty");
+    read_check(12'(RDG_DESC_COUNT_OFFSET), 32'd16, "DESC_COUNT after a refused write");
+
+    // The sequencer busy with the ring empty
+    status.desc_head = 13'd5;
+    status.seq_busy  = 1'b1;
+    foreach (desc_regs[i]) access_check(1'b1, desc_regs[i], 32'h80, 1'b1, "sequencer busy");
+    check(desc_cfg.count == 13'd16 && desc_cfg.base == '0, "refused write reached the sequencer");
+
+    // Idle and empty: the same size keeps the tail, a new one restarts it
+    status.seq_busy = 1'b0;
+    access_check(1'b1, 12'(RDG_DESC_BASE_LO_OFFSET), 32'h0001_0080, 1'b0, "DESC_BASE_LO idle");
+    access_check(1'b1, 12'(RDG_DESC_BASE_HI_OFFSET), 32'h12, 1'b0, "DESC_BASE_HI idle");
+    access_check(1'b1, 12'(RDG_DESC_COUNT_OFFSET), 32'd16, 1'b0, "DESC_COUNT unchanged");
+    read_check(12'(RDG_DESC_TAIL_OFFSET), 32'd5, "DESC_TAIL after the same size");
+    access_check(1'b1, 12'(RDG_DESC_COUNT_OFFSET), 32'd4, 1'b0, "DESC_COUNT below the tail");
+    read_check(12'(RDG_DESC_TAIL_OFFSET), 32'd0, "DESC_TAIL after a new size");
+    check(desc_cfg.count == 13'd4 && desc_cfg.tail == '0, "new size not at the sequencer");
+    status.desc_head = '0;
+    access_check(1'b1, 12'(RDG_DESC_COUNT_OFFSET), 32'd0, 1'b0, "DESC_COUNT 0");
+    access_check(1'b1, 12'(RDG_DESC_TAIL_OFFSET), 32'd0, 1'b1, "DESC_TAIL with the ring off");
+  endtask
+
+  // Each condition alone locks the ring registers, and STATUS.RING_LOCKED
+  // shows it
+  task automatic test_ring_lock(input string condition);
+    ring_cfg_t ring_before;
+    quiet();
+    ring_writes(1'b0, "idle");
+    ring_before = ring_cfg;
+    case (condition)
+      "acq_en": drv.write(12'(RDG_CTRL_OFFSET), RDG_CTRL_ACQ_EN_MASK);
+      "pending": status.acq_pending = 1'b1;
+      "active": status.acq_active = 1'b1;
+      "seq_busy": status.seq_busy = 1'b1;
+      "flight": begin
+        acq_start_force <= 1'b1;
+        @(posedge clk);
+        acq_start_force <= 1'b0;
+      end
+      "slot_filling": status.slot_state[MAX_SLOTS-1] = SLOT_FILLING;
+      "slot_filled": status.slot_state[0] = SLOT_FILLED;
+      "slot_damaged": status.slot_state[$urandom_range(MAX_SLOTS-1, 0)] = SLOT_DAMAGED;
+      default: check(1'b0, {"unknown lock condition ", condition});
+    endcase
+    ring_writes(1'b1, condition);
+    check(
+        ring_cfg.base == ring_before.base && ring_cfg.stride == ring_before.stride &&
+          ring_cfg.slots == ring_before.slots,
+        {condition, ": refused write reached the ring"});
+    case (condition)
+      "acq_en": drv.write(12'(RDG_CTRL_OFFSET), 32'h0);
+      "flight": repeat (SLOT_DELAY) @(posedge clk);
+      default:  status = '0;
+    endcase
+    ring_writes(1'b0, {condition, " cleared"});
+  endtask
+
   task automatic test_random();
     busy();
     drv.idle_max = 3;
@@ -778,7 +954,6 @@ module tb_rdg_regs #(
     tb_errors         = 0;
     abort_pulses      = 0;
     restart_pulses    = 0;
-    clear_pulses      = 0;
 
     if (!$value$plusargs("TEST=%s", test)) test = "random";
     if (test == "chan_saturation") watchdog_limit = CHAN_FULL_CYCLES + 20_000;
@@ -790,19 +965,26 @@ module tb_rdg_regs #(
     @(posedge clk);
 
     case (test)
-      "reset_values":    test_reset_values();
-      "access":          test_access();
-      "irq_pulses":      test_irq_pulses();
-      "strobes":         test_strobes();
-      "back_to_back":    test_back_to_back();
-      "reset_mid":       test_reset_mid();
-      "shadow":          test_shadow();
-      "counters":        test_counters();
-      "chan_saturation": test_chan_saturation();
-      "random":          test_random();
-      "header":          test_header();
+      "reset_values":     test_reset_values();
+      "access":           test_access();
+      "irq_pulses":       test_irq_pulses();
+      "strobes":          test_strobes();
+      "back_to_back":     test_back_to_back();
+      "reset_mid":        test_reset_mid();
+      "shadow":           test_shadow();
+      "counters":         test_counters();
+      "chan_saturation":  test_chan_saturation();
+      "random":           test_random();
+      "header":           test_header();
+      "ring_slots_limit": test_ring_slots_limit();
+      "desc_tail_limit":  test_desc_tail_limit();
+      "desc_lock":        test_desc_lock();
       default: begin
-        check(1'b0, {"unknown test ", test});
+        if (test.len() > 10 && test.substr(0, 9) == "ring_lock_") begin
+          test_ring_lock(test.substr(10, test.len() - 1));
+        end else begin
+          check(1'b0, {"unknown test ", test});
+        end
       end
     endcase
 

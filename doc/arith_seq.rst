@@ -121,9 +121,9 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 453 cycles, the longest of the 200 jobs of
-the test ``steer_job_const_random``. The four passes then run one after the
-other. The following table lists the engine configuration of each
+The per-job constants take 453 cycles, which their fixed step sequence gives
+(*Steering, Stolt and per-job constants*, section 8). The four passes then run
+one after the other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N``, the band width
 ``B`` and the record base ``R = RING_BASE + slot * RING_STRIDE + 1024``.
 Addresses A and B are SCRATCH_A and SCRATCH_B. The read and write columns are

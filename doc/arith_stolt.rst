@@ -688,8 +688,14 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 453 cycles, the longest that test
-``steer_job_const_random`` of ``make test`` measures over its 200 jobs.
+The computation takes 453 cycles, fixed by its step sequence. Each of the 25
+multiply steps takes 12 cycles (the issue cycle and 11 digit cycles), and
+each of the five reciprocal steps takes 30 cycles (the issue cycle, two
+request registers and the 27 cycles of the shared reciprocal of the idle Stolt
+unit). Two cycles of start and setup and one finish cycle complete the count.
+The assertion ``a_const_cycles`` of ``rdg_job_const`` checks the bound in
+every simulation that computes constants, and test ``steer_job_const_random``
+of ``make test`` measures 453 cycles as the longest of its 200 jobs.
 
 9. Implementation
 =================

@@ -654,6 +654,29 @@ module rdg_job_const
 
   a_no_stray_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcp_valid |-> o_busy);
+
+  // Length of the step sequence
+  // A multiply step is its issue cycle and MUL_LAST + 1 digit cycles. A
+  // reciprocal step is its issue cycle, the normalization and request
+  // registers and the shared reciprocal, which the idle Stolt unit answers
+  // after its request register and one stage per result bit. Two cycles of
+  // start and setup come before the steps and one finish cycle after them,
+  // 453 cycles in all at the top level.
+  localparam int NUM_STEPS = int'(STEP_SLOPE) + 1;
+  localparam int NUM_RCP_STEPS = 5;  // RCP_C, RCP_U, RCP_V, RCP_G, RCP_RHO
+  localparam int MUL_STEP_CYCLES = 1 + int'(MUL_LAST) + 1;
+  localparam int RCP_LATENCY = 1 + RECIP_W;
+  localparam int RCP_STEP_CYCLES = 3 + RCP_LATENCY;
+  localparam int CONST_CYCLES = 2 + (NUM_STEPS - NUM_RCP_STEPS) * MUL_STEP_CYCLES +
+                                NUM_RCP_STEPS * RCP_STEP_CYCLES + 1;
+
+  a_rcp_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_rcp_valid |-> ##[1:RCP_LATENCY] i_rcp_valid);
+
+  a_const_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_start |-> ##[1:CONST_CYCLES] o_done);
 `endif
 
 endmodule

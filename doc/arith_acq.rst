@@ -295,8 +295,9 @@ Kept start            The slot at the newest pointer becomes FILLING with its
 A release with a used count of 0 is ignored. The sequencer must not issue one.
 A change of ``i_ring_slots`` moves both pointers to slot 0 and clears the used
 count in the cycle in which it is seen, so a start in that cycle (such as the
-first cycle after reset) takes slot 0. Software changes ``RING_SLOTS`` only
-while every slot is FREE.
+first cycle after reset) takes slot 0. The register file accepts a
+``RING_SLOTS`` write only while every slot is FREE and no acquisition is
+pending or in flight (interface datasheet, section 4.1).
 
 4. AXI manager
 ==============

@@ -193,15 +193,30 @@ phase outside reset, and an access whose setup phase falls inside reset gets
 one wait state after reset ends (section 2.2). The read data is taken in the
 setup phase, so a read sees the register state of the setup cycle. A write
 takes effect at the end of its access phase, so a read whose setup phase
-follows it sees the written value. An access to an unmapped address (including
-any address with ``PADDR[1:0]`` not 0), a write to a read-only register (even
-with every strobe off) and a write to a ``RING_*`` register while
-``CTRL.ACQ_EN`` is 1 complete with ``o_apb_pslverr`` high and have no effect.
-An unmapped read returns 0. Write strobes are honoured byte by byte for
-read-write registers, and a strobe that is off also blocks the W1C clears and
-W1P pulses of its byte. ``PPROT`` is ignored. Registers store every value that
-fits their field, and the units that use a field limit it where this document
-says so.
+follows it sees the written value. An unmapped read returns 0. Write strobes
+are honoured byte by byte for read-write registers, and a strobe that is off
+also blocks the W1C clears and W1P pulses of its byte. ``PPROT`` is ignored.
+
+The accesses in the following table are refused. A refused access completes
+with ``o_apb_pslverr`` high and has no effect. The conditions are those of the
+setup phase, and a value is judged as the register would hold it after the
+write strobes.
+
+============================================ ==================================================
+Access                                       Refused when
+============================================ ==================================================
+Any access                                   The address is unmapped or ``PADDR[1:0]`` is not 0
+Write to a read-only register                Always, even with every strobe off
+Write to ``RING_BASE_LO``, ``RING_BASE_HI``, ``STATUS.RING_LOCKED`` is 1 (section 4.1)
+``RING_STRIDE`` or ``RING_SLOTS``
+Write to ``RING_SLOTS``                      The slot count is above 16
+Write to ``DESC_BASE_LO``, ``DESC_BASE_HI``  ``STATUS.SEQ_BUSY`` is 1, or ``DESC_HEAD`` differs
+or ``DESC_COUNT``                            from ``DESC_TAIL`` (section 5.1)
+Write to ``DESC_TAIL``                       The tail is at or above ``DESC_COUNT``
+============================================ ==================================================
+
+Every other register stores every value that fits its field, and the units
+that use a field limit it where this document says so.
 
 2.5 AXI port
 ------------
@@ -272,14 +287,15 @@ BUILD            0x004 RO      build        [2:0] NUM_LANES, [7:4] FFT_MAX_LOG2,
 CTRL             0x008 RW/W1P  0            [0] SEQ_EN, [1] ACQ_EN (RW),
                                             [8] ABORT, [9] SEQ_RESTART, [10] CNT_CLEAR (W1P)
 STATUS           0x00C RO      0            [0] SEQ_BUSY, [1] SEQ_STOPPED, [2] ACQ_ACTIVE,
-                                            [6:4] PASS, [31:16] JOB_ACQ_NUM
+                                            [3] RING_LOCKED, [6:4] PASS, [31:16] JOB_ACQ_NUM
 IRQ_STATUS       0x010 W1C     0            [8:0] interrupt sources (section 8)
 IRQ_ENABLE       0x014 RW      0            [8:0]
 DESC_BASE_LO     0x020 RW      0            [31:7] descriptor ring base, bits 31:7
 DESC_BASE_HI     0x024 RW      0            [7:0] descriptor ring base, bits 39:32
 DESC_COUNT       0x028 RW      0            [12:0] ring size in descriptors (0 = off)
 DESC_HEAD        0x02C RO      0            [12:0] next descriptor the hardware fetches
-DESC_TAIL        0x030 RW      0            [12:0] one past the last valid descriptor
+DESC_TAIL        0x030 RW      0            [12:0] one past the last valid descriptor,
+                                            below DESC_COUNT
 RING_BASE_LO     0x040 RW      0            [31:10] raw-record ring base, bits 31:10
 RING_BASE_HI     0x044 RW      0            [7:0] bits 39:32
 RING_STRIDE      0x048 RW      0            [23:10] slot stride in bytes
@@ -348,8 +364,8 @@ for a prefetched descriptor is during pass 4 of the job before it.
 ``FFT_SCHED_Pn`` is sampled when pass ``n`` is set up. The ``DESC_*``
 registers are read at every fetch decision. The ``RING_*`` registers are read
 when an acquisition starts, when a descriptor is checked and when pass 1 is set
-up, and the slot table follows ``RING_SLOTS`` in every cycle (sections 4.1 and
-5.1 give the rules for changing them). Software changes the
+up, and the slot table follows ``RING_SLOTS`` in every cycle. Both groups are
+locked while they are in use (sections 4.1 and 5.1). Software changes the
 geometry and schedule registers only between jobs, because a change while a
 job runs reaches the job's later passes or the next job, depending on its
 timing.
@@ -387,17 +403,27 @@ The raw-record ring has ``RING_SLOTS`` slots. Slot ``s`` starts at
 ``RING_BASE + s * RING_STRIDE``. A slot holds a 1 KiB header followed by the
 record. ``RING_STRIDE`` must be at least ``1 KiB + 256 L`` bytes for the
 longest record that will be taken, which software ensures. With
-``RING_SLOTS`` at 0 every acquisition is dropped. Values of ``RING_SLOTS``
-above 16 are reserved and must not be written.
+``RING_SLOTS`` at 0 every acquisition is dropped, and a ``RING_SLOTS`` write
+above 16 is refused.
 
-A write to a ``RING_*`` register while ``CTRL.ACQ_EN`` is 1 completes with
-``o_apb_pslverr`` and has no effect. Clearing ``CTRL.ACQ_EN`` does not end an
-acquisition in progress, and it does not empty the slot table. A change of
-``RING_SLOTS`` moves the slot table's pointers to slot 0 but keeps the state
-of every slot, and a job forms its record address from the ``RING_BASE`` and
-``RING_STRIDE`` of the time at which its pass 1 is set up. Software therefore
-changes the ring registers only while ``CTRL.ACQ_EN`` is 0,
-``STATUS.ACQ_ACTIVE`` is 0, ``SLOT_STATE`` reads 0 and no job is running.
+The ``RING_*`` registers are locked while the ring is in use, and
+``STATUS.RING_LOCKED`` shows the lock. A write to any of them is refused
+(section 2.4) while one of the following holds.
+
+* ``CTRL.ACQ_EN`` is 1.
+* An acquisition start has been accepted and its acquisition has not begun.
+* An acquisition has begun and its start has not reached the slot table yet,
+  or ``STATUS.ACQ_ACTIVE`` is 1.
+* A slot is not FREE (``SLOT_STATE`` is not 0).
+* ``STATUS.SEQ_BUSY`` is 1, because the descriptor checks compare a job's
+  buffers with the ring.
+
+Clearing ``CTRL.ACQ_EN`` neither drops a pending start nor ends the
+acquisition in progress, and slots leave FILLED and DAMAGED only through the
+sequencer's releases (section 4.2) or a reset. The slot table, the acquisition
+writer and a job's record address therefore never see a ring change while
+they use the ring. A change of ``RING_SLOTS``, which the lock allows only with
+every slot FREE, moves the slot table's pointers to slot 0.
 
 The record is a matrix of 64 rows (channels) by ``L`` columns (output samples)
 of 16+16-bit complex elements in the tile format of section 7.1. The header
@@ -524,14 +550,22 @@ while pass 4 of the running job runs. Clearing ``CTRL.SEQ_EN`` stops further
 fetches, and the running job and a descriptor already fetched still run.
 
 Software adds descriptors at ``DESC_TAIL`` and moves the tail forward, never
-backwards, and keeps ``DESC_TAIL`` below ``DESC_COUNT``. ``DESC_HEAD`` moves
+backwards. A ``DESC_TAIL`` write at or above ``DESC_COUNT`` is refused, so
+every tail write is refused while ``DESC_COUNT`` is 0. ``DESC_HEAD`` moves
 past an entry before its job runs, and the job writes its status word into
 that entry when it ends. An entry behind ``DESC_HEAD`` may therefore be
 written again only after its status word has arrived (the JOB_DONE or JOB_ERR
-event of its job). ``DESC_HEAD`` is cleared only by reset. Software changes
-``DESC_BASE`` and ``DESC_COUNT`` only while ``CTRL.SEQ_EN`` is 0 and
-``STATUS.SEQ_BUSY`` is 0, and starts a new ring with ``DESC_TAIL`` equal to
-``DESC_HEAD``.
+event of its job).
+
+``DESC_BASE_LO``, ``DESC_BASE_HI`` and ``DESC_COUNT`` can be written only while
+the ring is idle, which is while ``STATUS.SEQ_BUSY`` is 0 and ``DESC_HEAD``
+equals ``DESC_TAIL``. A write at any other time is refused, so no fetch, check
+or queued descriptor sees the ring move. ``CTRL.SEQ_EN`` may stay 1 for these
+writes, because an empty ring is not fetched from. A ``DESC_COUNT`` write that
+changes the size restarts the ring at entry 0, so ``DESC_HEAD`` and
+``DESC_TAIL`` both read 0 after it and a new ring starts at ``DESC_BASE``
+whatever the position of the old one. A write of the present size leaves both
+where they are. Apart from this, ``DESC_HEAD`` is cleared only by reset.
 
 5.2 Descriptor format
 ---------------------
@@ -792,7 +826,12 @@ fetch, the pairing decision and the end of the job before it (a descriptor
 prefetched during pass 4 waits for the running job). An abort that arrives
 while the per-job constants are computed takes effect when they are
 complete, at most 453 cycles later, because the shared square root,
-reciprocal and sine units must not answer a flushed requester.
+reciprocal and sine units must not answer a flushed requester. The
+constants take exactly 453 cycles, 25 multiply steps of 12 cycles and five
+reciprocal steps of 30 cycles (the request registers and the 27-cycle shared
+reciprocal of the idle Stolt unit) with three cycles of start, setup and
+finish. The assertion ``a_const_cycles`` of ``rdg_job_const`` checks the
+bound in simulation.
 
 An error response on a descriptor fetch or on a status write is final. Its
 code and descriptor index go into ``FATAL_STATUS``, the SEQ_STOP interrupt is
@@ -916,6 +955,13 @@ updates in the same cycle                      before the update
 W1C clear and the event of the same bit        The bit stays set for an event pulsed in cycle
                                                ``a - 1`` or later
 ``DESC_TAIL`` write during a descriptor fetch  Seen at the next fetch decision
+``DESC_COUNT`` or ``DESC_BASE`` write during a Refused, because ``STATUS.SEQ_BUSY`` is 1
+descriptor fetch
+``RING_*`` write while a start is pending or   Refused, also with ``CTRL.ACQ_EN`` at 0
+an acquisition runs
+``RING_*`` write whose setup phase meets the   Written, and the fetched descriptor is checked
+launch of a descriptor fetch                   against the written ring, which is in force
+                                               before the descriptor arrives
 ``ABORT`` with no job running                  No effect, also on a descriptor that is fetched
                                                and waiting, which then runs
 ``ABORT`` while a job waits for its record     The job ends with ERR_ABORT, takes nothing and

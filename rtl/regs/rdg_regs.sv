@@ -749,6 +749,25 @@ module rdg_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (desc_count_r == '0) ? (desc_tail_r == '0) : (desc_tail_r < desc_count_r));
 
+  // Every begun acquisition reaches the slot table well within FLIGHT_LIMIT
+  // cycles, so a count left over after a quiet stretch would hold the ring
+  // locked for good
+  localparam int FLIGHT_LIMIT = 256;
+
+  int unsigned since_begin;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_acq_start) begin
+      since_begin <= 0;
+    end else if (since_begin < FLIGHT_LIMIT) begin
+      since_begin <= since_begin + 1;
+    end
+  end
+
+  a_flight_drains :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (since_begin == FLIGHT_LIMIT) |-> (acq_flight_r == '0));
+
   a_flight_bounds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_slot_start && !i_acq_start && (acq_flight_r == '0)) &&

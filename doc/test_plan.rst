@@ -141,9 +141,10 @@ tb_selftest             Memory model, APB driver and AFE driver against a small 
                         requester, an APB register stub and an AFE monitor, including
                         error ranges, reordering and a reset with bursts in flight
 reg_reset               Reset value of every register, write and read back of every
-                        writable field with random strobes, PSLVERR on read-only and
-                        unmapped addresses and on ring registers while ACQ_EN is 1,
-                        reset values again after a second reset
+                        writable field with random strobes (``DESC_TAIL`` below the
+                        random ``DESC_COUNT``, or refused while it is 0), PSLVERR on
+                        read-only and unmapped addresses and on ring registers while
+                        ACQ_EN is 1, reset values again after a second reset
 apb_reset               APB setup phase in the first cycle out of reset, an access held
                         across the release, resets in the middle of APB traffic
 acq_zero                Two 64-sample acquisitions with zero FIR taps: record layout,
@@ -248,7 +249,8 @@ job_status_codes        ERR_FRAME without an open frame and after a failed angle
                         and one step inside (the next check fails) of both geometry limits
 reg_fields              Read-only registers keep their value under writes with and
                         without strobes, every field stores all ones and zeros with
-                        unlisted bits 0, W1C under zeros and an off strobe, ``o_irq``
+                        unlisted bits 0 (``RING_SLOTS`` and ``DESC_TAIL`` refuse all
+                        ones and keep 0), W1C under zeros and an off strobe, ``o_irq``
                         against ``IRQ_ENABLE``, ``CNT_CLEAR`` blocked by its strobe, and
                         the acquisition and frame shadows against registers rewritten
                         during a record and during a frame

@@ -70,20 +70,18 @@ module rdg_regs_chan_counters
       end
 
       for (genvar p = 0; p < AFE_PHASES; p++) begin : g_phase
-        logic [CH_CNT_W-1:0] value;
-
-        assign value = count_r[p];
-        assign count[kind][AFE_PHASES*lane+p] = value;
+        assign count[kind][AFE_PHASES*lane+p] = count_r[p];
 
 `ifndef SYNTHESIS
+        // The assertions read the packed array of the module. A net declared
+        // in this loop gets one sampled copy for all iterations in Verilator.
         a_never_wraps :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> value >= $past(
-            value
-        ));
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !i_clear |=> count[kind][AFE_PHASES*lane+p] >= $past(count[kind][AFE_PHASES*lane+p]));
 
         a_holds_at_full :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (value == '1) && !i_clear |=> value == '1);
+          (count[kind][AFE_PHASES*lane+p] == '1) && !i_clear |=> count[kind][AFE_PHASES*lane+p] == '1);
 `endif
       end
     end

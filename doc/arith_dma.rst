@@ -257,7 +257,9 @@ the same way one cycle after it arrives. From the cycle of its own error, or
 of ``i_stop``, a side loads no new burst. An AR or AW already presented is
 held until it is accepted, write data for accepted AWs is sent, and every
 outstanding response is still taken. The read side keeps delivering the data
-of its reserved bursts. The top level connects each side's ``o_err`` to the
+of the reserved bursts ahead of the failed one in issue order. A failed burst
+is never drained, so it and every burst after it stay in the reorder buffer
+until the flush discards them, and no beat of it reaches a corner turn. The top level connects each side's ``o_err`` to the
 other side's ``i_stop``, so an error on either side stops both.
 
 ``i_flush`` stops both the walk and the stream at once. The read side drops
@@ -358,7 +360,11 @@ burst, that every burst lies in its matrix, that nothing moves in reset, that
 no burst is loaded in or after the cycle that reports an error, and that each
 side is idle within four cycles of its last response after a flush. Each
 error, flush and reset test then runs a clean pass to show that the unit
-recovers.
+recovers. The memory model returns the complement of the memory on the beats
+of a failed burst, so a failed beat that reached the stream would fail the
+data check. The error tests wait 300 cycles before the flush, and
+``dma_err_rd_held`` fails the second burst of the first tile, which the drain
+reaches at once.
 
 The throughput tests use a fixed 32-cycle read latency and 80% ready on
 every channel. They require the read pass to take at most one cycle per

@@ -40,6 +40,8 @@ module rdg_dma_rob
   ptr_t                 occupancy;
   logic [ROB_SLOTS-1:0] filled_r;
   logic [ROB_SLOTS-1:0] filled_nxt;
+  logic [ROB_SLOTS-1:0] failed_r;
+  logic [ROB_SLOTS-1:0] failed_nxt;
   tag_t                 head;
   logic                 head_filled;
   logic                 slot_done;
@@ -84,21 +86,23 @@ module rdg_dma_rob
   // ---------------------------------------------------------------------------
   // Tag queues, one per read ID
   // ---------------------------------------------------------------------------
-  tag_t             tag_q_r    [ID_ENTRIES] [TAG_DEPTH];
-  logic             tag_wr_r   [ID_ENTRIES];
-  logic             tag_rd_r   [ID_ENTRIES];
-  tag_count_t       tag_count_r[ID_ENTRIES];
-  beat_t            beat_r     [ID_ENTRIES];
-  logic       [1:0] resp_r     [ID_ENTRIES];
+  tag_t             tag_q_r      [ID_ENTRIES] [TAG_DEPTH];
+  logic             tag_wr_r     [ID_ENTRIES];
+  logic             tag_rd_r     [ID_ENTRIES];
+  tag_count_t       tag_count_r  [ID_ENTRIES];
+  beat_t            beat_r       [ID_ENTRIES];
+  logic       [1:0] resp_r       [ID_ENTRIES];
   tag_t             wr_tag;
   beat_t            wr_beat;
   logic       [1:0] burst_resp;
   logic             burst_end;
+  logic             burst_failed;
 
-  assign wr_tag     = tag_q_r[r_idx_r][tag_rd_r[r_idx_r]];
-  assign wr_beat    = beat_r[r_idx_r];
-  assign burst_end  = r_valid_r && (wr_beat == beat_t'(BURST_BEATS - 1));
-  assign burst_resp = (resp_r[r_idx_r] != AXI_RESP_OKAY) ? resp_r[r_idx_r] : r_resp_r;
+  assign wr_tag       = tag_q_r[r_idx_r][tag_rd_r[r_idx_r]];
+  assign wr_beat      = beat_r[r_idx_r];
+  assign burst_end    = r_valid_r && (wr_beat == beat_t'(BURST_BEATS - 1));
+  assign burst_resp   = (resp_r[r_idx_r] != AXI_RESP_OKAY) ? resp_r[r_idx_r] : r_resp_r;
+  assign burst_failed = burst_end && (burst_resp != AXI_RESP_OKAY);
 
   for (genvar i = 0; i < ID_ENTRIES; i++) begin : g_id
     logic push;
@@ -144,21 +148,27 @@ module rdg_dma_rob
   beat_t drain_beat_r;
   logic  beat_valid_r;
 
-  assign o_drain_avail = head_filled && !i_discard;
+  // A burst with an error response is never drained. It holds the drain
+  // until the discard, so none of its beats and no later burst reach the
+  // corner turns.
+  assign o_drain_avail = head_filled && !failed_r[head] && !i_discard;
   assign slot_done     = i_drain && (drain_beat_r == beat_t'(BURST_BEATS - 1));
   // On discard every slot is freed at once when no burst is still arriving
   assign drop_all      = i_discard && (pending_r == '0);
 
   always_comb begin
     filled_nxt = filled_r;
+    failed_nxt = failed_r;
     if (burst_end) begin
       filled_nxt[wr_tag] = 1'b1;
+      failed_nxt[wr_tag] = burst_failed;
     end
     if (slot_done) begin
       filled_nxt[head] = 1'b0;
     end
     if (drop_all) begin
       filled_nxt = '0;
+      failed_nxt = '0;
     end
   end
 
@@ -168,10 +178,12 @@ module rdg_dma_rob
       drain_ptr_r  <= '0;
       pending_r    <= '0;
       filled_r     <= '0;
+      failed_r     <= '0;
       drain_beat_r <= '0;
       beat_valid_r <= 1'b0;
     end else begin
       filled_r     <= filled_nxt;
+      failed_r     <= failed_nxt;
       beat_valid_r <= i_drain;
       if (i_alloc) begin
         alloc_ptr_r <= alloc_ptr_r + 1'b1;
@@ -216,7 +228,7 @@ module rdg_dma_rob
       o_err      <= 1'b0;
       o_err_resp <= AXI_RESP_OKAY;
     end else begin
-      o_err <= burst_end && (burst_resp != AXI_RESP_OKAY);
+      o_err <= burst_failed;
       if (burst_end) begin
         o_err_resp <= burst_resp;
       end
@@ -321,12 +333,146 @@ module rdg_dma_rob
       slot_done |-> (oracle_hits_r + (oracle_drain ? 1 : 0) == 1))
   else $error("%m: oracle beat of slot %0d drained %0d times", head, oracle_hits_r);
 
-  // A burst completed at the head slot is offered for drain in the next cycle
+  // A burst completed at the head slot without an error is offered for drain
+  // in the next cycle
   a_hand_on :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      burst_end && (wr_tag == head) && (occupancy != '0) && !i_discard |=>
+      burst_end && !burst_failed && (wr_tag == head) && (occupancy != '0) && !i_discard |=>
       o_drain_avail || i_discard)
   else $error("%m: completed head slot not offered");
+
+  // Burst model from the read channel
+  // Every issued burst is queued on its ID with the discard epoch it was
+  // issued in, and its responses are gathered from the read channel, so the
+  // epoch and the error of each beat come from outside the unit.
+  localparam int EPOCH_W = 4;
+  localparam int DISCARD_EMPTY = 2;
+
+  typedef logic [EPOCH_W-1:0] epoch_t;
+
+  epoch_t       epoch_r;
+  epoch_t       epoch_now;
+  logic         discard_q_r;
+  logic         empty_q_r;
+  epoch_t       slot_epoch_r      [ ROB_SLOTS];
+  logic         slot_bad_r        [ ROB_SLOTS];
+  epoch_t       id_epoch_r        [ID_ENTRIES] [TAG_DEPTH];
+  logic         id_wr_r           [ID_ENTRIES];
+  logic         id_rd_r           [ID_ENTRIES];
+  logic   [1:0] id_resp_r         [ID_ENTRIES];
+  logic   [1:0] beat_resp;
+  logic         stage_last_r;
+  logic         stage_bad_r;
+  logic   [1:0] stage_resp_r;
+  epoch_t       stage_epoch_r;
+  logic         err_expect_r;
+  logic   [1:0] err_expect_resp_r;
+  int           bus_pending_r;
+  int           discard_wait_r;
+  logic         discard_waits;
+
+  assign epoch_now = (i_discard && !discard_q_r) ? epoch_r + 1'b1 : epoch_r;
+  assign beat_resp     = (id_resp_r[r_id_offset[RD_IDX_W-1:0]] != AXI_RESP_OKAY) ?
+      id_resp_r[r_id_offset[RD_IDX_W-1:0]] : i_r.resp;
+  assign discard_waits = i_discard && (bus_pending_r == 0) && !o_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      epoch_r        <= '0;
+      discard_q_r    <= 1'b0;
+      empty_q_r      <= 1'b1;
+      err_expect_r   <= 1'b0;
+      bus_pending_r  <= 0;
+      discard_wait_r <= 0;
+      for (int i = 0; i < ID_ENTRIES; i++) begin
+        id_wr_r[i]   <= 1'b0;
+        id_rd_r[i]   <= 1'b0;
+        id_resp_r[i] <= AXI_RESP_OKAY;
+      end
+      for (int t = 0; t < ROB_SLOTS; t++) begin
+        slot_bad_r[t] <= 1'b0;
+      end
+    end else begin
+      epoch_r        <= epoch_now;
+      discard_q_r    <= i_discard;
+      empty_q_r      <= o_empty;
+      discard_wait_r <= discard_waits ? discard_wait_r + 1 : 0;
+      bus_pending_r  <= bus_pending_r + int'(i_alloc) - int'(i_r_valid && i_r.last);
+      if (i_alloc) begin
+        slot_epoch_r[alloc_ptr_r[ROB_SLOT_W-1:0]] <= epoch_now;
+        id_epoch_r[i_alloc_id][id_wr_r[i_alloc_id]] <= epoch_now;
+        id_wr_r[i_alloc_id] <= !id_wr_r[i_alloc_id];
+      end
+      if (i_r_valid) begin
+        stage_last_r <= i_r.last;
+        stage_bad_r <= (beat_resp != AXI_RESP_OKAY);
+        stage_resp_r <= beat_resp;
+        stage_epoch_r <= id_epoch_r[r_id_offset[RD_IDX_W-1:0]][id_rd_r[r_id_offset[RD_IDX_W-1:0]]];
+        id_resp_r[r_id_offset[RD_IDX_W-1:0]] <= i_r.last ? AXI_RESP_OKAY : beat_resp;
+        if (i_r.last) begin
+          id_rd_r[r_id_offset[RD_IDX_W-1:0]] <= !id_rd_r[r_id_offset[RD_IDX_W-1:0]];
+        end
+      end
+      err_expect_r <= r_valid_r && stage_last_r && stage_bad_r;
+      if (r_valid_r && stage_last_r) begin
+        err_expect_resp_r  <= stage_resp_r;
+        slot_bad_r[wr_tag] <= stage_bad_r;
+      end
+    end
+  end
+
+  // The neighbour issues nothing while it discards, and lowers the discard
+  // only after the buffer is empty
+  a_discard_no_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_discard |-> !i_alloc);
+
+  a_discard_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard_q_r && !i_discard |-> empty_q_r)
+  else $error("%m: discard lowered before the buffer was empty");
+
+  // No beat of a burst issued before a discard lands in a slot of a later
+  // burst or is drained after the discard
+  a_beat_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_valid_r |-> (slot_epoch_r[wr_tag] == stage_epoch_r))
+  else
+    $error(
+        "%m: beat of epoch %0d written into slot %0d of epoch %0d",
+        stage_epoch_r,
+        wr_tag,
+        slot_epoch_r[wr_tag]
+    );
+
+  a_drain_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain |-> (slot_epoch_r[head] == epoch_now))
+  else $error("%m: slot %0d of a discarded burst drained", head);
+
+  // Each burst with an error response is reported once, in the cycle after
+  // its last beat is registered, with its first error response, and is
+  // never drained
+  a_err_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_err == err_expect_r) && (!o_err || (o_err_resp == err_expect_resp_r)))
+  else
+    $error(
+        "%m: error report %0d (%0d), expected %0d (%0d)",
+        o_err,
+        o_err_resp,
+        err_expect_r,
+        err_expect_resp_r
+    );
+
+  a_err_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain |-> !slot_bad_r[head])
+  else $error("%m: slot %0d of a burst with an error response drained", head);
+
+  // Once every issued burst has returned, a discard empties the buffer
+  // within DISCARD_EMPTY cycles
+  a_discard_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_waits |-> (discard_wait_r < DISCARD_EMPTY))
+  else $error("%m: buffer not empty %0d cycles after the discard", discard_wait_r);
 `endif
 
 endmodule

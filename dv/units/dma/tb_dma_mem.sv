@@ -165,7 +165,10 @@ module tb_dma_mem
         if (pick >= 0) begin
           o_r_valid <= 1'b1;
           o_r.id    <= AXI_ID_W'(pick);
-          o_r.data  <= read_beat(rd_q[pick][0].addr);
+          // A failed burst returns the complement of the memory, so a beat of
+          // it that reaches the stream fails the data check
+          o_r.data  <= (rd_q[pick][0].resp == AXI_RESP_OKAY) ? read_beat(rd_q[pick][0].addr) :
+              ~read_beat(rd_q[pick][0].addr);
           o_r.resp  <= rd_q[pick][0].resp;
           o_r.last  <= (rd_q[pick][0].beats == 1);
           rd_q[pick][0].addr += AXI_BEAT_BYTES;

@@ -87,14 +87,14 @@ module rdg_dma_rob_fv
   // Each queued burst carries whether it is the oracle and whether it was
   // issued ahead of it. Every beat carries a free response, and env_resp_r
   // holds the first error response of the burst at the head of each ID.
-  logic         env_oracle_r[RD_DMA_IDS] [TAG_DEPTH];
-  logic         env_ahead_r [RD_DMA_IDS] [TAG_DEPTH];
-  logic   [3:0] env_ptr_r   [RD_DMA_IDS] [TAG_DEPTH];
-  logic         env_wr_r    [RD_DMA_IDS];
-  logic         env_rd_r    [RD_DMA_IDS];
-  logic   [1:0] env_count_r [RD_DMA_IDS];
-  beat_t        env_beat_r  [RD_DMA_IDS];
-  logic   [1:0] env_resp_r  [RD_DMA_IDS];
+  logic         env_oracle_r [RD_DMA_IDS] [TAG_DEPTH];
+  logic         env_ahead_r  [RD_DMA_IDS] [TAG_DEPTH];
+  logic   [3:0] env_ptr_r    [RD_DMA_IDS] [TAG_DEPTH];
+  logic         env_wr_r     [RD_DMA_IDS];
+  logic         env_rd_r     [RD_DMA_IDS];
+  logic   [1:0] env_count_r  [RD_DMA_IDS];
+  beat_t        env_beat_r   [RD_DMA_IDS];
+  logic   [1:0] env_resp_r   [RD_DMA_IDS];
   logic         r_valid;
   axi_r_t       r;
   beat_t        r_beat;
@@ -621,8 +621,7 @@ module rdg_dma_rob_fv
       a_stage_hit : assert (!hit_stage_r || u_dut.r_valid_r);
       // A discard waits for the beats still to come, and then frees every
       // slot in one cycle
-      a_empty_wait :
-      assert ((empty_wait_r == '0) || (!u_dut.r_valid_r && (u_dut.pending_r == '0)));
+      a_empty_wait : assert ((empty_wait_r == '0) || (!u_dut.r_valid_r && (u_dut.pending_r == '0)));
       // The progress proofs leave the data out, which the bounds do not need
 `ifndef PROGRESS
       a_stage_data :
@@ -741,8 +740,7 @@ module rdg_dma_rob_fv
                   (u_dut.wr_beat == beat_t'(BURST_BEATS - 1))) ||
                 (u_dut.burst_failed == oracle_failed_r));
         a_oracle_fail_slot :
-        assert (!u_dut.filled_r[oracle_slot] ||
-                (u_dut.failed_r[oracle_slot] == oracle_failed_r));
+        assert (!u_dut.filled_r[oracle_slot] || (u_dut.failed_r[oracle_slot] == oracle_failed_r));
         if (state_r == ORACLE_IN) begin
           a_ahead :
           assert (ahead_r == count_t'(ptr_t'(oracle_ptr_r - out_ptr_r[BURST_BEAT_W+:ROB_SLOT_W+1])));

@@ -11,6 +11,7 @@ progress: mode prove
 progress: depth 3
 cover: mode cover
 cover: depth 21
+cover: vcd off
 bmc: mode bmc
 bmc: depth 23
 bmc: aigsmt none

@@ -123,9 +123,10 @@ module tb_dma_mem
       r_lock = -1;
       foreach (rd_q[i]) rd_q[i].delete();
     end else begin
-      burst_t b;
-      int     pick;
-      int     eligible[$];
+      burst_t                  b;
+      int                      pick;
+      int                      eligible[$];
+      logic   [AXI_DATA_W-1:0] flip;
 
       cycle++;
       eligible.delete();
@@ -163,12 +164,13 @@ module tb_dma_mem
           pick = eligible[$urandom_range(eligible.size()-1, 0)];
         end
         if (pick >= 0) begin
-          o_r_valid <= 1'b1;
-          o_r.id    <= AXI_ID_W'(pick);
           // A failed burst returns the complement of the memory, so a beat of
           // it that reaches the stream fails the data check
-          o_r.data  <= (rd_q[pick][0].resp == AXI_RESP_OKAY) ? read_beat(rd_q[pick][0].addr) :
-              ~read_beat(rd_q[pick][0].addr);
+          flip = {AXI_DATA_W{rd_q[pick][0].resp != AXI_RESP_OKAY}};
+
+          o_r_valid <= 1'b1;
+          o_r.id    <= AXI_ID_W'(pick);
+          o_r.data  <= read_beat(rd_q[pick][0].addr) ^ flip;
           o_r.resp  <= rd_q[pick][0].resp;
           o_r.last  <= (rd_q[pick][0].beats == 1);
           rd_q[pick][0].addr += AXI_BEAT_BYTES;

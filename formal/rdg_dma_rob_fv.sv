@@ -616,8 +616,9 @@ module rdg_dma_rob_fv
         assert (slot_owners[t] == 4'(slot_offset(t) < occupancy));
       end
       a_stage :
-      assert (!u_dut.r_valid_r || ((u_dut.r_resp_r != AXI_RESP_EXOKAY) &&
-          (u_dut.r_idx_r < RD_IDX_W'(RD_DMA_IDS)) && (u_dut.tag_count_r[u_dut.r_idx_r] != '0)));
+      assert (!u_dut.r_valid_r || ((u_dut.r_idx_r < RD_IDX_W'(RD_DMA_IDS)) &&
+          (u_dut.tag_count_r[u_dut.r_idx_r] != '0)));
+      a_stage_resp : assert (!u_dut.r_valid_r || is_response(u_dut.r_resp_r));
       a_stage_hit : assert (!hit_stage_r || u_dut.r_valid_r);
       // A discard waits for the beats still to come, and then frees every
       // slot in one cycle
@@ -800,6 +801,11 @@ module rdg_dma_rob_fv
     return u_dut.burst_resp;
   endfunction
 
+  // Responses of a read without exclusive access
+  function automatic logic is_response(input logic [1:0] resp);
+    return (resp == AXI_RESP_OKAY) || (resp == AXI_RESP_SLVERR) || (resp == AXI_RESP_DECERR);
+  endfunction
+
   function automatic ptr_t alloc_ptr_r_minus_out();
     return alloc_count_r - out_ptr_r[BURST_BEAT_W+:ROB_SLOT_W+1];
   endfunction
@@ -825,7 +831,7 @@ module rdg_dma_rob_fv
       m_unique : assume (!r_valid || (i_r_data == (r_hit ? oracle_data_r : ~oracle_data_r)));
       // Responses of a non-exclusive read, and a discard lowered only once
       // the buffer has been empty
-      m_resp : assume (i_r_resp != AXI_RESP_EXOKAY);
+      m_resp : assume (is_response(i_r_resp));
       m_discard_held : assume (!discard_r || i_discard || empty_r);
 `ifdef PROGRESS
       m_drain : assume (drain_gap_r < WAIT_W'(DRAIN_GAP));

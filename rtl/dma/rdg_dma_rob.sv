@@ -350,31 +350,33 @@ module rdg_dma_rob
 
   typedef logic [EPOCH_W-1:0] epoch_t;
 
-  epoch_t       epoch_r;
-  epoch_t       epoch_now;
-  logic         discard_q_r;
-  logic         empty_q_r;
-  epoch_t       slot_epoch_r      [ ROB_SLOTS];
-  logic         slot_bad_r        [ ROB_SLOTS];
-  epoch_t       id_epoch_r        [ID_ENTRIES] [TAG_DEPTH];
-  logic         id_wr_r           [ID_ENTRIES];
-  logic         id_rd_r           [ID_ENTRIES];
-  logic   [1:0] id_resp_r         [ID_ENTRIES];
-  logic   [1:0] beat_resp;
-  logic         stage_last_r;
-  logic         stage_bad_r;
-  logic   [1:0] stage_resp_r;
-  epoch_t       stage_epoch_r;
-  logic         err_expect_r;
-  logic   [1:0] err_expect_resp_r;
-  int           bus_pending_r;
-  int           discard_wait_r;
-  logic         discard_waits;
+  epoch_t                epoch_r;
+  epoch_t                epoch_now;
+  logic                  discard_q_r;
+  logic                  empty_q_r;
+  epoch_t                slot_epoch_r      [ ROB_SLOTS];
+  logic                  slot_bad_r        [ ROB_SLOTS];
+  epoch_t                id_epoch_r        [ID_ENTRIES] [TAG_DEPTH];
+  logic                  id_wr_r           [ID_ENTRIES];
+  logic                  id_rd_r           [ID_ENTRIES];
+  logic   [         1:0] id_resp_r         [ID_ENTRIES];
+  logic   [RD_IDX_W-1:0] beat_idx;
+  logic   [         1:0] beat_resp;
+  logic                  stage_last_r;
+  logic                  stage_bad_r;
+  logic   [         1:0] stage_resp_r;
+  epoch_t                stage_epoch_r;
+  logic                  err_expect_r;
+  logic   [         1:0] err_expect_resp_r;
+  int                    bus_pending_r;
+  int                    discard_wait_r;
+  logic                  discard_waits;
 
-  assign epoch_now = (i_discard && !discard_q_r) ? epoch_r + 1'b1 : epoch_r;
-  assign beat_resp     = (id_resp_r[r_id_offset[RD_IDX_W-1:0]] != AXI_RESP_OKAY) ?
-      id_resp_r[r_id_offset[RD_IDX_W-1:0]] : i_r.resp;
+  assign epoch_now     = (i_discard && !discard_q_r) ? epoch_r + 1'b1 : epoch_r;
   assign discard_waits = i_discard && (bus_pending_r == 0) && !o_empty;
+
+  assign beat_idx      = r_id_offset[RD_IDX_W-1:0];
+  assign beat_resp     = (id_resp_r[beat_idx] != AXI_RESP_OKAY) ? id_resp_r[beat_idx] : i_r.resp;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -407,10 +409,10 @@ module rdg_dma_rob
         stage_last_r <= i_r.last;
         stage_bad_r <= (beat_resp != AXI_RESP_OKAY);
         stage_resp_r <= beat_resp;
-        stage_epoch_r <= id_epoch_r[r_id_offset[RD_IDX_W-1:0]][id_rd_r[r_id_offset[RD_IDX_W-1:0]]];
-        id_resp_r[r_id_offset[RD_IDX_W-1:0]] <= i_r.last ? AXI_RESP_OKAY : beat_resp;
+        stage_epoch_r <= id_epoch_r[beat_idx][id_rd_r[beat_idx]];
+        id_resp_r[beat_idx] <= i_r.last ? AXI_RESP_OKAY : beat_resp;
         if (i_r.last) begin
-          id_rd_r[r_id_offset[RD_IDX_W-1:0]] <= !id_rd_r[r_id_offset[RD_IDX_W-1:0]];
+          id_rd_r[beat_idx] <= !id_rd_r[beat_idx];
         end
       end
       err_expect_r <= r_valid_r && stage_last_r && stage_bad_r;

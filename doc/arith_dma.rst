@@ -417,7 +417,11 @@ The ``dma_oracle`` test runs the harnesses in the simulator with the RAM
 wrappers, random stalls on every port and random data, 30 runs of 1,500
 cycles with a new oracle each, on both corner turns in the four-lane and
 two-lane builds and on the reorder buffer. Every run must deliver the oracle
-exactly once in each harness.
+exactly once in each harness. A second reorder-buffer harness in the same
+test takes random discards (held until the buffer was empty, as the read side
+holds them) and SLVERR or DECERR on one beat in 200. It may deliver its oracle
+once or not at all, because a discard or an error on its burst or an earlier
+one stops it, and its assertions check every drained beat and error report.
 
 The corner turns and the reorder buffer are proved by k-induction with a free
 oracle place and datum, held after reset (``make formal``, described with its

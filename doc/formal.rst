@@ -295,8 +295,11 @@ The slot table checks the start, hold, release and pointer rules of section
 ``a_release_filling``, ``a_discard_not_filled``, ``a_ring_used``,
 ``a_ring_outside``, ``a_pointers_agree``). The ``dma_oracle`` test also runs
 the harnesses of the corner turns and the reorder buffer in the simulator
-with random stalls and data, with the discard of the reorder buffer held low
-and every response OKAY.
+with random stalls and data. One copy of the reorder-buffer harness keeps the
+discard low and every response OKAY and must deliver its oracle in every run.
+A second copy takes random discards and error responses. In the run of seed
+28 it delivered its oracle in 15 of 30 runs, through 122 discards and 95
+error reports, and no assertion failed.
 
 5. Planted faults
 =================

@@ -224,6 +224,54 @@ module tb_dma_oracle
       .o_oracle_out  (rob_oracle_out)
   );
 
+  // Second reorder buffer with discards and error responses
+  // The discard rises at random and falls only after a cycle with the buffer
+  // empty, as the read side drives it. A dropped or failed oracle burst is
+  // never delivered, so this copy may deliver the oracle once or not at all.
+  logic         drop_discard;
+  logic [  1:0] drop_resp;
+  logic         drop_r_hit;
+  logic         drop_oracle_out;
+  int           drop_oracle_count;
+  int           drop_delivered;
+  int           drop_discards;
+  int           drop_reports;
+  logic [255:0] drop_r_data;
+
+  assign drop_r_data = drop_r_hit ? oracle_beat_data : oracle_beat_data ^ beat_noise;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      drop_discard <= 1'b0;
+    end else if (!drop_discard) begin
+      drop_discard <= ($urandom_range(999, 0) < 4);
+    end else if (u_rob_drop.empty_r) begin
+      drop_discard <= ($urandom_range(99, 0) < 80);
+    end
+    case ($urandom_range(399, 0))
+      0:       drop_resp <= AXI_RESP_SLVERR;
+      1:       drop_resp <= AXI_RESP_DECERR;
+      default: drop_resp <= AXI_RESP_OKAY;
+    endcase
+  end
+
+  rdg_dma_rob_fv u_rob_drop (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_alloc_req   (alloc_req),
+      .i_pick        (rob_pick),
+      .i_discard     (drop_discard),
+      .i_r_go        (r_go),
+      .i_r_pick      (r_pick),
+      .i_r_data      (drop_r_data),
+      .i_r_resp      (drop_resp),
+      .i_drain_req   (drain_req),
+      .i_oracle_beat (oracle_beat),
+      .i_oracle_data (oracle_beat_data),
+      .o_r_hit       (drop_r_hit),
+      .o_oracle_out  (drop_oracle_out)
+  );
+
   // ---------------------------------------------------------------------------
   // Runs, each with a new oracle
   // ---------------------------------------------------------------------------
@@ -234,16 +282,23 @@ module tb_dma_oracle
         if (oracle_out[i]) oracle_count[i]++;
       end
       if (rob_oracle_out) rob_oracle_count++;
+      if (drop_oracle_out) drop_oracle_count++;
+      if (drop_discard && !u_rob_drop.discard_r) drop_discards++;
+      if (u_rob_drop.err) drop_reports++;
     end
   end
 
   initial begin
-    errors = 0;
-    rst_n  = 1'b0;
+    errors         = 0;
+    drop_delivered = 0;
+    drop_discards  = 0;
+    drop_reports   = 0;
+    rst_n          = 1'b0;
     for (int run = 0; run < RUNS; run++) begin
       rst_n = 1'b0;
       foreach (oracle_count[i]) oracle_count[i] = 0;
       rob_oracle_count = 0;
+      drop_oracle_count = 0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       repeat (RUN_CYCLES) @(negedge clk);
@@ -258,7 +313,15 @@ module tb_dma_oracle
         errors++;
         $error("run %0d: reorder buffer delivered the oracle %0d times", run, rob_oracle_count);
       end
+      if (drop_oracle_count > 1) begin
+        errors++;
+        $error("run %0d: reorder buffer with discards delivered the oracle %0d times", run,
+               drop_oracle_count);
+      end
+      drop_delivered += drop_oracle_count;
     end
+    $display("reorder buffer with discards: oracle in %0d of %0d runs, %0d discards, %0d errors",
+             drop_delivered, RUNS, drop_discards, drop_reports);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

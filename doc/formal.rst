@@ -354,7 +354,8 @@ such a row counts as equivalent only when its proof passes in that run. The
 compounder and window scripts (M025, M040) leave the RAM wrapper a black box,
 the same in both copies, since neither mutant touches it. M031 stays waived
 as equivalent by reading, with the reason given in its row. M021 carries no
-waiver and counts as killed only when its test fails.
+waiver, and a run of the mutant runner on that row alone killed it with
+``stolt_steered_refill``.
 
 6. Limits
 =========

@@ -13,6 +13,7 @@ import argparse
 import csv
 import pathlib
 import sys
+import textwrap
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SOURCE = ROOT / "doc" / "registers.csv"
@@ -21,6 +22,7 @@ SV_MAP = ROOT / "dv" / "units" / "regs" / "rdg_regs_map.svh"
 
 ACCESS_TYPES = ("RO", "RW", "W1C", "W1P")
 SHADOW_CODES = {"": 0, "acq": 1, "frame": 2}
+LOCK_CODES = ("", "ring", "desc")
 RULE = "=" * 77
 
 
@@ -70,6 +72,8 @@ class Register:
             raise ValueError(f"{self.name}: offset not word aligned")
         if self.shadow not in SHADOW_CODES:
             raise ValueError(f"{self.name}: unknown shadow {self.shadow}")
+        if self.lock not in LOCK_CODES:
+            raise ValueError(f"{self.name}: unknown lock {self.lock}")
 
     def add(self, field):
         if any(f.mask & field.mask for f in self.fields):
@@ -127,6 +131,49 @@ def define(name, value):
     return f"#define {name:<40} {value}"
 
 
+ACCESS_WORDS = {
+    "RO": "read only",
+    "RW": "read-write",
+    "W1C": "write 1 to clear",
+    "W1P": "write 1 to pulse",
+}
+SHADOW_WORDS = {
+    "acq": "shadowed at each acquisition start",
+    "frame": "shadowed at each frame start",
+}
+LOCK_WORDS = {
+    "ring": "written only while STATUS.RING_LOCKED is 0",
+    "desc": "written only while STATUS.SEQ_BUSY is 0 and DESC_HEAD equals DESC_TAIL",
+}
+
+
+def names(items):
+    items = list(items)
+    if len(items) == 1:
+        return items[0]
+    return ", ".join(items[:-1]) + " and " + items[-1]
+
+
+def register_note(register):
+    """Access, shadowing and lock of a register, as one comment line."""
+    groups = {}
+    for field in register.fields:
+        groups.setdefault(field.access, []).append(field.name)
+    if len(groups) == 1:
+        notes = [ACCESS_WORDS[register.fields[0].access]]
+    else:
+        notes = [f"{names(fields)} {ACCESS_WORDS[access]}" for access, fields in groups.items()]
+    if register.shadow:
+        notes.append(SHADOW_WORDS[register.shadow])
+    if register.lock:
+        notes.append(LOCK_WORDS[register.lock])
+    text = f"{register.name}, {names(notes)}"
+    lines = textwrap.wrap(text, width=74)
+    if len(lines) == 1:
+        return [f"/* {lines[0]} */"]
+    return [f"/* {lines[0]}"] + [f" * {line}" for line in lines[1:-1]] + [f" * {lines[-1]} */"]
+
+
 def c_header(registers):
     lines = [
         f"/* {RULE[3:]}",
@@ -141,7 +188,7 @@ def c_header(registers):
     ]
     for register in registers:
         prefix = f"RDG_{register.name}"
-        lines.append(f"/* {register.name} */")
+        lines += register_note(register)
         if register.count == 1:
             lines.append(define(f"{prefix}_OFFSET", f"0x{register.offset:03X}u"))
         else:
@@ -220,7 +267,8 @@ def sv_map(registers):
         ("RDG_WORD_W1C_MASK", lambda o, r: f"32'h{r.mask_of('W1C'):08X}"),
         ("RDG_WORD_W1P_MASK", lambda o, r: f"32'h{r.mask_of('W1P'):08X}"),
         ("RDG_WORD_SHADOW", lambda o, r: f"{SHADOW_CODES[r.shadow]}"),
-        ("RDG_WORD_ACQ_LOCK", lambda o, r: f"{int(r.lock == 'ACQ_EN')}"),
+        ("RDG_WORD_RING_LOCK", lambda o, r: f"{int(r.lock == 'ring')}"),
+        ("RDG_WORD_DESC_LOCK", lambda o, r: f"{int(r.lock == 'desc')}"),
         ("RDG_WORD_FROM_BUILD", lambda o, r: f"{int(r.from_build)}"),
     )
     for name, value in columns:

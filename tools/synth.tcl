@@ -67,8 +67,13 @@ if {$reset_port ne "-"} {
 # Kept borders: the units named by SYNTH_KEPT_UNITS keep the ports of the text
 # and nothing passes them, so each unit can be proved alone. Without the list,
 # logic is optimized over the module borders.
+set build_options {}
 if {[info exists ::env(SYNTH_KEPT_UNITS)] && [string trim $::env(SYNTH_KEPT_UNITS)] ne ""} {
   set_keep_hierarchy -in_place {*}$::env(SYNTH_KEPT_UNITS)
+  # A unit proof runs without hints, since the stages describe the whole
+  # design. The DDC gave no answer in 514 s without this option and was
+  # proved in 114 s with it.
+  lappend build_options -provable
 } else {
   set_keep_hierarchy -all -across -min_size 200
 }
@@ -92,10 +97,9 @@ if {$reset_port ne "-"} {
 # -----------------------------------------------------------------------------
 # The inner stages guide the equivalence checker and leave the netlist as it is
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
-  synthesize -stages $::env(SYNTH_STAGES)
-} else {
-  synthesize
+  lappend build_options -stages $::env(SYNTH_STAGES)
 }
+synthesize {*}$build_options
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/cells.rpt
 report_results > $out_dir/results.rpt

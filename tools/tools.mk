@@ -37,7 +37,9 @@ PNR_RUN      = tools/pnr.sh
 # -----------------------------------------------------------------------------
 # Equivalence (eqcheck) and gate-level runs (Poppy)
 # -----------------------------------------------------------------------------
-# $(EQUIV_RUN) top filelist netlist stages job_folder parameters
+# $(EQUIV_UNITS) netlist filelist out_folder parameters
+# $(EQUIV_ROUTED) routed_netlist synthesized_netlist passed_file out_folder
 # $(GATE_RUN) netlist out_folder
-EQUIV_RUN    = tools/equiv.sh
+EQUIV_UNITS  = tools/equiv_units.py
+EQUIV_ROUTED = tools/equiv_routed.sh
 GATE_RUN     = tools/gate.sh

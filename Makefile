@@ -159,18 +159,20 @@ endif
 # -----------------------------------------------------------------------------
 # Equivalence and gate level of the layout build, outside CI
 # -----------------------------------------------------------------------------
-# The synthesis of the layout build also writes its inner stages, which guide
-# the equivalence check and leave the netlist as it is. equiv proves the routed
-# netlist of make pnr, equiv-synth the synthesized one, and gate runs the
-# synthesized netlist in the simulator.
+# equiv-synth proves the synthesized netlist unit by unit against the RTL and
+# writes a summary line for every unit. equiv proves the routed netlist of make
+# pnr against the synthesized netlist that it was laid out from, once that
+# netlist has passed equiv-synth. gate runs the synthesized netlist in the
+# simulator.
 GATE_BUILD     := layout
 GATE_SYNTH     := $(OUT)/synth/$(TOP)-$(GATE_BUILD)
 GATE_NETLIST   ?= $(GATE_SYNTH)/$(TOP).v
-GATE_STAGES    := $(GATE_SYNTH)/stages
 GATE_KEPT      := $(GATE_SYNTH)/kept_units.txt
 GATE_SOURCES   := $(FILELIST_$(GATE_BUILD)) $(shell grep -v '^[-+]' $(FILELIST_$(GATE_BUILD)) 2>/dev/null) \
                   syn/constraints.sdc $(SYNTH_SCRIPT) $(GATE_KEPT)
 ROUTED_NETLIST ?= $(OUT)/pnr/results/ihp-sg13g2/$(TOP)/base/6_final.v
+EQUIV_SYNTH    := $(OUT)/equiv/synth
+EQUIV_PASSED   := $(EQUIV_SYNTH)/passed.txt
 
 .PHONY: equiv equiv-synth gate FORCE
 
@@ -180,18 +182,18 @@ $(GATE_KEPT): FORCE
 	@mkdir -p $(@D)
 	@echo '$(KEEP_$(GATE_BUILD))' | cmp -s - $@ || echo '$(KEEP_$(GATE_BUILD))' > $@
 
-$(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt &: $(GATE_SOURCES)
-	rm -rf $(GATE_STAGES)
-	SYNTH_STAGES=$(GATE_STAGES) SYNTH_THREADS=$${SYNTH_THREADS:-4} $(MAKE) synth BUILD=$(GATE_BUILD)
+$(GATE_SYNTH)/$(TOP).v: $(GATE_SOURCES)
+	SYNTH_THREADS=$${SYNTH_THREADS:-4} $(MAKE) synth BUILD=$(GATE_BUILD)
 
-equiv-synth: $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES)/ladder.txt
-	$(EQUIV_RUN) $(TOP) $(FILELIST_$(GATE_BUILD)) $(GATE_SYNTH)/$(TOP).v $(GATE_STAGES) \
-	  $(OUT)/equiv/synth $(PARAMS_$(GATE_BUILD))
+equiv-synth: $(GATE_SYNTH)/$(TOP).v
+	$(EQUIV_UNITS) $(GATE_SYNTH)/$(TOP).v $(FILELIST_$(GATE_BUILD)) $(EQUIV_SYNTH) $(PARAMS_$(GATE_BUILD))
 
-equiv: $(GATE_STAGES)/ladder.txt
+$(EQUIV_PASSED): $(GATE_SYNTH)/$(TOP).v
+	$(MAKE) equiv-synth
+
+equiv: $(EQUIV_PASSED)
 	@test -f $(ROUTED_NETLIST) || { echo "error: no routed netlist $(ROUTED_NETLIST), run make pnr first"; exit 1; }
-	$(EQUIV_RUN) $(TOP) $(FILELIST_$(GATE_BUILD)) $(ROUTED_NETLIST) $(GATE_STAGES) \
-	  $(OUT)/equiv/routed $(PARAMS_$(GATE_BUILD))
+	$(EQUIV_ROUTED) $(ROUTED_NETLIST) $(GATE_SYNTH)/$(TOP).v $(EQUIV_PASSED) $(OUT)/equiv/routed
 
 gate: $(GATE_NETLIST)
 	$(GATE_RUN) $(GATE_NETLIST) $(OUT)/gate

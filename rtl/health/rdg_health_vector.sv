@@ -31,6 +31,8 @@ module rdg_health_vector
   localparam int SLOPE_BITS = slope_offset(REP_STAGES);
   localparam int START_WIDTH = slope_width(0);
 
+  // x after the last stage feeds only the half-plane assertion, because the
+  // phase is read from the angle, so synthesis drops that stage
   /* verilator lint_off UNUSEDSIGNAL */
   rep_coord_t x_r   [REP_STAGES+1];
   /* verilator lint_on UNUSEDSIGNAL */

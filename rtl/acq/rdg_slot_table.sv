@@ -208,11 +208,18 @@ module rdg_slot_table
     return (slot >= first) ? slot - first : slot + size - first;
   endfunction
 
+  // $stable takes a packed select of each slot. Verilator cannot take $past
+  // of an unpacked array element, and on a net declared inside the generate
+  // loop it keeps one sampled copy, that of slot 0, for every slot.
+  logic [MAX_SLOTS-1:0][$bits(slot_entry_t)-1:0] slots_packed;
+
+  always_comb begin
+    for (int s = 0; s < MAX_SLOTS; s++) begin
+      slots_packed[s] = slots_r[s];
+    end
+  end
+
   for (genvar s = 0; s < MAX_SLOTS; s++) begin : g_slot_check
-    slot_entry_t slot_now;
-
-    assign slot_now = slots_r[s];
-
     a_ring_used :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (!ring_changed && (s < int'(i_ring_slots)) &&
@@ -239,7 +246,7 @@ module rdg_slot_table
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (slots_r[s].state == SLOT_FILLED) && !(release_ok && (oldest == slot_t'(s))) |=>
         $stable(
-        slot_now
+        slots_packed[s]
     ))
     else $error("%m: FILLED slot %0d changed before its release", s);
 

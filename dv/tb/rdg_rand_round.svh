@@ -193,12 +193,21 @@ class rdg_round;
     b_lat_max >= b_lat_min;
   }
 
+  // A forced setting replaces its dist instead of joining it, because the
+  // solver of Verilator fixes the bucket of every dist before it solves,
+  // and a bucket that misses the forced value leaves the round unsatisfiable
   constraint c_faults {
-    control dist {CTRL_NONE := 60, CTRL_ABORT := 10, CTRL_RESET := 5, CTRL_ACQ_WRITES := 15, CTRL_FRAME_WRITES := 10};
-    mem_fault dist {MEM_NONE := 70, [MEM_ACQ_DATA : MEM_FETCH] :/ 30};
+    if (force_control >= 0) {
+      int'(control) == force_control;
+    } else {
+      control dist {CTRL_NONE := 60, CTRL_ABORT := 10, CTRL_RESET := 5, CTRL_ACQ_WRITES := 15, CTRL_FRAME_WRITES := 10};
+    }
+    if (force_mem >= 0) {
+      int'(mem_fault) == force_mem;
+    } else {
+      mem_fault dist {MEM_NONE := 70, [MEM_ACQ_DATA : MEM_FETCH] :/ 30};
+    }
     !pass4_faults -> !(mem_fault inside {MEM_COMP_READ, MEM_COMP_WRITE, MEM_IMAGE_WRITE});
-    force_mem >= 0 -> int'(mem_fault) == force_mem;
-    force_control >= 0 -> int'(control) == force_control;
     control_delay inside {[0 : 20000]};
     control == CTRL_ACQ_WRITES -> overlap == 1'b1 && acquisitions > 0;
     control == CTRL_ABORT -> overlap == 1'b0;

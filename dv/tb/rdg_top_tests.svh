@@ -290,6 +290,26 @@ task automatic test_apb_reset();
   env.apb.write(REG_IRQ_ENABLE, 32'h1A5);
   env.apb.read_check(REG_IRQ_ENABLE, 32'h1A5, '1, 1'b0, "IRQ_ENABLE written in the first cycle");
 
+  // Setup phase sampled by the edge that ends reset, as from a requester
+  // whose own reset was released earlier
+  env.assert_reset();
+  fork
+    env.release_reset(5);
+    begin
+      env.wait_cycles(5);
+      env.apb.write(REG_IRQ_ENABLE, 32'h0C3);
+    end
+  join
+  env.apb.read_check(REG_IRQ_ENABLE, 32'h0C3, '1, 1'b0, "IRQ_ENABLE written at the release edge");
+  env.assert_reset();
+  fork
+    env.release_reset(5);
+    begin
+      env.wait_cycles(5);
+      env.apb.read_check(REG_ID, 32'h5244_4746, '1, 1'b0, "ID read at the release edge");
+    end
+  join
+
   // An access waiting in reset completes in the first cycle after the release
   env.wait_cycles(3);
   fork
@@ -363,6 +383,16 @@ endtask
 
 task automatic test_acq_128();
   run_acquisitions(128, 2, 4, 1'b1);
+endtask
+
+// Write responses slower than two tile groups of the writer, so that 16
+// bursts are outstanding before the first response returns
+task automatic test_acq_slow_b();
+  env.mem.b_lat_min = 400;
+  env.mem.b_lat_max = 440;
+  run_acquisitions(64, 2, 4, 1'b1);
+  if (wr_outstanding_peak < MAX_OUTSTANDING)
+    fail($sformatf("at most %0d write bursts outstanding, so the case was not reached", wr_outstanding_peak));
 endtask
 
 // Two slots, three acquisitions and no job: the third is dropped
@@ -1588,6 +1618,7 @@ task automatic run_test(string name);
     "acq_64":            test_acq_64();
     "acq_128":           test_acq_128();
     "acq_ring_full":     test_acq_ring_full();
+    "acq_slow_b":        test_acq_slow_b();
     "acq_short_frame":   test_acq_short_frame();
     "acq_lost_sync":     test_acq_lost_sync();
     "acq_slverr_data":   test_acq_slverr_data();

@@ -268,6 +268,7 @@ module tb_top;
   rdg_acq_model acq;
   rdg_tb_cov    cov;
   int           errors;
+  int           wr_outstanding_peak;
   string        test_name = "reg_reset";
 
   // ---------------------------------------------------------------------------
@@ -298,20 +299,25 @@ module tb_top;
   addr_t acq_b_addr;
   bit    acq_b_error;
   bit    acq_b_header;
+  addr_t wr_aw_addr[$];
+  bit    wr_aw_acq[$];
+  bit    wr_first_short[$];
+  bit    w_in_burst;
+  bit    header_short;
+  bit    irq_drop_read;
 
-  // Three events of the block's own, which a gate-level netlist does not name
-  logic short_in_record;
+  // Lost sync in a record has no port event of its own (section 4 of the
+  // test plan), so it is taken from the block, which a netlist does not name
   logic lost_in_record;
-  logic dropped;
 `ifdef RDG_GATE
-  assign short_in_record = 1'b0;
-  assign lost_in_record  = 1'b0;
-  assign dropped         = 1'b0;
+  assign lost_in_record = 1'b0;
 `else
-  assign short_in_record = u_dut.evt_short_frame && u_dut.acq_active;
-  assign lost_in_record  = u_dut.evt_lost_sync && u_dut.acq_active;
-  assign dropped         = u_dut.evt_acq_dropped;
+  assign lost_in_record = u_dut.evt_lost_sync && u_dut.acq_active;
 `endif
+
+  function automatic bit slot_base(addr_t addr);
+    return acq.ring_stride != 0 && addr >= acq.ring_base && (addr - acq.ring_base) % acq.ring_stride == 0;
+  endfunction
 
   always @(posedge clk) begin
     if (cov != null) begin
@@ -322,12 +328,14 @@ module tb_top;
                        ctl.rst_n && !rst_n_prev && apb.psel && !apb.penable,
                        apb.psel && apb.penable && apb.pready && apb.pslverr);
       cov.sample_plan(ctl.rst_n && afe.acq_start && !afe.frame && afe_phase == AFE_PHASES - 2,
-                      short_in_record, lost_in_record, dropped, acq_b_error && !acq_b_header,
+                      header_short, lost_in_record, irq_drop_read, acq_b_error && !acq_b_header,
                       acq_b_error && acq_b_header,
                       !ctl.rst_n && rst_n_prev && apb.psel,
                       !ctl.rst_n && rst_n_prev && (u_axi_checker.rd_outstanding_r != 0 ||
                                                    u_axi_checker.wr_outstanding_r != 0));
     end
+    if (int'(u_axi_checker.wr_outstanding_r) > wr_outstanding_peak)
+      wr_outstanding_peak <= int'(u_axi_checker.wr_outstanding_r);
     afe_phase  <= afe.frame ? 0 : afe_phase + 1;
     rst_n_prev <= ctl.rst_n;
   end
@@ -360,11 +368,44 @@ module tb_top;
       if (axi.bvalid && axi.bready && axi.bid == WR_ID_ACQ && acq_aw_addr.size() > 0) begin
         acq_b_addr   = acq_aw_addr.pop_front();
         acq_b_error  = axi.bresp == AXI_RESP_SLVERR;
-        acq_b_header = acq.ring_stride != 0 && acq_b_addr >= acq.ring_base &&
-                       (acq_b_addr - acq.ring_base) % acq.ring_stride == 0;
+        acq_b_header = slot_base(acq_b_addr);
       end
       if (axi.awvalid && axi.awready && axi.awid == WR_ID_ACQ) acq_aw_addr.push_back(axi.awaddr);
     end
+  end
+
+  // Short-frame flag (bit 0 of header word 1) in the first beat of each
+  // header burst. W bursts follow the AW order, and a first beat may come
+  // before its address.
+  always @(posedge clk) begin
+    header_short = 1'b0;
+    if (!ctl.rst_n) begin
+      wr_aw_addr.delete();
+      wr_aw_acq.delete();
+      wr_first_short.delete();
+      w_in_burst = 1'b0;
+    end else begin
+      if (axi.awvalid && axi.awready) begin
+        wr_aw_addr.push_back(axi.awaddr);
+        wr_aw_acq.push_back(axi.awid == WR_ID_ACQ);
+      end
+      if (axi.wvalid && axi.wready) begin
+        if (!w_in_burst) wr_first_short.push_back(axi.wstrb[4] && axi.wdata[32]);
+        w_in_burst = !axi.wlast;
+      end
+      while (wr_aw_addr.size() > 0 && wr_first_short.size() > 0) begin
+        if (wr_aw_acq[0] && wr_first_short[0] && slot_base(wr_aw_addr[0])) header_short = 1'b1;
+        void'(wr_aw_addr.pop_front());
+        void'(wr_aw_acq.pop_front());
+        void'(wr_first_short.pop_front());
+      end
+    end
+  end
+
+  // A completed read of IRQ_STATUS that shows ACQ_DROP
+  always @(posedge clk) begin
+    irq_drop_read = ctl.rst_n && apb.psel && apb.penable && apb.pready && !apb.pwrite &&
+                    apb.paddr == REG_IRQ_STATUS && apb.prdata[3];
   end
 
 endmodule

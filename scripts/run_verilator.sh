@@ -3,10 +3,10 @@
 # run_verilator.sh : build and run test lists under Verilator
 # =============================================================================
 # Usage: scripts/run_verilator.sh LIST... The list format is in
-# scripts/test_lists.sh. Each top and file list is built once, one build at a
-# time, and the tests then run in parallel. +random_init starts every
+# scripts/test_lists.sh. Each top and file list is built once, and the tests
+# then run in parallel. +random_init starts every
 # variable from a random value drawn from the seed. COVERAGE=1 adds line and
-# user coverage and writes one data file per test.
+# user coverage of rtl/ and writes one data file per test.
 set -euo pipefail
 
 out=${TEST_OUT:-build/verilator}
@@ -41,47 +41,59 @@ timed() {
 
 # The C++ is compiled at -O1 (-O0 for the code that runs once), because the
 # top-level testbench compiles about a third faster than at -Os and runs at
-# about the same speed. Builds run one at a time with JOBS compile jobs each,
-# which keeps a tb_top build near 1 GiB a job.
-declare -A builds=()
-while IFS= read -r base; do
-  { read -r _; read -r top filelist _; } < "$base.job"
-  builds[$top-$(echo "$filelist" | tr '/.' '__')]="$top $filelist"
-done < "$out/run/jobs.txt"
-
-# Verilator's runtime library is compiled with the same flags in every
-# build, so its objects are kept from the first build and copied into the
-# others, touched after Verilator has written the makefile they depend on.
-runtime=$out/obj/runtime-$(verilator --version | tr -c 'a-zA-Z0-9.\n' _)-cov$coverage
-
-for key in "${!builds[@]}"; do
-  read -r top filelist <<< "${builds[$key]}"
-  dir=$out/obj/$key
-  flags=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3
-         --x-assign unique --x-initial unique --top-module "$top" -f "$filelist"
-         -Mdir "$dir" -j "$jobs")
-  [ "$coverage" = 1 ] && flags+=(--coverage-line --coverage-user)
+# about the same speed. With coverage, dv/coverage_scope.vlt leaves every
+# file outside rtl/ uninstrumented.
+build_one() {
+  local top=$1 filelist=$2 make_jobs=$3 key dir
+  key=$top-$(echo "$filelist" | tr '/.' '__')
+  dir=$VL_OUT/obj/$key
+  local -a flags=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3
+                  --x-assign unique --x-initial unique --top-module "$top")
+  [ "$VL_COVERAGE" = 1 ] && flags+=(--coverage-line --coverage-user dv/coverage_scope.vlt)
+  flags+=(-f "$filelist" -Mdir "$dir")
   if [ -x "$dir/V$top" ] && [ -f "$dir/flags.txt" ] && [ "$(cat "$dir/flags.txt")" = "${flags[*]}" ] &&
-     [ -z "$(find rtl dv -newer "$dir/V$top" -name '*.sv*' -print -quit)" ]; then
+     [ -z "$(find rtl dv -newer "$dir/V$top" \( -name '*.sv*' -o -name '*.vlt' \) -print -quit)" ]; then
     echo "build $key: up to date"
-    continue
+    return
   fi
   echo "build $key"
   mkdir -p "$dir"
-  if timed "$dir/build.log" nice verilator "${flags[@]}" > "$dir/build.log" 2>&1 &&
-     { [ ! -d "$runtime" ] || { cp -p "$runtime"/* "$dir"/ && touch "$dir"/verilated*.o; }; } &&
-     timed "$dir/build.log" nice make -C "$dir" -f "V$top.mk" -j "$jobs" \
+  if timed "$dir/build.log" nice verilator "${flags[@]}" -j "$make_jobs" > "$dir/build.log" 2>&1 &&
+     { [ ! -d "$VL_RUNTIME" ] || { cp -p "$VL_RUNTIME"/* "$dir"/ && touch "$dir"/verilated*.o; }; } &&
+     timed "$dir/build.log" nice make -C "$dir" -f "V$top.mk" -j "$make_jobs" \
        OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$dir/build.log" 2>&1; then
     echo "${flags[*]}" > "$dir/flags.txt"
-    if [ ! -d "$runtime" ]; then
-      mkdir -p "$runtime.tmp"
-      cp -p "$dir"/verilated*.o "$dir"/verilated*.d "$runtime.tmp"/ && mv "$runtime.tmp" "$runtime"
+    if [ ! -d "$VL_RUNTIME" ]; then
+      mkdir -p "$VL_RUNTIME.tmp"
+      cp -p "$dir"/verilated*.o "$dir"/verilated*.d "$VL_RUNTIME.tmp"/ && mv "$VL_RUNTIME.tmp" "$VL_RUNTIME"
     fi
   else
     rm -f "$dir/V$top"
     echo "build $key: failed, see $dir/build.log"
   fi
-done
+}
+
+# Verilator's runtime library is compiled with the same flags in every
+# build, so its objects are kept from the first build and copied into the
+# others, touched after Verilator has written the makefile they depend on.
+runtime=$out/obj/runtime-$(verilator --version | tr -c 'a-zA-Z0-9.\n' _)-cov$coverage
+export -f build_one timed
+export VL_OUT=$out VL_COVERAGE=$coverage VL_RUNTIME=$runtime
+
+# One build per top and file list, the tb_top builds first because they
+# take longest. The first build runs alone with every job and leaves the
+# runtime objects. The others then run side by side with one compile job
+# each, because most of them are too small to keep several jobs busy.
+while IFS= read -r base; do
+  { read -r _; read -r top filelist _; } < "$base.job"
+  echo "$top $filelist"
+done < "$out/run/jobs.txt" | sort -u | awk '{ print ($1 == "tb_top" ? 0 : 1), $0 }' |
+  sort -s -n -k1,1 | cut -d' ' -f2- > "$out/run/builds.txt"
+if [ -s "$out/run/builds.txt" ]; then
+  read -r top filelist < "$out/run/builds.txt"
+  build_one "$top" "$filelist" "$jobs"
+  tail -n +2 "$out/run/builds.txt" | xargs -r -P "$jobs" -n 2 bash -c 'build_one "$1" "$2" 1' _
+fi
 
 # -----------------------------------------------------------------------------
 # One test

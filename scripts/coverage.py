@@ -19,6 +19,7 @@ BUILDS = {"default": "dv/tb/tb.f", "noopt": "dv/tb/tb_noopt.f"}
 INFO_BUILDS = {"layout": "dv/tb/tb_layout.f"}
 PLAN_GROUPS = ("cg_ports", "cg_plan")
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
+TIME = re.compile(r"time: ([\d.]+) s user, ([\d.]+) s system")
 
 
 # -----------------------------------------------------------------------------
@@ -249,17 +250,26 @@ def main():
 
     # CPU time of the builds and tests, where the runner recorded it
     out += ["", "CPU time (user and system)"]
+    slowest = []
     for label, pattern in (("builds", os.path.join(args.run_dir, "..", "obj", "*", "build.log")),
                            ("tests", os.path.join(args.run_dir, "**", "*.time"))):
-        seconds = 0.0
+        costs = []
         files = glob.glob(pattern, recursive=True)
         for path in files:
             with open(path, encoding="utf-8") as handle:
-                for line in handle:
-                    match = re.match(r"time: ([\d.]+) s user, ([\d.]+) s system", line)
-                    if match:
-                        seconds += float(match.group(1)) + float(match.group(2))
-        out.append(f"  {label:<7} {seconds / 60:6.1f} min over {len(files)} files")
+                found = TIME.findall(handle.read())
+            if found:
+                name = os.path.basename(os.path.dirname(path)) if label == "builds" else \
+                    os.path.relpath(path[:-5], args.run_dir)
+                costs.append((sum(float(user) + float(system) for user, system in found), name))
+        if costs:
+            total = sum(seconds for seconds, _ in costs)
+            out.append(f"  {label:<7} {total / 60:6.1f} min over {len(costs)} of {len(files)} files")
+            slowest += ["", f"Slowest {label} (CPU seconds)"]
+            slowest += [f"  {seconds:8.0f}  {name}" for seconds, name in sorted(costs, reverse=True)[:8]]
+        else:
+            out.append(f"  {label:<7} not recorded (no GNU time)")
+    out += slowest
 
     out.append("")
     out += [f"FAIL {text}" for text in failures]

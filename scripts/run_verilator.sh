@@ -51,16 +51,28 @@ build_one() {
                   --x-assign unique --x-initial unique --top-module "$top")
   [ "$VL_COVERAGE" = 1 ] && flags+=(--coverage-line --coverage-user dv/coverage_scope.vlt)
   flags+=(-f "$filelist" -Mdir "$dir")
+  # Up to date while the flags are the same and no input that Verilator
+  # listed in its dependency file is newer than the binary
+  local stale=1 dep
   if [ -x "$dir/V$top" ] && [ -f "$dir/flags.txt" ] && [ "$(cat "$dir/flags.txt")" = "${flags[*]}" ] &&
-     [ -z "$(find rtl dv -newer "$dir/V$top" \( -name '*.sv*' -o -name '*.vlt' \) -print -quit)" ]; then
+     [ -f "$dir/V${top}__ver.d" ]; then
+    stale=0
+    for dep in $(sed 's/^.*: *//' "$dir/V${top}__ver.d"); do
+      if [ ! -e "$dep" ] || [ "$dep" -nt "$dir/V$top" ]; then
+        stale=1
+        break
+      fi
+    done
+  fi
+  if [ $stale = 0 ]; then
     echo "build $key: up to date"
     return
   fi
   echo "build $key"
   mkdir -p "$dir"
-  if timed "$dir/build.log" nice verilator "${flags[@]}" -j "$make_jobs" > "$dir/build.log" 2>&1 &&
+  if timed "$dir/build.log" verilator "${flags[@]}" -j "$make_jobs" > "$dir/build.log" 2>&1 &&
      { [ ! -d "$VL_RUNTIME" ] || { cp -p "$VL_RUNTIME"/* "$dir"/ && touch "$dir"/verilated*.o; }; } &&
-     timed "$dir/build.log" nice make -C "$dir" -f "V$top.mk" -j "$make_jobs" \
+     timed "$dir/build.log" make -C "$dir" -f "V$top.mk" -j "$make_jobs" \
        OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$dir/build.log" 2>&1; then
     echo "${flags[*]}" > "$dir/flags.txt"
     if [ ! -d "$VL_RUNTIME" ]; then
@@ -112,7 +124,7 @@ run_one() {
     verdict="FAIL build failed"
   else
     echo "V$top ${plusargs[*]}" > "$base.log"
-    timed "$base.time" timeout "$VL_LIMIT" nice "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
+    timed "$base.time" timeout "$VL_LIMIT" "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
     verdict=$(log_verdict "$base.log" $status "$VL_LIMIT")
     # Verilator goes on past $error and failed assertions under the raised
     # error limit and still exits 0
@@ -126,8 +138,17 @@ run_one() {
 export -f run_one log_verdict timed
 export VL_OUT=$out VL_LIMIT=$limit VL_COVERAGE=$coverage
 
+# The random tests of tb_top run first and the unit tests last, so that the
+# longest tests do not start at the end of the run
 if [ -s "$out/run/jobs.txt" ]; then
-  xargs -P "$jobs" -n 1 bash -c 'run_one "$1"' _ < "$out/run/jobs.txt"
+  while IFS= read -r base; do
+    { read -r _; read -r top _ _ rest; } < "$base.job"
+    rank=2
+    [ "$top" = tb_top ] && rank=1
+    [[ " ${rest:-} " == *" +TEST=random "* ]] && rank=0
+    echo "$rank $base"
+  done < "$out/run/jobs.txt" | sort -s -n -k1,1 | cut -d' ' -f2- |
+    xargs -P "$jobs" -n 1 bash -c 'run_one "$1"' _
 fi
 
 # -----------------------------------------------------------------------------

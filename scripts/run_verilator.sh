@@ -39,14 +39,17 @@ timed() {
   fi
 }
 
-# The C++ is compiled at -O1 (-O0 for the code that runs once), because the
-# top-level testbench compiles about a third faster than at -Os and runs at
-# about the same speed. With coverage, dv/coverage_scope.vlt leaves every
-# file outside rtl/ uninstrumented.
+# The C++ of tb_top is compiled at -O1 (-O0 for the code that runs once),
+# because it compiles about a third faster than at -Os and runs at about the
+# same speed. The unit testbenches are compiled at -O0, because their tests
+# take a few CPU-minutes together and their builds most of the run. With
+# coverage, dv/coverage_scope.vlt leaves every file outside rtl/
+# uninstrumented.
 build_one() {
-  local top=$1 filelist=$2 make_jobs=$3 key dir
+  local top=$1 filelist=$2 make_jobs=$3 key dir opt=-O0
   key=$top-$(echo "$filelist" | tr '/.' '__')
   dir=$VL_OUT/obj/$key
+  [ "$top" = tb_top ] && opt=-O1
   local -a flags=(--cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -O3
                   --x-assign unique --x-initial unique --top-module "$top")
   [ "$VL_COVERAGE" = 1 ] && flags+=(--coverage-line --coverage-user dv/coverage_scope.vlt)
@@ -54,7 +57,7 @@ build_one() {
   # Up to date while the flags are the same and no input that Verilator
   # listed in its dependency file is newer than the binary
   local stale=1 dep
-  if [ -x "$dir/V$top" ] && [ -f "$dir/flags.txt" ] && [ "$(cat "$dir/flags.txt")" = "${flags[*]}" ] &&
+  if [ -x "$dir/V$top" ] && [ -f "$dir/flags.txt" ] && [ "$(cat "$dir/flags.txt")" = "${flags[*]} $opt" ] &&
      [ -f "$dir/V${top}__ver.d" ]; then
     stale=0
     for dep in $(sed 's/^.*: *//' "$dir/V${top}__ver.d"); do
@@ -73,8 +76,8 @@ build_one() {
   if timed "$dir/build.log" verilator "${flags[@]}" -j "$make_jobs" > "$dir/build.log" 2>&1 &&
      { [ ! -d "$VL_RUNTIME" ] || { cp -p "$VL_RUNTIME"/* "$dir"/ && touch "$dir"/verilated*.o; }; } &&
      timed "$dir/build.log" make -C "$dir" -f "V$top.mk" -j "$make_jobs" \
-       OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$dir/build.log" 2>&1; then
-    echo "${flags[*]}" > "$dir/flags.txt"
+       OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> "$dir/build.log" 2>&1; then
+    echo "${flags[*]} $opt" > "$dir/flags.txt"
     if [ ! -d "$VL_RUNTIME" ]; then
       mkdir -p "$VL_RUNTIME.tmp"
       cp -p "$dir"/verilated*.o "$dir"/verilated*.d "$VL_RUNTIME.tmp"/ && mv "$VL_RUNTIME.tmp" "$VL_RUNTIME"

@@ -144,8 +144,9 @@ reg_reset               Reset value of every register, write and read back of ev
                         writable field with random strobes, PSLVERR on read-only and
                         unmapped addresses and on ring registers while ACQ_EN is 1,
                         reset values again after a second reset
-apb_reset               APB setup phase in the first cycle out of reset, an access held
-                        across the release, resets in the middle of APB traffic
+apb_reset               APB setup phase in the first cycle out of reset and at the edge
+                        that releases it, an access held across the release, resets in
+                        the middle of APB traffic
 acq_zero                Two 64-sample acquisitions with zero FIR taps: record layout,
                         header, slot states, counters and interrupt
 acq_64, acq_128         Two acquisitions of random data with random taps, compared bit
@@ -153,6 +154,8 @@ acq_64, acq_128         Two acquisitions of random data with random taps, compar
 acq_planewave           Point targets at 10 degrees from the stimulus generator, with
                         its DDC taps, compared bit for bit
 acq_speckle             Speckle at 0 degrees, as above
+acq_slow_b              Two acquisitions with write responses 400 to 440 cycles late, so
+                        16 bursts are outstanding, compared bit for bit
 acq_ring_full           Three acquisitions into a ring of two slots with no job: the third
                         is dropped, counted and reported, and writes nothing
 acq_short_frame         A short frame in the middle of a record: the record completes
@@ -447,17 +450,33 @@ is made in an initial block of its own and the module keeps one initialized
 variable, so Poppy draws the same random sequence as before and its logs of
 the compared tests are unchanged to the cycle.
 
-The C++ is compiled at ``-O1``, and the code that runs once at ``-O0``. The
-following table gives the cost of each ``tb_top`` build with coverage,
-measured by ``make coverage`` with ``JOBS=2``.
+Each top and file list is built once. The first build runs alone with
+``JOBS`` compile jobs and leaves Verilator's runtime objects, which every
+later build copies. The later builds then run side by side with one compile
+job each. A build is redone only when its flags change or when an input
+that Verilator lists in its dependency file is newer than its binary. With
+coverage, ``dv/coverage_scope.vlt`` leaves every file outside ``rtl/`` and
+the macro models uninstrumented, so the testbenches carry no counters. The
+cover groups are user coverage and are kept.
 
-======== ================ ============================
-Build    CPU time         Peak memory of a compile job
-======== ================ ============================
-default  320 s            1.9 GiB
-noopt    393 s            1.9 GiB
-layout   264 s            1.7 GiB
-======== ================ ============================
+The C++ of ``tb_top`` is compiled at ``-O1``, and the code that runs once at
+``-O0``. The unit testbenches are compiled at ``-O0``, because their 269
+tests take 3.4 CPU-minutes together at ``-O1`` while their builds took
+49.6. The following table gives the cost of the largest builds with
+coverage at ``-O1``, measured by ``make coverage`` with ``JOBS=4`` on a
+shared machine, where CPU times run higher than on an idle one.
+
+=========================== ================
+Build                       CPU time
+=========================== ================
+tb_acq_writer_health        719 s
+tb_top, default             466 s
+tb_top, layout              379 s
+tb_top, no options          366 s
+tb_acq_writer               232 s
+tb_health                   205 s
+tb_engine, tb_engine_l2     159 s, 102 s
+=========================== ================
 
 ``tb_top`` of the default build runs at about 2,800 cycles a second with
 coverage, over the 53 tests of its first ``make coverage`` run that ended
@@ -513,13 +532,13 @@ Cover point             Event
 ======================= ==========================================================
 c_aw_wait, c_w_wait     AW or W held by a low ready
 c_rd_full, c_wr_full    16 bursts outstanding in one direction
-c_access_at_release     APB access phase in the first cycle out of reset
-c_setup_at_release      APB setup phase in the first cycle out of reset
+c_access_at_release     APB access phase at the first clock edge out of reset
+c_setup_at_release      APB setup phase at the first clock edge out of reset
 c_slave_error           An APB access completed with PSLVERR
 c_start_phase_3         A start pulse in phase 3, which skips one frame
-c_short_in_record       A short frame while a record is written
+c_short_in_record       A record header written with its short-frame flag
 c_lost_in_record        A lost frame sync while a record is written
-c_drop                  An acquisition start on a full ring
+c_drop                  A read of IRQ_STATUS that shows ACQ_DROP
 c_data_slverr           SLVERR on an acquisition data burst
 c_header_slverr         SLVERR on an acquisition header burst
 c_reset_apb             Reset asserted during an APB access
@@ -528,11 +547,21 @@ c_reset_axi             Reset asserted with AXI bursts in flight
 
 Every cover point is a bin of the cover groups ``cg_ports`` and ``cg_plan``
 of ``dv/tb/rdg_tb_cov.svh``, sampled in every cycle of every ``tb_top``
-test. ``c_short_in_record``, ``c_lost_in_record`` and ``c_drop`` observe the
-internal events ``evt_short_frame``, ``evt_lost_sync``, ``evt_acq_dropped``
-and ``acq_active`` of ``rdg_top``. The others are taken from the ports. A
-header burst is told from a data burst by its address, which is a slot base
-of the model's ring.
+test. All but ``c_lost_in_record`` are taken from the ports. A header burst
+is told from a data burst by its address, which is a slot base of the
+model's ring, and each W burst is matched to its AW in order.
+``c_lost_in_record`` observes the events ``evt_lost_sync`` and
+``acq_active`` of ``rdg_top``. A record that loses sync ends without a
+header, and whether an acquisition is open at the AFE port depends on the
+start rule, the sync state and ``CTRL.ACQ_EN``, which only the block holds,
+so no port event marks it. ``acq_lost_sync`` checks its effects at the ports
+(no header, a DAMAGED slot and the counters).
+
+``c_setup_at_release`` is hit by ``apb_reset``, whose requester drives a
+setup phase in the last cycle of reset, as a requester on a reset released
+earlier would.
+``c_wr_full`` is hit by ``acq_slow_b``, which fails if fewer than 16 write
+bursts were outstanding.
 
 4.1 Coverage
 ------------

@@ -21,6 +21,7 @@ module rdg_afe_ingest
     input  logic [   BLANK_W-1:0] i_acq_blank,
     input  logic [DC_SHIFT_W-1:0] i_acq_dc_shift,
     output logic                  o_acq_begin,
+    output logic                  o_acq_pending,
 
     // Slot stream
     output logic                                  o_slot_valid,
@@ -151,7 +152,8 @@ module rdg_afe_ingest
   end
 
   // The register file loads its shadow at the end of this cycle
-  assign o_acq_begin = begin_now;
+  assign o_acq_begin   = begin_now;
+  assign o_acq_pending = pending_r;
 
   // ---------------------------------------------------------------------------
   // Stage 1: slot registers
@@ -304,8 +306,8 @@ module rdg_afe_ingest
     end
 
     // Loop update
-    /* verilator lint_off UNUSEDSIGNAL */
     // The sum stays inside the state range, so its top bit is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     logic signed [DC_DIFF_W-1:0] sum;
     /* verilator lint_on UNUSEDSIGNAL */
     assign sum           = DC_DIFF_W'(base_r) + step_r;

@@ -586,8 +586,12 @@ and by the text of the waived line. The lines and branches still missed are
 written to ``build/coverage/run/holes_<build>.txt``.
 
 The following table gives the figures of one ``make coverage`` run with
-``JOBS=2`` on the tree of section 5's note on the slot table, with the tests
-of that note rerun as it says. Every figure is the share of points hit.
+``JOBS=4`` on a tree without the reorder buffer's hold of failed read
+bursts and the refused register writes, and with the counter assertion fix
+of section 5. Every
+figure is the share of points hit. The default build is judged over 81
+``tb_top`` tests and the build without options over 7, each with every unit
+test.
 
 ========== ============== ============== ============== ==============
 Unit       Default lines  Default branch No-option line No-option br.
@@ -605,19 +609,37 @@ health     98.7%          97.3%          not built      not built
 regs       100.0%         100.0%         100.0%         100.0%
 seq        99.6%          99.5%          99.6%          99.5%
 steer      100.0%         98.7%          100.0%         98.7%
-stolt      98.2%          98.8%          98.2%          98.7%
+stolt      99.8%          98.8%          99.8%          98.7%
 top        100.0%         no branch      100.0%         no branch
-all        99.1%          98.8%          99.1%          99.1%
+all        99.2%          98.8%          99.2%          99.1%
 ========== ============== ============== ============== ==============
 
-The run judged 6,840 lines and 1,700 branches of the default build and
-5,545 lines and 1,420 branches of the build without options. No waiver was
-needed. It failed on two cover points, ``c_setup_at_release`` and
-``c_wr_full``, which no test hits under Verilator. Its builds took 67 min
-and its tests 27 min of CPU time, so ``make coverage`` takes about 47 min on
-two cores, and longer once the tests of section 5 that fail under Verilator
-run to their end. The builds of ``tb_acq_writer``, ``tb_health`` and
-``tb_engine`` take 1,340 s of that.
+The run judged 6,742 lines and 1,680 branches of the default build and
+5,434 lines and 1,398 branches of the build without options, with no
+waiver. 373 tests passed, and the three known issues of section 5 left no
+data file, as their tests end in ``$fatal``. Every cover point of section 4
+was hit, the rarest being ``c_access_at_release`` and ``c_reset_apb`` and
+``c_reset_axi`` (once each), ``c_setup_at_release`` (twice, both in
+``apb_reset``) and ``c_header_slverr`` (3 cycles). The layout build gave
+99.2% of lines and 98.8% of branches, not judged.
+
+Most missed lines of ``rtl/common/`` are branches of ``rdg_ram_1p`` for
+sizes and macros that no build uses. The other holes are the default arms
+of complete state cases and the following cases, which no test reaches:
+clipping of the compounder's accumulator and samples, an abort in the cycle
+in which the sequencer takes a job's check result, a collection-buffer
+overflow at the end of a record while the header snapshot is busy, the
+linear repair fallback in the default build and a few arithmetic corners of
+the FFT output buffer, the Stolt reciprocal and square root and the sinc
+table.
+
+The run took 52 CPU-minutes (3,011 s user and 111 s system) and 36 minutes
+of wall time with ``JOBS=4`` on a shared 8-core machine, with 33.2 minutes
+in the tests. Its unit builds were left from an earlier run and only
+relinked. The builds of that earlier run, at ``-O1`` throughout, took 69.8
+CPU-minutes, 20.2 of them in the three ``tb_top`` builds. The slowest tests
+are ``rand_3`` (356 s), ``rand_5`` (109 s), ``acq_counter_saturation``
+(95 s) and ``regs_gcnt_saturation`` (85 s).
 
 5. Known gaps
 =============
@@ -674,29 +696,33 @@ The following gaps remain in this plan.
   the model replays, so a start pulse refused by ``ACQ_EN = 0`` can only be
   placed before the point from which the model replays.
 * Per-channel counters are read for three random channels per check, not all 64.
-* ``a_filled_held`` of ``rdg_slot_table.sv`` takes its operand through a
-  net, which Verilator 5.052 needs. The figures of section 4.1 were measured
-  with that change in a copy of the tree. There ``a_filled_held`` failed under
-  Verilator in every test with a filled slot, where Poppy passes the same
-  tests, so those lines were left out of the verdicts, and the cause has not
-  been found. Five tests stopped at Verilator's error limit on them.
-* Under Verilator ``rand_pass4_fault`` fails, because the solver reports the
-  round constraints of ``rdg_rand_round.svh`` unsatisfied and the rounds
-  differ from Poppy's.
-* Three other Verilator failures of that run came from the testbench and the
-  model, and were fixed after it. Verilator sorts a queue of signed values as
-  unsigned, which moved the median of the model's impulse predictions on hot
-  channels, so the model's median now sorts by insertion. The compounder
-  testbench offered a beat again in the cycle of a flush, which took it twice.
-  The impulse echo test could place its echo where the blanking or the record
+* Verilator 5.052 keeps one sampled copy of a net declared inside a generate
+  loop for every iteration of the loop, so ``$past`` or ``$stable`` of such a
+  net compares each iteration with the history of the first. It also cannot
+  take ``$past`` of an element of an unpacked array. ``a_filled_held`` of
+  ``rdg_slot_table.sv`` and ``a_never_wraps`` and ``a_holds_at_full`` of
+  ``rdg_regs_chan_counters.sv`` were written on such nets and failed under
+  Verilator only. They now read a packed select of an array of the module,
+  with the same properties, and both simulators fail them on a planted
+  change of a FILLED slot and on a counter that wraps. No other
+  assertion of ``rtl/`` takes a sampled value of a net of a generate loop.
+* Verilator fixes the bucket of every ``dist`` before it solves, so a
+  ``dist`` that meets a forced value fails in most draws. The forced memory
+  fault and control action of ``rdg_round`` replace their ``dist`` instead,
+  which lets ``rand_pass4_fault`` solve. Poppy draws the same rounds as
+  before.
+* Three other Verilator failures came from the testbench and the model and
+  were fixed. Verilator sorts a queue of signed values as unsigned, which
+  moved the median of the model's impulse predictions on hot channels, so
+  the model's median now sorts by insertion. The compounder testbench
+  offered a beat again in the cycle of a flush, which took it twice. The
+  impulse echo test could place its echo where the blanking or the record
   end cut it near its peak, which the rule and the model both replace. The
   repair's ``a_angle_converged`` now checks only known angles of valid beats.
-  These fixes were run in Poppy and on single tests under Verilator, but the
-  whole ``make coverage`` has not been run since.
 * ``tb_acq_writer``, ``tb_health`` and ``tb_engine`` keep their checks in
   module tasks, which Verilator inlines (a function of 203,000 lines in the
-  acquisition writer's health build), so their builds take 100 to 655 s of CPU
-  time.
+  acquisition writer's health build), so their builds took 100 to 720 s of
+  CPU time at ``-O1`` (section 3.4).
 
 The known issues are listed in the following table.
 

@@ -294,6 +294,142 @@ task automatic test_job_abort_passes();
   run_clean_job();
 endtask
 
+// -----------------------------------------------------------------------------
+// Abort in pass 3 with read bursts outstanding on several IDs
+// -----------------------------------------------------------------------------
+// The tiled DMA reads on IDs 2 to 7 and pass 3 reads M2 in scratch B, so the
+// ports show when pass 3 runs and which of its bursts are open. A burst is
+// open from its AR handshake to its last R beat.
+localparam int DMA_RD_ID_LOW = 2;
+localparam int DMA_RD_ID_HIGH = 7;
+localparam int ABORT_MIN_IDS = 3;
+
+typedef struct {
+  int  id;
+  bit  pass3;
+} open_burst_t;
+
+open_burst_t reads_open[$];
+int          pass3_bursts;
+int          pass3_overtaken;
+int          open_ids_at_abort;
+int          open_at_abort[DMA_RD_ID_HIGH+1];
+int          open_at_status;
+bit          abort_written;
+bit          status_issued;
+
+// Bursts of pass 3 open on each DMA ID, and the number of IDs with one
+function automatic int pass3_open_ids(output int open[DMA_RD_ID_HIGH+1]);
+  int ids = 0;
+  foreach (open[i]) open[i] = 0;
+  foreach (reads_open[i]) if (reads_open[i].pass3) open[reads_open[i].id]++;
+  foreach (open[i]) if (open[i] > 0) ids++;
+  return ids;
+endfunction
+
+// Samples every edge. The abort write and the status request are taken
+// against the bursts open before the edge's own handshakes.
+task automatic watch_pass3_ids(addr_t scratch_b, addr_t status_line);
+  reads_open.delete();
+  pass3_bursts    = 0;
+  pass3_overtaken = 0;
+  abort_written   = 1'b0;
+  status_issued   = 1'b0;
+  forever begin
+    @(posedge clk);
+    if (!abort_written && apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == REG_CTRL &&
+        apb.pstrb[1] && apb.pwdata[8]) begin
+      open_ids_at_abort = pass3_open_ids(open_at_abort);
+      abort_written     = 1'b1;
+    end
+    if (!status_issued && axi.awvalid && axi.awready && axi.awid == WR_ID_STATUS &&
+        addr_t'(axi.awaddr) == status_line) begin
+      open_at_status = 0;
+      foreach (reads_open[i]) if (reads_open[i].id >= DMA_RD_ID_LOW) open_at_status++;
+      status_issued = 1'b1;
+    end
+    if (axi.arvalid && axi.arready && int'(axi.arid) >= DMA_RD_ID_LOW) begin
+      open_burst_t burst;
+      addr_t addr = addr_t'(axi.araddr);
+      burst.id    = int'(axi.arid);
+      burst.pass3 = addr >= scratch_b && addr < scratch_b + BUF_BYTES;
+      reads_open.push_back(burst);
+      if (burst.pass3) pass3_bursts++;
+    end
+    if (axi.rvalid && axi.rready && axi.rlast && int'(axi.rid) >= DMA_RD_ID_LOW) begin
+      int found = -1;
+      foreach (reads_open[i]) if (found < 0 && reads_open[i].id == int'(axi.rid)) found = i;
+      if (found < 0) begin
+        fail($sformatf("last R beat on ID %0d with no burst open", axi.rid));
+      end else begin
+        if (found > 0 && reads_open[found].pass3) pass3_overtaken++;
+        reads_open.delete(found);
+      end
+    end
+  end
+endtask
+
+// ABORT written once pass 3 has issued a random number of its 64 bursts,
+// three IDs are open and a burst has overtaken an older one of another ID,
+// under a fixed 32-cycle read latency and random ready. The job ends ERR_ABORT in pass 3 after every
+// open burst has returned, and a clean job follows on the same memory.
+task automatic test_job_abort_reorder();
+  rdg_job_model::desc_t desc;
+  bit [31:0] last;
+  addr_t     scratch_b;
+  int        open[DMA_RD_ID_HIGH+1];
+  int        waited = 0;
+  int        aborted_bursts;
+  int        clean_bursts;
+  int        abort_after = $urandom_range(40, 8);
+  string     open_text = "";
+  env.mem.set_throughput_mode();
+  env.mem.aw_ready_pct = $urandom_range(90, 50);
+  env.mem.w_ready_pct  = $urandom_range(90, 50);
+  env.mem.ar_ready_pct = $urandom_range(90, 50);
+  $display("ABORT REORDER: ready AW %0d%%, W %0d%%, AR %0d%%, read latency %0d cycles", env.mem.aw_ready_pct,
+           env.mem.w_ready_pct, env.mem.ar_ready_pct, env.mem.rd_lat_min);
+  start_idle_sequencer();
+  desc      = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  scratch_b = addr_t'(desc.buf_addr[1]);
+  queue_ending_job(desc, ST_ERR_ABORT);
+  fork
+    watch_pass3_ids(scratch_b, desc_entry(0) + addr_t'(DESC_BYTES - 32));
+  join_none
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  while (!(pass3_bursts >= abort_after && pass3_overtaken > 0 && pass3_open_ids(open) >= ABORT_MIN_IDS) &&
+         waited < 40_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 40_000) fail("pass 3 never had three IDs open after a reordered burst");
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+  foreach (open_at_abort[i]) if (i >= DMA_RD_ID_LOW) open_text = {open_text, $sformatf(" %0d", open_at_abort[i])};
+  $display("ABORT REORDER: ABORT written after %0d pass-3 bursts, %0d overtaken; open on IDs 2 to 7:%s",
+           pass3_bursts, pass3_overtaken, open_text);
+  if (!abort_written) fail("the ABORT write was not seen on the APB port");
+  else if (open_ids_at_abort < 2)
+    fail($sformatf("only %0d IDs had pass-3 bursts open when ABORT was written", open_ids_at_abort));
+  wait_jobs(20_000);
+  env.apb.read(REG_LAST_STATUS_LO, last);
+  $display("ABORT REORDER: status %h", last);
+  if (last[7:0] != 8'(ST_ERR_ABORT) || int'(last[10:8]) != 3 || last[31:16] != last_low_exp[31:16])
+    fail($sformatf("abort in pass 3: status %h, expected ERR_ABORT in pass 3", last));
+  if (!status_issued) fail("the status write of the aborted job was not seen");
+  else if (open_at_status != 0)
+    fail($sformatf("the status write was issued with %0d DMA read bursts still open", open_at_status));
+  last_low_exp = last;
+  check_jobs(1'b0);
+  aborted_bursts = env.mem.reads_in(scratch_b, scratch_b + BUF_BYTES);
+
+  // A clean job on the same memory settings, bit-exact
+  run_clean_job();
+  clean_bursts = env.mem.reads_in(buffer_base(1, 1), buffer_base(1, 1) + BUF_BYTES);
+  $display("ABORT REORDER: %0d pass-3 read bursts of the aborted job, %0d of the clean job", aborted_bursts,
+           clean_bursts);
+  if (aborted_bursts >= clean_bursts) fail("the abort did not cut the pass-3 reads short");
+endtask
+
 // Reset early in each pass, with an APB read and an AFE start pulse in the
 // first cycle after it. ACQ_EN is 0 after reset, so the pulse starts
 // nothing. Then a clean record and job.
@@ -605,6 +741,7 @@ task automatic run_more_test(string name);
     "acq_err_data":           run_acq_error(1'b0);
     "acq_err_header":         run_acq_error(1'b1);
     "job_abort_passes":       test_job_abort_passes();
+    "job_abort_reorder":      test_job_abort_reorder();
     "job_reset_passes":       test_job_reset_passes();
     "job_status_codes":       test_job_status_codes();
     "reg_fields":             test_reg_fields();

@@ -34,26 +34,29 @@ module rdg_port_x_checker
     input logic                  i_irq
 );
 
-  // The reset is low from time 0, so every edge with it high is after a reset
+  // The reset is low from time 0, so every edge with it high is after a reset.
+  // The messages print the sampled values, which the action block would
+  // otherwise read after the edge.
   a_axi_handshake_known :
   assert property (@(posedge i_clk) i_rst_n |-> !$isunknown(
       {i_awvalid, i_awready, i_wvalid, i_wready, i_bvalid, i_bready, i_arvalid, i_arready, i_rvalid, i_rready}))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: AXI valid or ready unknown (AW %b%b W %b%b B %b%b AR %b%b R %b%b)", i_awvalid, i_awready, i_wvalid,
-           i_wready, i_bvalid, i_bready, i_arvalid, i_arready, i_rvalid, i_rready);
+    $error("X: AXI valid or ready unknown (AW %b%b W %b%b B %b%b AR %b%b R %b%b)", $sampled(i_awvalid),
+           $sampled(i_awready), $sampled(i_wvalid), $sampled(i_wready), $sampled(i_bvalid), $sampled(i_bready),
+           $sampled(i_arvalid), $sampled(i_arready), $sampled(i_rvalid), $sampled(i_rready));
   end
   a_apb_response_known :
   assert property (@(posedge i_clk) i_rst_n |-> !$isunknown({i_pready, i_pslverr}))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: PREADY %b or PSLVERR %b unknown", i_pready, i_pslverr);
+    $error("X: PREADY %b or PSLVERR %b unknown", $sampled(i_pready), $sampled(i_pslverr));
   end
   a_irq_known :
   assert property (@(posedge i_clk) i_rst_n |-> !$isunknown(i_irq))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: o_irq unknown");
+    $error("X: o_irq %b unknown", $sampled(i_irq));
   end
 
   // Request fields that a valid makes meaningful
@@ -61,26 +64,28 @@ module rdg_port_x_checker
   assert property (@(posedge i_clk) i_rst_n && i_awvalid === 1'b1 |-> !$isunknown({i_awid, i_awaddr, i_awlen}))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: AW request unknown (id %h addr %h len %h)", i_awid, i_awaddr, i_awlen);
+    $error("X: AW request unknown (id %h addr %h len %h)", $sampled(i_awid), $sampled(i_awaddr),
+           $sampled(i_awlen));
   end
   a_w_control_known :
   assert property (@(posedge i_clk) i_rst_n && i_wvalid === 1'b1 |-> !$isunknown({i_wstrb, i_wlast}))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: WSTRB %h or WLAST %b unknown", i_wstrb, i_wlast);
+    $error("X: WSTRB %h or WLAST %b unknown", $sampled(i_wstrb), $sampled(i_wlast));
   end
   a_ar_known :
   assert property (@(posedge i_clk) i_rst_n && i_arvalid === 1'b1 |-> !$isunknown({i_arid, i_araddr, i_arlen}))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: AR request unknown (id %h addr %h len %h)", i_arid, i_araddr, i_arlen);
+    $error("X: AR request unknown (id %h addr %h len %h)", $sampled(i_arid), $sampled(i_araddr),
+           $sampled(i_arlen));
   end
   a_apb_read_known :
   assert property (@(posedge i_clk) i_rst_n && i_psel === 1'b1 && i_penable === 1'b1 && i_pwrite === 1'b0 &&
                    i_pready === 1'b1 |-> !$isunknown(i_prdata))
   else begin
     rdg_tb_pkg::assert_fails++;
-    $error("X: PRDATA %h unknown in a read access", i_prdata);
+    $error("X: PRDATA %h unknown in a read access", $sampled(i_prdata));
   end
 
 endmodule

@@ -240,6 +240,14 @@ acq_decerr_*            DECERR on a data burst or the first header burst of a re
                         then a clean record
 job_abort_passes        ABORT early in each of the four passes: ERR_ABORT with that pass,
                         then a clean job
+job_abort_reorder       ABORT in pass 3 under a fixed 32-cycle read latency and random
+                        ready, written from the ports once 8 to 40 of the 64 pass-3 bursts
+                        of M2 were issued, three DMA read IDs have bursts open and one
+                        burst has overtaken an older one of another ID. The test fails
+                        unless at least two IDs had bursts open in the cycle of the
+                        ABORT write. ERR_ABORT with PASS 3, no DMA read open when the
+                        status write is issued, fewer pass-3 bursts than a whole pass,
+                        then a clean job on the same memory, bit for bit
 job_reset_passes        Reset early in each of the four passes with an APB read and an AFE
                         start pulse in the first cycle after it: reset values, the pulse
                         starts nothing, then a clean record and job
@@ -314,7 +322,8 @@ noopt_*                 The build without options: ``reg_reset``, ``acq_64``,
                         ``job_frame_3``, in which every angle writes its own complex image
                         and no accumulator is touched, and ``job_err_image``
 layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3``,
-                        ``job_desc_checks`` and ``job_err_dma`` with SLVERR
+                        ``job_desc_checks``, ``job_err_dma`` with SLVERR and
+                        ``job_abort_reorder``
 ======================= ===============================================================
 
 3.1 Accuracy of the specified arithmetic

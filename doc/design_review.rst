@@ -15,9 +15,11 @@ Rows 22 and 23 were not found by a review. They come from the robustness
 measurement of the health units, split by fault class, and changed the impulse
 rule and the channel repair.
 Each finding below gives the case, its severity, the change made and the test
-or run that covers it. Where no test exists yet, the row says so. The tests named are those of
-``make test`` (unit tests in ``dv/units``, top-level tests in ``dv/tests``)
-unless the row names another target.
+or run that covers it. Every test named is a line of a unit list in
+``dv/units``, of ``dv/tests/top.list`` (``make test``) or of
+``dv/tests/long/top_long.list`` (``make test-long``), as the row says. A row
+whose test fails or whose figure is missed says so, and the failing test is
+listed as a known issue in the test plan.
 
 2. Findings
 ===========
@@ -44,13 +46,13 @@ The following table holds the findings of both reviews.
                                                                                                               model_acc_points_20_* (peaks within one
                                                                                                               pixel at 10 and 20 degrees).
 3  Frequency kept in FFT order. The pass-1 ramp     High     Pass 1 reads its output buffer with an offset of unit: fft_pass1_tone; top:
-   start + k * increment has no jump at k = N/2, so          N/2, so M1 and M2 hold frequency in increasing   job_single_angle at random steered
-   half the band is steered wrong, and the Stolt             order.                                           angles, bit-exact; job_pass_cycles
-   columns arrive upper half first and stall the                                                              prints the cycles of each pass and of
-   trailing load by 800 to 1,000 cycles a strip.                                                              the pass-3 reads, and
-                                                                                                              job_pass_cycles_long (make test-long)
-                                                                                                              fails pass-3 reads above 16,640 cycles
-                                                                                                              at N = 512 and B = 768 (DMA arithmetic).
+   start + k * increment has no jump at k = N/2, so          N/2, so M1 and M2 hold frequency in increasing   job_single_angle at a random steered
+   half the band is steered wrong, and the Stolt             order.                                           angle, bit-exact; job_pass_cycles prints
+   columns arrive upper half first and stall the                                                              the cycles of each pass and of the pass-3
+   trailing load by 800 to 1,000 cycles a strip.                                                              reads, and job_pass_cycles_long (make
+                                                                                                              test-long) fails pass-3 reads above
+                                                                                                              16,640 cycles at N = 512 and B = 768 (DMA
+                                                                                                              arithmetic).
 4  The status write lies outside every write-guard  High     Each client has its own windows. The status      top: status checked in every job_* test,
    window, so it is refused, the guard error's               port's window is the last 32 bytes of the        job_decerr_fetch, job_decerr_status.
    status write is refused again and the job never           running job's descriptor entry. An error on a
@@ -75,12 +77,15 @@ The following table holds the findings of both reviews.
    conflicting rules: it adds a stale accumulator            neither reads nor writes the accumulator.        traffic, image bit-exact).
    or never detects.
 9  The cycle budget left out a concurrent           High     The budget counts both. The next descriptor is   make test-long: throughput_single_long
-   acquisition and undercounted fill and drain. A            fetched and checked during pass 4.               and throughput_middle_long.
-   middle angle with an acquisition running takes
-   about 88,000 cycles, not 83,000.
-10 The layout build is not reduced where the cells  Medium   The layout build is stated as about 150,000      make synth BUILD=layout synthesizes it
-   are: the DDC's 128 multipliers, the corner turns          cells and 1.4 Mbit of macros, and the corner     whole and reports cells per unit. It is
-   and the per-lane RAM all remain.                          turns may use two-port macros.                   far above 150,000 cells (README).
+   acquisition and undercounted fill and drain. A            fetched and checked during pass 4.               meets the budget. throughput_middle_long
+   middle angle with an acquisition running takes                                                             misses it (100,414 cycles) and is a known
+   about 88,000 cycles, not 83,000.                                                                           issue, because pass 4 is bound by its
+                                                                                                              accumulator reads.
+10 The layout build is not reduced where the cells  Medium   The layout build is stated as about 150,000      None meets it. make synth BUILD=layout
+   are: the DDC's 128 multipliers, the corner turns          cells and 1.4 Mbit of macros, and the corner     synthesizes the layout build whole and
+   and the per-lane RAM all remain.                          turns may use two-port macros.                   reports cells per unit, and the build is
+                                                                                                              far above 150,000 cells (README, known
+                                                                                                              issues).
 11 The SRAM figure counted bits, not macro          Low      Both figures are budgeted. The RAM wrapper maps  make synth reports the macros used, and
    capacity. 36-bit words waste most of a 64-bit             each array and the specification lists the       the RAM table of the interface
    row, so the full build needs about 2.7 Mbit.              macros.                                          datasheet (section 11) lists them.
@@ -88,7 +93,9 @@ The following table holds the findings of both reviews.
    spectrum by -270 degrees per bin, which                   Pass 1 transforms every channel twice, the       = 512, bit-exact); make test-long: the
    interpolation cannot tell from +90 degrees, so            second time with its input rotated by half a     model_acc_points cases at 512 samples
    points below mid-depth defocus. Padding to 2N             bin, and keeps only the band window (interface   (peaks and image error against float64).
-   breaks the cycle budget.                                  6.3). The time origin is the record centre.
+   breaks the cycle budget.                                  6.3). The time origin is the record centre.      The two cases at 30 degrees are known
+                                                                                                              issues, because one point peaks 2 columns
+                                                                                                              off there, as in the float64 migration.
 13 Impulses clipped after the decimation filter     High     Impulses are detected and replaced after DC      unit: health_impulse_echo,
    look like echoes: 1% spikes reach 27% of the              tracking and the fs/4 mixing, before the FIR     health_impulse_random, health_all; top:
    output windows, and the spike energy hides a              (health arithmetic). Channel energy is           health_planted.
@@ -109,19 +116,25 @@ The following table holds the findings of both reviews.
    MS/s reads 3000, 0, -3000, 0, so every echo               two, four and six ADC samples away, whose        inside and outside echoes replaced),
    sample departs from the mean of its neighbours            weights sum to 16 so such an echo leaves no      health_impulse_cases; top:
    by its full value.                                        residual (health arithmetic).                    health_impulse_large,
-                                                                                                              health_robust_points,
-                                                                                                              health_robust_speckle.
+                                                                                                              health_robust_points and
+                                                                                                              health_robust_speckle. The last two are
+                                                                                                              bit-exact but miss the 35 dB image target
+                                                                                                              and are known issues (row 23).
 18 The line-exponent tables hold 1,024 entries, but High     Both tables hold 2 N_max entries (FFT            unit: the fft tests of 2,048-line passes;
    pass 2 of N = 1,024 with B = 1,536 has 1,536              arithmetic).                                     make test-long: grid_1024_long (N =
    lines, so later lines lose their exponents.                                                                1,024, B = 1,536, bit-exact).
 19 With the 2N grid the budget met 90,000 cycles    High     Pass 3 loads the column buffers at one beat (two unit: stolt_budget_pass (N = 512, B =
    only for narrow band windows: at N = 512 and B =          elements per lane) per cycle from paired tiles   768); make test-long:
-   736 passes 2 and 3 take 23,552 cycles each.               (DMA and Stolt arithmetic).                      throughput_single_long and
-                                                                                                              throughput_middle_long.
-20 The time origin ignores the DDC's group delay,   Medium   TIME_OFFSET in the descriptor advances every     top: grid_time_offset (bit-exact);
-   so a point at 20.0 mm is imaged at 20.6 mm, four          echo in the pass-2 ramp, which also carries the  model_acc_time_offset and
-   pixels deep.                                              centring (steering arithmetic).                  model_acc_time_offset_long (peaks within
-                                                                                                              one pixel of their true depth).
+   736 passes 2 and 3 take 23,552 cycles each.               (DMA and Stolt arithmetic).                      throughput_single_long, which meets the
+                                                                                                              budget, and throughput_middle_long, which
+                                                                                                              misses it (row 9).
+20 The time origin ignores the DDC's group delay,   Medium   TIME_OFFSET in the descriptor advances every     top: grid_time_offset (bit-exact); make
+   so a point at 20.0 mm is imaged at 20.6 mm, four          echo in the pass-2 ramp, which also carries the  test-long: model_acc_time_offset_long
+   pixels deep.                                              centring (steering arithmetic).                  (peaks within one pixel of their true
+                                                                                                              depth). model_acc_time_offset at 128
+                                                                                                              samples is a known issue: its deepest
+                                                                                                              point peaks 1.04 rows off, as in the
+                                                                                                              float64 migration.
 21 With one AFE silent and one more element dead,   High     An absolute energy floor marks channels dead,    unit: health_median_cases,
    the median is a noise-floor energy, so all 31             the median is taken over the channels above it,  health_pairing; top: health_unusable (33
    live channels are marked hot, the dead ones are           and a record with more than half of its channels silent channels), health_overranged

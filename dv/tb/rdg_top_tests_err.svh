@@ -257,6 +257,58 @@ task automatic run_acq_error(bit on_header);
   check_acq_registers();
 endtask
 
+// Marks of records with error responses: SLVERR on a data burst of record 0
+// stops it before its end, so it gets no header and no marks. SLVERR on the
+// first header burst of record 1 comes after its marks are complete, so they
+// count. Record 2 is clean. CH_DEAD and CH_HOT of every channel must hold the
+// marks of records 1 and 2 only.
+task automatic test_health_bus_error();
+  bit [63:0]   dead = '0;
+  bit [63:0]   hot = '0;
+  int unsigned dead_count[NUM_CH];
+  int unsigned hot_count[NUM_CH];
+  rdg_health_model::marks_t trial;
+  while ($countones(dead) < 2) dead[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+  while ($countones(hot) < 2) begin
+    int c = $urandom_range(NUM_CH - 1, 0);
+    if (!dead[c]) hot[c] = 1'b1;
+  end
+  health_ring(64, 4);
+  smooth_scene(64, 1500);
+  plant_dead(dead);
+  plant_hot(hot, 6000);
+  trial = trial_marks(health_params(0, 0, 0, 0));
+  write_health(health_params(0, trial.median / 64, 64, 1024));
+  env.mem.add_error(acq.element_addr(0, 16, 16), acq.element_addr(0, 16, 16) + 512, AXI_RESP_SLVERR, 1'b0, 1'b1);
+  env.mem.add_error(acq.slot_addr(1), acq.slot_addr(1) + 512, AXI_RESP_SLVERR, 1'b0, 1'b1);
+  bus_error[0] = 1'b1;
+  bus_error[1] = 1'b1;
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  repeat (3) begin
+    queue_health_scene();
+    repeat (2) env.afe.push(rdg_afe_drv::quiet());
+  end
+  predict();
+  if (result_slot.size() != 3 || result_slot[0] != 0 || result_slot[1] != 1 || result_slot[2] != 2)
+    fail("model: the three records did not take slots 0, 1 and 2");
+  for (int r = 0; r < 3; r++) check_marks(r, dead, hot, $sformatf("record %0d", r));
+  env.afe.drain();
+  settle_acquisitions();
+  env.sb.forget(acq.slot_addr(0), acq.slot_limit(0));
+  env.wait_cycles(64);
+  if (env.mem.wr_err_bursts != 2)
+    fail($sformatf("%0d bursts got the error response, expected 2", env.mem.wr_err_bursts));
+  env.mem.clear_errors();
+  check_acq_registers();
+  for (int c = 0; c < NUM_CH; c++) begin
+    dead_count[c] = results[1].marks.dead[c] + results[2].marks.dead[c];
+    hot_count[c]  = results[1].marks.hot[c] + results[2].marks.hot[c];
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_DEAD, 32'(dead_count[c]), '1, 1'b0, $sformatf("CH_DEAD %0d", c));
+    env.apb.read_check(REG_CH_HOT, 32'(hot_count[c]), '1, 1'b0, $sformatf("CH_HOT %0d", c));
+  end
+endtask
+
 // -----------------------------------------------------------------------------
 // Abort and reset in every pass
 // -----------------------------------------------------------------------------
@@ -658,6 +710,19 @@ task automatic test_reg_fields();
   wait_jobs(120_000);
   check_jobs();
 
+  // W1C on byte 1: the ring is empty after the last job, so DESC_EMPTY is
+  // set. Its byte's strobe must be on and its bit 1 to clear it, and byte 0
+  // stays with its strobe off.
+  env.apb.read(REG_IRQ_STATUS, irq_now);
+  if (!irq_now[IRQ_DESC_EMPTY]) fail($sformatf("IRQ_STATUS %h lacks DESC_EMPTY after the ring ran empty", irq_now));
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DESC_EMPTY), 4'b1101);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after a one on DESC_EMPTY with byte 1 off");
+  env.apb.write(REG_IRQ_STATUS, ~32'(1 << IRQ_DESC_EMPTY), 4'b0010);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after zeros on DESC_EMPTY with byte 1 on");
+  env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0010);
+  irq_now[IRQ_DESC_EMPTY] = 1'b0;
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after ones with byte 1 alone on");
+
   // Acquisition shadows: live values change during a record and are put
   // back before the next start, so the record is exact only if the shadows
   // held. Reads return the live values.
@@ -740,6 +805,7 @@ task automatic run_more_test(string name);
     "job_err_seq":            test_job_err_seq();
     "acq_err_data":           run_acq_error(1'b0);
     "acq_err_header":         run_acq_error(1'b1);
+    "health_bus_error":       test_health_bus_error();
     "job_abort_passes":       test_job_abort_passes();
     "job_abort_reorder":      test_job_abort_reorder();
     "job_reset_passes":       test_job_reset_passes();

@@ -102,6 +102,14 @@ class rdg_acq_model;
   // Start, drop and outcome
   // ---------------------------------------------------------------------------
   // Returns the slot taken, or -1 for a dropped acquisition
+  // A new slot count, which the lock allows only with every slot FREE,
+  // moves both pointers to slot 0
+  function void change_ring_slots(int slots);
+    ring_slots = slots;
+    newest     = 0;
+    oldest     = 0;
+  endfunction
+
   function int start();
     int slot;
     int taken = next_num;

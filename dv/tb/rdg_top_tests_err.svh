@@ -762,6 +762,160 @@ task automatic test_reg_fields();
 endtask
 
 // -----------------------------------------------------------------------------
+// Refused ring and descriptor writes
+// -----------------------------------------------------------------------------
+localparam bit [31:0] STATUS_RING_LOCKED = 32'h0000_0008;
+
+// RING_SLOTS above 16 is refused, and 16 slots fill in ring order
+task automatic test_reg_ring_slots();
+  bit [31:0] status;
+  env.apb.write(REG_RING_SLOTS, 32'd16);
+  env.apb.write(REG_RING_SLOTS, 32'd17, 4'hF, 1'b1);
+  env.apb.write(REG_RING_SLOTS, 32'h31, 4'hF, 1'b1);
+  env.apb.read_check(REG_RING_SLOTS, 32'd16, '1, 1'b0, "RING_SLOTS after writes of 17 and 0x31");
+  env.apb.read(REG_STATUS, status);
+  if (status & STATUS_RING_LOCKED) fail($sformatf("STATUS %h shows RING_LOCKED with the ring idle", status));
+  configure_ring(RING_BASE, stride_for(64), 16, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_separated(6);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  env.apb.read_check(REG_SLOT_STATE, 32'h0000_0AAA, '1, 1'b0, "SLOT_STATE after six acquisitions");
+endtask
+
+// DESC_TAIL at or above DESC_COUNT is refused and fetches nothing. The
+// descriptor ring moves only while it is idle, and a new size restarts it.
+task automatic test_reg_desc_tail();
+  rdg_job_model::desc_t desc;
+  bit [31:0] status;
+  env.apb.write(REG_DESC_TAIL, 32'd0, 4'hF, 1'b1);
+  setup_jobs(8);
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  env.apb.write(REG_DESC_TAIL, 32'd8, 4'hF, 1'b1);
+  env.apb.write(REG_DESC_TAIL, 32'h1FFF, 4'hF, 1'b1);
+  env.wait_cycles(64);
+  env.apb.read_check(REG_DESC_TAIL, 32'd0, '1, 1'b0, "DESC_TAIL after refused writes");
+  env.apb.read_check(REG_DESC_HEAD, 32'd0, '1, 1'b0, "DESC_HEAD after refused writes");
+  env.apb.read(REG_STATUS, status);
+  if (status[0]) fail("SEQ_BUSY after refused tail writes");
+  if (env.mem.rd_bursts != 0) fail($sformatf("%0d read bursts after refused tail writes", env.mem.rd_bursts));
+
+  // Three descriptors that fail their checks run once the tail is 3
+  for (int k = 0; k < 3; k++) begin
+    desc = job_desc(k, 16'(k), random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+    desc.sound_speed = 16'd2001;
+    add_job(desc);
+  end
+  env.apb.write(REG_DESC_TAIL, 32'd3);
+  wait_jobs(20_000);
+  check_jobs();
+  if (env.mem.reads_in(DESC_BASE, DESC_BASE + addr_t'(8 * DESC_BYTES)) != 3)
+    fail($sformatf("%0d descriptor fetches, expected 3", env.mem.reads_in(DESC_BASE, DESC_BASE + addr_t'(8 * DESC_BYTES))));
+
+  // Two queued with SEQ_EN 0: the ring is not idle, so it cannot move
+  env.apb.write(REG_CTRL, 32'h0);
+  for (int k = 3; k < 5; k++) begin
+    desc = job_desc(k, 16'(k), random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+    desc.demod = 16'd0;
+    add_job(desc);
+  end
+  env.apb.write(REG_DESC_TAIL, 32'd5);
+  env.apb.write(REG_DESC_COUNT, 32'd16, 4'hF, 1'b1);
+  env.apb.write(REG_DESC_BASE_LO, DESC_BASE[31:0] + 32'h1000, 4'hF, 1'b1);
+  env.apb.read_check(REG_DESC_COUNT, 32'd8, '1, 1'b0, "DESC_COUNT after a write with two queued");
+  env.apb.read_check(REG_DESC_BASE_LO, DESC_BASE[31:0], '1, 1'b0, "DESC_BASE_LO after a write with two queued");
+  env.apb.read_check(REG_DESC_HEAD, 32'd3, '1, 1'b0, "DESC_HEAD with two queued");
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  wait_jobs(20_000);
+  check_jobs();
+
+  // Idle: the present size keeps head and tail, a new size restarts at 0
+  env.apb.write(REG_DESC_COUNT, 32'd8);
+  env.apb.read_check(REG_DESC_HEAD, 32'd5, '1, 1'b0, "DESC_HEAD after a write of the present size");
+  env.apb.write(REG_DESC_COUNT, 32'd16);
+  env.apb.read_check(REG_DESC_HEAD, 32'd0, '1, 1'b0, "DESC_HEAD after a new size");
+  env.apb.read_check(REG_DESC_TAIL, 32'd0, '1, 1'b0, "DESC_TAIL after a new size");
+endtask
+
+// Ring writes while a slot is FILLED, and while an accepted start has not
+// begun its acquisition, are refused. The ring changes once every slot is
+// FREE again.
+task automatic test_reg_ring_lock();
+  rdg_job_model::desc_t desc;
+  longint    pulse_cycle = -1;
+  longint    write_cycle = -1;
+  longint    strobe_cycle = -1;
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  more_acquisitions(1);
+  env.apb.write(REG_CTRL, 32'h0);
+  env.apb.write(REG_RING_SLOTS, 32'd3, 4'hF, 1'b1);
+  env.apb.write(REG_RING_BASE_LO, RING_BASE[31:0] + 32'h10_0000, 4'hF, 1'b1);
+  env.apb.read_check(REG_RING_SLOTS, 32'd2, '1, 1'b0, "RING_SLOTS with slot 0 FILLED");
+  env.apb.read_check(REG_RING_BASE_LO, RING_BASE[31:0], '1, 1'b0, "RING_BASE_LO with slot 0 FILLED");
+  env.apb.read_check(REG_STATUS, STATUS_RING_LOCKED, STATUS_RING_LOCKED, 1'b0, "RING_LOCKED with slot 0 FILLED");
+  env.apb.read_check(REG_SLOT_STATE, 32'h2, '1, 1'b0, "SLOT_STATE with slot 0 FILLED");
+
+  // The next acquisition still goes to slot 1
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  more_acquisitions(1);
+  env.wait_cycles(64);
+  check_acq_registers();
+  env.apb.read_check(REG_SLOT_STATE, 32'hA, '1, 1'b0, "SLOT_STATE after the second acquisition");
+
+  // A job of the second record with no open frame releases both slots
+  setup_jobs(8);
+  desc = job_desc(0, 16'd1, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0);
+  add_job(desc);
+  start_jobs();
+  wait_jobs(20_000);
+  check_jobs();
+  env.apb.write(REG_IRQ_STATUS, 32'h1FF);
+  acq.irq = '0;
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  env.apb.read_check(REG_STATUS, 32'h0, STATUS_RING_LOCKED, 1'b0, "RING_LOCKED with every slot FREE");
+  env.apb.write(REG_RING_SLOTS, 32'd3);
+  env.apb.read_check(REG_RING_SLOTS, 32'd3, '1, 1'b0, "RING_SLOTS with every slot FREE");
+  acq.change_ring_slots(3);
+
+  // A start accepted in phase 1, ACQ_EN cleared in the access phase before
+  // the next frame strobe, then a ring write: the write is refused and the
+  // acquisition fills slot 0 of the new ring
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN);
+  queue_acquisition(1, 4000);
+  predict();
+  fork
+    begin
+      wait (afe.acq_start === 1'b1);
+      pulse_cycle = ctl.cycle;
+      forever begin
+        @(posedge clk);
+        if (write_cycle < 0 && apb.psel && apb.penable && apb.pwrite && apb.paddr == REG_CTRL) write_cycle = ctl.cycle;
+        if (strobe_cycle < 0 && afe.frame) strobe_cycle = ctl.cycle;
+        if (write_cycle >= 0 && strobe_cycle >= 0) break;
+      end
+    end
+  join_none
+  wait (afe.acq_start === 1'b1);
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  env.apb.write(REG_RING_SLOTS, 32'd2, 4'hF, 1'b1);
+  wait (write_cycle >= 0 && strobe_cycle >= 0);
+  $display("RING LOCK: start pulse at cycle %0d, ACQ_EN cleared in the access phase at %0d, next frame strobe at %0d",
+           pulse_cycle, write_cycle, strobe_cycle);
+  if (write_cycle > strobe_cycle) fail("ACQ_EN was not cleared before the next frame strobe");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  env.apb.read_check(REG_RING_SLOTS, 32'd3, '1, 1'b0, "RING_SLOTS after the write during a pending start");
+  check_acq_registers();
+endtask
+
+// -----------------------------------------------------------------------------
 // Counter saturation
 // -----------------------------------------------------------------------------
 // Seventeen records of 1,024 samples with every sample of every channel
@@ -818,6 +972,9 @@ task automatic run_more_test(string name);
     "acq_err_data":           run_acq_error(1'b0);
     "acq_err_header":         run_acq_error(1'b1);
     "health_bus_error":       test_health_bus_error();
+    "reg_ring_slots":         test_reg_ring_slots();
+    "reg_desc_tail":          test_reg_desc_tail();
+    "reg_ring_lock":          test_reg_ring_lock();
     "job_abort_passes":       test_job_abort_passes();
     "job_abort_reorder":      test_job_abort_reorder();
     "job_reset_passes":       test_job_reset_passes();

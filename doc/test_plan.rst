@@ -256,10 +256,27 @@ job_status_codes        ERR_FRAME without an open frame and after a failed angle
                         and one step inside (the next check fails) of both geometry limits
 reg_fields              Read-only registers keep their value under writes with and
                         without strobes, every field stores all ones and zeros with
-                        unlisted bits 0, W1C under zeros and an off strobe, ``o_irq``
-                        against ``IRQ_ENABLE``, ``CNT_CLEAR`` blocked by its strobe, and
-                        the acquisition and frame shadows against registers rewritten
-                        during a record and during a frame
+                        unlisted bits 0, W1C under zeros and an off strobe on byte 0
+                        (ACQ_DONE, ACQ_DROP) and byte 1 (DESC_EMPTY, raised when the
+                        ring runs empty after a job), ``o_irq`` against
+                        ``IRQ_ENABLE``, ``CNT_CLEAR`` blocked by its strobe, and the
+                        acquisition and frame shadows against registers rewritten during
+                        a record and during a frame
+reg_ring_slots          ``RING_SLOTS`` of 17 and 0x31 refused with PSLVERR after 16 is
+                        taken, ``RING_LOCKED`` clear, then six acquisitions fill slots 0
+                        to 5 of a 16-slot ring in order with no drop
+reg_desc_tail           ``DESC_TAIL`` refused while ``DESC_COUNT`` is 0 and at 8 and
+                        0x1FFF with a ring of 8, with no fetch, then three descriptors
+                        run. With two queued and ``SEQ_EN`` 0, ``DESC_COUNT`` and
+                        ``DESC_BASE_LO`` writes are refused. Once idle, a write of the
+                        present size keeps ``DESC_HEAD`` and a new size sets head and
+                        tail to 0
+reg_ring_lock           With slot 0 FILLED and ``ACQ_EN`` 0, ``RING_SLOTS`` and
+                        ``RING_BASE_LO`` writes refused and ``RING_LOCKED`` set, the next
+                        acquisition still takes slot 1, a job releases both, and
+                        ``RING_SLOTS`` of 3 is taken. Then a start accepted in phase 1,
+                        ``ACQ_EN`` cleared before the next frame strobe and a refused
+                        ring write: the acquisition fills slot 0 of the new ring
 acq_counter_saturation  Seventeen records of 1,024 samples with every sample overranged:
                         every ``CH_OVR`` stops at 65,535 and ``CNT_CLEAR`` empties it
 health_model            The health model against hand-worked cases of
@@ -313,7 +330,16 @@ health_limits           Fifteen records whose health registers put a chosen chan
                         it for the outside ones, and above 2^24 the floor is met and
                         missed by one. Both ratios at 256 put the median channel on both
                         limits at once. Every mark, count and energy of the headers and
-                        all 64 ``CH_DEAD`` and ``CH_HOT`` counters are exact
+                        all 64 ``CH_DEAD`` and ``CH_HOT`` counters are exact.
+                        ``health_limits_s2`` and ``_s3`` run it on two more seeds (102
+                        and 106), whose bright records give the hot-ratio product a
+                        non-zero carry term (section 5)
+health_bus_error        Two dead and two hot channels in three records: SLVERR on a data
+                        burst of the first stops it before its end, so it has no header
+                        and its marks do not count, SLVERR on the first header burst of
+                        the second comes after its marks, which count, and the third is
+                        clean. All 64 ``CH_DEAD`` and ``CH_HOT`` hold the marks of the
+                        last two records
 noopt_health_edges      ``health_edges`` without channel health: channels outside
                         ``CH_MASK`` are zeroed, the health words and counters are 0
 layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
@@ -514,6 +540,17 @@ a_w_control_known       WSTRB and WLAST known while WVALID
 a_apb_read_known        PRDATA known in a read access phase
 ======================= ==========================================================
 
+The memory model's check of write data and the unknown-value checker were
+run against deliberate faults planted in a copy of ``tb_top``, rows M901 to
+M913 of ``dv/planted_faults.tsv``, which the mutant runner of ``make
+mutants`` applies one at a time. They force X or Z onto ``WDATA`` under a
+set strobe (all bytes, or one byte of one beat), and X or Z for one cycle
+onto ``ARVALID``, ``BREADY``, ``PREADY``, ``PSLVERR``, ``o_irq``,
+``WLAST``, ``AWSIZE``, ``ARBURST``, ``ARLEN`` and, in the first cycle after
+reset, ``AWVALID``. Every row failed its test with the message of the
+expected check. ``AWSIZE`` and ``ARBURST`` are not inputs of the
+unknown-value checker and are caught by ``a_aw_shape`` and ``a_ar_shape``.
+
 The cover points in the following table must each be hit by at least one
 test.
 
@@ -621,18 +658,36 @@ The following gaps remain in this plan.
   small energies. At medians of 0.8 to 4 million the closest distances found
   with the seed of ``dv/tests/top.list`` lie between 2,762 and 200,814, so a
   fault that moves a large product by less than that is caught only where it
-  also acts at small energies. The
-  test has not been run against mutants of the statistics unit.
-* A record that gets an error response on its data bursts has no header and
-  no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
+  also acts at small energies. The hot-ratio product is kept in carry-save
+  form, and its carry term was zero in every record of seed 70, so faults
+  that zero, halve or mask that term passed ``health_limits`` there. Of five
+  other seeds run with the carry term zeroed, two failed (102 and 106), which
+  ``health_limits_s2`` and ``_s3`` now run. The faults planted in that term,
+  in a copy of the tree and listed as deliberate test bugs in
+  ``dv/planted_faults.tsv``, are in the following table, in which a test
+  that fails has caught the fault. The dead-ratio product was
+  not planted, because its line was not named to the verification.
+
+  ========================================= =========== =========== ===========
+  Fault in the hot-ratio carry term          Seed 70     Seed 102    Seed 106
+  ========================================= =========== =========== ===========
+  Term zeroed                                passes      fails       fails
+  Term halved                                passes      fails       fails
+  Lower half of the term only                passes      fails       passes
+  Upper half of the term only                passes      fails       fails
+  Lowest bit of the term inverted            fails       not run     not run
+  One added to the term                      fails       not run     not run
+  One taken from the term                    fails       not run     not run
+  ========================================= =========== =========== ===========
+* A record whose data burst gets an error response before its end has no
+  header, and ``health_bus_error`` checks that its marks do not count. A data
+  burst whose error response comes after the marks are complete is not
   tested.
 * Counter saturation is tested for ``CH_OVR`` only. The 32-bit global
   counters would need billions of events. ``CH_DEAD``, ``CH_HOT`` and
   ``CH_IMPULSE`` count at most one or a few thousand per record, and
   ``CH_DDC_SAT`` and ``CH_DC_SAT`` at most ``L`` or ``4 L``, so they would need
   17 to 65,535 records of 1,024 samples.
-* The W1C strobe rule is tested on byte 0 of ``IRQ_STATUS`` only. The one
-  source in byte 1 is DESC_EMPTY, which ``reg_fields`` does not raise.
 * The robustness tests run at 0 degrees only.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.

@@ -920,13 +920,20 @@ endtask
 // -----------------------------------------------------------------------------
 // Seventeen records of 1,024 samples with every sample of every channel
 // overranged: 69,632 counts per channel, so every CH_OVR stops at 65,535.
-// Two records fill the ring and the rest are dropped, so little is written.
+// The samples alternate between the two ends of the ADC range and the DC
+// loop shift is 0, so the estimate is the previous sample and every sample
+// after the first is a DC saturation, which takes every CH_DC_SAT to 65,535
+// as well. Two records fill the ring and the rest are dropped, so little is
+// written.
 task automatic test_acq_counter_saturation();
   localparam int RECORDS = 17;
   localparam int LEN     = 1024;
   afe_instant_t instant;
+  int           n_total = 0;
   configure_ring(RING_BASE, stride_for(LEN), 2, LEN);
-  write_fir(1'b0);
+  write_fir(1'b1);
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd0);
+  acq.dc_shift = 0;
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
   for (int r = 0; r < RECORDS; r++) begin
     instant = rdg_afe_drv::quiet();
@@ -934,25 +941,38 @@ task automatic test_acq_counter_saturation();
     env.afe.push(instant);
     for (int n = 0; n < AFE_PHASES * LEN; n++) begin
       instant = rdg_afe_drv::quiet();
-      foreach (instant.ovr[c]) instant.ovr[c] = 1'b1;
+      foreach (instant.ovr[c]) begin
+        instant.ovr[c]    = 1'b1;
+        instant.sample[c] = (n_total % 2 == 0) ? ADC_W'(8191) : ADC_W'(-8192);
+      end
+      n_total++;
       env.afe.push(instant);
     end
     repeat (2) env.afe.push(rdg_afe_drv::quiet());
   end
   predict();
   if (acq.ch_ovr[0] != RECORDS * AFE_PHASES * LEN) fail("model: the overrange count is not the planned one");
+  foreach (acq.ch_dc_sat[c])
+    if (acq.ch_dc_sat[c] < 65535) fail($sformatf("model: only %0d DC saturations on channel %0d", acq.ch_dc_sat[c], c));
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);
   env.apb.read_check(REG_CNT_ACQ_DONE, 32'(acq.cnt_done), '1, 1'b0, "CNT_ACQ_DONE");
   env.apb.read_check(REG_CNT_ACQ_DROP, 32'(acq.cnt_drop), '1, 1'b0, "CNT_ACQ_DROP");
+  env.apb.read_check(REG_CNT_DC_SAT, 32'(acq.cnt_dc_sat), '1, 1'b0, "CNT_DC_SAT");
+  env.apb.read_check(REG_CNT_DDC_SAT, 32'(acq.cnt_ddc_sat), '1, 1'b0, "CNT_DDC_SAT");
   for (int c = 0; c < NUM_CH; c++) begin
     env.apb.write(REG_CH_SEL, 32'(c));
     env.apb.read_check(REG_CH_OVR, 32'hFFFF, '1, 1'b0, $sformatf("CH_OVR %0d at saturation", c));
+    env.apb.read_check(REG_CH_DC_SAT, 32'hFFFF, '1, 1'b0, $sformatf("CH_DC_SAT %0d at saturation", c));
+    env.apb.read_check(REG_CH_DDC_SAT, (acq.ch_ddc_sat[c] > 65535) ? 32'hFFFF : 32'(acq.ch_ddc_sat[c]), '1, 1'b0,
+                       $sformatf("CH_DDC_SAT %0d", c));
   end
   env.apb.write(REG_CTRL, CTRL_ACQ_EN | CTRL_CNT_CLEAR);
   env.apb.write(REG_CH_SEL, 32'd5);
   env.apb.read_check(REG_CH_OVR, 32'h0, '1, 1'b0, "CH_OVR 5 after CNT_CLEAR");
+  env.apb.read_check(REG_CH_DC_SAT, 32'h0, '1, 1'b0, "CH_DC_SAT 5 after CNT_CLEAR");
+  env.apb.read_check(REG_CNT_DC_SAT, 32'h0, '1, 1'b0, "CNT_DC_SAT after CNT_CLEAR");
 endtask
 
 // -----------------------------------------------------------------------------

@@ -277,12 +277,13 @@ reg_ring_lock           With slot 0 FILLED and ``ACQ_EN`` 0, ``RING_SLOTS`` and
                         ``RING_SLOTS`` of 3 is taken. Then a start accepted in phase 1,
                         ``ACQ_EN`` cleared before the next frame strobe and a refused
                         ring write: the acquisition fills slot 0 of the new ring
-acq_counter_saturation  Seventeen records of 1,024 samples with every sample overranged
-                        and at alternate ends of the ADC range, with ``ACQ_DC_SHIFT`` 0,
-                        so every sample after the first is also a DC saturation: every
-                        ``CH_OVR`` and ``CH_DC_SAT`` stops at 65,535, ``CH_DDC_SAT``,
-                        ``CNT_DC_SAT`` and ``CNT_DDC_SAT`` match the model, and
-                        ``CNT_CLEAR`` empties them
+acq_counter_saturation  Twenty-two records of 1,024 samples with every sample overranged
+                        and near alternate ends of the ADC range, with ``ACQ_DC_SHIFT`` 0,
+                        so every sample after the first is also a DC saturation, and an
+                        impulse threshold of 1, which replaces about three in four
+                        samples: every ``CH_OVR``, ``CH_DC_SAT`` and ``CH_IMPULSE``
+                        stops at 65,535, ``CH_DDC_SAT``, ``CNT_DC_SAT`` and
+                        ``CNT_DDC_SAT`` match the model, and ``CNT_CLEAR`` empties them
 health_model            The health model against hand-worked cases of
                         ``doc/arith_health.rst``: an fs/4 echo at full scale replaces
                         nothing, single spikes, pairs, edges with blanking, an aborted
@@ -687,10 +688,10 @@ The following gaps remain in this plan.
   header, and ``health_bus_error`` checks that its marks do not count. A data
   burst whose error response comes after the marks are complete is not
   tested.
-* Counter saturation is tested for ``CH_OVR`` and ``CH_DC_SAT`` only. The
-  32-bit global counters would need billions of events. ``CH_DEAD`` and
-  ``CH_HOT`` count at most one per record, ``CH_IMPULSE`` a few thousand and
-  ``CH_DDC_SAT`` at most ``L``, so they would need 17 to 65,535 records of
+* Counter saturation is tested for ``CH_OVR``, ``CH_DC_SAT`` and
+  ``CH_IMPULSE`` only. The 32-bit global counters would need billions of
+  events. ``CH_DEAD`` and ``CH_HOT`` count at most one per record and
+  ``CH_DDC_SAT`` at most ``L``, so they would need 64 to 65,535 records of
   1,024 samples.
 * The robustness tests run at 0 degrees only.
 * Guard faults cannot be provoked through the ports, because every buffer that

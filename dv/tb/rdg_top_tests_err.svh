@@ -918,15 +918,17 @@ endtask
 // -----------------------------------------------------------------------------
 // Counter saturation
 // -----------------------------------------------------------------------------
-// Seventeen records of 1,024 samples with every sample of every channel
-// overranged: 69,632 counts per channel, so every CH_OVR stops at 65,535.
+// Twenty-two records of 1,024 samples with every sample of every channel
+// overranged: 90,112 counts per channel, so every CH_OVR stops at 65,535.
 // The samples alternate between the two ends of the ADC range and the DC
 // loop shift is 0, so the estimate is the previous sample and every sample
 // after the first is a DC saturation, which takes every CH_DC_SAT to 65,535
-// as well. Two records fill the ring and the rest are dropped, so little is
+// as well. Each sample is up to 255 LSB short of full scale, and an impulse
+// threshold of 1 replaces about three in four samples, which takes every
+// CH_IMPULSE to 65,535. Two records fill the ring and the rest are dropped, so little is
 // written.
 task automatic test_acq_counter_saturation();
-  localparam int RECORDS = 17;
+  localparam int RECORDS = 22;
   localparam int LEN     = 1024;
   afe_instant_t instant;
   int           n_total = 0;
@@ -934,6 +936,7 @@ task automatic test_acq_counter_saturation();
   write_fir(1'b1);
   env.apb.write(REG_ACQ_DC_SHIFT, 32'd0);
   acq.dc_shift = 0;
+  if (BUILD_HEALTH_EN) write_health(health_params(1, 0, 0, 0));
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
   for (int r = 0; r < RECORDS; r++) begin
     instant = rdg_afe_drv::quiet();
@@ -943,7 +946,8 @@ task automatic test_acq_counter_saturation();
       instant = rdg_afe_drv::quiet();
       foreach (instant.ovr[c]) begin
         instant.ovr[c]    = 1'b1;
-        instant.sample[c] = (n_total % 2 == 0) ? ADC_W'(8191) : ADC_W'(-8192);
+        instant.sample[c] = (n_total % 2 == 0) ? ADC_W'(8191 - $urandom_range(255, 0))
+                                               : ADC_W'(-8192 + $urandom_range(255, 0));
       end
       n_total++;
       env.afe.push(instant);
@@ -952,8 +956,11 @@ task automatic test_acq_counter_saturation();
   end
   predict();
   if (acq.ch_ovr[0] != RECORDS * AFE_PHASES * LEN) fail("model: the overrange count is not the planned one");
-  foreach (acq.ch_dc_sat[c])
+  foreach (acq.ch_dc_sat[c]) begin
     if (acq.ch_dc_sat[c] < 65535) fail($sformatf("model: only %0d DC saturations on channel %0d", acq.ch_dc_sat[c], c));
+    if (BUILD_HEALTH_EN && acq.ch_impulse[c] < 65535)
+      fail($sformatf("model: only %0d impulses replaced on channel %0d", acq.ch_impulse[c], c));
+  end
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);
@@ -965,6 +972,8 @@ task automatic test_acq_counter_saturation();
     env.apb.write(REG_CH_SEL, 32'(c));
     env.apb.read_check(REG_CH_OVR, 32'hFFFF, '1, 1'b0, $sformatf("CH_OVR %0d at saturation", c));
     env.apb.read_check(REG_CH_DC_SAT, 32'hFFFF, '1, 1'b0, $sformatf("CH_DC_SAT %0d at saturation", c));
+    if (BUILD_HEALTH_EN)
+      env.apb.read_check(REG_CH_IMPULSE, 32'hFFFF, '1, 1'b0, $sformatf("CH_IMPULSE %0d at saturation", c));
     env.apb.read_check(REG_CH_DDC_SAT, (acq.ch_ddc_sat[c] > 65535) ? 32'hFFFF : 32'(acq.ch_ddc_sat[c]), '1, 1'b0,
                        $sformatf("CH_DDC_SAT %0d", c));
   end
@@ -972,6 +981,7 @@ task automatic test_acq_counter_saturation();
   env.apb.write(REG_CH_SEL, 32'd5);
   env.apb.read_check(REG_CH_OVR, 32'h0, '1, 1'b0, "CH_OVR 5 after CNT_CLEAR");
   env.apb.read_check(REG_CH_DC_SAT, 32'h0, '1, 1'b0, "CH_DC_SAT 5 after CNT_CLEAR");
+  env.apb.read_check(REG_CH_IMPULSE, 32'h0, '1, 1'b0, "CH_IMPULSE 5 after CNT_CLEAR");
   env.apb.read_check(REG_CNT_DC_SAT, 32'h0, '1, 1'b0, "CNT_DC_SAT after CNT_CLEAR");
 endtask
 

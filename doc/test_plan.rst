@@ -338,7 +338,9 @@ health_limits           Fifteen records whose health registers put a chosen chan
                         all 64 ``CH_DEAD`` and ``CH_HOT`` counters are exact.
                         ``health_limits_s2`` and ``_s3`` run it on two more seeds (102
                         and 106), whose bright records give the hot-ratio product a
-                        non-zero carry term (section 5)
+                        non-zero carry term (section 5). ``health_limits_wide`` takes
+                        the dead cases to a channel above the median and a dead ratio
+                        above 256
 health_bus_error        Two dead and two hot channels in three records: SLVERR on a data
                         burst of the first stops it before its end, so it has no header
                         and its marks do not count, SLVERR on the first header burst of
@@ -667,11 +669,14 @@ The following gaps remain in this plan.
   form, and its carry term was zero in every record of seed 70, so faults
   that zero, halve or mask that term passed ``health_limits`` there. Of five
   other seeds run with the carry term zeroed, two failed (102 and 106), which
-  ``health_limits_s2`` and ``_s3`` now run. The faults planted in that term,
+  ``health_limits_s2`` and ``_s3`` now run. The same faults in the carry
+  term of the dead-ratio product pass ``health_limits`` on seeds 70, 102 and
+  106, and with ``+WIDE_DEAD`` (dead ratios of 354 to 942) on seeds 101 to
+  104 and 106, so no test shows that term non-zero. Faults that add to it
+  or invert its lowest bit are caught. The faults planted in the hot term,
   in a copy of the tree and listed as deliberate test bugs in
   ``dv/planted_faults.tsv``, are in the following table, in which a test
-  that fails has caught the fault. The dead-ratio product was
-  not planted, because its line was not named to the verification.
+  that fails has caught the fault.
 
   ========================================= =========== =========== ===========
   Fault in the hot-ratio carry term          Seed 70     Seed 102    Seed 106

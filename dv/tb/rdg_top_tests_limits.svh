@@ -74,12 +74,14 @@ typedef struct {
 } limit_case_t;
 
 // The dead ratio that puts channel a just inside (not dead) or just outside
-// (dead) the limit 256 E < M RD, with the distance of 256 E from M RD
-function automatic bit dead_limit(int unsigned energy, int unsigned median, limit_side_e side,
+// (dead) the limit 256 E < M RD, with the distance of 256 E from M RD. A wide
+// ratio is one above 256, for a channel above the median.
+function automatic bit dead_limit(int unsigned energy, int unsigned median, limit_side_e side, bit wide,
                                   output int unsigned ratio, output longint gap);
   longint scaled = 256 * longint'(energy);
   longint below = scaled / longint'(median);
-  if (energy >= median || energy == 0) return 1'b0;
+  if (energy == 0 || (!wide && energy >= median)) return 1'b0;
+  if (wide && (below <= 256 || below + 1 > 65535)) return 1'b0;
   if (side == LIMIT_INSIDE) begin
     if (below < 1) return 1'b0;
     ratio = int'(below);
@@ -114,7 +116,7 @@ endfunction
 // smallest distance to the dead limit, then to the hot limit, or the other
 // way round
 function automatic limit_case_t closest_limits(int unsigned energy[NUM_CH], limit_side_e dead_side,
-                                               limit_side_e hot_side, bit hot_first);
+                                               limit_side_e hot_side, bit hot_first, bit wide = 1'b0);
   limit_case_t best;
   int unsigned floors[$];
   best.dead_channel = -1;
@@ -132,12 +134,20 @@ function automatic limit_case_t closest_limits(int unsigned energy[NUM_CH], limi
       int unsigned ratio;
       longint gap;
       if (energy[c] < trial.floor) continue;
-      if (dead_limit(energy[c], trial.median, dead_side, ratio, gap) &&
+      if (dead_limit(energy[c], trial.median, dead_side, wide, ratio, gap) &&
           (trial.dead_channel < 0 || gap < trial.dead_gap)) begin
         trial.dead_channel = c;
         trial.dead_ratio   = ratio;
         trial.dead_gap     = gap;
       end
+    end
+    // With a wide dead ratio the hot channel must lie above the dead limit
+    foreach (energy[c]) begin
+      int unsigned ratio;
+      longint gap;
+      if (energy[c] < trial.floor) continue;
+      if (wide && trial.dead_channel >= 0 &&
+          256 * longint'(energy[c]) < longint'(trial.median) * longint'(trial.dead_ratio)) continue;
       if (hot_limit(energy[c], trial.median, hot_side, ratio, gap) &&
           (trial.hot_channel < 0 || gap < trial.hot_gap)) begin
         trial.hot_channel = c;
@@ -171,12 +181,16 @@ endfunction
 // Records whose health registers put chosen channels just inside and just
 // outside the dead limit, the hot limit and the floor, at small energies
 // where the distance can be 0 or 1 and at energies above 2^24. Every mark,
-// count and median is checked in the header and the counters.
+// count and median is checked in the header and the counters. With
+// +WIDE_DEAD the dead cases take a channel above the median and a dead ratio
+// above 256, which marks most channels dead but is the only way to give the
+// dead-ratio product a multiplier above eight bits.
 task automatic test_health_limits();
   string       kinds[$] = '{"equal", "dead_in", "dead_out", "hot_in", "hot_out", "floor_in", "floor_out", "off",
                             "equal", "dead_in", "dead_out", "hot_in", "hot_out", "floor_in", "floor_out"};
   logic [15:0] taps[FIR_TAPS];
   int          records = kinds.size();
+  bit          wide_dead = $test$plusargs("WIDE_DEAD");
 
   configure_ring(RING_BASE, stride_for(64), records + 1, 64);
   env.apb.write(REG_IRQ_ENABLE, 32'h1FF);
@@ -209,8 +223,8 @@ task automatic test_health_limits();
         pick.dead_ratio = 256;
         pick.hot_ratio  = 256;
       end
-      "dead_in":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b0);
-      "dead_out": pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b0);
+      "dead_in":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b0, wide_dead);
+      "dead_out": pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b0, wide_dead);
       "hot_in":   pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b1);
       "hot_out":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b1);
       "floor_in", "floor_out": begin

@@ -5,10 +5,14 @@
 """Summarize a layout run of the flow and check it against the layout targets.
 
 Reads the flow's reports and logs of one run: 6_layout.rpt (written by the
-final report hook of syn/layout), 5_route_drc.rpt, the violation count of the
-last detailed route in 5_3_fillcell.log, the elapsed time of every stage log,
-and the totals of the synthesized netlist (cells_per_instance.txt). The exit status is 1 when a report is missing, a line of it is not
-understood, or a figure is out of bounds.
+final report hook of syn/layout), the power-grid checks of the grid stage and
+of the final design (2_4_grid_check.rpt, 6_grid_check.rpt), the warnings of
+2_4_floorplan_pdn.log, 5_route_drc.rpt, the violation count of the last
+detailed route in 5_3_fillcell.log, the elapsed time of every stage log, and
+the totals of the synthesized netlist (cells_per_instance.txt). The exit
+status is 1 when a report is missing, a line of it is not understood, or a
+figure is out of bounds. With --grid-only, only the grid stage is checked,
+for a run that stopped after the floorplan.
 """
 
 import argparse
@@ -124,6 +128,99 @@ def read_layout(path):
 
 
 # -----------------------------------------------------------------------------
+# Power grid
+# -----------------------------------------------------------------------------
+GRID_NETS = {"VDD": ("VDD!", "VDDARRAY!"), "VSS": ("VSS!",)}
+GRID_CHECK_LINE = re.compile(r"^check_power_grid (\w+) (\w+) (pass|fail) (\d+)$")
+GRID_RAILS_LINE = re.compile(r"^rails (\w+) (\w+) (\d+) (\d+)$")
+GRID_PIN_LINE = re.compile(r"^macro_pin (\w+) (\w+) (\S+) (\d+) (\d+) (\d+)$")
+
+
+def read_grid(path, stage, macros):
+    """Return the figures of one grid check and the faults it shows."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    checks = {}
+    rails = {}
+    pins = {}
+    ended = False
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        where = f"{path}:{number}"
+        if ended:
+            raise ReportError(f"{where}: line after the end mark: {raw!r}")
+        if not line:
+            continue
+        if line == "== end":
+            ended = True
+            continue
+        for rule, table in ((GRID_CHECK_LINE, checks), (GRID_RAILS_LINE, rails), (GRID_PIN_LINE, pins)):
+            match = rule.match(line)
+            if match:
+                break
+        else:
+            raise ReportError(f"{where}: unparsed line {raw!r}")
+        if match.group(1) != stage:
+            raise ReportError(f"{where}: stage '{match.group(1)}', expected '{stage}'")
+        if table is pins:
+            key, figures = (match.group(2), match.group(3)), match.groups()[3:]
+        else:
+            key, figures = match.group(2), match.groups()[2:]
+        if key in table:
+            raise ReportError(f"{where}: {key} given twice")
+        table[key] = figures
+    if not ended:
+        raise ReportError(f"{path}: no end mark, the report was cut short")
+
+    faults = []
+    figures = {}
+    for net, net_pins in GRID_NETS.items():
+        if net not in checks:
+            raise ReportError(f"{path}: no check_power_grid line for {net}")
+        if net not in rails:
+            raise ReportError(f"{path}: no rails line for {net}")
+        status, count = checks[net]
+        if status != "pass" or int(count) != 0:
+            faults.append(f"check_power_grid on {net} at the {stage} stage: {status}, {count} faults")
+        rows, bare = (int(value) for value in rails[net])
+        if rows == 0:
+            faults.append(f"no rows at the {stage} stage")
+        if bare != 0:
+            faults.append(f"{bare} of {rows} rows without a {net} rail at the {stage} stage")
+        figures[(net, "rows")] = rows
+        for pin in net_pins:
+            if (net, pin) not in pins:
+                raise ReportError(f"{path}: no macro_pin line for {net} {pin}")
+            ports, unjoined, grazed = (int(value) for value in pins[(net, pin)])
+            if ports < macros:
+                faults.append(f"{ports} {pin} ports checked at the {stage} stage, for {macros} macros")
+            if unjoined != 0:
+                faults.append(f"{unjoined} of {ports} {pin} ports not joined at the {stage} stage")
+            if grazed != 0:
+                faults.append(f"{grazed} of {ports} {pin} ports grazed at the {stage} stage")
+            figures[(net, pin)] = ports
+    for net, pin in pins:
+        if net not in GRID_NETS or pin not in GRID_NETS[net]:
+            faults.append(f"macro pin {pin} on net {net} at the {stage} stage")
+    return figures, faults
+
+
+PDN_WARNING = re.compile(r"\[WARNING (PDN-\d+)\]")
+
+
+def read_pdn_warnings(path):
+    """Return the count of each warning of the grid stage."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    counts = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = PDN_WARNING.search(line)
+        if match:
+            counts[match.group(1)] = counts.get(match.group(1), 0) + 1
+    return counts
+
+
+# -----------------------------------------------------------------------------
 # Router DRC report
 # -----------------------------------------------------------------------------
 DRC_LINES = (
@@ -223,16 +320,60 @@ def read_netlist_totals(path):
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
+GRID_REPORTS = (("floorplan", "2_4_grid_check.rpt"), ("final", "6_grid_check.rpt"))
+
+
+def check_grid(reports, logs, macros, stages):
+    """Return the grid figures of the given stages, the grid-stage warnings and the faults."""
+    figures = {}
+    faults = []
+    for stage, name in GRID_REPORTS:
+        if stage not in stages:
+            continue
+        figures[stage], stage_faults = read_grid(reports / name, stage, macros)
+        faults += stage_faults
+    warnings = read_pdn_warnings(logs / "2_4_floorplan_pdn.log")
+    for code, count in sorted(warnings.items()):
+        faults.append(f"{count} warnings {code} at the grid stage")
+    return figures, warnings, faults
+
+
+def print_grid(figures, warnings, faults):
+    print(f"{'Grid check':<12}{'Rows':>8}{'VDD!':>8}{'VDDARRAY!':>11}{'VSS!':>8}")
+    for stage, values in figures.items():
+        print(f"{stage:<12}{values[('VDD', 'rows')]:>8}{values[('VDD', 'VDD!')]:>8}"
+              f"{values[('VDD', 'VDDARRAY!')]:>11}{values[('VSS', 'VSS!')]:>8}")
+    print(f"{'Grid-stage warnings':<28}{sum(warnings.values()):>12}")
+    print(f"{'Grid faults':<28}{len(faults):>12}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("reports", type=pathlib.Path, help="reports folder of the run")
     parser.add_argument("logs", type=pathlib.Path, help="logs folder of the run")
     parser.add_argument("totals", type=pathlib.Path, help="cells_per_instance.txt of the netlist")
+    parser.add_argument("--grid-only", action="store_true",
+                        help="check only the power grid of the grid stage")
     args = parser.parse_args()
+
+    if args.grid_only:
+        try:
+            _, netlist_macros = read_netlist_totals(args.totals)
+            figures, warnings, faults = check_grid(args.reports, args.logs, netlist_macros, ("floorplan",))
+        except ReportError as error:
+            print(f"pnr_report: error: {error}")
+            return 1
+        print_grid(figures, warnings, faults)
+        for fault in faults:
+            print(f"pnr_report: FAIL: {fault}")
+        print("pnr_report: FAIL" if faults else "pnr_report: PASS (grid stage only)")
+        return 1 if faults else 0
 
     try:
         netlist_cells, netlist_macros = read_netlist_totals(args.totals)
         values, slacks = read_layout(args.reports / "6_layout.rpt")
+        grid_figures, grid_warnings, grid_faults = check_grid(
+            args.reports, args.logs, netlist_macros, ("floorplan", "final"))
         route_drc = read_drc(args.reports / "5_route_drc.rpt")
         repair_drc = read_repair_drc(args.logs / "5_3_fillcell.log")
         seconds, peak_mb = read_elapsed(args.logs)
@@ -265,6 +406,7 @@ def main():
         failures.append(f"{open_nets} nets not routed")
     if drc != 0:
         failures.append(f"{drc} DRC violations")
+    failures += grid_faults
 
     rows = []
     for corner in CORNERS:
@@ -296,6 +438,8 @@ def main():
     print(f"{'Router DRC, final':<28}{drc:>12}")
     print(f"{'Run time (h:mm)':<28}{int(seconds // 3600):>9}:{int(seconds % 3600 // 60):02d}")
     print(f"{'Peak memory of a stage (GB)':<28}{peak_mb / 1024:>12.1f}")
+    print()
+    print_grid(grid_figures, grid_warnings, grid_faults)
     print()
     print(f"{'Corner':<8}{'Check':<8}{'Worst slack':>12}{'WNS (ns)':>10}{'TNS (ns)':>12}{'Failing ends':>14}")
     for corner, check, slack, tns, count in rows:

@@ -45,6 +45,7 @@ export CORE_ASPECT_RATIO    = 1
 export MACRO_PLACE_HALO     = 12 12
 export PDN_TCL              = $(LAYOUT_DIR)/pdn.tcl
 export TAPCELL_TCL          = $(LAYOUT_DIR)/tapcell.tcl
+export POST_PDN_TCL         = $(LAYOUT_DIR)/pdn_check.tcl
 
 # -----------------------------------------------------------------------------
 # Placement and routing

@@ -2,7 +2,8 @@
 # final_report.tcl : size, wiring and per-corner timing of the final layout
 # =============================================================================
 # Sourced after the flow's own final report, with the extracted parasitics
-# loaded, and writes 6_layout.rpt for scripts/pnr_report.py.
+# loaded, and writes 6_layout.rpt and 6_grid_check.rpt for
+# scripts/pnr_report.py.
 
 set report_file $::env(REPORTS_DIR)/6_layout.rpt
 set block       [ord::get_db_block]
@@ -88,3 +89,9 @@ foreach corner $::env(CORNERS) {
 set handle [open $report_file a]
 puts $handle "== end"
 close $handle
+
+# -----------------------------------------------------------------------------
+# Power grid
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] grid_check.tcl]
+write_grid_check $::env(REPORTS_DIR)/6_grid_check.rpt final 0

@@ -207,6 +207,15 @@ def read_grid(path, stage, macros):
 
 PDN_WARNING = re.compile(r"\[WARNING (PDN-\d+)\]")
 
+# Warnings of the grid stage that are counted but do not fail the run, with
+# the reason. Every other warning of that stage fails it.
+PDN_ACCEPTED = {
+    "PDN-0178": "a channel between macros too narrow for a strap; any rail left in it "
+                "is judged by the connectivity check",
+    "PDN-0253": "row slivers that no strap reaches are removed before placement, "
+                "with no cell on them",
+}
+
 
 def read_pdn_warnings(path):
     """Return the count of each warning of the grid stage."""
@@ -334,7 +343,8 @@ def check_grid(reports, logs, macros, stages):
         faults += stage_faults
     warnings = read_pdn_warnings(logs / "2_4_floorplan_pdn.log")
     for code, count in sorted(warnings.items()):
-        faults.append(f"{count} warnings {code} at the grid stage")
+        if code not in PDN_ACCEPTED:
+            faults.append(f"{count} warnings {code} at the grid stage")
     return figures, warnings, faults
 
 
@@ -344,6 +354,9 @@ def print_grid(figures, warnings, faults):
         print(f"{stage:<12}{values[('VDD', 'rows')]:>8}{values[('VDD', 'VDD!')]:>8}"
               f"{values[('VDD', 'VDDARRAY!')]:>11}{values[('VSS', 'VSS!')]:>8}")
     print(f"{'Grid-stage warnings':<28}{sum(warnings.values()):>12}")
+    for code, count in sorted(warnings.items()):
+        if code in PDN_ACCEPTED:
+            print(f"  {count} {code} accepted: {PDN_ACCEPTED[code]}")
     print(f"{'Grid faults':<28}{len(faults):>12}")
 
 

@@ -73,13 +73,10 @@ VALUE_KEYS = {
 }
 
 
-def read_layout(path):
-    """Return the key figures and the endpoint slacks per section."""
+def report_lines(path):
+    """Yield the place, raw text and stripped text of each line ahead of the end mark."""
     if not path.is_file():
         raise ReportError(f"{path}: missing")
-    values = {}
-    slacks = {}
-    section = None
     ended = False
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.strip()
@@ -91,6 +88,17 @@ def read_layout(path):
         if line == "== end":
             ended = True
             continue
+        yield where, raw, line
+    if not ended:
+        raise ReportError(f"{path}: no end mark, the report was cut short")
+
+
+def read_layout(path):
+    """Return the key figures and the endpoint slacks per section."""
+    values = {}
+    slacks = {}
+    section = None
+    for where, raw, line in report_lines(path):
         match = SECTION_LINE.match(line)
         if match:
             section = match.groups()
@@ -114,8 +122,6 @@ def read_layout(path):
         if GROUP_LINE.match(line) or any(rule.match(line) for rule in TABLE_LINES):
             continue
         raise ReportError(f"{where}: unparsed line {raw!r}")
-    if not ended:
-        raise ReportError(f"{path}: no end mark, the report was cut short")
     for key in VALUE_KEYS:
         if key not in values:
             raise ReportError(f"{path}: no '{key}' line")
@@ -138,22 +144,10 @@ GRID_PIN_LINE = re.compile(r"^macro_pin (\w+) (\w+) (\S+) (\d+) (\d+) (\d+)$")
 
 def read_grid(path, stage, macros):
     """Return the figures of one grid check and the faults it shows."""
-    if not path.is_file():
-        raise ReportError(f"{path}: missing")
     checks = {}
     rails = {}
     pins = {}
-    ended = False
-    for number, raw in enumerate(path.read_text().splitlines(), 1):
-        line = raw.strip()
-        where = f"{path}:{number}"
-        if ended:
-            raise ReportError(f"{where}: line after the end mark: {raw!r}")
-        if not line:
-            continue
-        if line == "== end":
-            ended = True
-            continue
+    for where, raw, line in report_lines(path):
         for rule, table in ((GRID_CHECK_LINE, checks), (GRID_RAILS_LINE, rails), (GRID_PIN_LINE, pins)):
             match = rule.match(line)
             if match:
@@ -169,8 +163,6 @@ def read_grid(path, stage, macros):
         if key in table:
             raise ReportError(f"{where}: {key} given twice")
         table[key] = figures
-    if not ended:
-        raise ReportError(f"{path}: no end mark, the report was cut short")
 
     faults = []
     figures = {}

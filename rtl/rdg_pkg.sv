@@ -10,66 +10,66 @@ package rdg_pkg;
   // ---------------------------------------------------------------------------
   // Array and sample formats
   // ---------------------------------------------------------------------------
-  localparam int NUM_CH          = 64;
-  localparam int AFE_LANES       = 16;
-  localparam int AFE_PHASES      = NUM_CH / AFE_LANES;
-  localparam int ADC_W           = 14;
-  localparam int SAMPLE_W        = 16;
-  localparam int DATA_W          = 18;
-  localparam int ACC_W           = 32;
-  localparam int PIXEL_W         = 8;
-  localparam int CH_W            = $clog2(NUM_CH);
+  localparam int NUM_CH = 64;
+  localparam int AFE_LANES = 16;
+  localparam int AFE_PHASES = NUM_CH / AFE_LANES;
+  localparam int ADC_W = 14;
+  localparam int SAMPLE_W = 16;
+  localparam int DATA_W = 18;
+  localparam int ACC_W = 32;
+  localparam int PIXEL_W = 8;
+  localparam int CH_W = $clog2(NUM_CH);
 
   // ---------------------------------------------------------------------------
   // Record and transform sizes
   // ---------------------------------------------------------------------------
-  localparam int LOG2_N_MIN      = 6;
-  localparam int LOG2_N_MAX      = 10;
-  localparam int LEN_W           = LOG2_N_MAX + 1;
-  localparam int POS_W           = LOG2_N_MAX;
-  localparam int LAT_SIZE        = 128;
-  localparam int LOG2_LAT        = 7;
-  localparam int GRID_MAX        = 2 << LOG2_N_MAX;
-  localparam int GRID_W          = LOG2_N_MAX + 1;
-  localparam int REC_LEN_MIN     = 64;
-  localparam int REC_LEN_MAX     = 1024;
-  localparam int TILE_DIM        = 16;
-  localparam int TILE_BYTES      = TILE_DIM * TILE_DIM * 4;
+  localparam int LOG2_N_MIN = 6;
+  localparam int LOG2_N_MAX = 10;
+  localparam int LEN_W = LOG2_N_MAX + 1;
+  localparam int POS_W = LOG2_N_MAX;
+  localparam int LAT_SIZE = 128;
+  localparam int LOG2_LAT = 7;
+  localparam int GRID_MAX = 2 << LOG2_N_MAX;
+  localparam int GRID_W = LOG2_N_MAX + 1;
+  localparam int REC_LEN_MIN = 64;
+  localparam int REC_LEN_MAX = 1024;
+  localparam int TILE_DIM = 16;
+  localparam int TILE_BYTES = TILE_DIM * TILE_DIM * 4;
   localparam int LINES_IN_FLIGHT = 16;
-  localparam int LINE_W          = $clog2(LINES_IN_FLIGHT);
-  localparam int EXP_W           = 8;
-  localparam int FIR_TAPS        = 32;
-  localparam int COEF_W          = 16;
-  localparam int MAX_ANGLES      = 32;
+  localparam int LINE_W = $clog2(LINES_IN_FLIGHT);
+  localparam int EXP_W = 8;
+  localparam int FIR_TAPS = 32;
+  localparam int COEF_W = 16;
+  localparam int MAX_ANGLES = 32;
 
   // ---------------------------------------------------------------------------
   // Bus formats
   // ---------------------------------------------------------------------------
-  localparam int AXI_ADDR_W      = 40;
-  localparam int AXI_DATA_W      = 256;
-  localparam int AXI_STRB_W      = AXI_DATA_W / 8;
-  localparam int AXI_ID_W        = 3;
-  localparam int AXI_LEN_W       = 8;
-  localparam int AXI_BEAT_BYTES  = AXI_DATA_W / 8;
-  localparam int BURST_BEATS     = 16;
-  localparam int BURST_BYTES     = BURST_BEATS * AXI_BEAT_BYTES;
+  localparam int AXI_ADDR_W = 40;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 3;
+  localparam int AXI_LEN_W = 8;
+  localparam int AXI_BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int BURST_BEATS = 16;
+  localparam int BURST_BYTES = BURST_BEATS * AXI_BEAT_BYTES;
   localparam int MAX_OUTSTANDING = 16;
-  localparam int APB_ADDR_W      = 12;
-  localparam int APB_DATA_W      = 32;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
 
-  localparam logic [1:0] AXI_RESP_OKAY   = 2'b00;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
   // Fixed AXI IDs per client
-  localparam logic [AXI_ID_W-1:0] RD_ID_DESC     = 3'd0;
-  localparam logic [AXI_ID_W-1:0] RD_ID_COMP     = 3'd1;
+  localparam logic [AXI_ID_W-1:0] RD_ID_DESC = 3'd0;
+  localparam logic [AXI_ID_W-1:0] RD_ID_COMP = 3'd1;
   localparam logic [AXI_ID_W-1:0] RD_ID_DMA_BASE = 3'd2;
-  localparam int                  RD_DMA_IDS     = 6;
-  localparam logic [AXI_ID_W-1:0] WR_ID_ACQ      = 3'd0;
-  localparam logic [AXI_ID_W-1:0] WR_ID_STATUS   = 3'd1;
-  localparam logic [AXI_ID_W-1:0] WR_ID_COMP     = 3'd2;
-  localparam logic [AXI_ID_W-1:0] WR_ID_DMA      = 3'd3;
+  localparam int RD_DMA_IDS = 6;
+  localparam logic [AXI_ID_W-1:0] WR_ID_ACQ = 3'd0;
+  localparam logic [AXI_ID_W-1:0] WR_ID_STATUS = 3'd1;
+  localparam logic [AXI_ID_W-1:0] WR_ID_COMP = 3'd2;
+  localparam logic [AXI_ID_W-1:0] WR_ID_DMA = 3'd3;
 
   // ---------------------------------------------------------------------------
   // Element types
@@ -147,35 +147,35 @@ package rdg_pkg;
   // ---------------------------------------------------------------------------
   // Descriptor (128 bytes in memory, decoded form)
   // ---------------------------------------------------------------------------
-  localparam int DESC_BYTES        = 128;
-  localparam int DESC_STATUS_OFS   = 112;
-  localparam int ACQ_NUM_W         = 16;
+  localparam int DESC_BYTES = 128;
+  localparam int DESC_STATUS_OFS = 112;
+  localparam int ACQ_NUM_W = 16;
 
   typedef struct packed {
-    logic [ACQ_NUM_W-1:0]  acq_num;
-    logic                  first_angle;
-    logic                  last_angle;
-    logic                  bmode_en;
-    logic                  cplx_en;
-    logic                  sinc_sel;
-    logic signed [15:0]    angle;
-    logic [15:0]           sound_speed;
-    logic [LEN_W-1:0]      rec_len;
-    logic [15:0]           demod;
+    logic [ACQ_NUM_W-1:0]    acq_num;
+    logic                    first_angle;
+    logic                    last_angle;
+    logic                    bmode_en;
+    logic                    cplx_en;
+    logic                    sinc_sel;
+    logic signed [15:0]      angle;
+    logic [15:0]             sound_speed;
+    logic [LEN_W-1:0]        rec_len;
+    logic [15:0]             demod;
     logic signed [LEN_W-1:0] band_lo;
     logic signed [LEN_W-1:0] band_hi;
-    logic signed [15:0]    time_offset;
-    logic [NUM_CH-1:0]     ch_mask;
-    logic [AXI_ADDR_W-1:0] scratch_a;
-    logic [31:0]           scratch_a_size;
-    logic [AXI_ADDR_W-1:0] scratch_b;
-    logic [31:0]           scratch_b_size;
-    logic [AXI_ADDR_W-1:0] accum;
-    logic [31:0]           accum_size;
-    logic [AXI_ADDR_W-1:0] bmode;
-    logic [31:0]           bmode_size;
-    logic [AXI_ADDR_W-1:0] cplx;
-    logic [31:0]           cplx_size;
+    logic signed [15:0]      time_offset;
+    logic [NUM_CH-1:0]       ch_mask;
+    logic [AXI_ADDR_W-1:0]   scratch_a;
+    logic [31:0]             scratch_a_size;
+    logic [AXI_ADDR_W-1:0]   scratch_b;
+    logic [31:0]             scratch_b_size;
+    logic [AXI_ADDR_W-1:0]   accum;
+    logic [31:0]             accum_size;
+    logic [AXI_ADDR_W-1:0]   bmode;
+    logic [31:0]             bmode_size;
+    logic [AXI_ADDR_W-1:0]   cplx;
+    logic [31:0]             cplx_size;
   } desc_t;
 
   // ---------------------------------------------------------------------------
@@ -221,9 +221,9 @@ package rdg_pkg;
   // ---------------------------------------------------------------------------
   // Raw-record ring
   // ---------------------------------------------------------------------------
-  localparam int MAX_SLOTS       = 16;
-  localparam int SLOT_W          = $clog2(MAX_SLOTS);
-  localparam int SLOT_HDR_BYTES  = 1024;
+  localparam int MAX_SLOTS = 16;
+  localparam int SLOT_W = $clog2(MAX_SLOTS);
+  localparam int SLOT_HDR_BYTES = 1024;
 
   typedef enum logic [1:0] {
     SLOT_FREE    = 2'd0,
@@ -255,25 +255,25 @@ package rdg_pkg;
   // Passes
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    PASS_AXIAL     = 2'd0,
-    PASS_LATERAL   = 2'd1,
-    PASS_STOLT     = 2'd2,
-    PASS_INV_LAT   = 2'd3
+    PASS_AXIAL   = 2'd0,
+    PASS_LATERAL = 2'd1,
+    PASS_STOLT   = 2'd2,
+    PASS_INV_LAT = 2'd3
   } pass_e;
 
   // ---------------------------------------------------------------------------
   // Interrupt sources (bit positions in IRQ_STATUS)
   // ---------------------------------------------------------------------------
-  localparam int IRQ_JOB_DONE    = 0;
-  localparam int IRQ_JOB_ERR     = 1;
-  localparam int IRQ_ACQ_DONE    = 2;
-  localparam int IRQ_ACQ_DROP    = 3;
+  localparam int IRQ_JOB_DONE = 0;
+  localparam int IRQ_JOB_ERR = 1;
+  localparam int IRQ_ACQ_DONE = 2;
+  localparam int IRQ_ACQ_DROP = 3;
   localparam int IRQ_ACQ_DAMAGED = 4;
-  localparam int IRQ_SEQ_STOP    = 5;
-  localparam int IRQ_AFE_SYNC    = 6;
-  localparam int IRQ_SAT         = 7;
-  localparam int IRQ_DESC_EMPTY  = 8;
-  localparam int NUM_IRQ         = 9;
+  localparam int IRQ_SEQ_STOP = 5;
+  localparam int IRQ_AFE_SYNC = 6;
+  localparam int IRQ_SAT = 7;
+  localparam int IRQ_DESC_EMPTY = 8;
+  localparam int NUM_IRQ = 9;
 
 endpackage
 // verilator lint_on UNUSEDPARAM

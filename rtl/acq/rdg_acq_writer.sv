@@ -396,7 +396,7 @@ module rdg_acq_writer
   logic      [  BURST_IDX_W-1:0] act_burst_r;
   logic      [   AXI_ADDR_W-1:0] act_tile_r;
   logic      [   AXI_ADDR_W-1:0] act_upper_next_r;
-  logic      [TILE_STRIDE_W:0]   act_lower_next;
+  logic      [  TILE_STRIDE_W:0] act_lower_next;
   logic                          aw_valid_r;
   logic      [   AXI_ADDR_W-1:0] aw_addr_r;
   logic                          aw_fire;
@@ -723,8 +723,9 @@ module rdg_acq_writer
   else $error("%m: burst issued to slot %0d that is not filling", act_slot_r);
 
   a_tile_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_fire && act_burst_r[0] |-> $stable(act_tile_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire && act_burst_r[0] |-> $stable(
+      act_tile_r
+  ))
   else $error("%m: burst issued before the incremented tile address is ready");
 
   a_jobq_room :

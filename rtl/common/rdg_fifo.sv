@@ -74,7 +74,7 @@ module rdg_fifo #(
     end else begin : g_read_clamp
       // The pointers wrap at DEPTH, so the clamp only removes reads past the
       // last entry that never happen
-      assign o_rdata = mem_r[(rd_ptr_r > LAST_PTR) ? LAST_PTR : rd_ptr_r];
+      assign o_rdata = mem_r[(rd_ptr_r>LAST_PTR)?LAST_PTR : rd_ptr_r];
     end
 
     always_comb begin

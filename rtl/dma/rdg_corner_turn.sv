@@ -361,7 +361,8 @@ module rdg_corner_turn
           at_row_place(TILE_BEAT_W'(in_count_r), e, oracle_in_place);
     end
     for (int e = 0; e < OUT_ELEMS; e++) begin
-      oracle_out[e] = LANES_IN ? at_row_place(TILE_BEAT_W'(oracle_beat_r), e, oracle_r[oracle_out_tile_r]) :
+      oracle_out[e] = LANES_IN ?
+          at_row_place(TILE_BEAT_W'(oracle_beat_r), e, oracle_r[oracle_out_tile_r]) :
           at_lane_place(LANE_CNT_W'(oracle_beat_r), e, oracle_r[oracle_out_tile_r]);
       if (oracle_out[e] && (o_out_data[e] != oracle_r[oracle_out_tile_r].data)) begin
         oracle_match = 1'b0;

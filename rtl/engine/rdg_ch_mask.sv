@@ -15,7 +15,7 @@ module rdg_ch_mask
     input  logic      [   NUM_CH-1:0] i_mask,
     // Lines of the pass, used only by the channel repair
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      [   GRID_W:0] i_lines,
+    input  logic      [     GRID_W:0] i_lines,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      i_flush,
     // Element stream in

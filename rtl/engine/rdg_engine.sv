@@ -100,65 +100,65 @@ module rdg_engine
   // Stream signals
   // ===========================================================================
   // Read side, two elements per lane in pass 3
-  logic            rd_valid;
-  logic            rd_ready;
-  pair_lanes_t     rd_data;
-  beat_tag_t       rd_tag;
+  logic              rd_valid;
+  logic              rd_ready;
+  pair_lanes_t       rd_data;
+  beat_tag_t         rd_tag;
   // Aligner out
-  logic            al_valid;
-  logic            al_ready;
-  lanes_t          al_data;
-  beat_tag_t       al_tag;
+  logic              al_valid;
+  logic              al_ready;
+  lanes_t            al_data;
+  beat_tag_t         al_tag;
   // Channel mask out
-  logic            mk_in_ready;
-  logic            mk_valid;
-  logic            mk_ready;
-  lanes_t          mk_data;
-  beat_tag_t       mk_tag;
+  logic              mk_in_ready;
+  logic              mk_valid;
+  logic              mk_ready;
+  lanes_t            mk_data;
+  beat_tag_t         mk_tag;
   // Stolt out
-  logic            st_valid;
-  logic            st_ready;
-  lanes_t          st_data;
-  beat_tag_t       st_tag;
+  logic              st_valid;
+  logic              st_ready;
+  lanes_t            st_data;
+  beat_tag_t         st_tag;
   // Steering in and out
-  logic            sr_in_valid;
-  logic            sr_in_ready;
-  lanes_t          sr_in_data;
-  beat_tag_t       sr_in_tag;
-  logic            sr_valid;
-  logic            sr_ready;
-  lanes_t          sr_data;
-  beat_tag_t       sr_tag;
+  logic              sr_in_valid;
+  logic              sr_in_ready;
+  lanes_t            sr_in_data;
+  beat_tag_t         sr_in_tag;
+  logic              sr_valid;
+  logic              sr_ready;
+  lanes_t            sr_data;
+  beat_tag_t         sr_tag;
   // FFT in and out
-  logic            ff_in_valid;
-  logic            ff_in_ready;
-  lanes_t          ff_in_data;
-  beat_tag_t       ff_in_tag;
-  logic            ff_valid;
-  logic            ff_ready;
-  lanes_t          ff_data;
-  beat_tag_t       ff_tag;
+  logic              ff_in_valid;
+  logic              ff_in_ready;
+  lanes_t            ff_in_data;
+  beat_tag_t         ff_in_tag;
+  logic              ff_valid;
+  logic              ff_ready;
+  lanes_t            ff_data;
+  beat_tag_t         ff_tag;
   // Sign stage in and out
-  logic            sg_in_valid;
-  logic            sg_in_ready;
-  lanes_t          sg_in_data;
-  beat_tag_t       sg_in_tag;
-  logic            sg_valid;
-  logic            sg_ready;
-  lanes_t          sg_data;
-  beat_tag_t       sg_tag;
+  logic              sg_in_valid;
+  logic              sg_in_ready;
+  lanes_t            sg_in_data;
+  beat_tag_t         sg_in_tag;
+  logic              sg_valid;
+  logic              sg_ready;
+  lanes_t            sg_data;
+  beat_tag_t         sg_tag;
 
   // ===========================================================================
   // Tiled DMA
   // ===========================================================================
-  logic            rd_done;
-  logic            rd_idle;
-  logic            rd_err;
-  logic      [1:0] rd_err_resp;
-  logic            wr_done;
-  logic            wr_idle;
-  logic            wr_err;
-  logic      [1:0] wr_err_resp;
+  logic              rd_done;
+  logic              rd_idle;
+  logic              rd_err;
+  logic        [1:0] rd_err_resp;
+  logic              wr_done;
+  logic              wr_idle;
+  logic              wr_err;
+  logic        [1:0] wr_err_resp;
 
   // An error on either side stops both; each side latches its stop
   rdg_dma_rd #(
@@ -307,10 +307,10 @@ module rdg_engine
   // ===========================================================================
   // Stolt interpolator (pass 3)
   // ===========================================================================
-  logic                                stolt_done;
-  logic                                stolt_in_ready;
-  logic          [UNIT_SAT_W-1:0]      stolt_sat;
-  cplx16_t       [ NUM_LANES-1:0][1:0] stolt_in_data;
+  logic                          stolt_done;
+  logic                          stolt_in_ready;
+  logic    [UNIT_SAT_W-1:0]      stolt_sat;
+  cplx16_t [ NUM_LANES-1:0][1:0] stolt_in_data;
 
   // Pass 3 bypasses the channel mask, because every lane carries an even and
   // an odd source row
@@ -357,9 +357,9 @@ module rdg_engine
   logic                  steer_done;
   logic [UNIT_SAT_W-1:0] steer_sat;
 
-  assign sr_in_valid  = mk_valid && !is_p3_r;
-  assign sr_in_data   = mk_data;
-  assign sr_in_tag    = mk_tag;
+  assign sr_in_valid = mk_valid && !is_p3_r;
+  assign sr_in_data  = mk_data;
+  assign sr_in_tag   = mk_tag;
 
   rdg_steer #(
       .NUM_LANES(NUM_LANES)
@@ -460,9 +460,9 @@ module rdg_engine
   // ===========================================================================
   logic [UNIT_SAT_W-1:0] sign_sat;
 
-  assign sg_in_valid  = ff_valid && !is_p4_r;
-  assign sg_in_data   = ff_data;
-  assign sg_in_tag    = ff_tag;
+  assign sg_in_valid = ff_valid && !is_p4_r;
+  assign sg_in_data  = ff_data;
+  assign sg_in_tag   = ff_tag;
 
   rdg_stolt_sign #(
       .NUM_LANES(NUM_LANES)
@@ -489,11 +489,11 @@ module rdg_engine
   );
 
   assign o_row_valid = ff_valid && is_p4_r;
-  assign o_row_data  = ff_data;
+  assign o_row_data = ff_data;
   assign o_row_strip = ff_tag.strip;
-  assign o_row_line  = ff_tag.line;
-  assign o_row_pos   = ff_tag.pos;
-  assign o_row_last  = ff_tag.last;
+  assign o_row_line = ff_tag.line;
+  assign o_row_pos = ff_tag.pos;
+  assign o_row_last = ff_tag.last;
 
   // ===========================================================================
   // Backpressure

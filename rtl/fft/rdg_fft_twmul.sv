@@ -104,23 +104,23 @@ module rdg_fft_twmul
   localparam int COMBINE_HIGH_W = PROD_W - COMBINE_LOW_W;
 
   function automatic prod_t combine(partial_t value);
-    prod_t                     word      [4];
-    prod_t                     sum_word;
-    prod_t                     carry_word;
-    logic [COMBINE_LOW_W:0]    low;
-    logic [COMBINE_HIGH_W-1:0] high;
-    logic [COMBINE_HIGH_W-1:0] high_carry;
-    word[0]    = prod_t'(value.low_low);
-    word[1]    = prod_t'(value.high_low) <<< HALF_W;
-    word[2]    = prod_t'(value.low_high) <<< HALF_W;
-    word[3]    = prod_t'(value.high_high) <<< (2 * HALF_W);
-    sum_word   = word[0] ^ word[1] ^ word[2];
+    prod_t                      word       [4];
+    prod_t                      sum_word;
+    prod_t                      carry_word;
+    logic  [   COMBINE_LOW_W:0] low;
+    logic  [COMBINE_HIGH_W-1:0] high;
+    logic  [COMBINE_HIGH_W-1:0] high_carry;
+    word[0] = prod_t'(value.low_low);
+    word[1] = prod_t'(value.high_low) <<< HALF_W;
+    word[2] = prod_t'(value.low_high) <<< HALF_W;
+    word[3] = prod_t'(value.high_high) <<< (2 * HALF_W);
+    sum_word = word[0] ^ word[1] ^ word[2];
     carry_word = ((word[0] & word[1]) | (word[0] & word[2]) | (word[1] & word[2])) <<< 1;
-    word[0]    = sum_word ^ carry_word ^ word[3];
-    word[1]    = ((sum_word & carry_word) | (sum_word & word[3]) | (carry_word & word[3])) <<< 1;
+    word[0] = sum_word ^ carry_word ^ word[3];
+    word[1] = ((sum_word & carry_word) | (sum_word & word[3]) | (carry_word & word[3])) <<< 1;
     low        = (COMBINE_LOW_W + 1)'(word[0][COMBINE_LOW_W-1:0]) +
                  (COMBINE_LOW_W + 1)'(word[1][COMBINE_LOW_W-1:0]);
-    high       = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W];
+    high = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W];
     high_carry = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W] +
                  COMBINE_HIGH_W'(1);
     return {low[COMBINE_LOW_W] ? high_carry : high, low[COMBINE_LOW_W-1:0]};
@@ -160,13 +160,13 @@ module rdg_fft_twmul
   // decremented, as they are or incremented. The saturation compares high
   // with the limits moved by each adjustment, so it does not wait for the sum.
   function automatic logic [DATA_W:0] round_saturate(split_t value);
-    logic signed [       2:0] adjust;
-    round_lower_t             lower;
-    round_upper_t             upper;
-    logic                     kept_lsb;
-    logic                     above;
-    logic                     below;
-    logic signed [DATA_W-1:0] component;
+    logic signed  [       2:0] adjust;
+    round_lower_t              lower;
+    round_upper_t              upper;
+    logic                      kept_lsb;
+    logic                      above;
+    logic                      below;
+    logic signed  [DATA_W-1:0] component;
     kept_lsb = value.high[0] ^ value.overflow[0];
     adjust = 3'($signed(value.overflow)) + 3'(value.guard && (value.sticky || kept_lsb));
 

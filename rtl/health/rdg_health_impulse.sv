@@ -316,12 +316,12 @@ module rdg_health_impulse
   endfunction
 
   function automatic pred_t word_sum(input words_t words);
-    pred_t                 save     [MAX_WORDS];
-    pred_t                 sum_word;
-    pred_t                 carry_word;
-    logic [PRED_LOW_W:0]   low;
-    logic [PRED_HIGH_W-1:0] high;
-    logic [PRED_HIGH_W-1:0] high_carry;
+    pred_t                   save       [MAX_WORDS];
+    pred_t                   sum_word;
+    pred_t                   carry_word;
+    logic  [   PRED_LOW_W:0] low;
+    logic  [PRED_HIGH_W-1:0] high;
+    logic  [PRED_HIGH_W-1:0] high_carry;
     save = words;
     for (int step = 0; step < MAX_WORDS - 2; step++) begin
       sum_word   = save[0] ^ save[1] ^ save[2];
@@ -389,7 +389,7 @@ module rdg_health_impulse
         end
         pred[i][lane] = word_sum(words);
       end
-      interp[lane] = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
+      interp[lane]   = ((h1 + f1) <<< 3) + ((h1 + f1) <<< 2) - ((h2 + f2) <<< 2);
       suspect1[lane] = beyond(diff_t'((f1 <<< 1) + f1 - h1 - (f2 <<< 1)), limit3);
       suspect2[lane] = beyond(diff_t'((f2 <<< 1) - f1 - f3), limit2);
     end

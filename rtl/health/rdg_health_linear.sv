@@ -87,11 +87,11 @@ module rdg_health_linear
   // rounding constant with the lower pair, and the pairs in the stage after.
   localparam prod_t ROUND_HALF = prod_t'(2 ** (WEIGHT_W - 1));
 
-  diff_t      diff_r [        2][NUM_LANES] [2];
-  prod_part_t part_r [NUM_LANES][        2] [PARTS];
-  pair_t      low_r  [NUM_LANES][        2];
-  pair_t      high_r [NUM_LANES][        2];
-  sample_t    step_r [NUM_LANES][        2];
+  diff_t      diff_r[        2][NUM_LANES] [    2];
+  prod_part_t part_r[NUM_LANES][        2] [PARTS];
+  pair_t      low_r [NUM_LANES][        2];
+  pair_t      high_r[NUM_LANES][        2];
+  sample_t    step_r[NUM_LANES][        2];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin

@@ -39,8 +39,8 @@ module rdg_health_rotate
   localparam int START_WIDTH = turn_width(0);
 
   // Stage 0 is taken from the inputs, so its registers are left out
-  rep_coord_t                 x_r       [1:REP_STAGES-1];
-  rep_coord_t                 y_r       [1:REP_STAGES-1];
+  rep_coord_t                 x_r          [1:REP_STAGES-1];
+  rep_coord_t                 y_r          [1:REP_STAGES-1];
   // Every stage drives its own slice of the angles
   wire        [TURN_BITS-1:0] turn;
 
@@ -98,7 +98,9 @@ module rdg_health_rotate
   // For the flip f and the direction c of the first step:
   // x' = (-1)^f re + (-1)^(c == f) im and y' = (-1)^(c != f) re + (-1)^f im
   always_comb begin
-    unique case ({flip, clockwise})
+    unique case ({
+      flip, clockwise
+    })
       2'b00: begin
         x_first = sum_pn;
         y_first = sum_pp;

@@ -186,8 +186,7 @@ module rdg_health_stats
                       (LOW_SUM_W'(square_high_r[lane][HIGH_SPLIT-1:0]) << (2 * BYTE_W)) +
                       (LOW_SUM_W'(square_cross_r[lane][CROSS_SPLIT-1:0]) << (BYTE_W + 1)) +
                       LOW_SUM_W'(square_low_r[lane]);
-      high_sum[lane] = high_previous + high_square_r[lane] +
-                       ACC_HIGH_W'(high_carry_r[lane]);
+      high_sum[lane] = high_previous + high_square_r[lane] + ACC_HIGH_W'(high_carry_r[lane]);
     end
   end
 

@@ -77,7 +77,9 @@ module rdg_regs_chan_counters
         // in this loop gets one sampled copy for all iterations in Verilator.
         a_never_wraps :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          !i_clear |=> count[kind][AFE_PHASES*lane+p] >= $past(count[kind][AFE_PHASES*lane+p]));
+          !i_clear |=> count[kind][AFE_PHASES*lane+p] >= $past(
+            count[kind][AFE_PHASES*lane+p]
+        ));
 
         a_holds_at_full :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)

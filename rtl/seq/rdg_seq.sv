@@ -119,26 +119,26 @@ module rdg_seq
   typedef logic [END_W-1:0] end_t;
   typedef logic [PASS_NUM_W-1:0] pass_num_t;
 
-  job_state_e state_r;
-  job_state_e state_nxt;
+  job_state_e                  state_r;
+  job_state_e                  state_nxt;
 
   // ===========================================================================
   // Descriptor fetch, checks and the descriptor waiting for its job
   // ===========================================================================
-  logic                    take;
-  logic                    stop_fatal_fetch;
-  logic                    prefetch_window;
-  logic                    queue_busy;
-  logic                    queue_idle;
-  desc_t                   fetch_desc;
-  check_t                  check_result;
-  geom_cfg_t               check_geom;
-  end_t                    check_buf_end     [NUM_BUFS];
-  logic   [DESC_IDX_W-1:0] fetch_index;
-  addr_t                   fetch_entry;
-  logic   [DESC_IDX_W-1:0] fatal_pend_index;
-  logic   [DESC_IDX_W-1:0] desc_head;
-  end_t                    ring_end;
+  logic                        take;
+  logic                        stop_fatal_fetch;
+  logic                        prefetch_window;
+  logic                        queue_busy;
+  logic                        queue_idle;
+  desc_t                       fetch_desc;
+  check_t                      check_result;
+  geom_cfg_t                   check_geom;
+  end_t                        check_buf_end    [NUM_BUFS];
+  logic       [DESC_IDX_W-1:0] fetch_index;
+  addr_t                       fetch_entry;
+  logic       [DESC_IDX_W-1:0] fatal_pend_index;
+  logic       [DESC_IDX_W-1:0] desc_head;
+  end_t                        ring_end;
 
   rdg_seq_queue #(
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
@@ -182,7 +182,7 @@ module rdg_seq
   addr_t                         job_entry_r;
   logic         [   STAMP_W-1:0] job_cycles_r;
   geom_cfg_t                     job_geom_r;
-  end_t                          job_buf_end_r [NUM_BUFS];
+  end_t                          job_buf_end_r    [NUM_BUFS];
   end_t                          job_entry_end_r;
   pass_num_t                     pass_r;
   status_code_e                  code_r;
@@ -650,16 +650,16 @@ module rdg_seq
     end
   end
 
-  assign const_flush  = flush_r;
-  assign o_eng_start  = eng_start_r;
-  assign o_eng_flush  = flush_r;
-  assign o_eng_stop   = stop_r;
+  assign const_flush = flush_r;
+  assign o_eng_start = eng_start_r;
+  assign o_eng_flush = flush_r;
+  assign o_eng_stop = stop_r;
   assign o_comp_start = comp_start_r;
   assign o_comp_flush = flush_r;
-  assign o_comp_stop  = stop_r;
+  assign o_comp_stop = stop_r;
 
   assign o_slot_release = i_rst_n && (pair_release || own_release_r);
-  assign o_frame_start  = const_start_r && job_desc_r.first_angle;
+  assign o_frame_start = const_start_r && job_desc_r.first_angle;
 
   // The next descriptor is fetched between jobs and while pass 4 runs
   assign prefetch_window = (state_r == JOB_IDLE) ||

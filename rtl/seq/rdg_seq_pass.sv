@@ -17,18 +17,18 @@ module rdg_seq_pass
     // Running job, stable while it runs; the passes and windows use only
     // some of its fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input desc_t                           i_desc,
-    input check_t                          i_check,
+    input desc_t                       i_desc,
+    input check_t                      i_check,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic       [         END_W-1:0] i_buf_end    [NUM_BUFS],
-    input logic       [    AXI_ADDR_W-1:0] i_entry,
-    input logic       [         END_W-1:0] i_entry_end,
-    input logic       [        SLOT_W-1:0] i_slot,
-    input logic       [        NUM_CH-1:0] i_flagged,
-    input fft_sched_t                      i_fft_sched,
-    input logic       [    AXI_ADDR_W-1:0] i_ring_base,
-    input logic       [      STRIDE_W-1:0] i_ring_stride,
-    input logic       [         END_W-1:0] i_ring_end,
+    input logic       [     END_W-1:0] i_buf_end    [NUM_BUFS],
+    input logic       [AXI_ADDR_W-1:0] i_entry,
+    input logic       [     END_W-1:0] i_entry_end,
+    input logic       [    SLOT_W-1:0] i_slot,
+    input logic       [    NUM_CH-1:0] i_flagged,
+    input fft_sched_t                  i_fft_sched,
+    input logic       [AXI_ADDR_W-1:0] i_ring_base,
+    input logic       [  STRIDE_W-1:0] i_ring_stride,
+    input logic       [     END_W-1:0] i_ring_end,
 
     // Job state
     input logic                  i_setup,
@@ -57,27 +57,27 @@ module rdg_seq_pass
 
   logic  [         STRIDE_LOW_W+SLOT_W-1:0] slot_part_low_r;
   logic  [STRIDE_W-STRIDE_LOW_W+SLOT_W-1:0] slot_part_high_r;
-  logic  [                SLOT_OFS_W-1:0] slot_ofs_q_r;
-  logic  [                  BASE_LOW_W:0] base_low_r;
-  logic  [               BASE_HIGH_W-1:0] ring_high_r;
-  logic  [               BASE_HIGH_W-1:0] ofs_high_r;
-  addr_t                                  record_base_r;
+  logic  [                  SLOT_OFS_W-1:0] slot_ofs_q_r;
+  logic  [                    BASE_LOW_W:0] base_low_r;
+  logic  [                 BASE_HIGH_W-1:0] ring_high_r;
+  logic  [                 BASE_HIGH_W-1:0] ofs_high_r;
+  addr_t                                    record_base_r;
 
   // The product is formed from two half-stride products, registered before
   // they are added, so the multiply spans two stages. The base is then added
   // in two halves, the carry of the lower one registered.
   always_ff @(posedge i_clk) begin
-    slot_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_slot;
+    slot_part_low_r <= i_ring_stride[STRIDE_LOW_W-1:0] * i_slot;
     slot_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_slot;
-    slot_ofs_q_r     <= (SLOT_OFS_W'(slot_part_high_r) << STRIDE_LOW_W) +
-                        SLOT_OFS_W'(slot_part_low_r);
+    slot_ofs_q_r <= (SLOT_OFS_W'(slot_part_high_r) << STRIDE_LOW_W) + SLOT_OFS_W'(slot_part_low_r);
     base_low_r       <= (BASE_LOW_W + 1)'(i_ring_base[BASE_LOW_W-1:0]) +
                         (BASE_LOW_W + 1)'(slot_ofs_q_r[BASE_LOW_W-1:0]) +
                         (BASE_LOW_W + 1)'(SLOT_HDR_BYTES);
-    ring_high_r      <= i_ring_base[AXI_ADDR_W-1:BASE_LOW_W];
-    ofs_high_r       <= BASE_HIGH_W'(slot_ofs_q_r >> BASE_LOW_W);
-    record_base_r    <= {ring_high_r + ofs_high_r + BASE_HIGH_W'(base_low_r[BASE_LOW_W]),
-                         base_low_r[BASE_LOW_W-1:0]};
+    ring_high_r <= i_ring_base[AXI_ADDR_W-1:BASE_LOW_W];
+    ofs_high_r <= BASE_HIGH_W'(slot_ofs_q_r >> BASE_LOW_W);
+    record_base_r <= {
+      ring_high_r + ofs_high_r + BASE_HIGH_W'(base_low_r[BASE_LOW_W]), base_low_r[BASE_LOW_W-1:0]
+    };
   end
 
   // ===========================================================================
@@ -208,11 +208,7 @@ module rdg_seq_pass
     end else begin
       o_guard_acq[0] <= '{en: 1'b1, base: i_ring_base, limit: i_ring_end};
 
-      o_guard_status[0] <= '{
-          en: i_status_win,
-          base: status_addr,
-          limit: i_entry_end
-      };
+      o_guard_status[0] <= '{en: i_status_win, base: status_addr, limit: i_entry_end};
 
       o_guard_dma[0] <= '{
           en: i_traffic,
@@ -248,9 +244,15 @@ module rdg_seq_pass
   // ===========================================================================
   // The record base follows the slot four cycles later
   a_record_base_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_setup |-> $stable(i_slot) && $past($stable(i_slot)) && $past($stable(i_slot), 2) &&
-                  $past($stable(i_slot), 3))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_setup |-> $stable(
+      i_slot
+  ) && $past(
+      $stable(i_slot)
+  ) && $past(
+      $stable(i_slot), 2
+  ) && $past(
+      $stable(i_slot), 3
+  ))
   else $error("%m: pass set up before the record base of the slot is ready");
 
   a_windows_in_order :

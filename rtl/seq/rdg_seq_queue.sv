@@ -14,11 +14,11 @@ module rdg_seq_queue
     input logic i_rst_n,
 
     // Registers
-    input desc_cfg_t                         i_desc_cfg,
-    input logic      [  AXI_ADDR_W-1:0]      i_ring_base,
-    input logic      [    STRIDE_W-1:0]      i_ring_stride,
-    input logic      [RING_SLOTS_W-1:0]      i_ring_slots,
-    input geom_cfg_t                         i_geom_cfg,
+    input desc_cfg_t                    i_desc_cfg,
+    input logic      [  AXI_ADDR_W-1:0] i_ring_base,
+    input logic      [    STRIDE_W-1:0] i_ring_stride,
+    input logic      [RING_SLOTS_W-1:0] i_ring_slots,
+    input geom_cfg_t                    i_geom_cfg,
 
     // Sequencer
     input  logic                  i_idle,
@@ -87,31 +87,32 @@ module rdg_seq_queue
       ring_end_high_r  <= '0;
       o_ring_end       <= '0;
     end else begin
-      ring_stride_r    <= i_ring_stride;
-      ring_slots_r     <= i_ring_slots;
-      ring_part_low_r  <= ring_stride_r[STRIDE_LOW_W-1:0] * ring_slots_r;
+      ring_stride_r <= i_ring_stride;
+      ring_slots_r <= i_ring_slots;
+      ring_part_low_r <= ring_stride_r[STRIDE_LOW_W-1:0] * ring_slots_r;
       ring_part_high_r <= ring_stride_r[STRIDE_W-1:STRIDE_LOW_W] * ring_slots_r;
       ring_bytes_q_r   <= (RING_BYTES_W'(ring_part_high_r) << STRIDE_LOW_W) +
                           RING_BYTES_W'(ring_part_low_r);
       ring_end_low_r   <= (END_LOW_W + 1)'(ring_base_ext[END_LOW_W-1:0]) +
                           (END_LOW_W + 1)'(ring_bytes_ext[END_LOW_W-1:0]);
-      ring_end_high_r  <= ring_base_ext[END_W-1:END_LOW_W] + ring_bytes_ext[END_W-1:END_LOW_W];
-      o_ring_end       <= {ring_end_high_r + END_HIGH_W'(ring_end_low_r[END_LOW_W]),
-                           ring_end_low_r[END_LOW_W-1:0]};
+      ring_end_high_r <= ring_base_ext[END_W-1:END_LOW_W] + ring_bytes_ext[END_W-1:END_LOW_W];
+      o_ring_end <= {
+        ring_end_high_r + END_HIGH_W'(ring_end_low_r[END_LOW_W]), ring_end_low_r[END_LOW_W-1:0]
+      };
     end
   end
 
   // ===========================================================================
   // Descriptor fetch and checks
   // ===========================================================================
-  logic                    fetch_allow;
-  logic                    fetch_busy;
-  logic                    fetch_valid;
-  logic                    fetch_fatal;
-  logic                    ring_empty;
-  logic   [  NUM_BUFS-1:0] fetch_addr_high;
-  logic                    check_busy;
-  logic                    check_valid;
+  logic                fetch_allow;
+  logic                fetch_busy;
+  logic                fetch_valid;
+  logic                fetch_fatal;
+  logic                ring_empty;
+  logic [NUM_BUFS-1:0] fetch_addr_high;
+  logic                check_busy;
+  logic                check_valid;
 
   rdg_desc_fetch u_fetch (
       .i_clk       (i_clk),
@@ -163,17 +164,17 @@ module rdg_seq_queue
   // ---------------------------------------------------------------------------
   // The fetch and check units hold the descriptor and its result until the
   // next fetch, which is not allowed while one is waiting.
-  logic                  pend_valid_r;
-  logic                  fatal_pend_r;
+  logic pend_valid_r;
+  logic fatal_pend_r;
 
   assign o_take             = i_idle && !fatal_pend_r && pend_valid_r;
   assign o_stop_fatal_fetch = i_idle && fatal_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_valid_r       <= 1'b0;
-      fatal_pend_r       <= 1'b0;
-      o_fatal_index      <= '0;
+      pend_valid_r  <= 1'b0;
+      fatal_pend_r  <= 1'b0;
+      o_fatal_index <= '0;
     end else begin
       if (check_valid) begin
         pend_valid_r <= 1'b1;
@@ -181,8 +182,8 @@ module rdg_seq_queue
         pend_valid_r <= 1'b0;
       end
       if (fetch_fatal) begin
-        fatal_pend_r       <= 1'b1;
-        o_fatal_index      <= o_index;
+        fatal_pend_r  <= 1'b1;
+        o_fatal_index <= o_index;
       end else if (o_stop_fatal_fetch) begin
         fatal_pend_r <= 1'b0;
       end

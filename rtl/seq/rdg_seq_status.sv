@@ -17,7 +17,7 @@ module rdg_seq_status
     input logic         [ ACQ_NUM_W-1:0] i_acq_num,
     input logic                          i_first_angle,
     input logic                          i_last_angle,
-    input logic         [ENTRY_W-1:0]    i_entry_num,
+    input logic         [   ENTRY_W-1:0] i_entry_num,
     input logic         [DESC_IDX_W-1:0] i_index,
     input status_code_e                  i_code,
     input logic         [PASS_NUM_W-1:0] i_pass,
@@ -71,15 +71,11 @@ module rdg_seq_status
   end
 
   assign o_aw_valid = i_rst_n && i_aw_phase;
-  assign o_aw       = '{
-          id: WR_ID_STATUS,
-          addr: {i_entry_num, DESC_SHIFT'(STATUS_BEAT_OFS)},
-          len: '0
-      };
-  assign o_w_valid  = i_rst_n && i_w_phase;
-  assign o_w.data   = AXI_DATA_W'(status_word_r) << (STATUS_BYTE * 8);
-  assign o_w.strb   = STATUS_STRB;
-  assign o_w.last   = 1'b1;
+  assign o_aw = '{id: WR_ID_STATUS, addr: {i_entry_num, DESC_SHIFT'(STATUS_BEAT_OFS)}, len: '0};
+  assign o_w_valid = i_rst_n && i_w_phase;
+  assign o_w.data = AXI_DATA_W'(status_word_r) << (STATUS_BYTE * 8);
+  assign o_w.strb = STATUS_STRB;
+  assign o_w.last = 1'b1;
 
   // ===========================================================================
   // Frame state
@@ -178,7 +174,9 @@ module rdg_seq_status
   // Assertions
   // ===========================================================================
   a_one_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_form, i_aw_phase, i_w_phase}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_form, i_aw_phase, i_w_phase}
+  ))
   else $error("%m: status write phases overlap");
 
   a_fatal_is_response :

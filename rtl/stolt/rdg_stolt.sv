@@ -27,24 +27,24 @@ module rdg_stolt
     input  logic                            i_valid,
     output logic                            o_ready,
     input  cplx16_t    [NUM_LANES-1:0][1:0] i_data,
-    input  logic       [     STRIP_W-1:0]   i_strip,
-    input  logic       [      LINE_W-1:0]   i_line,
-    input  logic       [       POS_W-1:0]   i_pos,
+    input  logic       [  STRIP_W-1:0]      i_strip,
+    input  logic       [   LINE_W-1:0]      i_line,
+    input  logic       [    POS_W-1:0]      i_pos,
     input  logic                            i_last,
     // Element stream out
     output logic                            o_valid,
     input  logic                            i_ready,
-    output cplx16_t    [   NUM_LANES-1:0]   o_data,
-    output logic       [     STRIP_W-1:0]   o_strip,
-    output logic       [      LINE_W-1:0]   o_line,
-    output logic       [       POS_W-1:0]   o_pos,
+    output cplx16_t    [NUM_LANES-1:0]      o_data,
+    output logic       [  STRIP_W-1:0]      o_strip,
+    output logic       [   LINE_W-1:0]      o_line,
+    output logic       [    POS_W-1:0]      o_pos,
     output logic                            o_last,
-    output logic       [       SAT_W-1:0]   o_sat_inc,
+    output logic       [    SAT_W-1:0]      o_sat_inc,
     // Shared reciprocal
     input  logic                            i_share_valid,
-    input  logic       [      MANT_W-1:0]   i_share_mant,
+    input  logic       [   MANT_W-1:0]      i_share_mant,
     output logic                            o_share_valid,
-    output logic       [     RECIP_W-1:0]   o_share_recip
+    output logic       [  RECIP_W-1:0]      o_share_recip
 );
 
   localparam int LINE_SLOTS = LINES_IN_FLIGHT / NUM_LANES;
@@ -158,9 +158,9 @@ module rdg_stolt
   logic [        POS_W:0] ld_floor;
   logic                   load_free;
   logic                   beat;
-  logic [ LOAD_BANKS-1:0] lane_full [NUM_LANES];
+  logic [ LOAD_BANKS-1:0] lane_full  [NUM_LANES];
   logic [ LOAD_BANKS-1:0] load_full;
-  logic [  TAG_W-1:0]     load_tag;
+  logic [      TAG_W-1:0] load_tag;
 
   // A position of the next strip is free once every later read of the current
   // strip lies above it. A strip whose reads have all been issued is free.
@@ -180,8 +180,9 @@ module rdg_stolt
     end
   end
 
-  assign o_ready = active_r && !load_end && load_free
-      && !load_full[$clog2(LOAD_BANKS)'(ld_pos_r + POS_W'(ld_slot_r))];
+  assign o_ready = active_r && !load_end && load_free && !load_full[$clog2(
+      LOAD_BANKS
+  )'(ld_pos_r+POS_W'(ld_slot_r))];
   assign beat = i_valid && o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -426,11 +427,11 @@ module rdg_stolt
   logic                   last_pass_rd;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [  NUM_LANES-1:0] lane_valid_pre;
-  logic [      POS_W-1:0] lane_need_pre[NUM_LANES];
+  logic [      POS_W-1:0] lane_need_pre   [NUM_LANES];
   logic [  NUM_LANES-1:0] lane_valid_rd;
   logic [  NUM_LANES-1:0] lane_reload_rd;
-  logic [      POS_W-1:0] lane_need_pos[NUM_LANES];
-  logic [      TAG_W-1:0] lane_front[NUM_LANES];
+  logic [      POS_W-1:0] lane_need_pos   [NUM_LANES];
+  logic [      TAG_W-1:0] lane_front      [NUM_LANES];
   logic                   prefetch_done_r;
   logic                   wait_load_r;
 
@@ -471,7 +472,7 @@ module rdg_stolt
     end
   end
 
-  assign wait_load = wait_load_r;
+  assign wait_load   = wait_load_r;
 
   assign reload_wait = v_rd_r && (|lane_reload_rd) && !prefetch_done_r;
 
@@ -535,45 +536,45 @@ module rdg_stolt
         .ITER_PER_STAGE(ITER_PER_STAGE),
         .SINC_EN       (SINC_EN)
     ) u_lane (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_flush     (i_flush),
-        .i_en_up     (en_up),
-        .i_en_down   (en_down),
-        .i_b_factor  (const_r.b_factor),
-        .i_f_base    (const_r.f_base),
-        .i_rstep     (const_r.rstep),
-        .i_band_start(band_start_r),
-        .i_band_last (band_last_r),
-        .i_sinc      (sinc_r),
-        .i_strip1    (meta1_r[META_W-1-:3]),
-        .i_slot1     (meta1_r[2+:LINE_SLOT_W]),
-        .i_fo_fs     (fo_fs_r),
-        .i_fo_y      (fo_y_r),
-        .i_q         (q_shared),
-        .i_slot_pre  (slot_pre),
-        .i_first_pre (pos_pre == '0),
-        .i_v_rd      (v_rd_r),
-        .i_pos_rd    (pos_rd),
-        .i_prefetch  (prefetch),
-        .o_valid_pre (lane_valid_pre[l]),
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_flush       (i_flush),
+        .i_en_up       (en_up),
+        .i_en_down     (en_down),
+        .i_b_factor    (const_r.b_factor),
+        .i_f_base      (const_r.f_base),
+        .i_rstep       (const_r.rstep),
+        .i_band_start  (band_start_r),
+        .i_band_last   (band_last_r),
+        .i_sinc        (sinc_r),
+        .i_strip1      (meta1_r[META_W-1-:3]),
+        .i_slot1       (meta1_r[2+:LINE_SLOT_W]),
+        .i_fo_fs       (fo_fs_r),
+        .i_fo_y        (fo_y_r),
+        .i_q           (q_shared),
+        .i_slot_pre    (slot_pre),
+        .i_first_pre   (pos_pre == '0),
+        .i_v_rd        (v_rd_r),
+        .i_pos_rd      (pos_rd),
+        .i_prefetch    (prefetch),
+        .o_valid_pre   (lane_valid_pre[l]),
         .o_need_pos_pre(lane_need_pre[l]),
-        .o_valid_rd  (lane_valid_rd[l]),
-        .o_reload_rd (lane_reload_rd[l]),
-        .o_need_pos  (lane_need_pos[l]),
-        .i_wr_en     (beat),
-        .i_wr_pos    (ld_pos_r),
-        .i_wr_slot   (ld_slot_r),
-        .i_wr_data   (i_data[l]),
-        .i_wr_tag    (load_tag),
-        .o_wr_front  (lane_front[l]),
-        .o_wr_full   (lane_full[l]),
-        .o_wr_idle   (lane_idle[l]),
-        .i_share_sel ((l == 0) && !active_r),
-        .i_share_mant(share_mant_r),
-        .o_recip     (lane_recip[l]),
-        .o_data      (lane_data[l]),
-        .o_sat_count (lane_sat[l])
+        .o_valid_rd    (lane_valid_rd[l]),
+        .o_reload_rd   (lane_reload_rd[l]),
+        .o_need_pos    (lane_need_pos[l]),
+        .i_wr_en       (beat),
+        .i_wr_pos      (ld_pos_r),
+        .i_wr_slot     (ld_slot_r),
+        .i_wr_data     (i_data[l]),
+        .i_wr_tag      (load_tag),
+        .o_wr_front    (lane_front[l]),
+        .o_wr_full     (lane_full[l]),
+        .o_wr_idle     (lane_idle[l]),
+        .i_share_sel   ((l == 0) && !active_r),
+        .i_share_mant  (share_mant_r),
+        .o_recip       (lane_recip[l]),
+        .o_data        (lane_data[l]),
+        .o_sat_count   (lane_sat[l])
     );
   end
 

@@ -15,10 +15,10 @@ module rdg_stolt_add #(
   localparam int LOW_W = WIDTH / 2;
   localparam int HIGH_W = WIDTH - LOW_W;
 
-  logic [ LOW_W:0] low_r;
+  logic [LOW_W:0] low_r;
   logic [HIGH_W-1:0] a_high_r;
   logic [HIGH_W-1:0] b_high_r;
-  logic [ WIDTH-1:0] sum_r;
+  logic [WIDTH-1:0] sum_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin

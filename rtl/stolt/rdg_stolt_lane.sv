@@ -14,8 +14,8 @@ module rdg_stolt_lane
     localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),
     localparam int Q_W            = RADICAND_W - 1,
-    localparam int BAND_W          = FFT_MAX_LOG2 + 2,
-    localparam int TAG_W           = LOAD_STRIP_W + POS_W + LINE_SLOT_W
+    localparam int BAND_W         = FFT_MAX_LOG2 + 2,
+    localparam int TAG_W          = LOAD_STRIP_W + POS_W + LINE_SLOT_W
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
@@ -26,8 +26,8 @@ module rdg_stolt_lane
     input  logic        [        B_W-1:0] i_b_factor,
     input  logic signed [    FBASE_W-1:0] i_f_base,
     input  logic        [    RSTEP_W-1:0] i_rstep,
-    input  logic        [      BAND_W-2:0] i_band_start,
-    input  logic        [      BAND_W-2:0] i_band_last,
+    input  logic        [     BAND_W-2:0] i_band_start,
+    input  logic        [     BAND_W-2:0] i_band_last,
     input  logic                          i_sinc,
     // Issued position, stage 1
     input  logic        [            2:0] i_strip1,
@@ -189,17 +189,18 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Source position
   // ---------------------------------------------------------------------------
-  logic signed [      J_W-1:0] js;
-  logic        [          4:0] msb;
-  logic signed [      J_W-1:0] js_m1_r;
-  logic                        prop_m1_r;
-  logic        [          4:0] msb_m1_r;
-  logic        [   MANT_W-1:0] mant_m1_r;
+  logic signed [   J_W-1:0] js;
+  logic        [       4:0] msb;
+  logic signed [   J_W-1:0] js_m1_r;
+  logic                     prop_m1_r;
+  logic        [       4:0] msb_m1_r;
+  logic        [MANT_W-1:0] mant_m1_r;
 
   // The source frequency is taken half a root unit above the truncated root
   // here and in the centring phase, which removes the bias of the truncation.
-  assign js = $signed({2'b0, fs_src, 1'b1}) - (J_W'(i_f_base) <<< 5)
-      - J_W'({i_band_start, MU_W'(0)});
+  assign js = $signed(
+      {2'b0, fs_src, 1'b1}
+  ) - (J_W'(i_f_base) <<< 5) - J_W'({i_band_start, MU_W'(0)});
 
   always_comb begin
     msb = '0;
@@ -219,8 +220,8 @@ module rdg_stolt_lane
     end
   end
 
-  logic signed [R0_W-1:0] r0_pre;
-  logic                   valid_pre;
+  logic signed [  R0_W-1:0] r0_pre;
+  logic                     valid_pre;
   logic        [BAND_W-1:0] top_pre;
 
   assign r0_pre    = R0_W'(js_m1_r >>> MU_W);
@@ -250,47 +251,47 @@ module rdg_stolt_lane
       .FFT_MAX_LOG2(FFT_MAX_LOG2),
       .WIN         (WIN)
   ) u_window (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush),
-      .i_en_up    (i_en_up),
-      .i_en_down  (i_en_down),
-      .i_sinc     (i_sinc),
-      .i_band_last(i_band_last),
-      .i_slot_pre (i_slot_pre),
-      .i_first_pre(i_first_pre),
-      .i_valid_pre(valid_pre),
-      .i_top_pre  (top_pre),
-      .i_v_rd     (i_v_rd),
-      .i_prefetch (i_prefetch),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_en_up       (i_en_up),
+      .i_en_down     (i_en_down),
+      .i_sinc        (i_sinc),
+      .i_band_last   (i_band_last),
+      .i_slot_pre    (i_slot_pre),
+      .i_first_pre   (i_first_pre),
+      .i_valid_pre   (valid_pre),
+      .i_top_pre     (top_pre),
+      .i_v_rd        (i_v_rd),
+      .i_prefetch    (i_prefetch),
       .o_need_pos_pre(o_need_pos_pre),
-      .o_valid_rd (o_valid_rd),
-      .o_reload_rd(o_reload_rd),
-      .o_need_pos (o_need_pos),
-      .i_wr_en    (i_wr_en),
-      .i_wr_pos   (i_wr_pos),
-      .i_wr_slot  (i_wr_slot),
-      .i_wr_data  (i_wr_data),
-      .i_wr_tag   (i_wr_tag),
-      .o_wr_front (o_wr_front),
-      .o_wr_full  (o_wr_full),
-      .o_wr_idle  (o_wr_idle),
-      .o_taps     (taps)
+      .o_valid_rd    (o_valid_rd),
+      .o_reload_rd   (o_reload_rd),
+      .o_need_pos    (o_need_pos),
+      .i_wr_en       (i_wr_en),
+      .i_wr_pos      (i_wr_pos),
+      .i_wr_slot     (i_wr_slot),
+      .i_wr_data     (i_wr_data),
+      .i_wr_tag      (i_wr_tag),
+      .o_wr_front    (o_wr_front),
+      .o_wr_full     (o_wr_full),
+      .o_wr_idle     (o_wr_idle),
+      .o_taps        (taps)
   );
 
   // ---------------------------------------------------------------------------
   // Interpolation weights
   // ---------------------------------------------------------------------------
-  logic [SINC_INDEX_W-1:0] sinc_index_r;
-  logic [SINC_INDEX_W-1:0] sinc_index2_r;
-  logic                    sinc_reverse_r;
-  logic                    sinc_reverse2_r;
-  logic [        MU_W-1:0] mu_w1_r;
-  logic [        MU_W-1:0] mu_w2_r;
-  logic [    WEIGHT_W-1:0] lin_low;
-  logic [    WEIGHT_W-1:0] lin_high;
-  logic [ 5:0][WEIGHT_W-1:0] sinc_row;
-  logic [WIN-1:0][WEIGHT_W-1:0] weight_r;
+  logic [SINC_INDEX_W-1:0]               sinc_index_r;
+  logic [SINC_INDEX_W-1:0]               sinc_index2_r;
+  logic                                  sinc_reverse_r;
+  logic                                  sinc_reverse2_r;
+  logic [        MU_W-1:0]               mu_w1_r;
+  logic [        MU_W-1:0]               mu_w2_r;
+  logic [    WEIGHT_W-1:0]               lin_low;
+  logic [    WEIGHT_W-1:0]               lin_high;
+  logic [             5:0][WEIGHT_W-1:0] sinc_row;
+  logic [         WIN-1:0][WEIGHT_W-1:0] weight_r;
 
   // The index and mu wait a stage ahead of the table, so the table output
   // and the linear weights go straight into weight_r without a register of
@@ -300,12 +301,12 @@ module rdg_stolt_lane
     if (i_en_down) begin
       sinc_index_r    <= mu_rd_r[MU_W-1] ? ~mu_rd_r[MU_W-2-:SINC_INDEX_W]
                                          : mu_rd_r[MU_W-2-:SINC_INDEX_W];
-      sinc_reverse_r  <= mu_rd_r[MU_W-1];
-      mu_w1_r         <= mu_rd_r;
+      sinc_reverse_r <= mu_rd_r[MU_W-1];
+      mu_w1_r <= mu_rd_r;
 
-      sinc_index2_r   <= sinc_index_r;
+      sinc_index2_r <= sinc_index_r;
       sinc_reverse2_r <= sinc_reverse_r;
-      mu_w2_r         <= mu_w1_r;
+      mu_w2_r <= mu_w1_r;
     end
   end
 
@@ -411,7 +412,7 @@ module rdg_stolt_lane
   cplx16_t u_data;
 
   for (genvar c = 0; c < 2; c++) begin : g_part
-    logic signed [ PAIR_W-1:0] pair    [PAIRS];
+    logic signed [ PAIR_W-1:0] pair  [PAIRS];
     logic signed [    S_W-1:0] sum_r;
     logic signed [    S_W-1:0] sum_w;
     logic signed [UPROD_W-1:0] uprod;
@@ -614,11 +615,11 @@ module rdg_stolt_lane
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic signed [R0_W-1:0] r0_rd_r;
-  logic                   prop_rd_r;
-  logic signed [R0_W-1:0] last_r0_r[LINE_SLOTS];
-  logic [LINE_SLOTS-1:0]  seen_r;
-  logic [LINE_SLOT_W-1:0] slot_rd_r;
+  logic signed [       R0_W-1:0] r0_rd_r;
+  logic                          prop_rd_r;
+  logic signed [       R0_W-1:0] last_r0_r [LINE_SLOTS];
+  logic        [ LINE_SLOTS-1:0] seen_r;
+  logic        [LINE_SLOT_W-1:0] slot_rd_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin

@@ -40,8 +40,8 @@ package rdg_stolt_pkg;
   endfunction
 
   function automatic int stolt_out_stage(input int iter_per_stage);
-    return stolt_read_stage(iter_per_stage) + (RECIP_W + iter_per_stage - 1) / iter_per_stage
-        + STOLT_WEIGHT_TAIL;
+    return stolt_read_stage(iter_per_stage) + (RECIP_W + iter_per_stage - 1) / iter_per_stage +
+        STOLT_WEIGHT_TAIL;
   endfunction
 
   typedef logic [PHASE_W-1:0] phase_t;

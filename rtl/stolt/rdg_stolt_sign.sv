@@ -60,9 +60,9 @@ module rdg_stolt_sign
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      signed_data[l]     = i_data[l];
-      sat_flags[2*l]     = negate && (i_data[l].re == MOST_NEG);
-      sat_flags[2*l+1]   = negate && (i_data[l].im == MOST_NEG);
+      signed_data[l]   = i_data[l];
+      sat_flags[2*l]   = negate && (i_data[l].re == MOST_NEG);
+      sat_flags[2*l+1] = negate && (i_data[l].im == MOST_NEG);
       if (negate) begin
         signed_data[l].re = sat_flags[2*l] ? MOST_POS : -i_data[l].re;
         signed_data[l].im = sat_flags[2*l+1] ? MOST_POS : -i_data[l].im;

@@ -11,40 +11,40 @@ module rdg_stolt_window
     parameter  int WIN          = 6,
     localparam int LINE_SLOTS   = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W  = $clog2(LINE_SLOTS),
-    localparam int BAND_W        = FFT_MAX_LOG2 + 2,
-    localparam int BANKS         = LOAD_BANKS,
-    localparam int TAG_W         = LOAD_STRIP_W + POS_W + LINE_SLOT_W
+    localparam int BAND_W       = FFT_MAX_LOG2 + 2,
+    localparam int BANKS        = LOAD_BANKS,
+    localparam int TAG_W        = LOAD_STRIP_W + POS_W + LINE_SLOT_W
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  logic                             i_en_up,
-    input  logic                             i_en_down,
-    input  logic                             i_sinc,
-    input  logic          [       BAND_W-2:0] i_band_last,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_en_up,
+    input  logic                      i_en_down,
+    input  logic                      i_sinc,
+    input  logic    [     BAND_W-2:0] i_band_last,
     // Entry to the read stage
-    input  logic          [ LINE_SLOT_W-1:0] i_slot_pre,
-    input  logic                             i_first_pre,
-    input  logic                             i_valid_pre,
-    input  logic          [       BAND_W-1:0] i_top_pre,
+    input  logic    [LINE_SLOT_W-1:0] i_slot_pre,
+    input  logic                      i_first_pre,
+    input  logic                      i_valid_pre,
+    input  logic    [     BAND_W-1:0] i_top_pre,
     // Read stage
-    input  logic                             i_v_rd,
-    input  logic                             i_prefetch,
-    output logic          [       POS_W-1:0] o_need_pos_pre,
-    output logic                             o_valid_rd,
-    output logic                             o_reload_rd,
-    output logic          [       POS_W-1:0] o_need_pos,
+    input  logic                      i_v_rd,
+    input  logic                      i_prefetch,
+    output logic    [      POS_W-1:0] o_need_pos_pre,
+    output logic                      o_valid_rd,
+    output logic                      o_reload_rd,
+    output logic    [      POS_W-1:0] o_need_pos,
     // Column load
-    input  logic                             i_wr_en,
-    input  logic          [       POS_W-1:0] i_wr_pos,
-    input  logic          [ LINE_SLOT_W-1:0] i_wr_slot,
-    input  cplx16_t       [             1:0] i_wr_data,
-    input  logic          [       TAG_W-1:0] i_wr_tag,
-    output logic          [       TAG_W-1:0] o_wr_front,
-    output logic          [       BANKS-1:0] o_wr_full,
-    output logic                             o_wr_idle,
+    input  logic                      i_wr_en,
+    input  logic    [      POS_W-1:0] i_wr_pos,
+    input  logic    [LINE_SLOT_W-1:0] i_wr_slot,
+    input  cplx16_t [            1:0] i_wr_data,
+    input  logic    [      TAG_W-1:0] i_wr_tag,
+    output logic    [      TAG_W-1:0] o_wr_front,
+    output logic    [      BANKS-1:0] o_wr_full,
+    output logic                      o_wr_idle,
     // Taps, three stages after the read stage
-    output cplx16_t       [         WIN-1:0] o_taps
+    output cplx16_t [        WIN-1:0] o_taps
 );
 
   localparam int BANK_W = $clog2(BANKS);
@@ -65,16 +65,16 @@ module rdg_stolt_window
   // ---------------------------------------------------------------------------
   // Slot state and read stage entry
   // ---------------------------------------------------------------------------
-  logic [     BAND_W-1:0] end_r      [LINE_SLOTS];
+  logic [    BAND_W-1:0] end_r        [LINE_SLOTS];
   logic [LINE_SLOTS-1:0] fresh_r;
   logic                  first_pre;
-  logic [     BAND_W-1:0] step_pre;
+  logic [    BAND_W-1:0] step_pre;
   logic                  reload_pre;
   logic [           2:0] count_pre;
-  logic [     BAND_W-1:0] need_row_pre;
+  logic [    BAND_W-1:0] need_row_pre;
 
-  assign first_pre  = i_first_pre || fresh_r[i_slot_pre];
-  assign step_pre   = i_top_pre - end_r[i_slot_pre];
+  assign first_pre = i_first_pre || fresh_r[i_slot_pre];
+  assign step_pre = i_top_pre - end_r[i_slot_pre];
   assign reload_pre = first_pre
       || (step_pre >= (i_sinc ? BAND_W'(SINC_RELOAD_STEP) : BAND_W'(LINEAR_ROWS)));
 
@@ -88,7 +88,7 @@ module rdg_stolt_window
     end
   end
 
-  assign need_row_pre = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
+  assign need_row_pre   = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
   assign o_need_pos_pre = POS_W'(need_row_pre >> 1);
 
   logic [LINE_SLOT_W-1:0] slot_rd_r;
@@ -96,7 +96,7 @@ module rdg_stolt_window
   logic                   first_rd_r;
   logic                   reload_rd_r;
   logic [            2:0] count_rd_r;
-  logic [      BAND_W-1:0] top_rd_r;
+  logic [     BAND_W-1:0] top_rd_r;
   logic [      POS_W-1:0] need_pos_rd_r;
 
   always_ff @(posedge i_clk) begin
@@ -146,21 +146,21 @@ module rdg_stolt_window
   // words of successive beats of the load fall in different banks.
   logic                          read_normal;
   logic                          read_prefetch;
-  logic signed [     SROW_W-1:0] read_top;
-  logic        [            2:0] read_count;
-  logic        [      BANKS-1:0] rd_en;
-  logic        [     ADDR_W-1:0] rd_addr       [BANKS];
-  cplx16_t     [      BANKS-1:0][1:0] rdata;
+  logic signed [SROW_W-1:0]      read_top;
+  logic        [       2:0]      read_count;
+  logic        [ BANKS-1:0]      rd_en;
+  logic        [ADDR_W-1:0]      rd_addr       [BANKS];
+  cplx16_t     [ BANKS-1:0][1:0] rdata;
 
   // Both kinds of read, normal and prefetch, are planned from the read stage
   // registers, and the enables of the stage, which come late from the other
   // lanes and the output queue, only pick one plan
   localparam int PLANS = 2;
 
-  logic signed [SROW_W-1:0] plan_top    [PLANS];
-  logic        [       2:0] plan_count  [PLANS];
-  logic        [ BANKS-1:0] plan_en     [PLANS];
-  logic        [ADDR_W-1:0] plan_addr   [PLANS][BANKS];
+  logic signed [SROW_W-1:0] plan_top  [PLANS];
+  logic        [       2:0] plan_count[PLANS];
+  logic        [ BANKS-1:0] plan_en   [PLANS];
+  logic        [ADDR_W-1:0] plan_addr [PLANS] [BANKS];
 
   assign plan_top[0]   = $signed({1'b0, top_rd_r});
   assign plan_top[1]   = plan_top[0] - SROW_W'(SINC_RELOAD_ROWS);
@@ -206,13 +206,13 @@ module rdg_stolt_window
   // The banks have one port, so a load write waits in its bank's queue until
   // the bank is not read. The front is the oldest beat not yet written, and
   // a read waits for the front to pass the beat that holds its highest row.
-  logic [ BANK_W-1:0] wr_bank;
-  logic [ ADDR_W-1:0] wr_addr;
-  logic [  BANKS-1:0] queue_empty;
-  logic [  BANKS-1:0] drain;
-  logic [  TAG_W-1:0] head_tag  [BANKS];
-  logic [ ADDR_W-1:0] head_addr [BANKS];
-  cplx16_t [      1:0] head_data [BANKS];
+  logic    [BANK_W-1:0] wr_bank;
+  logic    [ADDR_W-1:0] wr_addr;
+  logic    [ BANKS-1:0] queue_empty;
+  logic    [ BANKS-1:0] drain;
+  logic    [ TAG_W-1:0] head_tag    [BANKS];
+  logic    [ADDR_W-1:0] head_addr   [BANKS];
+  cplx16_t [       1:0] head_data   [BANKS];
 
   assign wr_bank = BANK_W'(i_wr_pos + POS_W'(i_wr_slot));
   assign wr_addr = {i_wr_slot, COLUMN_W'(i_wr_pos >> BANK_W)};
@@ -298,13 +298,13 @@ module rdg_stolt_window
   // ---------------------------------------------------------------------------
   // Each token writes the positions from its top position down by its row
   // count and shifts the rest of the window down by its step.
-  logic                       tok1_v_r;
-  logic                       tok1_real_r;
-  logic                       tok1_prefetch_r;
-  logic    [LINE_SLOT_W-1:0]  tok1_slot_r;
-  logic signed [SROW_W-1:0]   tok1_top_r;
-  logic    [            2:0]  tok1_count_r;
-  logic    [            2:0]  tok1_shift_r;
+  logic                          tok1_v_r;
+  logic                          tok1_real_r;
+  logic                          tok1_prefetch_r;
+  logic        [LINE_SLOT_W-1:0] tok1_slot_r;
+  logic signed [     SROW_W-1:0] tok1_top_r;
+  logic        [            2:0] tok1_count_r;
+  logic        [            2:0] tok1_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -352,15 +352,15 @@ module rdg_stolt_window
   // read is issued while the downstream stages stall, so the words are taken
   // straight from the banks. The eight rows of the four bank words are
   // indexed by twice the bank plus the row parity.
-  cplx16_t [BANKS-1:0][1:0]  word_r;
-  cplx16_t [2*BANKS-1:0]     word_rows;
-  logic                      tok2_v_r;
-  logic                      tok2_real_r;
-  logic    [LINE_SLOT_W-1:0] tok2_slot_r;
-  logic    [            2:0] tok2_base_r;
-  logic    [            2:0] tok2_shift_r;
-  logic    [        WIN-1:0] tok2_in_band_r;
-  logic    [        WIN-1:0] tok2_write_r;
+  cplx16_t [      BANKS-1:0][1:0] word_r;
+  cplx16_t [    2*BANKS-1:0]      word_rows;
+  logic                           tok2_v_r;
+  logic                           tok2_real_r;
+  logic    [LINE_SLOT_W-1:0]      tok2_slot_r;
+  logic    [            2:0]      tok2_base_r;
+  logic    [            2:0]      tok2_shift_r;
+  logic    [        WIN-1:0]      tok2_in_band_r;
+  logic    [        WIN-1:0]      tok2_write_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
@@ -407,7 +407,7 @@ module rdg_stolt_window
       end else if (i_sinc || (p >= WIN - LINEAR_ROWS)) begin
         for (int k = 0; k < WIN; k++) begin
           if ((p + k < WIN) && (tok2_shift_r == 3'(k))) begin
-            window_nxt[p] = window_r[tok2_slot_r][(p+k < WIN) ? p + k : WIN - 1];
+            window_nxt[p] = window_r[tok2_slot_r][(p+k<WIN)?p+k : WIN-1];
           end
         end
       end
@@ -444,8 +444,7 @@ module rdg_stolt_window
       i_wr_en |-> !o_wr_full[wr_bank]);
 
   a_no_read_in_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|rd_en) |-> i_en_down);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|rd_en) |-> i_en_down);
 `endif
 
 endmodule

@@ -22,9 +22,10 @@ module rdg_health_linear
   localparam int DIFF_W = SAMPLE_W + 1;
   localparam int PROD_W = DIFF_W + RECIP_TABLE_W;
   localparam int OFFSET_SPLIT = CH_W / 2;
-  localparam int PARTS = 4;
+  localparam int PARTS = 6;
+  localparam int HALF_PARTS = PARTS / 2;
   localparam int PART_W = (WEIGHT_W + PARTS) / PARTS;
-  localparam int PAIR_SHIFT = 2 * PART_W;
+  localparam int PAIR_SHIFT = HALF_PARTS * PART_W;
 
   typedef cplx16_t [NUM_LANES-1:0] lanes_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
@@ -83,9 +84,20 @@ module rdg_health_linear
   // Step
   // ---------------------------------------------------------------------------
   // Difference times weight from one partial product per PART_W bits of the
-  // weight. The pairs of partial products are added in the next stage, the
-  // rounding constant with the lower pair, and the pairs in the stage after.
+  // weight, narrow because the weight drives the products of every lane. The
+  // lower and the upper half of the partial products are added in the next
+  // stage, the rounding constant with the lower half, and the halves in the
+  // stage after.
   localparam prod_t ROUND_HALF = prod_t'(2 ** (WEIGHT_W - 1));
+
+  function automatic pair_t half_sum(input prod_part_t parts[PARTS], input int first);
+    pair_t sum;
+    sum = '0;
+    for (int k = 0; k < HALF_PARTS; k++) begin
+      sum += pair_t'(parts[first+k]) <<< (k * PART_W);
+    end
+    return sum;
+  endfunction
 
   diff_t      diff_r[        2][NUM_LANES] [    2];
   prod_part_t part_r[NUM_LANES][        2] [PARTS];
@@ -103,10 +115,8 @@ module rdg_health_linear
           part_r[lane][side][k] <= prod_part_t'(diff_r[1][lane][side]) *
                                    prod_part_t'({1'b0, PART_W'(weight_r >> (k * PART_W))});
         end
-        low_r[lane][side] <= pair_t'(part_r[lane][side][0]) +
-                             (pair_t'(part_r[lane][side][1]) <<< PART_W) + pair_t'(ROUND_HALF);
-        high_r[lane][side] <= pair_t'(part_r[lane][side][2]) +
-                              (pair_t'(part_r[lane][side][3]) <<< PART_W);
+        low_r[lane][side] <= half_sum(part_r[lane][side], 0) + pair_t'(ROUND_HALF);
+        high_r[lane][side] <= half_sum(part_r[lane][side], HALF_PARTS);
         step_r[lane][side] <= sample_t'((prod_t'(low_r[lane][side]) +
                                          (prod_t'(high_r[lane][side]) <<< PAIR_SHIFT)) >>> WEIGHT_W);
       end

@@ -673,7 +673,11 @@ The following gaps remain in this plan.
   term of the dead-ratio product pass ``health_limits`` on seeds 70, 102 and
   106, and with ``+WIDE_DEAD`` (dead ratios of 354 to 942) on seeds 101 to
   104 and 106, so no test shows that term non-zero. Faults that add to it
-  or invert its lowest bit are caught. The faults planted in the hot term,
+  or invert its lowest bit are caught. The dead ratio is a 16-bit field, and
+  ratios with bits 13 to 15 set (a channel at 32 to 256 times the median on
+  the limit) were not reached: a trial with scenes of a wider amplitude span
+  left too few channels near the other limits. The carry term of the
+  dead-ratio product is therefore not covered by any test. The faults planted in the hot term,
   in a copy of the tree and listed as deliberate test bugs in
   ``dv/planted_faults.tsv``, are in the following table, in which a test
   that fails has caught the fault.

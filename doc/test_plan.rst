@@ -128,9 +128,10 @@ Float reference of the migration            ``stolt_float.migrate``, which uses 
 The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
 long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
 does not read, because it reads only ``dv/units/*/tests.list`` and
-``dv/tests/*.list``. No make target runs the long list yet, so each of its
-lines is run by hand with the simulator from the repository root. On 8
-cores ``make test`` took 111 seconds with every unit and top-level list. The
+``dv/tests/*.list``. ``make test-long`` runs the long list. ``make test``
+runs 396 unit, top-level and random tests, and with ``JOBS=4`` on a shared
+8-core machine it took 23 minutes. The health and accuracy tests run
+``dv/py`` scripts that import NumPy and SciPy, and fail without them. The
 following table gives what each test checks. Tests marked *known issue* in the
 list fail for the reason given on their line.
 

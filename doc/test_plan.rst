@@ -129,7 +129,7 @@ The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
 long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
 does not read, because it reads only ``dv/units/*/tests.list`` and
 ``dv/tests/*.list``. ``make test-long`` runs the long list. ``make test``
-runs 396 unit, top-level and random tests, and with ``JOBS=4`` on a shared
+runs 397 unit, top-level and random tests, and with ``JOBS=4`` on a shared
 8-core machine it took 23 minutes. The health and accuracy tests run
 ``dv/py`` scripts that import NumPy and SciPy, and fail without them. The
 following table gives what each test checks. Tests marked *known issue* in the
@@ -249,6 +249,12 @@ job_abort_reorder       ABORT in pass 3 under a fixed 32-cycle read latency and 
                         ABORT write. ERR_ABORT with PASS 3, no DMA read open when the
                         status write is issued, fewer pass-3 bursts than a whole pass,
                         then a clean job on the same memory, bit for bit
+job_abort_check         ABORT written 0 to 23 cycles after the last beat of a job's
+                        descriptor fetch, one job per delay, each naming a record that
+                        never comes. An abort before the job runs has no effect and a
+                        second one ends it. Every job ends ERR_ABORT with PASS 0 and its
+                        number, and the sweep must hold both outcomes, so it crosses the
+                        cycle in which the sequencer takes the check result
 job_reset_passes        Reset early in each of the four passes with an APB read and an AFE
                         start pulse in the first cycle after it: reset values, the pulse
                         starts nothing, then a clean record and job

@@ -482,6 +482,55 @@ task automatic test_job_abort_reorder();
   if (aborted_bursts >= clean_bursts) fail("the abort did not cut the pass-3 reads short");
 endtask
 
+// ABORT swept over the cycles around the descriptor check. Each job names a
+// record that is never taken, so once running it waits and an abort ends it
+// with ERR_ABORT and PASS 0. The abort is written d cycles after the last
+// beat of the job's descriptor fetch at the port, d = 0 to 23. An abort
+// before the job is running has no effect, and a second abort 600 cycles
+// later ends the job. The sweep must see both outcomes, so it crosses the
+// cycle in which the sequencer takes the check result.
+task automatic test_job_abort_check();
+  localparam int DELAYS = 24;
+  bit [31:0] errs;
+  bit [31:0] last;
+  int        early = 0;
+  int        taken = 0;
+  record_acquisitions(64, 0, 2);
+  setup_jobs(32);
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN);
+  for (int d = 0; d < DELAYS; d++) begin
+    rdg_job_model::desc_t desc = job_desc(d, 16'(d), random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+    addr_t entry = desc_entry(d);
+    addr_t status_addr = entry + addr_t'(DESC_STATUS_OFS);
+    jobs.write_desc(env.mem, entry, desc);
+    jobs.end_job(desc, ST_ERR_ABORT);
+    last_low_exp = rdg_job_model::status_low(ST_ERR_ABORT, 3'd0, 1'b0, desc.acq_num);
+    env.sb.expect_word_later(status_addr, last_low_exp);
+    env.sb.allow(status_addr + 4, status_addr + 8, "status cycle count");
+    jobs_err_exp++;
+    jobs_queued++;
+    env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+    do @(posedge clk); while (!(axi.rvalid && axi.rready && axi.rlast && axi.rid == RD_ID_DESC));
+    repeat (d) @(posedge clk);
+    env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+    env.wait_cycles(600);
+    env.apb.read(REG_CNT_JOBS_ERR, errs);
+    if (int'(errs) == jobs_err_exp) begin
+      taken++;
+    end else begin
+      early++;
+      env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+    end
+    wait_jobs(2000);
+    env.apb.read(REG_LAST_STATUS_LO, last);
+    if (last != last_low_exp) fail($sformatf("abort %0d cycles after the fetch: status %h, expected %h", d, last,
+                                             last_low_exp));
+  end
+  $display("ABORT CHECK: %0d aborts without effect before the job ran, %0d taken", early, taken);
+  if (early == 0 || taken == 0) fail("the sweep did not cross the cycle in which the job starts");
+  check_jobs();
+endtask
+
 // Reset early in each pass, with an APB read and an AFE start pulse in the
 // first cycle after it. ACQ_EN is 0 after reset, so the pulse starts
 // nothing. Then a clean record and job.
@@ -1007,6 +1056,7 @@ task automatic run_more_test(string name);
     "reg_ring_lock":          test_reg_ring_lock();
     "job_abort_passes":       test_job_abort_passes();
     "job_abort_reorder":      test_job_abort_reorder();
+    "job_abort_check":        test_job_abort_check();
     "job_reset_passes":       test_job_reset_passes();
     "job_status_codes":       test_job_status_codes();
     "reg_fields":             test_reg_fields();

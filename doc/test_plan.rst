@@ -129,7 +129,7 @@ The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
 long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
 does not read, because it reads only ``dv/units/*/tests.list`` and
 ``dv/tests/*.list``. ``make test-long`` runs the long list. ``make test``
-runs 397 unit, top-level and random tests, and with ``JOBS=4`` on a shared
+runs 398 unit, top-level and random tests, and with ``JOBS=4`` on a shared
 8-core machine it took 23 minutes. The health and accuracy tests run
 ``dv/py`` scripts that import NumPy and SciPy, and fail without them. The
 following table gives what each test checks. Tests marked *known issue* in the
@@ -233,6 +233,12 @@ job_err_dma_*           SLVERR or DECERR on the tiled DMA: the record read of pa
 job_err_comp_*          SLVERR or DECERR on the accumulator write of a first angle, the
                         accumulator read of a last angle, the B-mode write and the
                         complex image write, each with PASS 4, then a clean job
+job_comp_clip           A clean first angle, then the accumulator in memory set 100 from
+                        the top of the 32-bit range (real parts) and from the bottom
+                        (imaginary parts) in the memory and the model: the last angle
+                        clips most sums, its complex image with ``CPLX_SHIFT`` 0 and its
+                        B-mode image follow the model, and so do ``CNT_COMP_SAT`` and
+                        ``CNT_DET_SAT``
 noopt_job_err_image_*   SLVERR or DECERR on the complex image write of the image writer
                         in the build without the compounder, then a clean job
 job_err_seq_slverr      SLVERR on a descriptor fetch and on a status write: FATAL_STATUS,

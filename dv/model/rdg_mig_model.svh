@@ -830,6 +830,20 @@ class rdg_mig_model;
     end
   endfunction
 
+  // Sets every accumulator pixel to the same value in the model and in
+  // memory, for a later angle of the frame to add to
+  function void preset_accum(rdg_axi_mem mem, addr_t base, longint re, longint im);
+    for (int z = 0; z < size_n; z++)
+      for (int x = 0; x < LAT_SIZE; x++) begin
+        int    offset = ((z / 4) * LAT_SIZE + x) * 32 + (z % 4) * 8;
+        addr_t addr = base + addr_t'(offset);
+        accum_re[z*LAT_SIZE+x] = re;
+        accum_im[z*LAT_SIZE+x] = im;
+        mem.poke32(addr, 32'(re));
+        mem.poke32(addr + 4, 32'(im));
+      end
+  endfunction
+
   function void expect_accum(rdg_scoreboard sb, addr_t base);
     for (int z = 0; z < size_n; z++)
       for (int x = 0; x < LAT_SIZE; x++) begin

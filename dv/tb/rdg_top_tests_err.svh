@@ -155,6 +155,33 @@ task automatic test_job_err_comp();
   run_clean_job();
 endtask
 
+// Accumulator clipping: after a clean first angle the accumulator in memory
+// is set 100 below the top of the 32-bit range in the real parts and 100
+// above the bottom in the imaginary parts, so the last angle clips most sums
+// and the complex image, with CPLX_SHIFT 0, clips in turn. Images, status and
+// CNT_COMP_SAT and CNT_DET_SAT follow the model.
+task automatic test_job_comp_clip();
+  rdg_job_model::desc_t desc;
+  addr_t accum;
+  record_acquisitions(64, 2, 4);
+  setup_jobs(32);
+  desc  = job_desc(0, 0, random_angle(), 1'b1, 1'b0, 1'b0, 1'b0);
+  accum = addr_t'(desc.buf_addr[2]);
+  add_job(desc);
+  start_jobs();
+  wait_jobs(60_000);
+  check_jobs();
+  mig.preset_accum(env.mem, accum, 64'sd2147483547, -64'sd2147483548);
+  desc = job_desc(1, 1, random_angle(), 1'b0, 1'b1, 1'b1, 1'b1);
+  desc.buf_addr[2] = 64'(accum);
+  add_job(desc);
+  $display("COMP CLIP: %0d accumulator and %0d detection clips in the model", mig.comp_sat, mig.det_sat);
+  if (mig.comp_sat == 0) fail("model: no accumulator sum clips, so the case was not reached");
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  wait_jobs(60_000);
+  check_jobs();
+endtask
+
 // Complex image write of a one-angle frame, which the compounder issues in
 // the default build and the image writer in the build without it
 task automatic test_job_err_image();
@@ -1047,6 +1074,7 @@ task automatic run_more_test(string name);
     "job_err_dma":            test_job_err_dma();
     "job_err_comp":           test_job_err_comp();
     "job_err_image":          test_job_err_image();
+    "job_comp_clip":          test_job_comp_clip();
     "job_err_seq":            test_job_err_seq();
     "acq_err_data":           run_acq_error(1'b0);
     "acq_err_header":         run_acq_error(1'b1);

@@ -130,7 +130,7 @@ long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
 does not read, because it reads only ``dv/units/*/tests.list`` and
 ``dv/tests/*.list``. ``make test-long`` runs the long list. ``make test``
 runs 398 unit, top-level and random tests, and with ``JOBS=4`` on a shared
-8-core machine it took 23 minutes. The health and accuracy tests run
+8-core machine it took 25 minutes. The health and accuracy tests run
 ``dv/py`` scripts that import NumPy and SciPy, and fail without them. The
 following table gives what each test checks. Tests marked *known issue* in the
 list fail for the reason given on their line.

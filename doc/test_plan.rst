@@ -128,9 +128,10 @@ Float reference of the migration            ``stolt_float.migrate``, which uses 
 The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
 long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
 does not read, because it reads only ``dv/units/*/tests.list`` and
-``dv/tests/*.list``. No make target runs the long list yet, so each of its
-lines is run by hand with the simulator from the repository root. On 8
-cores ``make test`` took 111 seconds with every unit and top-level list. The
+``dv/tests/*.list``. ``make test-long`` runs the long list. ``make test``
+runs 398 unit, top-level and random tests, and with ``JOBS=4`` on a shared
+8-core machine it took 25 minutes. The health and accuracy tests run
+``dv/py`` scripts that import NumPy and SciPy, and fail without them. The
 following table gives what each test checks. Tests marked *known issue* in the
 list fail for the reason given on their line.
 
@@ -236,6 +237,12 @@ job_err_dma_*           SLVERR or DECERR on the tiled DMA: the record read of pa
 job_err_comp_*          SLVERR or DECERR on the accumulator write of a first angle, the
                         accumulator read of a last angle, the B-mode write and the
                         complex image write, each with PASS 4, then a clean job
+job_comp_clip           A clean first angle, then the accumulator in memory set 100 from
+                        the top of the 32-bit range (real parts) and from the bottom
+                        (imaginary parts) in the memory and the model: the last angle
+                        clips most sums, its complex image with ``CPLX_SHIFT`` 0 and its
+                        B-mode image follow the model, and so do ``CNT_COMP_SAT`` and
+                        ``CNT_DET_SAT``
 noopt_job_err_image_*   SLVERR or DECERR on the complex image write of the image writer
                         in the build without the compounder, then a clean job
 job_err_seq_slverr      SLVERR on a descriptor fetch and on a status write: FATAL_STATUS,
@@ -252,6 +259,12 @@ job_abort_reorder       ABORT in pass 3 under a fixed 32-cycle read latency and 
                         ABORT write. ERR_ABORT with PASS 3, no DMA read open when the
                         status write is issued, fewer pass-3 bursts than a whole pass,
                         then a clean job on the same memory, bit for bit
+job_abort_check         ABORT written 0 to 23 cycles after the last beat of a job's
+                        descriptor fetch, one job per delay, each naming a record that
+                        never comes. An abort before the job runs has no effect and a
+                        second one ends it. Every job ends ERR_ABORT with PASS 0 and its
+                        number, and the sweep must hold both outcomes, so it crosses the
+                        cycle in which the sequencer takes the check result
 job_reset_passes        Reset early in each of the four passes with an APB read and an AFE
                         start pulse in the first cycle after it: reset values, the pulse
                         starts nothing, then a clean record and job
@@ -726,7 +739,11 @@ The following gaps remain in this plan.
   term of the dead-ratio product pass ``health_limits`` on seeds 70, 102 and
   106, and with ``+WIDE_DEAD`` (dead ratios of 354 to 942) on seeds 101 to
   104 and 106, so no test shows that term non-zero. Faults that add to it
-  or invert its lowest bit are caught. The faults planted in the hot term,
+  or invert its lowest bit are caught. The dead ratio is a 16-bit field, and
+  ratios with bits 13 to 15 set (a channel at 32 to 256 times the median on
+  the limit) were not reached: a trial with scenes of a wider amplitude span
+  left too few channels near the other limits. The carry term of the
+  dead-ratio product is therefore not covered by any test. The faults planted in the hot term,
   in a copy of the tree and listed as deliberate test bugs in
   ``dv/planted_faults.tsv``, are in the following table, in which a test
   that fails has caught the fault.

@@ -55,7 +55,7 @@ UNIT         ?=
 
 include tools/tools.mk
 
-.PHONY: all lint test test-long test-random-long test-verilator coverage elab formal synth pnr mutants mutant-units clean
+.PHONY: all lint test test-long test-random-long test-verilator coverage elab formal synth pnr mutants mutant-units planted clean
 all: lint test elab
 
 # -----------------------------------------------------------------------------
@@ -209,6 +209,10 @@ mutants:
 
 mutant-units:
 	@echo $(MUTANT_UNITS)
+
+# Planted faults of the testbench checks, outside CI
+planted:
+	MUTANT_OUT=$(OUT)/planted $(MUTANT_RUN) dv/planted_faults.tsv tb
 
 clean:
 	rm -rf $(OUT)

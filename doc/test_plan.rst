@@ -584,7 +584,7 @@ a_apb_read_known        PRDATA known in a read access phase
 The memory model's check of write data and the unknown-value checker were
 run against deliberate faults planted in a copy of ``tb_top``, rows M901 to
 M913 of ``dv/planted_faults.tsv``, which the mutant runner of ``make
-mutants`` applies one at a time. They force X or Z onto ``WDATA`` under a
+planted`` applies one at a time, outside CI. They force X or Z onto ``WDATA`` under a
 set strobe (all bytes, or one byte of one beat), and X or Z for one cycle
 onto ``ARVALID``, ``BREADY``, ``PREADY``, ``PSLVERR``, ``o_irq``,
 ``WLAST``, ``AWSIZE``, ``ARBURST``, ``ARLEN`` and, in the first cycle after
@@ -744,8 +744,8 @@ The following gaps remain in this plan.
   the limit) were not reached: a trial with scenes of a wider amplitude span
   left too few channels near the other limits. The carry term of the
   dead-ratio product is therefore not covered by any test. The faults planted in the hot term,
-  in a copy of the tree and listed as deliberate test bugs in
-  ``dv/planted_faults.tsv``, are in the following table, in which a test
+  in a copy of the tree and listed as deliberate test bugs in rows M067 to
+  M079 of ``dv/mutants.tsv``, are in the following table, in which a test
   that fails has caught the fault.
 
   ========================================= =========== =========== ===========

@@ -13,7 +13,10 @@ and the review of the changed plan (2N source grid, rotations on the lane
 inputs, impulse detection before the FIR, area budgets) added rows 17 to 21.
 Rows 22 and 23 were not found by a review. They come from the robustness
 measurement of the health units, split by fault class, and changed the impulse
-rule and the channel repair.
+rule and the channel repair. Row 24 was found by the reorder-buffer proof with
+discards and error responses, and rows 25 to 27 by a read of the register and
+ring RTL against the interface datasheet. The changes of rows 22 to 27 have
+not had a review by reviewers outside the change.
 Each finding below gives the case, its severity, the change made and the test
 or run that covers it. Every test named is a line of a unit list in
 ``dv/units``, of ``dv/tests/top.list`` (``make test``) or of
@@ -24,7 +27,7 @@ listed as a known issue in the test plan.
 2. Findings
 ===========
 
-The following table holds the findings of both reviews.
+The following table holds the findings.
 
 == ================================================ ======== ================================================ =========================================
 #  Failing case                                     Severity Fix                                              Covering test or run
@@ -155,4 +158,23 @@ The following table holds the findings of both reviews.
    speckle.                                                  arithmetic). The target stays missed for         32.4 dB, target 35 dB, known issue).
                                                              speckle and at 64 x 64, where no estimate from
                                                              neighbours can rebuild the wavefront.
+24 A read burst answered with SLVERR or DECERR is   High     Each reorder slot keeps a failed flag set at the unit: dma_err_rd_held; make formal:
+   marked filled and drained like an OKAY burst, so          burst end, and a failed head slot is never       rob:oracle and rob:progress with discards
+   its beats enter the corner turns until the                offered for drain, so the drain holds until the  and error responses free; top:
+   sequencer's flush (128 stream mismatches in a             discard (DMA arithmetic).                        job_abort_reorder, job_err_dma_*.
+   DMA read pass with the second burst failed).
+25 RING_SLOTS of 17 to 31 is stored, the slot table Medium   A RING_SLOTS write above 16 is refused with      unit: regs_ring_slots_limit; top:
+   wraps after 16 slots while the overlap check              PSLVERR (interface 2.4).                         reg_ring_slots.
+   uses the full count, and every later start is
+   dropped.
+26 RING_SLOTS changed while a slot is FILLED resets High     Every RING_* register is locked while ACQ_EN is  unit: regs_ring_lock_acq_en, _pending,
+   the slot pointers and leaves the slot FILLED, so          1, a start is pending, an acquisition is in      _flight, _active, _filling, _filled,
+   every later acquisition is dropped and the                flight or active, a slot is not FREE or the      _damaged and _seq_busy; top:
+   release is refused until reset. Clearing ACQ_EN           sequencer is busy, with RING_LOCKED in STATUS    reg_ring_lock.
+   does not end a pending or running acquisition,            (interface 2.4, 4.1).
+   which the lock did not see.
+27 A DESC_TAIL at or above DESC_COUNT is never      High     Such a tail write is refused, and DESC_COUNT and unit: regs_desc_tail_limit,
+   reached by the head, which wraps at DESC_COUNT,           DESC_BASE writes are refused unless the          regs_desc_lock; top: reg_desc_tail.
+   so the sequencer fetches and runs stale                   sequencer is idle and the ring empty (interface
+   descriptors without end.                                  5.1).
 == ================================================ ======== ================================================ =========================================

@@ -328,9 +328,10 @@ Cycle  Stage
 The slots of an acquisition are contiguous, so ``e[n - 4 i]`` of a channel is
 the sample that entered ``16 i`` cycles earlier. Each lane keeps its samples
 in a delay line of 112 registers of 14 bits that shifts every cycle, and the
-taps are taken from every sixteenth register. Taps with ``n - 4 i < 0`` are
-forced to zero, which also keeps samples of an earlier acquisition and
-unknown values after reset out of the products.
+taps are taken from every sixteenth register. Taps with ``n - 4 i < 0`` meet
+Booth digits of zero, set once for all lanes where the digits are formed,
+which also keeps samples of an earlier acquisition and unknown values after
+reset out of the products.
 
 The accumulator holds one entry per channel in two rings of four places, one
 for the lower and one for the upper half of every entry. The upper ring runs
@@ -376,7 +377,7 @@ Sample beat (slot with s = 3)      10
 ================================== ===============================
 
 In the build with channel health the impulse detector sits between the ingest
-and the DDC and delays the slot stream by 30 cycles (``doc/arith_health.rst``
+and the DDC and delays the slot stream by 30 cycles (*Channel health arithmetic*,
 section 3.3), so every DDC output of the table except the DC saturation and
 sync pulses is 30 cycles later at the top level. The unit testbench runs the
 ingest and the DDC without it.
@@ -457,6 +458,6 @@ inversion carries itself. A lane now takes about 10,900 cells, of which
 2,153 are registers. The delay line accounts for 1,568 of them. The products
 cannot be shared between lanes, because every lane forms eight of them in
 every cycle. The longest DDC paths are the digit sums of cycle 2 in section
-7.3, from the tap enables, and the longest ingest path runs from
+7.3, from the coefficient registers, and the longest ingest path runs from
 ``i_acq_en`` to ``o_acq_begin``. The ingest figures are from the earlier run
 and were not repeated.

@@ -141,11 +141,13 @@ tb_selftest             Memory model, APB driver and AFE driver against a small 
                         requester, an APB register stub and an AFE monitor, including
                         error ranges, reordering and a reset with bursts in flight
 reg_reset               Reset value of every register, write and read back of every
-                        writable field with random strobes, PSLVERR on read-only and
-                        unmapped addresses and on ring registers while ACQ_EN is 1,
-                        reset values again after a second reset
-apb_reset               APB setup phase in the first cycle out of reset, an access held
-                        across the release, resets in the middle of APB traffic
+                        writable field with random strobes (``DESC_TAIL`` below the
+                        random ``DESC_COUNT``, or refused while it is 0), PSLVERR on
+                        read-only and unmapped addresses and on ring registers while
+                        ACQ_EN is 1, reset values again after a second reset
+apb_reset               APB setup phase in the first cycle out of reset and at the edge
+                        that releases it, an access held across the release, resets in
+                        the middle of APB traffic
 acq_zero                Two 64-sample acquisitions with zero FIR taps: record layout,
                         header, slot states, counters and interrupt
 acq_64, acq_128         Two acquisitions of random data with random taps, compared bit
@@ -153,6 +155,8 @@ acq_64, acq_128         Two acquisitions of random data with random taps, compar
 acq_planewave           Point targets at 10 degrees from the stimulus generator, with
                         its DDC taps, compared bit for bit
 acq_speckle             Speckle at 0 degrees, as above
+acq_slow_b              Two acquisitions with write responses 400 to 440 cycles late, so
+                        16 bursts are outstanding, compared bit for bit
 acq_ring_full           Three acquisitions into a ring of two slots with no job: the third
                         is dropped, counted and reported, and writes nothing
 acq_short_frame         A short frame in the middle of a record: the record completes
@@ -240,6 +244,14 @@ acq_decerr_*            DECERR on a data burst or the first header burst of a re
                         then a clean record
 job_abort_passes        ABORT early in each of the four passes: ERR_ABORT with that pass,
                         then a clean job
+job_abort_reorder       ABORT in pass 3 under a fixed 32-cycle read latency and random
+                        ready, written from the ports once 8 to 40 of the 64 pass-3 bursts
+                        of M2 were issued, three DMA read IDs have bursts open and one
+                        burst has overtaken an older one of another ID. The test fails
+                        unless at least two IDs had bursts open in the cycle of the
+                        ABORT write. ERR_ABORT with PASS 3, no DMA read open when the
+                        status write is issued, fewer pass-3 bursts than a whole pass,
+                        then a clean job on the same memory, bit for bit
 job_reset_passes        Reset early in each of the four passes with an APB read and an AFE
                         start pulse in the first cycle after it: reset values, the pulse
                         starts nothing, then a clean record and job
@@ -248,12 +260,35 @@ job_status_codes        ERR_FRAME without an open frame and after a failed angle
                         and one step inside (the next check fails) of both geometry limits
 reg_fields              Read-only registers keep their value under writes with and
                         without strobes, every field stores all ones and zeros with
-                        unlisted bits 0, W1C under zeros and an off strobe, ``o_irq``
-                        against ``IRQ_ENABLE``, ``CNT_CLEAR`` blocked by its strobe, and
-                        the acquisition and frame shadows against registers rewritten
-                        during a record and during a frame
-acq_counter_saturation  Seventeen records of 1,024 samples with every sample overranged:
-                        every ``CH_OVR`` stops at 65,535 and ``CNT_CLEAR`` empties it
+                        unlisted bits 0 (``RING_SLOTS`` and ``DESC_TAIL`` refuse all
+                        ones and keep 0), W1C under zeros and an off strobe on byte 0
+                        (ACQ_DONE, ACQ_DROP) and byte 1 (DESC_EMPTY, raised when the
+                        ring runs empty after a job), ``o_irq`` against
+                        ``IRQ_ENABLE``, ``CNT_CLEAR`` blocked by its strobe, and the
+                        acquisition and frame shadows against registers rewritten during
+                        a record and during a frame
+reg_ring_slots          ``RING_SLOTS`` of 17 and 0x31 refused with PSLVERR after 16 is
+                        taken, ``RING_LOCKED`` clear, then six acquisitions fill slots 0
+                        to 5 of a 16-slot ring in order with no drop
+reg_desc_tail           ``DESC_TAIL`` refused while ``DESC_COUNT`` is 0 and at 8 and
+                        0x1FFF with a ring of 8, with no fetch, then three descriptors
+                        run. With two queued and ``SEQ_EN`` 0, ``DESC_COUNT`` and
+                        ``DESC_BASE_LO`` writes are refused. Once idle, a write of the
+                        present size keeps ``DESC_HEAD`` and a new size sets head and
+                        tail to 0
+reg_ring_lock           With slot 0 FILLED and ``ACQ_EN`` 0, ``RING_SLOTS`` and
+                        ``RING_BASE_LO`` writes refused and ``RING_LOCKED`` set, the next
+                        acquisition still takes slot 1, a job releases both, and
+                        ``RING_SLOTS`` of 3 is taken. Then a start accepted in phase 1,
+                        ``ACQ_EN`` cleared before the next frame strobe and a refused
+                        ring write: the acquisition fills slot 0 of the new ring
+acq_counter_saturation  Twenty-two records of 1,024 samples with every sample overranged
+                        and near alternate ends of the ADC range, with ``ACQ_DC_SHIFT`` 0,
+                        so every sample after the first is also a DC saturation, and an
+                        impulse threshold of 1, which replaces about three in four
+                        samples: every ``CH_OVR``, ``CH_DC_SAT`` and ``CH_IMPULSE``
+                        stops at 65,535, ``CH_DDC_SAT``, ``CNT_DC_SAT`` and
+                        ``CNT_DDC_SAT`` match the model, and ``CNT_CLEAR`` empties them
 health_model            The health model against hand-worked cases of
                         ``doc/arith_health.rst``: an fs/4 echo at full scale replaces
                         nothing, single spikes, pairs, edges with blanking, an aborted
@@ -305,7 +340,18 @@ health_limits           Fifteen records whose health registers put a chosen chan
                         it for the outside ones, and above 2^24 the floor is met and
                         missed by one. Both ratios at 256 put the median channel on both
                         limits at once. Every mark, count and energy of the headers and
-                        all 64 ``CH_DEAD`` and ``CH_HOT`` counters are exact
+                        all 64 ``CH_DEAD`` and ``CH_HOT`` counters are exact.
+                        ``health_limits_s2`` and ``_s3`` run it on two more seeds (102
+                        and 106), whose bright records give the hot-ratio product a
+                        non-zero carry term (section 5). ``health_limits_wide`` takes
+                        the dead cases to a channel above the median and a dead ratio
+                        above 256
+health_bus_error        Two dead and two hot channels in three records: SLVERR on a data
+                        burst of the first stops it before its end, so it has no header
+                        and its marks do not count, SLVERR on the first header burst of
+                        the second comes after its marks, which count, and the third is
+                        clean. All 64 ``CH_DEAD`` and ``CH_HOT`` hold the marks of the
+                        last two records
 noopt_health_edges      ``health_edges`` without channel health: channels outside
                         ``CH_MASK`` are zeroed, the health words and counters are 0
 layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
@@ -314,7 +360,8 @@ noopt_*                 The build without options: ``reg_reset``, ``acq_64``,
                         ``job_frame_3``, in which every angle writes its own complex image
                         and no accumulator is touched, and ``job_err_image``
 layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3``,
-                        ``job_desc_checks`` and ``job_err_dma`` with SLVERR
+                        ``job_desc_checks``, ``job_err_dma`` with SLVERR and
+                        ``job_abort_reorder``
 ======================= ===============================================================
 
 3.1 Accuracy of the specified arithmetic
@@ -447,17 +494,33 @@ is made in an initial block of its own and the module keeps one initialized
 variable, so Poppy draws the same random sequence as before and its logs of
 the compared tests are unchanged to the cycle.
 
-The C++ is compiled at ``-O1``, and the code that runs once at ``-O0``. The
-following table gives the cost of each ``tb_top`` build with coverage,
-measured by ``make coverage`` with ``JOBS=2``.
+Each top and file list is built once. The first build runs alone with
+``JOBS`` compile jobs and leaves Verilator's runtime objects, which every
+later build copies. The later builds then run side by side with one compile
+job each. A build is redone only when its flags change or when an input
+that Verilator lists in its dependency file is newer than its binary. With
+coverage, ``dv/coverage_scope.vlt`` leaves every file outside ``rtl/`` and
+the macro models uninstrumented, so the testbenches carry no counters. The
+cover groups are user coverage and are kept.
 
-======== ================ ============================
-Build    CPU time         Peak memory of a compile job
-======== ================ ============================
-default  320 s            1.9 GiB
-noopt    393 s            1.9 GiB
-layout   264 s            1.7 GiB
-======== ================ ============================
+The C++ of ``tb_top`` is compiled at ``-O1``, and the code that runs once at
+``-O0``. The unit testbenches are compiled at ``-O0``, because their 269
+tests take 3.4 CPU-minutes together at ``-O1`` while their builds took
+49.6. The following table gives the cost of the largest builds with
+coverage at ``-O1``, measured by ``make coverage`` with ``JOBS=4`` on a
+shared machine, where CPU times run higher than on an idle one.
+
+=========================== ================
+Build                       CPU time
+=========================== ================
+tb_acq_writer_health        719 s
+tb_top, default             466 s
+tb_top, layout              379 s
+tb_top, no options          366 s
+tb_acq_writer               232 s
+tb_health                   205 s
+tb_engine, tb_engine_l2     159 s, 102 s
+=========================== ================
 
 ``tb_top`` of the default build runs at about 2,800 cycles a second with
 coverage, over the 53 tests of its first ``make coverage`` run that ended
@@ -505,6 +568,17 @@ a_w_control_known       WSTRB and WLAST known while WVALID
 a_apb_read_known        PRDATA known in a read access phase
 ======================= ==========================================================
 
+The memory model's check of write data and the unknown-value checker were
+run against deliberate faults planted in a copy of ``tb_top``, rows M901 to
+M913 of ``dv/planted_faults.tsv``, which the mutant runner of ``make
+mutants`` applies one at a time. They force X or Z onto ``WDATA`` under a
+set strobe (all bytes, or one byte of one beat), and X or Z for one cycle
+onto ``ARVALID``, ``BREADY``, ``PREADY``, ``PSLVERR``, ``o_irq``,
+``WLAST``, ``AWSIZE``, ``ARBURST``, ``ARLEN`` and, in the first cycle after
+reset, ``AWVALID``. Every row failed its test with the message of the
+expected check. ``AWSIZE`` and ``ARBURST`` are not inputs of the
+unknown-value checker and are caught by ``a_aw_shape`` and ``a_ar_shape``.
+
 The cover points in the following table must each be hit by at least one
 test.
 
@@ -513,13 +587,13 @@ Cover point             Event
 ======================= ==========================================================
 c_aw_wait, c_w_wait     AW or W held by a low ready
 c_rd_full, c_wr_full    16 bursts outstanding in one direction
-c_access_at_release     APB access phase in the first cycle out of reset
-c_setup_at_release      APB setup phase in the first cycle out of reset
+c_access_at_release     APB access phase at the first clock edge out of reset
+c_setup_at_release      APB setup phase at the first clock edge out of reset
 c_slave_error           An APB access completed with PSLVERR
 c_start_phase_3         A start pulse in phase 3, which skips one frame
-c_short_in_record       A short frame while a record is written
+c_short_in_record       A record header written with its short-frame flag
 c_lost_in_record        A lost frame sync while a record is written
-c_drop                  An acquisition start on a full ring
+c_drop                  A read of IRQ_STATUS that shows ACQ_DROP
 c_data_slverr           SLVERR on an acquisition data burst
 c_header_slverr         SLVERR on an acquisition header burst
 c_reset_apb             Reset asserted during an APB access
@@ -528,11 +602,21 @@ c_reset_axi             Reset asserted with AXI bursts in flight
 
 Every cover point is a bin of the cover groups ``cg_ports`` and ``cg_plan``
 of ``dv/tb/rdg_tb_cov.svh``, sampled in every cycle of every ``tb_top``
-test. ``c_short_in_record``, ``c_lost_in_record`` and ``c_drop`` observe the
-internal events ``evt_short_frame``, ``evt_lost_sync``, ``evt_acq_dropped``
-and ``acq_active`` of ``rdg_top``. The others are taken from the ports. A
-header burst is told from a data burst by its address, which is a slot base
-of the model's ring.
+test. All but ``c_lost_in_record`` are taken from the ports. A header burst
+is told from a data burst by its address, which is a slot base of the
+model's ring, and each W burst is matched to its AW in order.
+``c_lost_in_record`` observes the events ``evt_lost_sync`` and
+``acq_active`` of ``rdg_top``. A record that loses sync ends without a
+header, and whether an acquisition is open at the AFE port depends on the
+start rule, the sync state and ``CTRL.ACQ_EN``, which only the block holds,
+so no port event marks it. ``acq_lost_sync`` checks its effects at the ports
+(no header, a DAMAGED slot and the counters).
+
+``c_setup_at_release`` is hit by ``apb_reset``, whose requester drives a
+setup phase in the last cycle of reset, as a requester on a reset released
+earlier would.
+``c_wr_full`` is hit by ``acq_slow_b``, which fails if fewer than 16 write
+bursts were outstanding.
 
 4.1 Coverage
 ------------
@@ -555,8 +639,12 @@ and by the text of the waived line. The lines and branches still missed are
 written to ``build/coverage/run/holes_<build>.txt``.
 
 The following table gives the figures of one ``make coverage`` run with
-``JOBS=2`` on the tree of section 5's note on the slot table, with the tests
-of that note rerun as it says. Every figure is the share of points hit.
+``JOBS=4`` on a tree without the reorder buffer's hold of failed read
+bursts and the refused register writes, and with the counter assertion fix
+of section 5. Every
+figure is the share of points hit. The default build is judged over 81
+``tb_top`` tests and the build without options over 7, each with every unit
+test.
 
 ========== ============== ============== ============== ==============
 Unit       Default lines  Default branch No-option line No-option br.
@@ -574,19 +662,37 @@ health     98.7%          97.3%          not built      not built
 regs       100.0%         100.0%         100.0%         100.0%
 seq        99.6%          99.5%          99.6%          99.5%
 steer      100.0%         98.7%          100.0%         98.7%
-stolt      98.2%          98.8%          98.2%          98.7%
+stolt      99.8%          98.8%          99.8%          98.7%
 top        100.0%         no branch      100.0%         no branch
-all        99.1%          98.8%          99.1%          99.1%
+all        99.2%          98.8%          99.2%          99.1%
 ========== ============== ============== ============== ==============
 
-The run judged 6,840 lines and 1,700 branches of the default build and
-5,545 lines and 1,420 branches of the build without options. No waiver was
-needed. It failed on two cover points, ``c_setup_at_release`` and
-``c_wr_full``, which no test hits under Verilator. Its builds took 67 min
-and its tests 27 min of CPU time, so ``make coverage`` takes about 47 min on
-two cores, and longer once the tests of section 5 that fail under Verilator
-run to their end. The builds of ``tb_acq_writer``, ``tb_health`` and
-``tb_engine`` take 1,340 s of that.
+The run judged 6,742 lines and 1,680 branches of the default build and
+5,434 lines and 1,398 branches of the build without options, with no
+waiver. 373 tests passed, and the three known issues of section 5 left no
+data file, as their tests end in ``$fatal``. Every cover point of section 4
+was hit, the rarest being ``c_access_at_release`` and ``c_reset_apb`` and
+``c_reset_axi`` (once each), ``c_setup_at_release`` (twice, both in
+``apb_reset``) and ``c_header_slverr`` (3 cycles). The layout build gave
+99.2% of lines and 98.8% of branches, not judged.
+
+Most missed lines of ``rtl/common/`` are branches of ``rdg_ram_1p`` for
+sizes and macros that no build uses. The other holes are the default arms
+of complete state cases and the following cases, which no test reaches:
+clipping of the compounder's accumulator and samples, an abort in the cycle
+in which the sequencer takes a job's check result, a collection-buffer
+overflow at the end of a record while the header snapshot is busy, the
+linear repair fallback in the default build and a few arithmetic corners of
+the FFT output buffer, the Stolt reciprocal and square root and the sinc
+table.
+
+The run took 52 CPU-minutes (3,011 s user and 111 s system) and 36 minutes
+of wall time with ``JOBS=4`` on a shared 8-core machine, with 33.2 minutes
+in the tests. Its unit builds were left from an earlier run and only
+relinked. The builds of that earlier run, at ``-O1`` throughout, took 69.8
+CPU-minutes, 20.2 of them in the three ``tb_top`` builds. The slowest tests
+are ``rand_3`` (356 s), ``rand_5`` (109 s), ``acq_counter_saturation``
+(95 s) and ``regs_gcnt_saturation`` (85 s).
 
 5. Known gaps
 =============
@@ -612,18 +718,39 @@ The following gaps remain in this plan.
   small energies. At medians of 0.8 to 4 million the closest distances found
   with the seed of ``dv/tests/top.list`` lie between 2,762 and 200,814, so a
   fault that moves a large product by less than that is caught only where it
-  also acts at small energies. The
-  test has not been run against mutants of the statistics unit.
-* A record that gets an error response on its data bursts has no header and
-  no marks in the model. Whether its ``CH_DEAD`` and ``CH_HOT`` count is not
+  also acts at small energies. The hot-ratio product is kept in carry-save
+  form, and its carry term was zero in every record of seed 70, so faults
+  that zero, halve or mask that term passed ``health_limits`` there. Of five
+  other seeds run with the carry term zeroed, two failed (102 and 106), which
+  ``health_limits_s2`` and ``_s3`` now run. The same faults in the carry
+  term of the dead-ratio product pass ``health_limits`` on seeds 70, 102 and
+  106, and with ``+WIDE_DEAD`` (dead ratios of 354 to 942) on seeds 101 to
+  104 and 106, so no test shows that term non-zero. Faults that add to it
+  or invert its lowest bit are caught. The faults planted in the hot term,
+  in a copy of the tree and listed as deliberate test bugs in
+  ``dv/planted_faults.tsv``, are in the following table, in which a test
+  that fails has caught the fault.
+
+  ========================================= =========== =========== ===========
+  Fault in the hot-ratio carry term          Seed 70     Seed 102    Seed 106
+  ========================================= =========== =========== ===========
+  Term zeroed                                passes      fails       fails
+  Term halved                                passes      fails       fails
+  Lower half of the term only                passes      fails       passes
+  Upper half of the term only                passes      fails       fails
+  Lowest bit of the term inverted            fails       not run     not run
+  One added to the term                      fails       not run     not run
+  One taken from the term                    fails       not run     not run
+  ========================================= =========== =========== ===========
+* A record whose data burst gets an error response before its end has no
+  header, and ``health_bus_error`` checks that its marks do not count. A data
+  burst whose error response comes after the marks are complete is not
   tested.
-* Counter saturation is tested for ``CH_OVR`` only. The 32-bit global
-  counters would need billions of events. ``CH_DEAD``, ``CH_HOT`` and
-  ``CH_IMPULSE`` count at most one or a few thousand per record, and
-  ``CH_DDC_SAT`` and ``CH_DC_SAT`` at most ``L`` or ``4 L``, so they would need
-  17 to 65,535 records of 1,024 samples.
-* The W1C strobe rule is tested on byte 0 of ``IRQ_STATUS`` only. The one
-  source in byte 1 is DESC_EMPTY, which ``reg_fields`` does not raise.
+* Counter saturation is tested for ``CH_OVR``, ``CH_DC_SAT`` and
+  ``CH_IMPULSE`` only. The 32-bit global counters would need billions of
+  events. ``CH_DEAD`` and ``CH_HOT`` count at most one per record and
+  ``CH_DDC_SAT`` at most ``L``, so they would need 64 to 65,535 records of
+  1,024 samples.
 * The robustness tests run at 0 degrees only.
 * Guard faults cannot be provoked through the ports, because every buffer that
   passes the checks lies inside its window. Only the unit tests reach them.
@@ -643,29 +770,33 @@ The following gaps remain in this plan.
   the model replays, so a start pulse refused by ``ACQ_EN = 0`` can only be
   placed before the point from which the model replays.
 * Per-channel counters are read for three random channels per check, not all 64.
-* ``a_filled_held`` of ``rdg_slot_table.sv`` takes its operand through a
-  net, which Verilator 5.052 needs. The figures of section 4.1 were measured
-  with that change in a copy of the tree. There ``a_filled_held`` failed under
-  Verilator in every test with a filled slot, where Poppy passes the same
-  tests, so those lines were left out of the verdicts, and the cause has not
-  been found. Five tests stopped at Verilator's error limit on them.
-* Under Verilator ``rand_pass4_fault`` fails, because the solver reports the
-  round constraints of ``rdg_rand_round.svh`` unsatisfied and the rounds
-  differ from Poppy's.
-* Three other Verilator failures of that run came from the testbench and the
-  model, and were fixed after it. Verilator sorts a queue of signed values as
-  unsigned, which moved the median of the model's impulse predictions on hot
-  channels, so the model's median now sorts by insertion. The compounder
-  testbench offered a beat again in the cycle of a flush, which took it twice.
-  The impulse echo test could place its echo where the blanking or the record
+* Verilator 5.052 keeps one sampled copy of a net declared inside a generate
+  loop for every iteration of the loop, so ``$past`` or ``$stable`` of such a
+  net compares each iteration with the history of the first. It also cannot
+  take ``$past`` of an element of an unpacked array. ``a_filled_held`` of
+  ``rdg_slot_table.sv`` and ``a_never_wraps`` and ``a_holds_at_full`` of
+  ``rdg_regs_chan_counters.sv`` were written on such nets and failed under
+  Verilator only. They now read a packed select of an array of the module,
+  with the same properties, and both simulators fail them on a planted
+  change of a FILLED slot and on a counter that wraps. No other
+  assertion of ``rtl/`` takes a sampled value of a net of a generate loop.
+* Verilator fixes the bucket of every ``dist`` before it solves, so a
+  ``dist`` that meets a forced value fails in most draws. The forced memory
+  fault and control action of ``rdg_round`` replace their ``dist`` instead,
+  which lets ``rand_pass4_fault`` solve. Poppy draws the same rounds as
+  before.
+* Three other Verilator failures came from the testbench and the model and
+  were fixed. Verilator sorts a queue of signed values as unsigned, which
+  moved the median of the model's impulse predictions on hot channels, so
+  the model's median now sorts by insertion. The compounder testbench
+  offered a beat again in the cycle of a flush, which took it twice. The
+  impulse echo test could place its echo where the blanking or the record
   end cut it near its peak, which the rule and the model both replace. The
   repair's ``a_angle_converged`` now checks only known angles of valid beats.
-  These fixes were run in Poppy and on single tests under Verilator, but the
-  whole ``make coverage`` has not been run since.
 * ``tb_acq_writer``, ``tb_health`` and ``tb_engine`` keep their checks in
   module tasks, which Verilator inlines (a function of 203,000 lines in the
-  acquisition writer's health build), so their builds take 100 to 655 s of CPU
-  time.
+  acquisition writer's health build), so their builds took 100 to 720 s of
+  CPU time at ``-O1`` (section 3.4).
 
 The known issues are listed in the following table.
 

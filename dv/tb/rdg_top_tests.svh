@@ -217,21 +217,29 @@ endtask
 // Register tests
 // -----------------------------------------------------------------------------
 task automatic test_reg_reset();
-  // Read data of an access that must fail is not checked
-  /* verilator lint_off UNUSEDSIGNAL */
   bit [31:0] value;
-  /* verilator lint_on UNUSEDSIGNAL */
   build_reg_table();
   env.apb.read_check(REG_BUILD, BUILD_WORD, '1, 1'b0, "BUILD of the build under test");
   check_reset_values("after reset");
 
-  // Write and read back every writable field, with random strobes
+  // Write and read back every writable field, with random strobes. The
+  // tail is kept below the random ring size, which refuses any other value.
   foreach (reg_table[i]) begin
     bit [31:0] data = $urandom;
     bit [3:0]  strb = 4'($urandom);
-    bit [31:0] byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    bit [31:0] byte_mask;
     if (reg_table[i].read_only || reg_table[i].rw_mask == 0) continue;
     if (reg_table[i].addr >= REG_RING_BASE_LO && reg_table[i].addr <= REG_RING_SLOTS) data = data & 32'hFFFF_FFF0;
+    if (reg_table[i].addr == REG_DESC_TAIL) begin
+      env.apb.read(REG_DESC_COUNT, value);
+      if (value == 0) begin
+        env.apb.write(REG_DESC_TAIL, data, 4'hF, 1'b1);
+        continue;
+      end
+      data = $urandom_range(value - 1, 0);
+      strb = 4'hF;
+    end
+    byte_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
     env.apb.write(reg_table[i].addr, data, strb);
     env.apb.read_check(reg_table[i].addr,
                        ((data & byte_mask) | (reg_table[i].reset & ~byte_mask)) & reg_table[i].rw_mask,
@@ -289,6 +297,26 @@ task automatic test_apb_reset();
   env.reset(5);
   env.apb.write(REG_IRQ_ENABLE, 32'h1A5);
   env.apb.read_check(REG_IRQ_ENABLE, 32'h1A5, '1, 1'b0, "IRQ_ENABLE written in the first cycle");
+
+  // Setup phase sampled by the edge that ends reset, as from a requester
+  // whose own reset was released earlier
+  env.assert_reset();
+  fork
+    env.release_reset(5);
+    begin
+      env.wait_cycles(5);
+      env.apb.write(REG_IRQ_ENABLE, 32'h0C3);
+    end
+  join
+  env.apb.read_check(REG_IRQ_ENABLE, 32'h0C3, '1, 1'b0, "IRQ_ENABLE written at the release edge");
+  env.assert_reset();
+  fork
+    env.release_reset(5);
+    begin
+      env.wait_cycles(5);
+      env.apb.read_check(REG_ID, 32'h5244_4746, '1, 1'b0, "ID read at the release edge");
+    end
+  join
 
   // An access waiting in reset completes in the first cycle after the release
   env.wait_cycles(3);
@@ -363,6 +391,16 @@ endtask
 
 task automatic test_acq_128();
   run_acquisitions(128, 2, 4, 1'b1);
+endtask
+
+// Write responses slower than two tile groups of the writer, so that 16
+// bursts are outstanding before the first response returns
+task automatic test_acq_slow_b();
+  env.mem.b_lat_min = 400;
+  env.mem.b_lat_max = 440;
+  run_acquisitions(64, 2, 4, 1'b1);
+  if (wr_outstanding_peak < MAX_OUTSTANDING)
+    fail($sformatf("at most %0d write bursts outstanding, so the case was not reached", wr_outstanding_peak));
 endtask
 
 // Two slots, three acquisitions and no job: the third is dropped
@@ -1588,6 +1626,7 @@ task automatic run_test(string name);
     "acq_64":            test_acq_64();
     "acq_128":           test_acq_128();
     "acq_ring_full":     test_acq_ring_full();
+    "acq_slow_b":        test_acq_slow_b();
     "acq_short_frame":   test_acq_short_frame();
     "acq_lost_sync":     test_acq_lost_sync();
     "acq_slverr_data":   test_acq_slverr_data();

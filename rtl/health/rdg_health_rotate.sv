@@ -8,7 +8,9 @@ module rdg_health_rotate
 (
     input  logic       i_clk,
     input  cplx16_t    i_data,
-    input  rep_phase_t i_phase,
+    // The rotation is by the phase step i_near_phase - i_far_phase
+    input  rep_phase_t i_near_phase,
+    input  rep_phase_t i_far_phase,
     // Element and angle before the steps of the last stage, which the caller
     // takes together with the pair sum
     output rep_coord_t o_re,
@@ -37,8 +39,8 @@ module rdg_health_rotate
   localparam int START_WIDTH = turn_width(0);
 
   // Stage 0 is taken from the inputs, so its registers are left out
-  rep_coord_t                 x_r       [1:REP_STAGES-1];
-  rep_coord_t                 y_r       [1:REP_STAGES-1];
+  rep_coord_t                 x_r          [1:REP_STAGES-1];
+  rep_coord_t                 y_r          [1:REP_STAGES-1];
   // Every stage drives its own slice of the angles
   wire        [TURN_BITS-1:0] turn;
 
@@ -46,11 +48,14 @@ module rdg_health_rotate
   // Half turn and first step
   // ---------------------------------------------------------------------------
   // The inputs are registered first, because they come from the window
-  // multiplexers and the phase subtraction behind the buffer. The half turn
-  // and the first step are then taken together, each coordinate as one sum
-  // of the two inputs, either of them negated.
+  // multiplexers and the phase buffer, whose read takes half the clock. The
+  // phase step, the half turn and the first step are then taken together.
+  // The four signed sums of the two coordinates do not wait for the phase
+  // step, which only picks one of them for each output.
   cplx16_t                    data_r;
-  rep_phase_t                 phase_r;
+  rep_phase_t                 near_phase_r;
+  rep_phase_t                 far_phase_r;
+  rep_phase_t                 phase;
   rep_coord_t                 re_in;
   rep_coord_t                 im_in;
   logic                       flip;
@@ -58,17 +63,23 @@ module rdg_health_rotate
   rep_phase_t                 rest;
   rep_coord_t                 x_first;
   rep_coord_t                 y_first;
+  rep_coord_t                 sum_pp;
+  rep_coord_t                 sum_pn;
+  rep_coord_t                 sum_np;
+  rep_coord_t                 sum_nn;
   angle_t                     z_start;
 
   always_ff @(posedge i_clk) begin
-    data_r  <= i_data;
-    phase_r <= i_phase;
+    data_r       <= i_data;
+    near_phase_r <= i_near_phase;
+    far_phase_r  <= i_far_phase;
   end
 
+  assign phase     = near_phase_r - far_phase_r;
   assign re_in     = rep_coord_t'(data_r.re) <<< REP_GUARD;
   assign im_in     = rep_coord_t'(data_r.im) <<< REP_GUARD;
-  assign flip      = phase_r[REP_PHASE_W-1] ^ phase_r[REP_PHASE_W-2];
-  assign rest      = {phase_r[REP_PHASE_W-1] ^ flip, phase_r[REP_PHASE_W-2:0]};
+  assign flip      = phase[REP_PHASE_W-1] ^ phase[REP_PHASE_W-2];
+  assign rest      = {phase[REP_PHASE_W-1] ^ flip, phase[REP_PHASE_W-2:0]};
   assign z_start   = {rest, (REP_ANGLE_W - REP_PHASE_W)'(0)};
   assign clockwise = z_start[REP_ANGLE_W-1];
 
@@ -79,8 +90,35 @@ module rdg_health_rotate
         rep_coord_t'(negate_a) + rep_coord_t'(negate_b);
   endfunction
 
-  assign x_first = signed_sum(re_in, flip, im_in, clockwise == flip);
-  assign y_first = signed_sum(im_in, flip, re_in, clockwise != flip);
+  assign sum_pp = signed_sum(re_in, 1'b0, im_in, 1'b0);
+  assign sum_pn = signed_sum(re_in, 1'b0, im_in, 1'b1);
+  assign sum_np = signed_sum(re_in, 1'b1, im_in, 1'b0);
+  assign sum_nn = signed_sum(re_in, 1'b1, im_in, 1'b1);
+
+  // For the flip f and the direction c of the first step:
+  // x' = (-1)^f re + (-1)^(c == f) im and y' = (-1)^(c != f) re + (-1)^f im
+  always_comb begin
+    unique case ({
+      flip, clockwise
+    })
+      2'b00: begin
+        x_first = sum_pn;
+        y_first = sum_pp;
+      end
+      2'b01: begin
+        x_first = sum_pp;
+        y_first = sum_np;
+      end
+      2'b10: begin
+        x_first = sum_np;
+        y_first = sum_nn;
+      end
+      default: begin
+        x_first = sum_nn;
+        y_first = sum_pn;
+      end
+    endcase
+  end
 
   assign turn[0+:START_WIDTH] = START_WIDTH'(z_start);
 
@@ -118,7 +156,7 @@ module rdg_health_rotate
 
       a_first_step :
       assert property (@(posedge i_clk) !$isunknown(
-          {data_r, phase_r}
+          {data_r, near_phase_r, far_phase_r}
       ) |-> (x_unused == x_first) && (y_unused == y_first))
       else $error("%m: first step differs from the shared step");
     end else begin : g_next

@@ -14,11 +14,11 @@ module rdg_seq_queue
     input logic i_rst_n,
 
     // Registers
-    input desc_cfg_t                         i_desc_cfg,
-    input logic      [  AXI_ADDR_W-1:0]      i_ring_base,
-    input logic      [    STRIDE_W-1:0]      i_ring_stride,
-    input logic      [RING_SLOTS_W-1:0]      i_ring_slots,
-    input geom_cfg_t                         i_geom_cfg,
+    input desc_cfg_t                    i_desc_cfg,
+    input logic      [  AXI_ADDR_W-1:0] i_ring_base,
+    input logic      [    STRIDE_W-1:0] i_ring_stride,
+    input logic      [RING_SLOTS_W-1:0] i_ring_slots,
+    input geom_cfg_t                    i_geom_cfg,
 
     // Sequencer
     input  logic                  i_idle,
@@ -52,15 +52,19 @@ module rdg_seq_queue
   // ===========================================================================
   // Raw-record ring extent
   // ===========================================================================
-  // The product is formed from two half-stride products, registered before
-  // they are added, so the multiply spans two stages. The end is summed in
-  // halves, the low half with its carry first, because the ring base comes
-  // from a register with a wide fan-out.
+  // The stride and the slot count are registered here first, because their
+  // registers drive the register file as well. The product is formed from
+  // two half-stride products, registered before they are added, so the
+  // multiply spans two stages. The end is summed in halves, the low half with
+  // its carry first, because the ring base comes from a register with a wide
+  // fan-out.
   localparam int STRIDE_LOW_W = STRIDE_W / 2;
   localparam int RING_BYTES_W = STRIDE_W + RING_SLOTS_W;
   localparam int END_LOW_W = END_W / 2;
   localparam int END_HIGH_W = END_W - END_LOW_W;
 
+  logic [                          STRIDE_W-1:0] ring_stride_r;
+  logic [                      RING_SLOTS_W-1:0] ring_slots_r;
   logic [         STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_low_r;
   logic [STRIDE_W-STRIDE_LOW_W+RING_SLOTS_W-1:0] ring_part_high_r;
   logic [                      RING_BYTES_W-1:0] ring_bytes_q_r;
@@ -74,6 +78,8 @@ module rdg_seq_queue
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ring_stride_r    <= '0;
+      ring_slots_r     <= '0;
       ring_part_low_r  <= '0;
       ring_part_high_r <= '0;
       ring_bytes_q_r   <= '0;
@@ -81,29 +87,32 @@ module rdg_seq_queue
       ring_end_high_r  <= '0;
       o_ring_end       <= '0;
     end else begin
-      ring_part_low_r  <= i_ring_stride[STRIDE_LOW_W-1:0] * i_ring_slots;
-      ring_part_high_r <= i_ring_stride[STRIDE_W-1:STRIDE_LOW_W] * i_ring_slots;
+      ring_stride_r <= i_ring_stride;
+      ring_slots_r <= i_ring_slots;
+      ring_part_low_r <= ring_stride_r[STRIDE_LOW_W-1:0] * ring_slots_r;
+      ring_part_high_r <= ring_stride_r[STRIDE_W-1:STRIDE_LOW_W] * ring_slots_r;
       ring_bytes_q_r   <= (RING_BYTES_W'(ring_part_high_r) << STRIDE_LOW_W) +
                           RING_BYTES_W'(ring_part_low_r);
       ring_end_low_r   <= (END_LOW_W + 1)'(ring_base_ext[END_LOW_W-1:0]) +
                           (END_LOW_W + 1)'(ring_bytes_ext[END_LOW_W-1:0]);
-      ring_end_high_r  <= ring_base_ext[END_W-1:END_LOW_W] + ring_bytes_ext[END_W-1:END_LOW_W];
-      o_ring_end       <= {ring_end_high_r + END_HIGH_W'(ring_end_low_r[END_LOW_W]),
-                           ring_end_low_r[END_LOW_W-1:0]};
+      ring_end_high_r <= ring_base_ext[END_W-1:END_LOW_W] + ring_bytes_ext[END_W-1:END_LOW_W];
+      o_ring_end <= {
+        ring_end_high_r + END_HIGH_W'(ring_end_low_r[END_LOW_W]), ring_end_low_r[END_LOW_W-1:0]
+      };
     end
   end
 
   // ===========================================================================
   // Descriptor fetch and checks
   // ===========================================================================
-  logic                    fetch_allow;
-  logic                    fetch_busy;
-  logic                    fetch_valid;
-  logic                    fetch_fatal;
-  logic                    ring_empty;
-  logic   [  NUM_BUFS-1:0] fetch_addr_high;
-  logic                    check_busy;
-  logic                    check_valid;
+  logic                fetch_allow;
+  logic                fetch_busy;
+  logic                fetch_valid;
+  logic                fetch_fatal;
+  logic                ring_empty;
+  logic [NUM_BUFS-1:0] fetch_addr_high;
+  logic                check_busy;
+  logic                check_valid;
 
   rdg_desc_fetch u_fetch (
       .i_clk       (i_clk),
@@ -155,17 +164,17 @@ module rdg_seq_queue
   // ---------------------------------------------------------------------------
   // The fetch and check units hold the descriptor and its result until the
   // next fetch, which is not allowed while one is waiting.
-  logic                  pend_valid_r;
-  logic                  fatal_pend_r;
+  logic pend_valid_r;
+  logic fatal_pend_r;
 
   assign o_take             = i_idle && !fatal_pend_r && pend_valid_r;
   assign o_stop_fatal_fetch = i_idle && fatal_pend_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_valid_r       <= 1'b0;
-      fatal_pend_r       <= 1'b0;
-      o_fatal_index      <= '0;
+      pend_valid_r  <= 1'b0;
+      fatal_pend_r  <= 1'b0;
+      o_fatal_index <= '0;
     end else begin
       if (check_valid) begin
         pend_valid_r <= 1'b1;
@@ -173,8 +182,8 @@ module rdg_seq_queue
         pend_valid_r <= 1'b0;
       end
       if (fetch_fatal) begin
-        fatal_pend_r       <= 1'b1;
-        o_fatal_index      <= o_index;
+        fatal_pend_r  <= 1'b1;
+        o_fatal_index <= o_index;
       end else if (o_stop_fatal_fetch) begin
         fatal_pend_r <= 1'b0;
       end

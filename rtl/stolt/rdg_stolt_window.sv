@@ -11,40 +11,40 @@ module rdg_stolt_window
     parameter  int WIN          = 6,
     localparam int LINE_SLOTS   = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W  = $clog2(LINE_SLOTS),
-    localparam int BAND_W        = FFT_MAX_LOG2 + 2,
-    localparam int BANKS         = LOAD_BANKS,
-    localparam int TAG_W         = LOAD_STRIP_W + POS_W + LINE_SLOT_W
+    localparam int BAND_W       = FFT_MAX_LOG2 + 2,
+    localparam int BANKS        = LOAD_BANKS,
+    localparam int TAG_W        = LOAD_STRIP_W + POS_W + LINE_SLOT_W
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_flush,
-    input  logic                             i_en_up,
-    input  logic                             i_en_down,
-    input  logic                             i_sinc,
-    input  logic          [       BAND_W-2:0] i_band_last,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    input  logic                      i_en_up,
+    input  logic                      i_en_down,
+    input  logic                      i_sinc,
+    input  logic    [     BAND_W-2:0] i_band_last,
     // Entry to the read stage
-    input  logic          [ LINE_SLOT_W-1:0] i_slot_pre,
-    input  logic                             i_first_pre,
-    input  logic                             i_valid_pre,
-    input  logic          [       BAND_W-1:0] i_top_pre,
+    input  logic    [LINE_SLOT_W-1:0] i_slot_pre,
+    input  logic                      i_first_pre,
+    input  logic                      i_valid_pre,
+    input  logic    [     BAND_W-1:0] i_top_pre,
     // Read stage
-    input  logic                             i_v_rd,
-    input  logic                             i_prefetch,
-    output logic          [       POS_W-1:0] o_need_pos_pre,
-    output logic                             o_valid_rd,
-    output logic                             o_reload_rd,
-    output logic          [       POS_W-1:0] o_need_pos,
+    input  logic                      i_v_rd,
+    input  logic                      i_prefetch,
+    output logic    [      POS_W-1:0] o_need_pos_pre,
+    output logic                      o_valid_rd,
+    output logic                      o_reload_rd,
+    output logic    [      POS_W-1:0] o_need_pos,
     // Column load
-    input  logic                             i_wr_en,
-    input  logic          [       POS_W-1:0] i_wr_pos,
-    input  logic          [ LINE_SLOT_W-1:0] i_wr_slot,
-    input  cplx16_t       [             1:0] i_wr_data,
-    input  logic          [       TAG_W-1:0] i_wr_tag,
-    output logic          [       TAG_W-1:0] o_wr_front,
-    output logic          [       BANKS-1:0] o_wr_full,
-    output logic                             o_wr_idle,
+    input  logic                      i_wr_en,
+    input  logic    [      POS_W-1:0] i_wr_pos,
+    input  logic    [LINE_SLOT_W-1:0] i_wr_slot,
+    input  cplx16_t [            1:0] i_wr_data,
+    input  logic    [      TAG_W-1:0] i_wr_tag,
+    output logic    [      TAG_W-1:0] o_wr_front,
+    output logic    [      BANKS-1:0] o_wr_full,
+    output logic                      o_wr_idle,
     // Taps, three stages after the read stage
-    output cplx16_t       [         WIN-1:0] o_taps
+    output cplx16_t [        WIN-1:0] o_taps
 );
 
   localparam int BANK_W = $clog2(BANKS);
@@ -65,16 +65,16 @@ module rdg_stolt_window
   // ---------------------------------------------------------------------------
   // Slot state and read stage entry
   // ---------------------------------------------------------------------------
-  logic [     BAND_W-1:0] end_r      [LINE_SLOTS];
+  logic [    BAND_W-1:0] end_r        [LINE_SLOTS];
   logic [LINE_SLOTS-1:0] fresh_r;
   logic                  first_pre;
-  logic [     BAND_W-1:0] step_pre;
+  logic [    BAND_W-1:0] step_pre;
   logic                  reload_pre;
   logic [           2:0] count_pre;
-  logic [     BAND_W-1:0] need_row_pre;
+  logic [    BAND_W-1:0] need_row_pre;
 
-  assign first_pre  = i_first_pre || fresh_r[i_slot_pre];
-  assign step_pre   = i_top_pre - end_r[i_slot_pre];
+  assign first_pre = i_first_pre || fresh_r[i_slot_pre];
+  assign step_pre = i_top_pre - end_r[i_slot_pre];
   assign reload_pre = first_pre
       || (step_pre >= (i_sinc ? BAND_W'(SINC_RELOAD_STEP) : BAND_W'(LINEAR_ROWS)));
 
@@ -88,7 +88,7 @@ module rdg_stolt_window
     end
   end
 
-  assign need_row_pre = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
+  assign need_row_pre   = (i_top_pre > {1'b0, i_band_last}) ? {1'b0, i_band_last} : i_top_pre;
   assign o_need_pos_pre = POS_W'(need_row_pre >> 1);
 
   logic [LINE_SLOT_W-1:0] slot_rd_r;
@@ -96,7 +96,7 @@ module rdg_stolt_window
   logic                   first_rd_r;
   logic                   reload_rd_r;
   logic [            2:0] count_rd_r;
-  logic [      BAND_W-1:0] top_rd_r;
+  logic [     BAND_W-1:0] top_rd_r;
   logic [      POS_W-1:0] need_pos_rd_r;
 
   always_ff @(posedge i_clk) begin
@@ -146,32 +146,58 @@ module rdg_stolt_window
   // words of successive beats of the load fall in different banks.
   logic                          read_normal;
   logic                          read_prefetch;
-  logic signed [     SROW_W-1:0] read_top;
-  logic signed [     SROW_W-2:0] read_word;
-  logic        [            2:0] read_count;
-  logic        [      BANKS-1:0] rd_en;
-  logic        [     ADDR_W-1:0] rd_addr       [BANKS];
-  cplx16_t     [      BANKS-1:0][1:0] rdata;
+  logic signed [SROW_W-1:0]      read_top;
+  logic        [       2:0]      read_count;
+  logic        [ BANKS-1:0]      rd_en;
+  logic        [ADDR_W-1:0]      rd_addr       [BANKS];
+  cplx16_t     [ BANKS-1:0][1:0] rdata;
+
+  // Both kinds of read, normal and prefetch, are planned from the read stage
+  // registers, and the enables of the stage, which come late from the other
+  // lanes and the output queue, only pick one plan
+  localparam int PLANS = 2;
+
+  logic signed [SROW_W-1:0] plan_top  [PLANS];
+  logic        [       2:0] plan_count[PLANS];
+  logic        [ BANKS-1:0] plan_en   [PLANS];
+  logic        [ADDR_W-1:0] plan_addr [PLANS] [BANKS];
+
+  assign plan_top[0]   = $signed({1'b0, top_rd_r});
+  assign plan_top[1]   = plan_top[0] - SROW_W'(SINC_RELOAD_ROWS);
+  assign plan_count[0] = count_rd_r;
+  assign plan_count[1] = 3'(PREFETCH_ROWS);
+
+  always_comb begin
+    for (int plan = 0; plan < PLANS; plan++) begin
+      logic signed [SROW_W-2:0] plan_word;
+      plan_en[plan] = '0;
+      for (int k = 0; k < READ_ROWS; k++) begin
+        logic signed [SROW_W-1:0] row;
+        logic        [BANK_W-1:0] bank;
+        row  = plan_top[plan] - SROW_W'(k);
+        bank = BANK_W'((row >>> 1) + SROW_W'(slot_rd_r));
+        if ((3'(k) < plan_count[plan]) && (row >= 0) && (row <= $signed({2'b0, i_band_last}))) begin
+          plan_en[plan][bank] = 1'b1;
+        end
+      end
+      plan_word = (SROW_W - 1)'(plan_top[plan] >>> 1);
+      for (int b = 0; b < BANKS; b++) begin
+        logic signed [SROW_W-2:0] word;
+        word = plan_word - (SROW_W - 1)'(BANK_W'(plan_word + (SROW_W - 1)'(slot_rd_r)
+            - (SROW_W - 1)'(b)));
+        plan_addr[plan][b] = {slot_rd_r, COLUMN_W'(word >>> BANK_W)};
+      end
+    end
+  end
 
   assign read_normal   = i_en_up && i_v_rd && valid_rd_r;
   assign read_prefetch = i_prefetch && o_reload_rd;
-  assign read_top      = read_prefetch ? ($signed({1'b0, top_rd_r}) - SROW_W'(SINC_RELOAD_ROWS))
-                                       : $signed({1'b0, top_rd_r});
-  assign read_count    = read_prefetch ? 3'(PREFETCH_ROWS) : count_rd_r;
-  assign read_word     = (SROW_W - 1)'(read_top >>> 1);
+  assign read_top      = read_prefetch ? plan_top[1] : plan_top[0];
+  assign read_count    = read_prefetch ? plan_count[1] : plan_count[0];
+  assign rd_en         = read_prefetch ? plan_en[1] : (read_normal ? plan_en[0] : '0);
 
-  always_comb begin
-    rd_en = '0;
-    for (int k = 0; k < READ_ROWS; k++) begin
-      logic signed [SROW_W-1:0] row;
-      logic        [BANK_W-1:0] bank;
-      row  = read_top - SROW_W'(k);
-      bank = BANK_W'((row >>> 1) + SROW_W'(slot_rd_r));
-      if ((read_normal || read_prefetch) && (3'(k) < read_count) && (row >= 0)
-          && (row <= $signed({2'b0, i_band_last}))) begin
-        rd_en[bank] = 1'b1;
-      end
-    end
+  for (genvar b = 0; b < BANKS; b++) begin : g_read_address
+    assign rd_addr[b] = read_prefetch ? plan_addr[1][b] : plan_addr[0][b];
   end
 
   // ---------------------------------------------------------------------------
@@ -180,23 +206,18 @@ module rdg_stolt_window
   // The banks have one port, so a load write waits in its bank's queue until
   // the bank is not read. The front is the oldest beat not yet written, and
   // a read waits for the front to pass the beat that holds its highest row.
-  logic [ BANK_W-1:0] wr_bank;
-  logic [ ADDR_W-1:0] wr_addr;
-  logic [  BANKS-1:0] queue_empty;
-  logic [  BANKS-1:0] drain;
-  logic [  TAG_W-1:0] head_tag  [BANKS];
-  logic [ ADDR_W-1:0] head_addr [BANKS];
-  cplx16_t [      1:0] head_data [BANKS];
+  logic    [BANK_W-1:0] wr_bank;
+  logic    [ADDR_W-1:0] wr_addr;
+  logic    [ BANKS-1:0] queue_empty;
+  logic    [ BANKS-1:0] drain;
+  logic    [ TAG_W-1:0] head_tag    [BANKS];
+  logic    [ADDR_W-1:0] head_addr   [BANKS];
+  cplx16_t [       1:0] head_data   [BANKS];
 
   assign wr_bank = BANK_W'(i_wr_pos + POS_W'(i_wr_slot));
   assign wr_addr = {i_wr_slot, COLUMN_W'(i_wr_pos >> BANK_W)};
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    logic signed [SROW_W-2:0] word;
-
-    assign word = read_word - (SROW_W - 1)'(BANK_W'(read_word + (SROW_W - 1)'(slot_rd_r)
-        - (SROW_W - 1)'(b)));
-    assign rd_addr[b] = {slot_rd_r, COLUMN_W'(word >>> BANK_W)};
 
     rdg_fifo #(
         .WIDTH(ENTRY_W),
@@ -210,6 +231,7 @@ module rdg_stolt_window
         .i_pop  (drain[b]),
         .o_rdata({head_tag[b], head_addr[b], head_data[b]}),
         .o_empty(queue_empty[b]),
+        // Occupancy is not needed, o_full holds the column load back
         /* verilator lint_off PINCONNECTEMPTY */
         .o_count()
         /* verilator lint_on PINCONNECTEMPTY */
@@ -235,29 +257,31 @@ module rdg_stolt_window
   // Oldest head, or the next beat of the load when every queue is empty. The
   // front is registered, which only delays a read that waits for it. The
   // tag of a new pass reaches it long before the first read of that pass.
-  logic [TAG_W-1:0] pair_tag  [2];
-  logic [      1:0] pair_pend;
+  // Every pair of heads is compared side by side, equal tags going to the
+  // higher bank, and the head that comes first against all others is taken.
+  logic [BANKS-1:0] oldest;
   logic [TAG_W-1:0] front;
 
-  for (genvar h = 0; h < 2; h++) begin : g_front_pair
-    always_comb begin
-      pair_pend[h] = !queue_empty[2*h] || !queue_empty[2*h+1];
-      if (queue_empty[2*h+1]
-          || (!queue_empty[2*h] && (head_tag[2*h] < head_tag[2*h+1]))) begin
-        pair_tag[h] = head_tag[2*h];
-      end else begin
-        pair_tag[h] = head_tag[2*h+1];
+  always_comb begin
+    logic [BANKS-1:0] earlier[BANKS];
+    for (int i = 0; i < BANKS; i++) begin
+      for (int j = 0; j < BANKS; j++) begin
+        earlier[i][j] = (i < j) ? (head_tag[i] < head_tag[j]) : 1'b0;
       end
     end
-  end
-
-  always_comb begin
-    if (!pair_pend[0] && !pair_pend[1]) begin
-      front = i_wr_tag;
-    end else if (!pair_pend[1] || (pair_pend[0] && (pair_tag[0] < pair_tag[1]))) begin
-      front = pair_tag[0];
-    end else begin
-      front = pair_tag[1];
+    for (int i = 0; i < BANKS; i++) begin
+      oldest[i] = !queue_empty[i];
+      for (int j = 0; j < BANKS; j++) begin
+        if (i < j) begin
+          oldest[i] &= queue_empty[j] || earlier[i][j];
+        end else if (i > j) begin
+          oldest[i] &= queue_empty[j] || !earlier[j][i];
+        end
+      end
+    end
+    front = (queue_empty == '1) ? i_wr_tag : '0;
+    for (int i = 0; i < BANKS; i++) begin
+      front |= oldest[i] ? head_tag[i] : '0;
     end
   end
 
@@ -274,13 +298,13 @@ module rdg_stolt_window
   // ---------------------------------------------------------------------------
   // Each token writes the positions from its top position down by its row
   // count and shifts the rest of the window down by its step.
-  logic                       tok1_v_r;
-  logic                       tok1_real_r;
-  logic                       tok1_prefetch_r;
-  logic    [LINE_SLOT_W-1:0]  tok1_slot_r;
-  logic signed [SROW_W-1:0]   tok1_top_r;
-  logic    [            2:0]  tok1_count_r;
-  logic    [            2:0]  tok1_shift_r;
+  logic                          tok1_v_r;
+  logic                          tok1_real_r;
+  logic                          tok1_prefetch_r;
+  logic        [LINE_SLOT_W-1:0] tok1_slot_r;
+  logic signed [     SROW_W-1:0] tok1_top_r;
+  logic        [            2:0] tok1_count_r;
+  logic        [            2:0] tok1_shift_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,15 +352,15 @@ module rdg_stolt_window
   // read is issued while the downstream stages stall, so the words are taken
   // straight from the banks. The eight rows of the four bank words are
   // indexed by twice the bank plus the row parity.
-  cplx16_t [BANKS-1:0][1:0]  word_r;
-  cplx16_t [2*BANKS-1:0]     word_rows;
-  logic                      tok2_v_r;
-  logic                      tok2_real_r;
-  logic    [LINE_SLOT_W-1:0] tok2_slot_r;
-  logic    [            2:0] tok2_base_r;
-  logic    [            2:0] tok2_shift_r;
-  logic    [        WIN-1:0] tok2_in_band_r;
-  logic    [        WIN-1:0] tok2_write_r;
+  cplx16_t [      BANKS-1:0][1:0] word_r;
+  cplx16_t [    2*BANKS-1:0]      word_rows;
+  logic                           tok2_v_r;
+  logic                           tok2_real_r;
+  logic    [LINE_SLOT_W-1:0]      tok2_slot_r;
+  logic    [            2:0]      tok2_base_r;
+  logic    [            2:0]      tok2_shift_r;
+  logic    [        WIN-1:0]      tok2_in_band_r;
+  logic    [        WIN-1:0]      tok2_write_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_down) begin
@@ -383,7 +407,7 @@ module rdg_stolt_window
       end else if (i_sinc || (p >= WIN - LINEAR_ROWS)) begin
         for (int k = 0; k < WIN; k++) begin
           if ((p + k < WIN) && (tok2_shift_r == 3'(k))) begin
-            window_nxt[p] = window_r[tok2_slot_r][(p+k < WIN) ? p + k : WIN - 1];
+            window_nxt[p] = window_r[tok2_slot_r][(p+k<WIN)?p+k : WIN-1];
           end
         end
       end
@@ -420,8 +444,7 @@ module rdg_stolt_window
       i_wr_en |-> !o_wr_full[wr_bank]);
 
   a_no_read_in_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (|rd_en) |-> i_en_down);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|rd_en) |-> i_en_down);
 `endif
 
 endmodule

@@ -198,26 +198,38 @@ def read_grid(path, stage, macros):
 
 
 PDN_WARNING = re.compile(r"\[WARNING (PDN-\d+)\]")
+PDN_VIA_LAYERS = re.compile(r"No via inserted between (\S+) and (\S+) ")
 
 # Warnings of the grid stage that are counted but do not fail the run, with
-# the reason. Every other warning of that stage fails it.
+# the reason. A missing via is told apart by its layers. Every other warning
+# of that stage fails the run.
 PDN_ACCEPTED = {
     "PDN-0178": "a channel between macros too narrow for a strap; any rail left in it "
                 "is judged by the connectivity check",
     "PDN-0253": "row slivers that no strap reaches are removed before placement, "
                 "with no cell on them",
+    "PDN-0110 TopMetal1-TopMetal2": "a core strap crossing without its via; the straps "
+                                    "stay joined through the rails, which the "
+                                    "connectivity check judges",
 }
 
 
 def read_pdn_warnings(path):
-    """Return the count of each warning of the grid stage."""
+    """Return the count of each kind of warning of the grid stage."""
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     counts = {}
     for line in path.read_text(errors="replace").splitlines():
         match = PDN_WARNING.search(line)
-        if match:
-            counts[match.group(1)] = counts.get(match.group(1), 0) + 1
+        if not match:
+            continue
+        kind = match.group(1)
+        layers = PDN_VIA_LAYERS.search(line)
+        if kind == "PDN-0110":
+            if not layers:
+                raise ReportError(f"{path}: unparsed line {line!r}")
+            kind += f" {layers.group(1)}-{layers.group(2)}"
+        counts[kind] = counts.get(kind, 0) + 1
     return counts
 
 

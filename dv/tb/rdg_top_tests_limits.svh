@@ -6,6 +6,7 @@
 // Scene and exact energies
 // -----------------------------------------------------------------------------
 localparam int LIMIT_FIR_GAIN_PCT = 180;
+localparam int LIMIT_DRAWS = 16;
 
 typedef enum int {
   LIMIT_NONE,
@@ -211,39 +212,46 @@ task automatic test_health_limits();
     int                        floor_channel = -1;
     string                     kind = kinds[r];
 
-    if (bright) limit_scene(64, 500.0, 8000.0);
-    else limit_scene(64, 3.0, 30.0);
-    limit_energies(energy);
-    pick.dead_channel = -1;
-    pick.hot_channel  = -1;
-    case (kind)
-      "equal": begin
-        pick.floor      = 0;
-        pick.median     = rdg_health_model::median(energy, 0, pick.above);
-        pick.dead_ratio = 256;
-        pick.hot_ratio  = 256;
-      end
-      "dead_in":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b0, wide_dead);
-      "dead_out": pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b0, wide_dead);
-      "hot_in":   pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b1);
-      "hot_out":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b1);
-      "floor_in", "floor_out": begin
-        // The fifth lowest channel whose energy is at or above 2^24 in the bright records
-        int rank = 4;
-        if (bright) while (rank < NUM_CH - 1 && energy[energy_rank(energy, rank)] < 32'h0100_0000) rank++;
-        floor_channel   = energy_rank(energy, rank);
-        pick.floor      = energy[floor_channel] + (kind == "floor_out" ? 1 : 0);
-        pick.median     = rdg_health_model::median(energy, pick.floor, pick.above);
-        pick.dead_ratio = 0;
-        pick.hot_ratio  = 0;
-      end
-      default: begin
-        pick.floor      = 0;
-        pick.median     = rdg_health_model::median(energy, 0, pick.above);
-        pick.dead_ratio = 0;
-        pick.hot_ratio  = 0;
-      end
-    endcase
+    // A dim dead or hot case draws its scene again until a channel lands
+    // within one of the limit, because how close the nearest channel comes
+    // depends on the simulator's random sequence
+    for (int draw = 0; draw < LIMIT_DRAWS; draw++) begin
+      if (bright) limit_scene(64, 500.0, 8000.0);
+      else limit_scene(64, 3.0, 30.0);
+      limit_energies(energy);
+      pick.dead_channel = -1;
+      pick.hot_channel  = -1;
+      case (kind)
+        "equal": begin
+          pick.floor      = 0;
+          pick.median     = rdg_health_model::median(energy, 0, pick.above);
+          pick.dead_ratio = 256;
+          pick.hot_ratio  = 256;
+        end
+        "dead_in":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b0, wide_dead);
+        "dead_out": pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b0, wide_dead);
+        "hot_in":   pick = closest_limits(energy, LIMIT_OUTSIDE, LIMIT_INSIDE, 1'b1);
+        "hot_out":  pick = closest_limits(energy, LIMIT_INSIDE, LIMIT_OUTSIDE, 1'b1);
+        "floor_in", "floor_out": begin
+          // The fifth lowest channel whose energy is at or above 2^24 in the bright records
+          int rank = 4;
+          if (bright) while (rank < NUM_CH - 1 && energy[energy_rank(energy, rank)] < 32'h0100_0000) rank++;
+          floor_channel   = energy_rank(energy, rank);
+          pick.floor      = energy[floor_channel] + (kind == "floor_out" ? 1 : 0);
+          pick.median     = rdg_health_model::median(energy, pick.floor, pick.above);
+          pick.dead_ratio = 0;
+          pick.hot_ratio  = 0;
+        end
+        default: begin
+          pick.floor      = 0;
+          pick.median     = rdg_health_model::median(energy, 0, pick.above);
+          pick.dead_ratio = 0;
+          pick.hot_ratio  = 0;
+        end
+      endcase
+      if (bright || kind == "equal" || pick.dead_channel < 0 || pick.hot_channel < 0) break;
+      if (((kind.substr(0, 2) == "hot") ? pick.hot_gap : pick.dead_gap) <= 1) break;
+    end
     if ((kind.substr(0, 3) == "dead" || kind.substr(0, 2) == "hot") && (pick.dead_channel < 0 || pick.hot_channel < 0))
     begin
       fail($sformatf("record %0d (%s): no channel reaches the limits", r, kind));

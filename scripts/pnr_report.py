@@ -9,9 +9,10 @@ final report hook of syn/layout), the power-grid checks of the grid stage and
 of the final design (2_4_grid_check.rpt, 6_grid_check.rpt), the warnings of
 2_4_floorplan_pdn.log, 5_route_drc.rpt, the violation count of the last
 detailed route in 5_3_fillcell.log, the elapsed time of every stage log, and
-the totals of the synthesized netlist (cells_per_instance.txt). The exit
-status is 1 when a report is missing, a line of it is not understood, or a
-figure is out of bounds. With --grid-only, only the grid stage is checked,
+the totals of the synthesized netlist (cells_per_instance.txt). Grid-stage
+warnings fail the run unless tools/pnr_grid_warnings.tsv lists them with a
+reason. The exit status is 1 when a report is missing, a line of it is not
+understood, or a figure is out of bounds. With --grid-only, only the grid stage is checked,
 for a run that stopped after the floorplan.
 """
 
@@ -199,19 +200,23 @@ def read_grid(path, stage, macros):
 
 PDN_WARNING = re.compile(r"\[WARNING (PDN-\d+)\]")
 PDN_VIA_LAYERS = re.compile(r"No via inserted between (\S+) and (\S+) ")
+PDN_ACCEPTED_FILE = pathlib.Path(__file__).resolve().parent.parent / "tools" / "pnr_grid_warnings.tsv"
 
-# Warnings of the grid stage that are counted but do not fail the run, with
-# the reason. A missing via is told apart by its layers. Every other warning
-# of that stage fails the run.
-PDN_ACCEPTED = {
-    "PDN-0178": "a channel between macros too narrow for a strap; any rail left in it "
-                "is judged by the connectivity check",
-    "PDN-0253": "row slivers that no strap reaches are removed before placement, "
-                "with no cell on them",
-    "PDN-0110 TopMetal1-TopMetal2": "a core strap crossing without its via; the straps "
-                                    "stay joined through the rails, which the "
-                                    "connectivity check judges",
-}
+
+def read_accepted(path):
+    """Return the reason of each kind of grid-stage warning that does not fail the run."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    accepted = {}
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        fields = raw.split("\t")
+        if len(fields) != 3 or not re.fullmatch(r"PDN-\d+", fields[0]) or not fields[2].strip():
+            raise ReportError(f"{path}:{number}: unparsed line {raw!r}")
+        kind = fields[0] if fields[1] == "-" else f"{fields[0]} {fields[1]}"
+        accepted[kind] = fields[2].strip()
+    return accepted
 
 
 def read_pdn_warnings(path):
@@ -346,10 +351,11 @@ def check_grid(reports, logs, macros, stages):
         figures[stage], stage_faults = read_grid(reports / name, stage, macros)
         faults += stage_faults
     warnings = read_pdn_warnings(logs / "2_4_floorplan_pdn.log")
+    accepted = read_accepted(PDN_ACCEPTED_FILE)
     for code, count in sorted(warnings.items()):
-        if code not in PDN_ACCEPTED:
+        if code not in accepted:
             faults.append(f"{count} warnings {code} at the grid stage")
-    return figures, warnings, faults
+    return figures, {code: (count, accepted.get(code)) for code, count in warnings.items()}, faults
 
 
 def print_grid(figures, warnings, faults):
@@ -357,10 +363,10 @@ def print_grid(figures, warnings, faults):
     for stage, values in figures.items():
         print(f"{stage:<12}{values[('VDD', 'rows')]:>8}{values[('VDD', 'VDD!')]:>8}"
               f"{values[('VDD', 'VDDARRAY!')]:>11}{values[('VSS', 'VSS!')]:>8}")
-    print(f"{'Grid-stage warnings':<28}{sum(warnings.values()):>12}")
-    for code, count in sorted(warnings.items()):
-        if code in PDN_ACCEPTED:
-            print(f"  {count} {code} accepted: {PDN_ACCEPTED[code]}")
+    print(f"{'Grid-stage warnings':<28}{sum(count for count, _ in warnings.values()):>12}")
+    for code, (count, reason) in sorted(warnings.items()):
+        if reason is not None:
+            print(f"  {count} {code} accepted: {reason}")
     print(f"{'Grid faults':<28}{len(faults):>12}")
 
 

@@ -89,6 +89,13 @@ def kept_tree(modules, top):
     return order, parents
 
 
+def instance_paths(name, parents, top):
+    if name == top:
+        return [top]
+    return [f"{path}/{instance}" if path != top else instance
+            for parent, instance in parents[name] for path in instance_paths(parent, parents, top)]
+
+
 def write_candidate(texts, modules, name, path, boxes):
     # The module alone: its kept children stay as instances of black boxes,
     # each renamed to the box of its reference (a variant or a set of
@@ -264,6 +271,7 @@ def main():
             "reset": re.search(r"^\s*input\s+i_rst_n\s*;", texts[name], re.M) is not None,
             "wall": wall_base + (wall_per_100k * cells + 99_999) // 100_000,
             "candidate": os.path.join(out_dir, "in", name.replace("$", "_") + ".v"),
+            "instances": ",".join(instance_paths(name, parents, top)),
         }
         boxes = {}
         if entry["children"]:
@@ -278,10 +286,10 @@ def main():
         jobs.append(job)
 
     with open(os.path.join(out_dir, "plan.txt"), "w") as handle:
-        handle.write(f"{'job':<24} {'module':<22} {'cells':>9} {'macros':>6} {'wall':>6}  boxes / parameters\n")
+        handle.write(f"{'job':<26} {'module':<22} {'cells':>9} {'macros':>6} {'wall':>6}  instance; boxes; parameters\n")
         for job in jobs:
-            handle.write(f"{job['name']:<24} {job['rtl']:<22} {job['cells']:>9} {job['macros']:>6} {job['wall']:>6}  "
-                         f"{' '.join(job['boxes']) or '-'} / {' '.join(job['parameters']) or '-'}\n")
+            handle.write(f"{job['name']:<26} {job['rtl']:<22} {job['cells']:>9} {job['macros']:>6} {job['wall']:>6}  "
+                         f"{job['instances']}; {' '.join(job['boxes']) or '-'}; {' '.join(job['parameters']) or '-'}\n")
     if os.environ.get("EQUIV_PLAN_ONLY"):
         print(f"equiv_units: plan written to {out_dir}/plan.txt, no job run")
         return
@@ -299,11 +307,12 @@ def main():
     summary = os.path.join(out_dir, "summary.txt")
     failed = 0
     with open(summary, "w") as handle:
-        handle.write(f"{'unit':<24} {'cells':>9} {'macros':>6}  {'result':<11} {'time':>7}\n")
+        handle.write(f"{'unit':<26} {'cells':>9} {'macros':>6}  {'result':<11} {'time':>7}  instance\n")
         for job in jobs:
             outcome, seconds = results[job["name"]]
             failed += outcome != "equivalent"
-            handle.write(f"{job['name']:<24} {job['cells']:>9} {job['macros']:>6}  {outcome:<11} {seconds:>5.0f} s\n")
+            handle.write(f"{job['name']:<26} {job['cells']:>9} {job['macros']:>6}  {outcome:<11} {seconds:>5.0f} s"
+                         f"  {job['instances']}\n")
     with open(summary) as handle:
         print(handle.read(), end="")
     if failed:

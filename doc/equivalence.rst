@@ -1,0 +1,140 @@
+=====================================================
+Equivalence of the layout netlists with the RTL
+=====================================================
+
+1. Design of the proofs
+=======================
+
+The layout build (two FFT pipelines at 512 points, all three options) is
+synthesized with the module borders of its units kept. Each kept unit has
+the module name, ports and port directions of its RTL, and synthesis moves no
+constant, inversion or logic across its border. The units are the module
+instances of ``rdg_top`` and the sub-units of ``rdg_engine``. The Stolt
+interpolator was too large for one proof, so its two lanes
+(``rdg_stolt_lane``) are kept as units of their own. Inside a unit the logic
+is flattened and optimized as usual, but without the rewrites that are
+hardest to prove. The default and no-option builds optimize across the
+borders and are not proved.
+
+``make equiv-synth`` walks the kept modules of the synthesized netlist from
+the top down and proves each one against its own RTL, with the kept modules
+below it as black boxes. The top level, the engine and the Stolt
+interpolator therefore prove only their own glue logic. A black box has the
+same ports on both sides, and each of its input pins is compared as an
+output of the module around it. Each unit is proved with the parameters with
+which its parent instantiates it, and each lane with its own lane index.
+
+Every proof runs from reset. The reset input is held low for two clock
+cycles, and from then on every output and every black-box input must agree
+in every cycle, for any input sequence. Registers need not correspond one to
+one, so registers that synthesis merged or removed are allowed. A register
+without a reset may start in any state, provided that the RTL has a start
+state that behaves the same. The sine, reciprocal and square-root units have
+no reset input and are compared from any start state in the same way. A
+value that the RTL leaves open (an x) may be taken as any value.
+
+The SRAM macros are black boxes in both designs and are compared at their
+pins. Their contents and timing are outside the proof.
+
+Proofs of the parts chain into a proof of the whole, because every unit
+receives the same clock and reset input as the top, and a black box in its
+parent's proof stands for exactly the ports that the unit's own proof
+covers.
+
+2. Chain for the routed netlist
+===============================
+
+The layout flow links the netlist flat, so the routed netlist has no unit
+borders. It is proved equal to the synthesized netlist that it was made
+from, and that netlist is proved equal to the RTL unit by unit, so the two
+proofs chain. ``make equiv`` first checks that the flow's copy of its input
+is the same file, byte for byte, as the synthesized netlist that passed
+``make equiv-synth`` (by its SHA-256), and then compares the routed netlist
+with it.
+
+Layout only sizes, buffers and places cells and builds the clock tree, so
+every register of the synthesized netlist keeps its name and has exactly one
+twin in the routed netlist. The comparison pairs the registers by name and
+proves every register input and every output equal, from any state. The
+flow writes no fill, decap or antenna cells into its netlist, so nothing has
+to be removed before the comparison.
+
+3. Results
+==========
+
+The following table lists the proofs of ``make equiv-synth`` on the
+synthesized netlist of the layout build, with the cells of each unit's own
+logic (kept units below it excluded), its SRAM macros, the result and the
+run time. Two proofs ran at a time on a shared 8-core machine, each with a
+wall budget of 600 s plus 240 s for every 100,000 cells.
+
+==========================================  ==================  =======  ======  ==========  =====
+Instance                                    Module                Cells  Macros  Result       Time
+==========================================  ==================  =======  ======  ==========  =====
+rdg_top                                     rdg_top                 344       0  equivalent    2 s
+u_acq_pace                                  rdg_acq_pace          8,844       0  equivalent    1 s
+u_acq_writer                                rdg_acq_writer       80,772       8  equivalent   43 s
+u_afe_ingest                                rdg_afe_ingest       21,393       0  equivalent    8 s
+u_axi_mgr                                   rdg_axi_mgr          12,707       0  equivalent    4 s
+u_compounder                                rdg_compounder       70,234      16  equivalent   33 s
+u_ddc                                       rdg_ddc             175,847       0  equivalent   48 s
+u_engine                                    rdg_engine              415       0  equivalent    2 s
+u_engine/u_align                            rdg_fft_align         6,900       4  equivalent    2 s
+u_engine/u_ch_mask                          rdg_ch_mask          62,995       3  equivalent   29 s
+u_engine/u_dma_rd                           rdg_dma_rd           11,926      40  equivalent    3 s
+u_engine/u_dma_wr                           rdg_dma_wr            6,963      16  equivalent    2 s
+u_engine/u_fft                              rdg_fft_engine      112,289      26  equivalent  143 s
+u_engine/u_sign                             rdg_stolt_sign        1,086       0  equivalent    1 s
+u_engine/u_steer                            rdg_steer            34,721       0  equivalent   19 s
+u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            7,701       0  equivalent   10 s
+u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            7,717       0  equivalent   19 s
+u_engine/u_stolt                            rdg_stolt            19,018       0  equivalent   25 s
+u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       75,905       4  equivalent  491 s
+u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,460       0  equivalent    1 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            7,717       0  equivalent   16 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,565       0  equivalent    1 s
+u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       76,227       4  equivalent  220 s
+u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,452       0  equivalent    1 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            7,737       0  equivalent   21 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,551       0  equivalent    3 s
+u_health_impulse                            rdg_health_impulse   79,463       0  equivalent  343 s
+u_regs                                      rdg_regs             50,533       0  equivalent   23 s
+u_seq                                       rdg_seq              33,956       0  equivalent   24 s
+==========================================  ==================  =======  ======  ==========  =====
+
+4. Limits
+=========
+
+The proofs cover the layout build alone. The default and no-option builds
+share the RTL but are synthesized across the borders and are not proved.
+
+A proof from reset says nothing about the netlist before the reset has been
+held for two cycles. The block has one clock and no clock gates or scan, and
+glitches on the reset or clock were checked only by the checker's own guard,
+not signed off.
+
+The SRAM macros are compared at their pins only. Their behaviour is that of
+the macro models in simulation, which the proofs do not use.
+
+A value that the RTL leaves open may take any value in the netlist. The RTL
+findings of each proof list where such values arise (reads past an array
+end, ``unique`` cases).
+
+5. Runs
+=======
+
+The figures above are from one run of ``make equiv-synth`` on the layout
+build, 868 s of wall time in all. The 29 proofs cover 1,003,438 cells, every
+cell of the netlist outside the 121 SRAM macros exactly once. A planted
+change of one gate in a unit netlist and a port change of a kept child were
+both reported as differences.
+
+The routed netlist of the layout build in this mode has not been proved yet,
+because no layout of it exists. The chain was run on a layout of one small
+unit (a planted change of one gate there was reported as a difference), and
+the routed comparison alone on a trial layout of the whole block made from
+an earlier netlist of the same build: 1,241,244 routed cells against
+1,003,007 synthesized ones were proved equal in 47 s, with every register
+paired by name. 1,349 registers of that synthesized netlist are not in the
+routed netlist, and no output or remaining register depends on them.
+

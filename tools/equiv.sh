@@ -28,8 +28,9 @@ threads=${EQUIV_THREADS:-4}
 clock=${EQUIV_CLOCK:-i_clk}
 reset=${EQUIV_RESET-i_rst_n}
 reset_cycles=${EQUIV_RESET_CYCLES:-2}
-pdk=$PDK_ROOT/ihp-sg13g2/libs.ref
 template=$(dirname "$0")/equiv_job.yaml.in
+# shellcheck source=equiv_common.sh
+source "$(dirname "$0")/equiv_common.sh"
 
 for tool in gatesyn eqcheck; do
   command -v $tool >/dev/null || { echo "error: '$tool' is not on PATH"; exit 1; }
@@ -48,10 +49,7 @@ mkdir -p "$job_dir/in"
 job_dir=$(realpath "$job_dir")
 cp "$(realpath "$netlist")" "$job_dir/in/netlist.v"
 
-libs=("$pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib")
-for lib in "$pdk"/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib; do
-  libs+=("$lib")
-done
+equiv_libraries
 
 # -----------------------------------------------------------------------------
 # Reference
@@ -77,7 +75,7 @@ if grep -q '^stop' "$job_dir/in/findings.txt"; then
 fi
 
 # -----------------------------------------------------------------------------
-# Job
+# Job and verdict
 # -----------------------------------------------------------------------------
 # A module without the reset port (a datapath lane) is compared from any
 # power-up state
@@ -85,11 +83,10 @@ no_reset=()
 if [ -z "$reset" ]; then
   no_reset=(-e '/^reset/d')
 fi
-lib_list=$(printf "'%s', " "${libs[@]}")
 sed "${no_reset[@]}" \
     -e "s|@TOP@|$top|g" \
     -e "s|@NETLIST_TOP@|$netlist_top|g" \
-    -e "s|@LIBS@|${lib_list%, }|" \
+    -e "s|@LIBS@|$lib_list|" \
     -e "s|@CLOCK@|$clock|" \
     -e "s|@RESET@|$reset|" \
     -e "s|@RESET_CYCLES@|$reset_cycles|" \
@@ -98,31 +95,5 @@ sed "${no_reset[@]}" \
     -e "s|@RSS_GB@|$rss_gb|" \
     "$template" > "$job_dir/job.yaml"
 
-# The budget is eqcheck's own; the outer limit only ends a run that overstays
-# it, which then counts as no answer (status 124).
-status=0
-start=$(date +%s)
-(cd "$job_dir" && timeout --kill-after=30 $((wall + 300)) \
-  /usr/bin/time -f 'peak memory %M kB' eqcheck --config job.yaml) > "$job_dir/eqcheck.out" 2>&1 \
-  || status=$?
-seconds=$(( $(date +%s) - start ))
-
-# -----------------------------------------------------------------------------
-# Verdict
-# -----------------------------------------------------------------------------
-verdict=$(grep -o 'Verdict: .*' "$job_dir/eqcheck.out" | tail -1 || true)
-memory=$(grep -o 'peak memory .*' "$job_dir/eqcheck.out" | tail -1 || true)
-{
-  echo "netlist $netlist ($netlist_top)"
-  echo "boxes ${boxes[*]:--}"
-  echo "exit $status"
-  echo "time $seconds s"
-  echo "budget $wall s"
-  echo "memory ${memory#peak memory }"
-  echo "verdict ${verdict:-none}"
-} | tee "$job_dir/result.txt"
-if [ $status -ne 0 ] || [[ $verdict != "Verdict: EQUIVALENT"* ]]; then
-  echo "equiv: FAIL, see $job_dir/eqcheck.out"
-  exit 1
-fi
+equiv_run "$job_dir" "$wall" "netlist $netlist ($netlist_top)" "boxes ${boxes[*]:--}" || exit 1
 echo "equiv: PASS"

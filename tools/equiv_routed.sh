@@ -21,8 +21,9 @@ wall=${EQUIV_WALL:-3600}
 rss_gb=${EQUIV_RSS_GB:-8}
 threads=${EQUIV_THREADS:-4}
 clock=${EQUIV_CLOCK:-i_clk}
-pdk=$PDK_ROOT/ihp-sg13g2/libs.ref
 template=$(dirname "$0")/equiv_routed_job.yaml.in
+# shellcheck source=equiv_common.sh
+source "$(dirname "$0")/equiv_common.sh"
 flow_input=$(dirname "$routed")/1_2_yosys.v
 
 command -v eqcheck >/dev/null || { echo "error: 'eqcheck' is not on PATH"; exit 1; }
@@ -40,7 +41,7 @@ cmp -s "$flow_input" "$synthesized" \
   || { echo "equiv: $routed was laid out from another netlist than $synthesized ($flow_input differs)"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Job
+# Job and verdict
 # -----------------------------------------------------------------------------
 rm -rf "$job_dir"
 mkdir -p "$job_dir/in"
@@ -48,42 +49,14 @@ job_dir=$(realpath "$job_dir")
 cp "$(realpath "$synthesized")" "$job_dir/in/synthesized.v"
 cp "$(realpath "$routed")" "$job_dir/in/routed.v"
 
-libs=("$pdk/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib")
-for lib in "$pdk"/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib; do
-  libs+=("$lib")
-done
-lib_list=$(printf "'%s', " "${libs[@]}")
+equiv_libraries
 sed -e "s|@TOP@|$top|g" \
-    -e "s|@LIBS@|${lib_list%, }|" \
+    -e "s|@LIBS@|$lib_list|" \
     -e "s|@CLOCK@|$clock|" \
     -e "s|@THREADS@|$threads|" \
     -e "s|@WALL@|$wall|" \
     -e "s|@RSS_GB@|$rss_gb|" \
     "$template" > "$job_dir/job.yaml"
 
-status=0
-start=$(date +%s)
-(cd "$job_dir" && timeout --kill-after=30 $((wall + 300)) \
-  /usr/bin/time -f 'peak memory %M kB' eqcheck --config job.yaml) > "$job_dir/eqcheck.out" 2>&1 \
-  || status=$?
-seconds=$(( $(date +%s) - start ))
-
-# -----------------------------------------------------------------------------
-# Verdict
-# -----------------------------------------------------------------------------
-verdict=$(grep -o 'Verdict: .*' "$job_dir/eqcheck.out" | tail -1 || true)
-memory=$(grep -o 'peak memory .*' "$job_dir/eqcheck.out" | tail -1 || true)
-{
-  echo "routed $routed"
-  echo "synthesized $synthesized"
-  echo "exit $status"
-  echo "time $seconds s"
-  echo "budget $wall s"
-  echo "memory ${memory#peak memory }"
-  echo "verdict ${verdict:-none}"
-} | tee "$job_dir/result.txt"
-if [ $status -ne 0 ] || [[ $verdict != "Verdict: EQUIVALENT"* ]]; then
-  echo "equiv: FAIL, see $job_dir/eqcheck.out"
-  exit 1
-fi
+equiv_run "$job_dir" "$wall" "routed $routed" "synthesized $synthesized" || exit 1
 echo "equiv: PASS, the routed netlist equals the synthesized netlist, whose units equal the RTL"

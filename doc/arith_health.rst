@@ -32,7 +32,7 @@ zero.
 
 The health registers are in the following table. All of them are *acq*
 registers, so an acquisition uses the values of its start (the shadow load of
-``doc/arith_ddc.rst`` section 4.2). Every threshold at its reset value turns
+*AFE ingest and DDC arithmetic*, section 4.2). Every threshold at its reset value turns
 its test off, so the reset state marks nothing and replaces nothing.
 
 ============== ===== ====== =========== ======================================================
@@ -51,8 +51,8 @@ HEALTH_FLOOR   0x07C 31:0   0           Absolute energy floor ``F``, units of se
 3.1 Rule
 --------
 
-Let ``e[n]`` be the corrected samples of one channel (``doc/arith_ddc.rst``
-section 6), ``n = 0 .. 4 L - 1``, with ``e[n] = 0`` for the blanked samples
+Let ``e[n]`` be the corrected samples of one channel (*AFE ingest and DDC
+arithmetic*, section 6), ``n = 0 .. 4 L - 1``, with ``e[n] = 0`` for the blanked samples
 ``n < B``. The detector works on each channel separately and in the order of
 ``n``. It forms the output ``r[n]``, which enters the FIR in place of
 ``e[n]``. Blanked samples pass unchanged, and with ``T = 0`` every sample
@@ -127,7 +127,7 @@ never counted.
 Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
 detector delays the slot stream and every record event of the ingest by 30
 cycles, so in the build with channel health every DDC output of
-``doc/arith_ddc.rst`` section 8.2 is 30 cycles later. It runs at the full
+*AFE ingest and DDC arithmetic*, section 8.2, is 30 cycles later. It runs at the full
 rate of 16 lanes per cycle and has no backpressure.
 
 3.4 Threshold
@@ -216,8 +216,8 @@ of every hot channel count one, whatever the later outcome of the slot.
 7. Records and the writer
 =========================
 
-Only a record that ends complete and gets a header (``doc/arith_acq.rst``
-section 2.7) is marked. The energies are copied into the marking registers
+Only a record that ends complete and gets a header (*Acquisition writer, slot
+table and AXI manager*, section 2.7) is marked. The energies are copied into the marking registers
 four cycles after its end pulse at the writer input, when the last squares
 have been added, the accumulation of the next record starts afresh at its
 first sample, and the marks are complete 121 cycles after the end pulse. The writer presents the header's first AW request only when the
@@ -502,7 +502,9 @@ The following points are known and accepted for this revision.
 * The statistics unit meets the clock with 1.85 ns to spare before layout
   repair and 0.91 ns in the layout estimate of section 12, after its samples
   were registered before the squarers and the byte products were added
-  straight into the accumulator halves. The 33-bit ratio products and
+  straight into the accumulator halves. Each lane picks the accumulator
+  operand by one-hot selects in registers of their own, which are empty at
+  the first sample of a channel, apart from the write enables. The 33-bit ratio products and
   limits were split up earlier. The repair meets the clock with 0.13 ns to
   spare both before layout repair and in the layout estimate, on the search
   for the nearest good channels, which starts at the input tag and so
@@ -556,11 +558,15 @@ Before the phase-step estimates the repair had 22,479 cells, 3,213
 registers, four macros and 0.722 mm2, and missed the clock before layout
 repair by 1.28 ns. With a gain product for each rotator and the full angle in
 every stage it had 120,211 cells and 2.634 mm2. The phase units keep only
-the bits of ``y`` that each stage needs, each rotator takes its
-half turn together with the first step, the last CORDIC stage of both
+the bits of ``y`` that each stage needs, each rotator takes the phase step
+of its two neighbours, its half turn and the first step in one stage, with
+the four signed sums of the coordinates formed beside the phase step, the
+last CORDIC stage of both
 rotators of a lane ends in the registered sum of the pair, the linear
-interpolation adds its step to the left value carried by the delay line, and
-the count of beats held for the credit is a register. The worst path before
+interpolation reads the reciprocal table into a register, forms its step
+from four partial products of five weight bits and adds it to the left value
+carried by the delay line six stages after its inputs, and the count of
+beats held for the credit is a register. The worst path before
 layout repair is the search for the nearest good channels, which starts at
 the input tag with the input delay of 40 % of the clock. Inside the whole
 design the tag comes from a register of the engine, so that delay is not
@@ -568,7 +574,8 @@ there.
 
 The detector registers the substituted neighbours before the predictions,
 and each prediction is written as one sum of signed-digit terms of its
-weights, the last two sharing their sum of ``h1`` and ``h2``. The two suspect
+weights, reduced to two carry-save words and added in two halves, the upper
+half formed for both carries of the lower. The two suspect
 tests are made beside the predictions, so only their outcomes are
 registered. The median of five is taken by rank from ten compares that are
 made side by side on the registered predictions and selected in the same
@@ -590,19 +597,20 @@ widens the history port between the two units.
 
 Inside the whole design, ``make synth BUILD=default`` gave the figures of
 the following table for the health units (the statistics are counted with
-the writer, ``u_acq_writer``). The design missed 12.5 ns by 0.87 ns under the
-layout estimate, on a CORDIC step of the repair's backward rotator, and the
-layout build (``make synth BUILD=layout``) by 0.18 ns outside the health
-units. These runs came before the changes behind the unit figures above, and
-the whole design has not been synthesized since. In the unit runs above no
-CORDIC step is among the 40 worst endpoints.
+the writer, ``u_acq_writer``). The design meets 12.5 ns with 0.04 ns to spare
+under the layout estimate and 0.08 ns in the timing of the whole before
+layout repair, on a DDC digit sum. The layout build (``make synth
+BUILD=layout``, with the unit borders kept) meets it with 0.13 ns, also on a
+DDC digit sum. The latest health paths of the default build end in the
+repair's pair sum (+0.37 ns) and the detector's suspect test (+0.52 ns), and
+none is among the 40 latest endpoints of the layout build.
 
 =================== ======= ========= ====== =========
 Instance            Cells   Registers Macros Area
 =================== ======= ========= ====== =========
-u_acq_writer        78,188  13,871    8      2.039 mm2
-u_health_impulse    83,310  19,322    0      1.573 mm2
-u_repair            119,473 22,835    7      2.626 mm2
+u_acq_writer        78,041  13,891    8      2.035 mm2
+u_health_impulse    89,881  17,244    0      1.544 mm2
+u_repair            105,049 20,649    7      2.394 mm2
 =================== ======= ========= ====== =========
 
 The ratio products are kept in carry-save form and the limits are added in

@@ -121,9 +121,9 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take at most 453 cycles, the longest of the 200 jobs of
-the test ``steer_job_const_random``. The four passes then run one after the
-other. The following table lists the engine configuration of each
+The per-job constants take 453 cycles, which their fixed step sequence gives
+(*Steering, Stolt and per-job constants*, section 8). The four passes then run
+one after the other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N``, the band width
 ``B`` and the record base ``R = RING_BASE + slot * RING_STRIDE + 1024``.
 Addresses A and B are SCRATCH_A and SCRATCH_B. The read and write columns are
@@ -155,7 +155,7 @@ twice, so the slot is released after the second reading (section 2.3).
 
 Pass 4 of a job that writes nothing in it is empty (interface datasheet,
 section 6.6). The sequencer decides this from the buffers that the checks
-found in use: the pass is empty when neither BMODE nor CPLX is used and the
+found in use. The pass is empty when neither BMODE nor CPLX is used and the
 job does not write the accumulator (LAST set, or no compounder). The empty
 pass is set up and its configuration loaded as usual, but neither the engine
 nor the compounder is started. Both are taken as done in the setup cycle, so
@@ -459,7 +459,7 @@ table lists the tests, which ``make test`` runs.
 Test                   Content
 ====================== ==========================================================
 seq_clean_jobs         six jobs of 64 to 256 samples in one frame, passes with
-                       their per-job values and DMA windows, events; the last
+                       their per-job values and DMA windows, events, and the last
                        job's SCRATCH_B ends exactly at 2^40
 seq_clean_slow_bus     the same at 30% ready
 seq_random_init        the same from a random start state

@@ -257,6 +257,58 @@ task automatic run_acq_error(bit on_header);
   check_acq_registers();
 endtask
 
+// Marks of records with error responses: SLVERR on a data burst of record 0
+// stops it before its end, so it gets no header and no marks. SLVERR on the
+// first header burst of record 1 comes after its marks are complete, so they
+// count. Record 2 is clean. CH_DEAD and CH_HOT of every channel must hold the
+// marks of records 1 and 2 only.
+task automatic test_health_bus_error();
+  bit [63:0]   dead = '0;
+  bit [63:0]   hot = '0;
+  int unsigned dead_count[NUM_CH];
+  int unsigned hot_count[NUM_CH];
+  rdg_health_model::marks_t trial;
+  while ($countones(dead) < 2) dead[$urandom_range(NUM_CH - 1, 0)] = 1'b1;
+  while ($countones(hot) < 2) begin
+    int c = $urandom_range(NUM_CH - 1, 0);
+    if (!dead[c]) hot[c] = 1'b1;
+  end
+  health_ring(64, 4);
+  smooth_scene(64, 1500);
+  plant_dead(dead);
+  plant_hot(hot, 6000);
+  trial = trial_marks(health_params(0, 0, 0, 0));
+  write_health(health_params(0, trial.median / 64, 64, 1024));
+  env.mem.add_error(acq.element_addr(0, 16, 16), acq.element_addr(0, 16, 16) + 512, AXI_RESP_SLVERR, 1'b0, 1'b1);
+  env.mem.add_error(acq.slot_addr(1), acq.slot_addr(1) + 512, AXI_RESP_SLVERR, 1'b0, 1'b1);
+  bus_error[0] = 1'b1;
+  bus_error[1] = 1'b1;
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  repeat (3) begin
+    queue_health_scene();
+    repeat (2) env.afe.push(rdg_afe_drv::quiet());
+  end
+  predict();
+  if (result_slot.size() != 3 || result_slot[0] != 0 || result_slot[1] != 1 || result_slot[2] != 2)
+    fail("model: the three records did not take slots 0, 1 and 2");
+  for (int r = 0; r < 3; r++) check_marks(r, dead, hot, $sformatf("record %0d", r));
+  env.afe.drain();
+  settle_acquisitions();
+  env.sb.forget(acq.slot_addr(0), acq.slot_limit(0));
+  env.wait_cycles(64);
+  if (env.mem.wr_err_bursts != 2)
+    fail($sformatf("%0d bursts got the error response, expected 2", env.mem.wr_err_bursts));
+  env.mem.clear_errors();
+  check_acq_registers();
+  for (int c = 0; c < NUM_CH; c++) begin
+    dead_count[c] = results[1].marks.dead[c] + results[2].marks.dead[c];
+    hot_count[c]  = results[1].marks.hot[c] + results[2].marks.hot[c];
+    env.apb.write(REG_CH_SEL, 32'(c));
+    env.apb.read_check(REG_CH_DEAD, 32'(dead_count[c]), '1, 1'b0, $sformatf("CH_DEAD %0d", c));
+    env.apb.read_check(REG_CH_HOT, 32'(hot_count[c]), '1, 1'b0, $sformatf("CH_HOT %0d", c));
+  end
+endtask
+
 // -----------------------------------------------------------------------------
 // Abort and reset in every pass
 // -----------------------------------------------------------------------------
@@ -292,6 +344,142 @@ task automatic test_job_abort_passes();
     check_jobs(1'b0);
   end
   run_clean_job();
+endtask
+
+// -----------------------------------------------------------------------------
+// Abort in pass 3 with read bursts outstanding on several IDs
+// -----------------------------------------------------------------------------
+// The tiled DMA reads on IDs 2 to 7 and pass 3 reads M2 in scratch B, so the
+// ports show when pass 3 runs and which of its bursts are open. A burst is
+// open from its AR handshake to its last R beat.
+localparam int DMA_RD_ID_LOW = 2;
+localparam int DMA_RD_ID_HIGH = 7;
+localparam int ABORT_MIN_IDS = 3;
+
+typedef struct {
+  int  id;
+  bit  pass3;
+} open_burst_t;
+
+open_burst_t reads_open[$];
+int          pass3_bursts;
+int          pass3_overtaken;
+int          open_ids_at_abort;
+int          open_at_abort[DMA_RD_ID_HIGH+1];
+int          open_at_status;
+bit          abort_written;
+bit          status_issued;
+
+// Bursts of pass 3 open on each DMA ID, and the number of IDs with one
+function automatic int pass3_open_ids(output int open[DMA_RD_ID_HIGH+1]);
+  int ids = 0;
+  foreach (open[i]) open[i] = 0;
+  foreach (reads_open[i]) if (reads_open[i].pass3) open[reads_open[i].id]++;
+  foreach (open[i]) if (open[i] > 0) ids++;
+  return ids;
+endfunction
+
+// Samples every edge. The abort write and the status request are taken
+// against the bursts open before the edge's own handshakes.
+task automatic watch_pass3_ids(addr_t scratch_b, addr_t status_line);
+  reads_open.delete();
+  pass3_bursts    = 0;
+  pass3_overtaken = 0;
+  abort_written   = 1'b0;
+  status_issued   = 1'b0;
+  forever begin
+    @(posedge clk);
+    if (!abort_written && apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == REG_CTRL &&
+        apb.pstrb[1] && apb.pwdata[8]) begin
+      open_ids_at_abort = pass3_open_ids(open_at_abort);
+      abort_written     = 1'b1;
+    end
+    if (!status_issued && axi.awvalid && axi.awready && axi.awid == WR_ID_STATUS &&
+        addr_t'(axi.awaddr) == status_line) begin
+      open_at_status = 0;
+      foreach (reads_open[i]) if (reads_open[i].id >= DMA_RD_ID_LOW) open_at_status++;
+      status_issued = 1'b1;
+    end
+    if (axi.arvalid && axi.arready && int'(axi.arid) >= DMA_RD_ID_LOW) begin
+      open_burst_t burst;
+      addr_t addr = addr_t'(axi.araddr);
+      burst.id    = int'(axi.arid);
+      burst.pass3 = addr >= scratch_b && addr < scratch_b + BUF_BYTES;
+      reads_open.push_back(burst);
+      if (burst.pass3) pass3_bursts++;
+    end
+    if (axi.rvalid && axi.rready && axi.rlast && int'(axi.rid) >= DMA_RD_ID_LOW) begin
+      int found = -1;
+      foreach (reads_open[i]) if (found < 0 && reads_open[i].id == int'(axi.rid)) found = i;
+      if (found < 0) begin
+        fail($sformatf("last R beat on ID %0d with no burst open", axi.rid));
+      end else begin
+        if (found > 0 && reads_open[found].pass3) pass3_overtaken++;
+        reads_open.delete(found);
+      end
+    end
+  end
+endtask
+
+// ABORT written once pass 3 has issued a random number of its 64 bursts,
+// three IDs are open and a burst has overtaken an older one of another ID,
+// under a fixed 32-cycle read latency and random ready. The job ends ERR_ABORT in pass 3 after every
+// open burst has returned, and a clean job follows on the same memory.
+task automatic test_job_abort_reorder();
+  rdg_job_model::desc_t desc;
+  bit [31:0] last;
+  addr_t     scratch_b;
+  int        open[DMA_RD_ID_HIGH+1];
+  int        waited = 0;
+  int        aborted_bursts;
+  int        clean_bursts;
+  int        abort_after = $urandom_range(40, 8);
+  string     open_text = "";
+  env.mem.set_throughput_mode();
+  env.mem.aw_ready_pct = $urandom_range(90, 50);
+  env.mem.w_ready_pct  = $urandom_range(90, 50);
+  env.mem.ar_ready_pct = $urandom_range(90, 50);
+  $display("ABORT REORDER: ready AW %0d%%, W %0d%%, AR %0d%%, read latency %0d cycles", env.mem.aw_ready_pct,
+           env.mem.w_ready_pct, env.mem.ar_ready_pct, env.mem.rd_lat_min);
+  start_idle_sequencer();
+  desc      = job_desc(0, 0, random_angle(), 1'b1, 1'b1, 1'b1, 1'b1);
+  scratch_b = addr_t'(desc.buf_addr[1]);
+  queue_ending_job(desc, ST_ERR_ABORT);
+  fork
+    watch_pass3_ids(scratch_b, desc_entry(0) + addr_t'(DESC_BYTES - 32));
+  join_none
+  env.apb.write(REG_DESC_TAIL, 32'(jobs_queued));
+  while (!(pass3_bursts >= abort_after && pass3_overtaken > 0 && pass3_open_ids(open) >= ABORT_MIN_IDS) &&
+         waited < 40_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 40_000) fail("pass 3 never had three IDs open after a reordered burst");
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN | CTRL_ABORT);
+  foreach (open_at_abort[i]) if (i >= DMA_RD_ID_LOW) open_text = {open_text, $sformatf(" %0d", open_at_abort[i])};
+  $display("ABORT REORDER: ABORT written after %0d pass-3 bursts, %0d overtaken; open on IDs 2 to 7:%s",
+           pass3_bursts, pass3_overtaken, open_text);
+  if (!abort_written) fail("the ABORT write was not seen on the APB port");
+  else if (open_ids_at_abort < 2)
+    fail($sformatf("only %0d IDs had pass-3 bursts open when ABORT was written", open_ids_at_abort));
+  wait_jobs(20_000);
+  env.apb.read(REG_LAST_STATUS_LO, last);
+  $display("ABORT REORDER: status %h", last);
+  if (last[7:0] != 8'(ST_ERR_ABORT) || int'(last[10:8]) != 3 || last[31:16] != last_low_exp[31:16])
+    fail($sformatf("abort in pass 3: status %h, expected ERR_ABORT in pass 3", last));
+  if (!status_issued) fail("the status write of the aborted job was not seen");
+  else if (open_at_status != 0)
+    fail($sformatf("the status write was issued with %0d DMA read bursts still open", open_at_status));
+  last_low_exp = last;
+  check_jobs(1'b0);
+  aborted_bursts = env.mem.reads_in(scratch_b, scratch_b + BUF_BYTES);
+
+  // A clean job on the same memory settings, bit-exact
+  run_clean_job();
+  clean_bursts = env.mem.reads_in(buffer_base(1, 1), buffer_base(1, 1) + BUF_BYTES);
+  $display("ABORT REORDER: %0d pass-3 read bursts of the aborted job, %0d of the clean job", aborted_bursts,
+           clean_bursts);
+  if (aborted_bursts >= clean_bursts) fail("the abort did not cut the pass-3 reads short");
 endtask
 
 // Reset early in each pass, with an APB read and an AFE start pulse in the
@@ -429,9 +617,21 @@ task automatic test_reg_fields();
     env.apb.read_check(reg_table[i].addr, reg_table[i].reset, '1, 1'b0, {reg_table[i].name, " after writes"});
   end
 
-  // Every field stores all ones and all zeros, and unlisted bits read 0
+  // Every field stores all ones and all zeros, and unlisted bits read 0.
+  // RING_SLOTS refuses all ones as above 16 slots, and DESC_TAIL every value
+  // while DESC_COUNT is back at 0.
   foreach (reg_table[i]) begin
     if (reg_table[i].read_only || reg_table[i].rw_mask == 0 || reg_table[i].addr == REG_CTRL) continue;
+    if (reg_table[i].addr == REG_RING_SLOTS || reg_table[i].addr == REG_DESC_TAIL) begin
+      env.apb.write(reg_table[i].addr, 32'hFFFF_FFFF, 4'hF, 1'b1);
+      env.apb.read_check(reg_table[i].addr, 32'h0, '1, 1'b0, {reg_table[i].name, " after all ones"});
+      if (reg_table[i].addr == REG_RING_SLOTS) begin
+        env.apb.write(REG_RING_SLOTS, 32'd16);
+        env.apb.read_check(REG_RING_SLOTS, 32'd16, '1, 1'b0, "RING_SLOTS 16");
+        env.apb.write(REG_RING_SLOTS, 32'h0);
+      end
+      continue;
+    end
     env.apb.write(reg_table[i].addr, 32'hFFFF_FFFF);
     env.apb.read_check(reg_table[i].addr, reg_table[i].rw_mask, '1, 1'b0, {reg_table[i].name, " all ones"});
     env.apb.write(reg_table[i].addr, 32'h0);
@@ -522,6 +722,19 @@ task automatic test_reg_fields();
   wait_jobs(120_000);
   check_jobs();
 
+  // W1C on byte 1: the ring is empty after the last job, so DESC_EMPTY is
+  // set. Its byte's strobe must be on and its bit 1 to clear it, and byte 0
+  // stays with its strobe off.
+  env.apb.read(REG_IRQ_STATUS, irq_now);
+  if (!irq_now[IRQ_DESC_EMPTY]) fail($sformatf("IRQ_STATUS %h lacks DESC_EMPTY after the ring ran empty", irq_now));
+  env.apb.write(REG_IRQ_STATUS, 32'(1 << IRQ_DESC_EMPTY), 4'b1101);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after a one on DESC_EMPTY with byte 1 off");
+  env.apb.write(REG_IRQ_STATUS, ~32'(1 << IRQ_DESC_EMPTY), 4'b0010);
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after zeros on DESC_EMPTY with byte 1 on");
+  env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0010);
+  irq_now[IRQ_DESC_EMPTY] = 1'b0;
+  env.apb.read_check(REG_IRQ_STATUS, irq_now, '1, 1'b0, "IRQ_STATUS after ones with byte 1 alone on");
+
   // Acquisition shadows: live values change during a record and are put
   // back before the next start, so the record is exact only if the shadows
   // held. Reads return the live values.
@@ -549,17 +762,181 @@ task automatic test_reg_fields();
 endtask
 
 // -----------------------------------------------------------------------------
+// Refused ring and descriptor writes
+// -----------------------------------------------------------------------------
+localparam bit [31:0] STATUS_RING_LOCKED = 32'h0000_0008;
+
+// RING_SLOTS above 16 is refused, and 16 slots fill in ring order
+task automatic test_reg_ring_slots();
+  bit [31:0] status;
+  env.apb.write(REG_RING_SLOTS, 32'd16);
+  env.apb.write(REG_RING_SLOTS, 32'd17, 4'hF, 1'b1);
+  env.apb.write(REG_RING_SLOTS, 32'h31, 4'hF, 1'b1);
+  env.apb.read_check(REG_RING_SLOTS, 32'd16, '1, 1'b0, "RING_SLOTS after writes of 17 and 0x31");
+  env.apb.read(REG_STATUS, status);
+  if (status & STATUS_RING_LOCKED) fail($sformatf("STATUS %h shows RING_LOCKED with the ring idle", status));
+  configure_ring(RING_BASE, stride_for(64), 16, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  queue_separated(6);
+  predict();
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  check_acq_registers();
+  env.apb.read_check(REG_SLOT_STATE, 32'h0000_0AAA, '1, 1'b0, "SLOT_STATE after six acquisitions");
+endtask
+
+// DESC_TAIL at or above DESC_COUNT is refused and fetches nothing. The
+// descriptor ring moves only while it is idle, and a new size restarts it.
+task automatic test_reg_desc_tail();
+  rdg_job_model::desc_t desc;
+  bit [31:0] status;
+  env.apb.write(REG_DESC_TAIL, 32'd0, 4'hF, 1'b1);
+  setup_jobs(8);
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  env.apb.write(REG_DESC_TAIL, 32'd8, 4'hF, 1'b1);
+  env.apb.write(REG_DESC_TAIL, 32'h1FFF, 4'hF, 1'b1);
+  env.wait_cycles(64);
+  env.apb.read_check(REG_DESC_TAIL, 32'd0, '1, 1'b0, "DESC_TAIL after refused writes");
+  env.apb.read_check(REG_DESC_HEAD, 32'd0, '1, 1'b0, "DESC_HEAD after refused writes");
+  env.apb.read(REG_STATUS, status);
+  if (status[0]) fail("SEQ_BUSY after refused tail writes");
+  if (env.mem.rd_bursts != 0) fail($sformatf("%0d read bursts after refused tail writes", env.mem.rd_bursts));
+
+  // Three descriptors that fail their checks run once the tail is 3
+  for (int k = 0; k < 3; k++) begin
+    desc = job_desc(k, 16'(k), random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+    desc.sound_speed = 16'd2001;
+    add_job(desc);
+  end
+  env.apb.write(REG_DESC_TAIL, 32'd3);
+  wait_jobs(20_000);
+  check_jobs();
+  if (env.mem.reads_in(DESC_BASE, DESC_BASE + addr_t'(8 * DESC_BYTES)) != 3)
+    fail($sformatf("%0d descriptor fetches, expected 3", env.mem.reads_in(DESC_BASE, DESC_BASE + addr_t'(8 * DESC_BYTES))));
+
+  // Two queued with SEQ_EN 0: the ring is not idle, so it cannot move
+  env.apb.write(REG_CTRL, 32'h0);
+  for (int k = 3; k < 5; k++) begin
+    desc = job_desc(k, 16'(k), random_angle(), 1'b1, 1'b1, 1'b1, 1'b0);
+    desc.demod = 16'd0;
+    add_job(desc);
+  end
+  env.apb.write(REG_DESC_TAIL, 32'd5);
+  env.apb.write(REG_DESC_COUNT, 32'd16, 4'hF, 1'b1);
+  env.apb.write(REG_DESC_BASE_LO, DESC_BASE[31:0] + 32'h1000, 4'hF, 1'b1);
+  env.apb.read_check(REG_DESC_COUNT, 32'd8, '1, 1'b0, "DESC_COUNT after a write with two queued");
+  env.apb.read_check(REG_DESC_BASE_LO, DESC_BASE[31:0], '1, 1'b0, "DESC_BASE_LO after a write with two queued");
+  env.apb.read_check(REG_DESC_HEAD, 32'd3, '1, 1'b0, "DESC_HEAD with two queued");
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  wait_jobs(20_000);
+  check_jobs();
+
+  // Idle: the present size keeps head and tail, a new size restarts at 0
+  env.apb.write(REG_DESC_COUNT, 32'd8);
+  env.apb.read_check(REG_DESC_HEAD, 32'd5, '1, 1'b0, "DESC_HEAD after a write of the present size");
+  env.apb.write(REG_DESC_COUNT, 32'd16);
+  env.apb.read_check(REG_DESC_HEAD, 32'd0, '1, 1'b0, "DESC_HEAD after a new size");
+  env.apb.read_check(REG_DESC_TAIL, 32'd0, '1, 1'b0, "DESC_TAIL after a new size");
+endtask
+
+// Ring writes while a slot is FILLED, and while an accepted start has not
+// begun its acquisition, are refused. The ring changes once every slot is
+// FREE again.
+task automatic test_reg_ring_lock();
+  rdg_job_model::desc_t desc;
+  longint    pulse_cycle = -1;
+  longint    write_cycle = -1;
+  longint    strobe_cycle = -1;
+  configure_ring(RING_BASE, stride_for(64), 2, 64);
+  write_fir(1'b1);
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  more_acquisitions(1);
+  env.apb.write(REG_CTRL, 32'h0);
+  env.apb.write(REG_RING_SLOTS, 32'd3, 4'hF, 1'b1);
+  env.apb.write(REG_RING_BASE_LO, RING_BASE[31:0] + 32'h10_0000, 4'hF, 1'b1);
+  env.apb.read_check(REG_RING_SLOTS, 32'd2, '1, 1'b0, "RING_SLOTS with slot 0 FILLED");
+  env.apb.read_check(REG_RING_BASE_LO, RING_BASE[31:0], '1, 1'b0, "RING_BASE_LO with slot 0 FILLED");
+  env.apb.read_check(REG_STATUS, STATUS_RING_LOCKED, STATUS_RING_LOCKED, 1'b0, "RING_LOCKED with slot 0 FILLED");
+  env.apb.read_check(REG_SLOT_STATE, 32'h2, '1, 1'b0, "SLOT_STATE with slot 0 FILLED");
+
+  // The next acquisition still goes to slot 1
+  env.apb.write(REG_CTRL, CTRL_ACQ_EN);
+  more_acquisitions(1);
+  env.wait_cycles(64);
+  check_acq_registers();
+  env.apb.read_check(REG_SLOT_STATE, 32'hA, '1, 1'b0, "SLOT_STATE after the second acquisition");
+
+  // A job of the second record with no open frame releases both slots
+  setup_jobs(8);
+  desc = job_desc(0, 16'd1, random_angle(), 1'b0, 1'b1, 1'b1, 1'b0);
+  add_job(desc);
+  start_jobs();
+  wait_jobs(20_000);
+  check_jobs();
+  env.apb.write(REG_IRQ_STATUS, 32'h1FF);
+  acq.irq = '0;
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  env.apb.read_check(REG_STATUS, 32'h0, STATUS_RING_LOCKED, 1'b0, "RING_LOCKED with every slot FREE");
+  env.apb.write(REG_RING_SLOTS, 32'd3);
+  env.apb.read_check(REG_RING_SLOTS, 32'd3, '1, 1'b0, "RING_SLOTS with every slot FREE");
+  acq.change_ring_slots(3);
+
+  // A start accepted in phase 1, ACQ_EN cleared in the access phase before
+  // the next frame strobe, then a ring write: the write is refused and the
+  // acquisition fills slot 0 of the new ring
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN | CTRL_ACQ_EN);
+  queue_acquisition(1, 4000);
+  predict();
+  fork
+    begin
+      wait (afe.acq_start === 1'b1);
+      pulse_cycle = ctl.cycle;
+      forever begin
+        @(posedge clk);
+        if (write_cycle < 0 && apb.psel && apb.penable && apb.pwrite && apb.paddr == REG_CTRL) write_cycle = ctl.cycle;
+        if (strobe_cycle < 0 && afe.frame) strobe_cycle = ctl.cycle;
+        if (write_cycle >= 0 && strobe_cycle >= 0) break;
+      end
+    end
+  join_none
+  wait (afe.acq_start === 1'b1);
+  env.apb.write(REG_CTRL, CTRL_SEQ_EN);
+  env.apb.write(REG_RING_SLOTS, 32'd2, 4'hF, 1'b1);
+  wait (write_cycle >= 0 && strobe_cycle >= 0);
+  $display("RING LOCK: start pulse at cycle %0d, ACQ_EN cleared in the access phase at %0d, next frame strobe at %0d",
+           pulse_cycle, write_cycle, strobe_cycle);
+  if (write_cycle > strobe_cycle) fail("ACQ_EN was not cleared before the next frame strobe");
+  env.afe.drain();
+  settle_acquisitions();
+  env.wait_cycles(64);
+  env.apb.read_check(REG_RING_SLOTS, 32'd3, '1, 1'b0, "RING_SLOTS after the write during a pending start");
+  check_acq_registers();
+endtask
+
+// -----------------------------------------------------------------------------
 // Counter saturation
 // -----------------------------------------------------------------------------
-// Seventeen records of 1,024 samples with every sample of every channel
-// overranged: 69,632 counts per channel, so every CH_OVR stops at 65,535.
-// Two records fill the ring and the rest are dropped, so little is written.
+// Twenty-two records of 1,024 samples with every sample of every channel
+// overranged: 90,112 counts per channel, so every CH_OVR stops at 65,535.
+// The samples alternate between the two ends of the ADC range and the DC
+// loop shift is 0, so the estimate is the previous sample and every sample
+// after the first is a DC saturation, which takes every CH_DC_SAT to 65,535
+// as well. Each sample is up to 255 LSB short of full scale, and an impulse
+// threshold of 1 replaces about three in four samples, which takes every
+// CH_IMPULSE to 65,535. Two records fill the ring and the rest are dropped, so little is
+// written.
 task automatic test_acq_counter_saturation();
-  localparam int RECORDS = 17;
+  localparam int RECORDS = 22;
   localparam int LEN     = 1024;
   afe_instant_t instant;
+  int           n_total = 0;
   configure_ring(RING_BASE, stride_for(LEN), 2, LEN);
-  write_fir(1'b0);
+  write_fir(1'b1);
+  env.apb.write(REG_ACQ_DC_SHIFT, 32'd0);
+  acq.dc_shift = 0;
+  if (BUILD_HEALTH_EN) write_health(health_params(1, 0, 0, 0));
   env.apb.write(REG_CTRL, CTRL_ACQ_EN);
   for (int r = 0; r < RECORDS; r++) begin
     instant = rdg_afe_drv::quiet();
@@ -567,25 +944,45 @@ task automatic test_acq_counter_saturation();
     env.afe.push(instant);
     for (int n = 0; n < AFE_PHASES * LEN; n++) begin
       instant = rdg_afe_drv::quiet();
-      foreach (instant.ovr[c]) instant.ovr[c] = 1'b1;
+      foreach (instant.ovr[c]) begin
+        instant.ovr[c]    = 1'b1;
+        instant.sample[c] = (n_total % 2 == 0) ? ADC_W'(8191 - $urandom_range(255, 0))
+                                               : ADC_W'(-8192 + $urandom_range(255, 0));
+      end
+      n_total++;
       env.afe.push(instant);
     end
     repeat (2) env.afe.push(rdg_afe_drv::quiet());
   end
   predict();
   if (acq.ch_ovr[0] != RECORDS * AFE_PHASES * LEN) fail("model: the overrange count is not the planned one");
+  foreach (acq.ch_dc_sat[c]) begin
+    if (acq.ch_dc_sat[c] < 65535) fail($sformatf("model: only %0d DC saturations on channel %0d", acq.ch_dc_sat[c], c));
+    if (BUILD_HEALTH_EN && acq.ch_impulse[c] < 65535)
+      fail($sformatf("model: only %0d impulses replaced on channel %0d", acq.ch_impulse[c], c));
+  end
   env.afe.drain();
   settle_acquisitions();
   env.wait_cycles(64);
   env.apb.read_check(REG_CNT_ACQ_DONE, 32'(acq.cnt_done), '1, 1'b0, "CNT_ACQ_DONE");
   env.apb.read_check(REG_CNT_ACQ_DROP, 32'(acq.cnt_drop), '1, 1'b0, "CNT_ACQ_DROP");
+  env.apb.read_check(REG_CNT_DC_SAT, 32'(acq.cnt_dc_sat), '1, 1'b0, "CNT_DC_SAT");
+  env.apb.read_check(REG_CNT_DDC_SAT, 32'(acq.cnt_ddc_sat), '1, 1'b0, "CNT_DDC_SAT");
   for (int c = 0; c < NUM_CH; c++) begin
     env.apb.write(REG_CH_SEL, 32'(c));
     env.apb.read_check(REG_CH_OVR, 32'hFFFF, '1, 1'b0, $sformatf("CH_OVR %0d at saturation", c));
+    env.apb.read_check(REG_CH_DC_SAT, 32'hFFFF, '1, 1'b0, $sformatf("CH_DC_SAT %0d at saturation", c));
+    if (BUILD_HEALTH_EN)
+      env.apb.read_check(REG_CH_IMPULSE, 32'hFFFF, '1, 1'b0, $sformatf("CH_IMPULSE %0d at saturation", c));
+    env.apb.read_check(REG_CH_DDC_SAT, (acq.ch_ddc_sat[c] > 65535) ? 32'hFFFF : 32'(acq.ch_ddc_sat[c]), '1, 1'b0,
+                       $sformatf("CH_DDC_SAT %0d", c));
   end
   env.apb.write(REG_CTRL, CTRL_ACQ_EN | CTRL_CNT_CLEAR);
   env.apb.write(REG_CH_SEL, 32'd5);
   env.apb.read_check(REG_CH_OVR, 32'h0, '1, 1'b0, "CH_OVR 5 after CNT_CLEAR");
+  env.apb.read_check(REG_CH_DC_SAT, 32'h0, '1, 1'b0, "CH_DC_SAT 5 after CNT_CLEAR");
+  env.apb.read_check(REG_CH_IMPULSE, 32'h0, '1, 1'b0, "CH_IMPULSE 5 after CNT_CLEAR");
+  env.apb.read_check(REG_CNT_DC_SAT, 32'h0, '1, 1'b0, "CNT_DC_SAT after CNT_CLEAR");
 endtask
 
 // -----------------------------------------------------------------------------
@@ -604,7 +1001,12 @@ task automatic run_more_test(string name);
     "job_err_seq":            test_job_err_seq();
     "acq_err_data":           run_acq_error(1'b0);
     "acq_err_header":         run_acq_error(1'b1);
+    "health_bus_error":       test_health_bus_error();
+    "reg_ring_slots":         test_reg_ring_slots();
+    "reg_desc_tail":          test_reg_desc_tail();
+    "reg_ring_lock":          test_reg_ring_lock();
     "job_abort_passes":       test_job_abort_passes();
+    "job_abort_reorder":      test_job_abort_reorder();
     "job_reset_passes":       test_job_reset_passes();
     "job_status_codes":       test_job_status_codes();
     "reg_fields":             test_reg_fields();

@@ -17,7 +17,6 @@ module rdg_ddc_lane
     // Booth digits of the branch coefficients, one cycle after the sample
     input booth_coef_t  [BRANCH_TAPS-1:0] i_coef,
     input digit_carry_t                   i_carry,
-    input logic        [BRANCH_TAPS-1:0] i_tap_en,
 
     // Step of the branch three cycles after the sample, output control
     input  logic    [STEP_W-1:0] i_acc_step,
@@ -35,8 +34,8 @@ module rdg_ddc_lane
   // ---------------------------------------------------------------------------
   // The slots of an acquisition are contiguous, so e[n - 4 i] of the same
   // channel is the sample of 16 i cycles earlier. The delay line shifts every
-  // cycle without an enable. Samples from before the acquisition are masked
-  // by the tap enables.
+  // cycle without an enable. Samples from before the acquisition meet a
+  // coefficient of zero, which the DDC applies once for all lanes.
   logic        [ADC_W-1:0] sample_r;
   logic        [ADC_W-1:0] delay_r  [  DELAY_LEN];
   logic signed [ADC_W-1:0] tap      [BRANCH_TAPS];
@@ -54,7 +53,7 @@ module rdg_ddc_lane
   always_comb begin
     tap[0] = $signed(sample_r);
     for (int i = 1; i < BRANCH_TAPS; i++) begin
-      tap[i] = i_tap_en[i] ? $signed(delay_r[DELAY_STEP*i-1]) : '0;
+      tap[i] = $signed(delay_r[DELAY_STEP*i-1]);
     end
   end
 

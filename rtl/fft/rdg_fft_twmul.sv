@@ -23,6 +23,7 @@ module rdg_fft_twmul
   localparam int LOW_W = TW_FRAC + 2;
   localparam int HIGH_W = PROD_W - TW_FRAC + 1;
   localparam int ROUND_W = HIGH_W + 1;
+  localparam int ROUND_SPLIT = 4;
 
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -31,6 +32,8 @@ module rdg_fft_twmul
   typedef logic signed [LOW_W-1:0] low_t;
   typedef logic signed [HIGH_W-1:0] high_t;
   typedef logic signed [ROUND_W-1:0] round_t;
+  typedef logic [DATA_W-ROUND_SPLIT-1:0] round_upper_t;
+  typedef logic signed [ROUND_SPLIT+1:0] round_lower_t;
 
   // A complex sum is kept as high * 2^16 + low, with each part summed on its
   // own. The high part sums the product bits above the fraction and the low
@@ -95,10 +98,32 @@ module rdg_fft_twmul
     return value;
   endfunction
 
+  // The four partial products are reduced to two carry-save words, which are
+  // added in two halves, the upper half formed for both carries of the lower
+  localparam int COMBINE_LOW_W = PROD_W / 2;
+  localparam int COMBINE_HIGH_W = PROD_W - COMBINE_LOW_W;
+
   function automatic prod_t combine(partial_t value);
-    return (prod_t'(value.high_high) <<< (2 * HALF_W)) +
-        ((prod_t'(value.high_low) + prod_t'(value.low_high)) <<< HALF_W) +
-        prod_t'(value.low_low);
+    prod_t                      word       [4];
+    prod_t                      sum_word;
+    prod_t                      carry_word;
+    logic  [   COMBINE_LOW_W:0] low;
+    logic  [COMBINE_HIGH_W-1:0] high;
+    logic  [COMBINE_HIGH_W-1:0] high_carry;
+    word[0] = prod_t'(value.low_low);
+    word[1] = prod_t'(value.high_low) <<< HALF_W;
+    word[2] = prod_t'(value.low_high) <<< HALF_W;
+    word[3] = prod_t'(value.high_high) <<< (2 * HALF_W);
+    sum_word = word[0] ^ word[1] ^ word[2];
+    carry_word = ((word[0] & word[1]) | (word[0] & word[2]) | (word[1] & word[2])) <<< 1;
+    word[0] = sum_word ^ carry_word ^ word[3];
+    word[1] = ((sum_word & carry_word) | (sum_word & word[3]) | (carry_word & word[3])) <<< 1;
+    low        = (COMBINE_LOW_W + 1)'(word[0][COMBINE_LOW_W-1:0]) +
+                 (COMBINE_LOW_W + 1)'(word[1][COMBINE_LOW_W-1:0]);
+    high = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W];
+    high_carry = word[0][PROD_W-1:COMBINE_LOW_W] + word[1][PROD_W-1:COMBINE_LOW_W] +
+                 COMBINE_HIGH_W'(1);
+    return {low[COMBINE_LOW_W] ? high_carry : high, low[COMBINE_LOW_W-1:0]};
   endfunction
 
   function automatic split_t split_sum(prod_t left, prod_t right, logic subtract);
@@ -130,27 +155,46 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   // The low part lies in (-2^16, 2^17). The quotient by 2^16 is high plus
   // low[17:16] as a signed value, and low[15:0] is the remainder.
+  // The adjustment of -2 to 2 is added to the lowest ROUND_SPLIT bits of
+  // high, and their carry of -1, 0 or 1 picks the upper bits of the result,
+  // decremented, as they are or incremented. The saturation compares high
+  // with the limits moved by each adjustment, so it does not wait for the sum.
   function automatic logic [DATA_W:0] round_saturate(split_t value);
-    round_t                   adjust;
-    round_t                   rounded;
-    logic                     kept_lsb;
-    logic signed [DATA_W-1:0] component;
-    logic                     saturated;
+    logic signed  [       2:0] adjust;
+    round_lower_t              lower;
+    round_upper_t              upper;
+    logic                      kept_lsb;
+    logic                      above;
+    logic                      below;
+    logic signed  [DATA_W-1:0] component;
     kept_lsb = value.high[0] ^ value.overflow[0];
-    adjust = round_t'($signed(value.overflow)) +
-        round_t'(value.guard && (value.sticky || kept_lsb));
-    rounded = round_t'(value.high) + adjust;
-    saturated = 1'b0;
-    if (rounded > round_t'(2 ** (DATA_W - 1) - 1)) begin
-      component = {1'b0, {(DATA_W - 1) {1'b1}}};
-      saturated = 1'b1;
-    end else if (rounded < -round_t'(2 ** (DATA_W - 1))) begin
-      component = {1'b1, {(DATA_W - 1) {1'b0}}};
-      saturated = 1'b1;
-    end else begin
-      component = DATA_W'(rounded);
+    adjust = 3'($signed(value.overflow)) + 3'(value.guard && (value.sticky || kept_lsb));
+
+    above = 1'b0;
+    below = 1'b0;
+    for (int step = -2; step <= 2; step++) begin
+      if (adjust == 3'(step)) begin
+        above = round_t'(value.high) > round_t'(2 ** (DATA_W - 1) - 1 - step);
+        below = round_t'(value.high) < round_t'(-(2 ** (DATA_W - 1)) - step);
+      end
     end
-    return {saturated, component};
+
+    lower = round_lower_t'({1'b0, value.high[ROUND_SPLIT-1:0]}) + round_lower_t'(adjust);
+    upper = value.high[DATA_W-1:ROUND_SPLIT];
+    unique case (lower[ROUND_SPLIT+1:ROUND_SPLIT])
+      2'b01:   upper = upper + round_upper_t'(1);
+      2'b11:   upper = upper - round_upper_t'(1);
+      default: upper = upper;
+    endcase
+
+    if (above) begin
+      component = {1'b0, {(DATA_W - 1) {1'b1}}};
+    end else if (below) begin
+      component = {1'b1, {(DATA_W - 1) {1'b0}}};
+    end else begin
+      component = {upper, lower[ROUND_SPLIT-1:0]};
+    end
+    return {above || below, component};
   endfunction
 
   // ---------------------------------------------------------------------------

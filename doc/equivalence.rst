@@ -71,35 +71,35 @@ wall budget of 600 s plus 240 s for every 100,000 cells.
 ==========================================  ==================  =======  ======  ==========  =====
 Instance                                    Module                Cells  Macros  Result       Time
 ==========================================  ==================  =======  ======  ==========  =====
-rdg_top                                     rdg_top                 344       0  equivalent    2 s
-u_acq_pace                                  rdg_acq_pace          8,844       0  equivalent    1 s
-u_acq_writer                                rdg_acq_writer       80,772       8  equivalent   43 s
-u_afe_ingest                                rdg_afe_ingest       21,393       0  equivalent    8 s
-u_axi_mgr                                   rdg_axi_mgr          12,707       0  equivalent    4 s
-u_compounder                                rdg_compounder       70,234      16  equivalent   33 s
-u_ddc                                       rdg_ddc             175,847       0  equivalent   48 s
-u_engine                                    rdg_engine              415       0  equivalent    2 s
-u_engine/u_align                            rdg_fft_align         6,900       4  equivalent    2 s
-u_engine/u_ch_mask                          rdg_ch_mask          62,995       3  equivalent   29 s
-u_engine/u_dma_rd                           rdg_dma_rd           11,926      40  equivalent    3 s
-u_engine/u_dma_wr                           rdg_dma_wr            6,963      16  equivalent    2 s
-u_engine/u_fft                              rdg_fft_engine      112,289      26  equivalent  143 s
-u_engine/u_sign                             rdg_stolt_sign        1,086       0  equivalent    1 s
-u_engine/u_steer                            rdg_steer            34,721       0  equivalent   19 s
-u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            7,701       0  equivalent   10 s
-u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            7,717       0  equivalent   19 s
-u_engine/u_stolt                            rdg_stolt            19,018       0  equivalent   25 s
-u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       75,905       4  equivalent  491 s
-u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,460       0  equivalent    1 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            7,717       0  equivalent   16 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,565       0  equivalent    1 s
-u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       76,227       4  equivalent  220 s
-u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,452       0  equivalent    1 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            7,737       0  equivalent   21 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,551       0  equivalent    3 s
-u_health_impulse                            rdg_health_impulse   79,463       0  equivalent  343 s
-u_regs                                      rdg_regs             50,533       0  equivalent   23 s
-u_seq                                       rdg_seq              33,956       0  equivalent   24 s
+rdg_top                                     rdg_top                 345       0  equivalent    1 s
+u_acq_pace                                  rdg_acq_pace          8,799       0  equivalent    3 s
+u_acq_writer                                rdg_acq_writer       80,345       8  equivalent   43 s
+u_afe_ingest                                rdg_afe_ingest       21,374       0  equivalent    5 s
+u_axi_mgr                                   rdg_axi_mgr          12,805       0  equivalent    5 s
+u_compounder                                rdg_compounder       70,073      16  equivalent   34 s
+u_ddc                                       rdg_ddc             173,679       0  equivalent   45 s
+u_engine                                    rdg_engine              413       0  equivalent    1 s
+u_engine/u_align                            rdg_fft_align         6,880       4  equivalent    3 s
+u_engine/u_ch_mask                          rdg_ch_mask          63,679       3  equivalent   64 s
+u_engine/u_dma_rd                           rdg_dma_rd           12,047      40  equivalent    4 s
+u_engine/u_dma_wr                           rdg_dma_wr            6,968      16  equivalent    3 s
+u_engine/u_fft                              rdg_fft_engine      114,233      26  equivalent  154 s
+u_engine/u_sign                             rdg_stolt_sign        1,111       0  equivalent    1 s
+u_engine/u_steer                            rdg_steer            36,612       0  equivalent   24 s
+u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,041       0  equivalent   17 s
+u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,028       0  equivalent   14 s
+u_engine/u_stolt                            rdg_stolt            18,792       0  equivalent   23 s
+u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       76,882       4  equivalent  184 s
+u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,443       0  equivalent    3 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            9,028       0  equivalent   24 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,494       0  equivalent    2 s
+u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       77,115       4  equivalent  112 s
+u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,452       0  equivalent    2 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,981       0  equivalent   16 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,520       0  equivalent    3 s
+u_health_impulse                            rdg_health_impulse   91,091       0  equivalent   62 s
+u_regs                                      rdg_regs             50,797       0  equivalent   24 s
+u_seq                                       rdg_seq              33,988       0  equivalent   20 s
 ==========================================  ==================  =======  ======  ==========  =====
 
 4. Limits
@@ -123,18 +123,19 @@ end, ``unique`` cases).
 5. Runs
 =======
 
-The figures above are from one run of ``make equiv-synth`` on the layout
-build, 868 s of wall time in all. The 29 proofs cover 1,003,438 cells, every
-cell of the netlist outside the 121 SRAM macros exactly once. A planted
-change of one gate in a unit netlist and a port change of a kept child were
-both reported as differences.
+The table above is from one run of ``make equiv-synth`` from an empty build
+folder, which synthesized the layout build (1,024,015 cells and 121 SRAM
+macros) and ran the 29 proofs in 660 s of wall time, 896 s of proof time in
+all. The proofs cover every cell of the netlist outside the macros exactly
+once. A planted change of one gate in a unit netlist, and a netlist whose
+kept child had other ports than its RTL, were both reported as differences.
 
-The routed netlist of the layout build in this mode has not been proved yet,
-because no layout of it exists. The chain was run on a layout of one small
-unit (a planted change of one gate there was reported as a difference), and
-the routed comparison alone on a trial layout of the whole block made from
-an earlier netlist of the same build: 1,241,244 routed cells against
-1,003,007 synthesized ones were proved equal in 47 s, with every register
-paired by name. 1,349 registers of that synthesized netlist are not in the
-routed netlist, and no output or remaining register depends on them.
-
+The routed netlist of this synthesized netlist has not been proved, because
+its layout had not finished. The chain was run on the layout of one small
+unit, where a planted change of one gate in the routed netlist was reported
+as a difference. The routed comparison alone was run on a trial layout of an
+earlier revision of the block in the same mode: 1,241,123 routed cells
+against 1,002,886 synthesized ones (each beside 121 macros) were proved
+equal in 47 s, with every register paired by name. 1,349 registers of that
+synthesized netlist are not in the routed netlist, and no output or
+remaining register depends on them.

@@ -11,7 +11,9 @@ the module name, ports and port directions of its RTL, and synthesis moves no
 constant, inversion or logic across its border. The units are the module
 instances of ``rdg_top`` and the sub-units of ``rdg_engine``. The Stolt
 interpolator was too large for one proof, so its two lanes
-(``rdg_stolt_lane``) are kept as units of their own. Inside a unit the logic
+(``rdg_stolt_lane``) are kept as units of their own, and within each lane
+the sine table, reciprocal and square root. The sine table module is shared
+with the steering lanes, which keep it too. Inside a unit the logic
 is flattened and optimized as usual, but without the rewrites that are
 hardest to prove. The default and no-option builds optimize across the
 borders and are not proved.
@@ -48,14 +50,16 @@ The layout flow links the netlist flat, so the routed netlist has no unit
 borders. It is proved equal to the synthesized netlist that it was made
 from, and that netlist is proved equal to the RTL unit by unit, so the two
 proofs chain. ``make equiv`` first checks that the flow's copy of its input
-is the same file, byte for byte, as the synthesized netlist that passed
-``make equiv-synth`` (by its SHA-256), and then compares the routed netlist
-with it.
+is the same file, byte for byte, as the synthesized netlist, and that this
+netlist passed ``make equiv-synth`` (by its SHA-256). It then compares the
+routed netlist with it.
 
-Layout only sizes, buffers and places cells and builds the clock tree, so
-every register of the synthesized netlist keeps its name and has exactly one
-twin in the routed netlist. The comparison pairs the registers by name and
-proves every register input and every output equal, from any state. The
+Layout sizes, buffers and places cells, rebuilds some logic in timing
+repair and builds the clock tree, but keeps the registers and their names.
+The comparison pairs every register of the routed netlist with the register
+of the same name in the synthesized netlist and proves every register input
+and every output equal, from any state. A register that the flow removed
+must not be read by anything that is compared. The
 flow writes no fill, decap or antenna cells into its netlist, so nothing has
 to be removed before the comparison.
 

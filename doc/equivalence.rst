@@ -59,9 +59,9 @@ repair and builds the clock tree, but keeps the registers and their names.
 The comparison pairs every register of the routed netlist with the register
 of the same name in the synthesized netlist and proves every register input
 and every output equal, from any state. A register that the flow removed
-must not be read by anything that is compared. The
-flow writes no fill, decap or antenna cells into its netlist, so nothing has
-to be removed before the comparison.
+must not be read by anything that is compared. The flow writes no fill,
+decap or antenna cells into its netlist, so nothing has to be removed
+before the comparison.
 
 3. Results
 ==========
@@ -69,45 +69,49 @@ to be removed before the comparison.
 The following table lists the proofs of ``make equiv-synth`` on the
 synthesized netlist of the layout build, with the cells of each unit's own
 logic (kept units below it excluded), its SRAM macros, the result and the
-run time. Two proofs ran at a time on a shared 8-core machine, each with a
-wall budget of 600 s plus 240 s for every 100,000 cells.
+run time. Two proofs ran at a time on six cores of a shared machine, each
+with a wall budget of 600 s plus 240 s for every 100,000 cells.
 
 ==========================================  ==================  =======  ======  ==========  =====
 Instance                                    Module                Cells  Macros  Result       Time
 ==========================================  ==================  =======  ======  ==========  =====
-rdg_top                                     rdg_top                 345       0  equivalent    1 s
-u_acq_pace                                  rdg_acq_pace          8,799       0  equivalent    3 s
-u_acq_writer                                rdg_acq_writer       80,345       8  equivalent   43 s
-u_afe_ingest                                rdg_afe_ingest       21,374       0  equivalent    5 s
-u_axi_mgr                                   rdg_axi_mgr          12,805       0  equivalent    5 s
-u_compounder                                rdg_compounder       70,073      16  equivalent   34 s
-u_ddc                                       rdg_ddc             173,679       0  equivalent   45 s
-u_engine                                    rdg_engine              413       0  equivalent    1 s
-u_engine/u_align                            rdg_fft_align         6,880       4  equivalent    3 s
-u_engine/u_ch_mask                          rdg_ch_mask          63,679       3  equivalent   64 s
-u_engine/u_dma_rd                           rdg_dma_rd           12,047      40  equivalent    4 s
-u_engine/u_dma_wr                           rdg_dma_wr            6,968      16  equivalent    3 s
-u_engine/u_fft                              rdg_fft_engine      114,233      26  equivalent  154 s
-u_engine/u_sign                             rdg_stolt_sign        1,111       0  equivalent    1 s
-u_engine/u_steer                            rdg_steer            36,612       0  equivalent   24 s
-u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,041       0  equivalent   17 s
-u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,028       0  equivalent   14 s
-u_engine/u_stolt                            rdg_stolt            18,792       0  equivalent   23 s
-u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       76,882       4  equivalent  184 s
-u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,443       0  equivalent    3 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            9,028       0  equivalent   24 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,494       0  equivalent    2 s
-u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       77,115       4  equivalent  112 s
-u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,452       0  equivalent    2 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,981       0  equivalent   16 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,520       0  equivalent    3 s
-u_health_impulse                            rdg_health_impulse   91,091       0  equivalent   62 s
-u_regs                                      rdg_regs             50,797       0  equivalent   24 s
-u_seq                                       rdg_seq              33,988       0  equivalent   20 s
+rdg_top                                     rdg_top                 326       0  equivalent    1 s
+u_acq_pace                                  rdg_acq_pace          8,787       0  equivalent    2 s
+u_acq_writer                                rdg_acq_writer       80,440       8  no-answer   787 s
+u_afe_ingest                                rdg_afe_ingest       21,342       0  equivalent    7 s
+u_axi_mgr                                   rdg_axi_mgr          12,770       0  equivalent    6 s
+u_compounder                                rdg_compounder       69,947      16  equivalent   12 s
+u_ddc                                       rdg_ddc             173,693       0  equivalent   24 s
+u_engine                                    rdg_engine              420       0  equivalent    1 s
+u_engine/u_align                            rdg_fft_align         6,858       4  equivalent    2 s
+u_engine/u_ch_mask                          rdg_ch_mask          64,640       3  equivalent   11 s
+u_engine/u_dma_rd                           rdg_dma_rd           12,065      40  equivalent    4 s
+u_engine/u_dma_wr                           rdg_dma_wr            6,978      16  equivalent    2 s
+u_engine/u_fft                              rdg_fft_engine      114,482      26  equivalent   72 s
+u_engine/u_sign                             rdg_stolt_sign        1,146       0  equivalent    1 s
+u_engine/u_steer                            rdg_steer            36,697       0  equivalent   25 s
+u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,036       0  equivalent   16 s
+u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,036       0  equivalent   14 s
+u_engine/u_stolt                            rdg_stolt            18,859       0  equivalent   30 s
+u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       76,847       4  equivalent   62 s
+u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,450       0  equivalent    2 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            9,007       0  equivalent   12 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,548       0  equivalent    2 s
+u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       77,398       4  equivalent   51 s
+u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,458       0  equivalent    2 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,974       0  equivalent   15 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,569       0  equivalent    1 s
+u_health_impulse                            rdg_health_impulse   90,960       0  equivalent   35 s
+u_regs                                      rdg_regs             50,970       0  equivalent   10 s
+u_seq                                       rdg_seq              34,064       0  equivalent   22 s
 ==========================================  ==================  =======  ======  ==========  =====
 
 4. Limits
 =========
+
+The acquisition writer of the netlist in section 3 is not proved, as
+section 5 states, so neither the synthesized nor the routed netlist is proved equal to
+the RTL as a whole.
 
 The proofs cover the layout build alone. The default and no-option builds
 share the RTL but are synthesized across the borders and are not proved.
@@ -128,18 +132,31 @@ end, ``unique`` cases).
 =======
 
 The table above is from one run of ``make equiv-synth`` from an empty build
-folder, which synthesized the layout build (1,024,015 cells and 121 SRAM
-macros) and ran the 29 proofs in 660 s of wall time, 896 s of proof time in
-all. The proofs cover every cell of the netlist outside the macros exactly
-once. A planted change of one gate in a unit netlist, and a netlist whose
-kept child had other ports than its RTL, were both reported as differences.
+folder, which synthesized the layout build (1,025,767 cells and 121 SRAM
+macros) and ran the 29 proofs in 948 s of wall time. The proofs cover every
+cell of the netlist outside the macros exactly once. 28 proofs are
+equivalent. The acquisition writer gave no answer within its budget of
+794 s, with two bits of the rank register of the channel statistics open,
+so ``make equiv-synth`` fails. The same unit was proved in 43 to 56 s in
+two earlier revisions of the netlist, and on this netlist a second run with
+a budget of 2,400 s also ended with no answer (two bits open).
 
-The routed netlist of this synthesized netlist has not been proved, because
-its layout had not finished. The chain was run on the layout of one small
-unit, where a planted change of one gate in the routed netlist was reported
-as a difference. The routed comparison alone was run on a trial layout of an
-earlier revision of the block in the same mode: 1,241,123 routed cells
-against 1,002,886 synthesized ones (each beside 121 macros) were proved
-equal in 47 s, with every register paired by name. 1,349 registers of that
-synthesized netlist are not in the routed netlist, and no output or
-remaining register depends on them.
+Keeping the channel statistics (``rdg_health_stats``) as a unit of its own
+removes the problem. A trial synthesis of the same RTL in that mode proved
+the statistics in 20 s and the rest of the writer in 6 s. The final layout
+was made from the netlist without that border, so the change was not made
+to the layout build.
+
+The routed netlist of the final layout was compared with its synthesized
+netlist, which is byte for byte the netlist of the table. 1,257,423 routed
+cells against 1,025,767 synthesized ones (each beside 121 macros) were
+proved equal in 46 s, with every register paired by name. 1,372 registers
+of the synthesized netlist are not in the routed netlist, and no output or
+remaining register depends on them. That comparison was run on its own,
+because ``make equiv`` first requires a passing ``make equiv-synth``, so
+``make equiv`` fails as well. The chain from the routed netlist to the RTL
+is therefore complete except for the acquisition writer.
+
+A planted change of one gate in a unit netlist and in a routed netlist of a
+small unit, and a netlist whose kept child had other ports than its RTL,
+were all reported as differences.

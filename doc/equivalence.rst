@@ -76,42 +76,42 @@ with a wall budget of 600 s plus 240 s for every 100,000 cells.
 Instance                                    Module                Cells  Macros  Result       Time
 ==========================================  ==================  =======  ======  ==========  =====
 rdg_top                                     rdg_top                 326       0  equivalent    1 s
-u_acq_pace                                  rdg_acq_pace          8,787       0  equivalent    2 s
-u_acq_writer                                rdg_acq_writer       80,440       8  no-answer   787 s
-u_afe_ingest                                rdg_afe_ingest       21,342       0  equivalent    7 s
-u_axi_mgr                                   rdg_axi_mgr          12,770       0  equivalent    6 s
-u_compounder                                rdg_compounder       69,947      16  equivalent   12 s
-u_ddc                                       rdg_ddc             173,693       0  equivalent   24 s
-u_engine                                    rdg_engine              420       0  equivalent    1 s
-u_engine/u_align                            rdg_fft_align         6,858       4  equivalent    2 s
+u_acq_pace                                  rdg_acq_pace          8,787       0  equivalent    1 s
+u_acq_writer                                rdg_acq_writer       80,440       8  equivalent  138 s
+u_afe_ingest                                rdg_afe_ingest       21,342       0  equivalent    3 s
+u_axi_mgr                                   rdg_axi_mgr          12,770       0  equivalent    2 s
+u_compounder                                rdg_compounder       69,947      16  equivalent   15 s
+u_ddc                                       rdg_ddc             173,693       0  equivalent   22 s
+u_engine                                    rdg_engine              420       0  equivalent    0 s
+u_engine/u_align                            rdg_fft_align         6,858       4  equivalent    1 s
 u_engine/u_ch_mask                          rdg_ch_mask          64,640       3  equivalent   11 s
-u_engine/u_dma_rd                           rdg_dma_rd           12,065      40  equivalent    4 s
-u_engine/u_dma_wr                           rdg_dma_wr            6,978      16  equivalent    2 s
-u_engine/u_fft                              rdg_fft_engine      114,482      26  equivalent   72 s
-u_engine/u_sign                             rdg_stolt_sign        1,146       0  equivalent    1 s
-u_engine/u_steer                            rdg_steer            36,697       0  equivalent   25 s
-u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,036       0  equivalent   16 s
-u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,036       0  equivalent   14 s
-u_engine/u_stolt                            rdg_stolt            18,859       0  equivalent   30 s
-u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       76,847       4  equivalent   62 s
-u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,450       0  equivalent    2 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            9,007       0  equivalent   12 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,548       0  equivalent    2 s
-u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       77,398       4  equivalent   51 s
-u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,458       0  equivalent    2 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,974       0  equivalent   15 s
+u_engine/u_dma_rd                           rdg_dma_rd           12,065      40  equivalent    2 s
+u_engine/u_dma_wr                           rdg_dma_wr            6,978      16  equivalent    1 s
+u_engine/u_fft                              rdg_fft_engine      114,482      26  equivalent   58 s
+u_engine/u_sign                             rdg_stolt_sign        1,146       0  equivalent    0 s
+u_engine/u_steer                            rdg_steer            36,697       0  equivalent   14 s
+u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,036       0  equivalent    9 s
+u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,036       0  equivalent    9 s
+u_engine/u_stolt                            rdg_stolt            18,859       0  equivalent   13 s
+u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       76,847       4  equivalent   69 s
+u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,450       0  equivalent    1 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            9,007       0  equivalent    7 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,548       0  equivalent    1 s
+u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       77,398       4  equivalent   42 s
+u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,458       0  equivalent    1 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,974       0  equivalent    8 s
 u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,569       0  equivalent    1 s
-u_health_impulse                            rdg_health_impulse   90,960       0  equivalent   35 s
-u_regs                                      rdg_regs             50,970       0  equivalent   10 s
-u_seq                                       rdg_seq              34,064       0  equivalent   22 s
+u_health_impulse                            rdg_health_impulse   90,960       0  equivalent   29 s
+u_regs                                      rdg_regs             50,970       0  equivalent    9 s
+u_seq                                       rdg_seq              34,064       0  equivalent   12 s
 ==========================================  ==================  =======  ======  ==========  =====
 
 4. Limits
 =========
 
-The acquisition writer of the netlist in section 3 is not proved, as
-section 5 states, so neither the synthesized nor the routed netlist is proved equal to
-the RTL as a whole.
+The run time of one proof can vary widely between runs of the same job on
+the same netlist, so ``make equiv-synth`` can end without an answer on a
+netlist that another run proves. Section 5 gives the case seen.
 
 The proofs cover the layout build alone. The default and no-option builds
 share the RTL but are synthesized across the borders and are not proved.
@@ -131,31 +131,29 @@ end, ``unique`` cases).
 5. Runs
 =======
 
-The table above is from one run of ``make equiv-synth`` from an empty build
-folder, which synthesized the layout build (1,025,767 cells and 121 SRAM
-macros) and ran the 29 proofs in 948 s of wall time. The proofs cover every
-cell of the netlist outside the macros exactly once. 28 proofs are
-equivalent. The acquisition writer gave no answer within its budget of
-794 s, with two bits of the rank register of the channel statistics open,
-so ``make equiv-synth`` fails. The same unit was proved in 43 to 56 s in
-two earlier revisions of the netlist, and on this netlist a second run with
-a budget of 2,400 s also ended with no answer (two bits open).
-
-Keeping the channel statistics (``rdg_health_stats``) as a unit of its own
-removes the problem. A trial synthesis of the same RTL in that mode proved
-the statistics in 20 s and the rest of the writer in 6 s. The final layout
-was made from the netlist without that border, so the change was not made
-to the layout build.
+The table above is from one run of ``make equiv``, which ran the 29 proofs
+of ``make equiv-synth`` and then the routed comparison, 278 s of wall time
+in all. The synthesized netlist has 1,025,767 cells and 121 SRAM macros,
+and the proofs cover every cell outside the macros exactly once.
 
 The routed netlist of the final layout was compared with its synthesized
 netlist, which is byte for byte the netlist of the table. 1,257,423 routed
 cells against 1,025,767 synthesized ones (each beside 121 macros) were
-proved equal in 46 s, with every register paired by name. 1,372 registers
+proved equal in 23 s, with every register paired by name. 1,372 registers
 of the synthesized netlist are not in the routed netlist, and no output or
-remaining register depends on them. That comparison was run on its own,
-because ``make equiv`` first requires a passing ``make equiv-synth``, so
-``make equiv`` fails as well. The chain from the routed netlist to the RTL
-is therefore complete except for the acquisition writer.
+remaining register depends on them. The routed netlist is therefore proved
+equal to the RTL through the chain.
+
+An earlier run of ``make equiv-synth`` on the same netlist, from an empty
+build folder (948 s of wall time), proved 28 of the 29 units. The
+acquisition writer gave no answer within its budget of 794 s, with two bits
+of the rank register of the channel statistics open, and a second run of
+that job alone with a budget of 2,400 s gave no answer either. The same job
+then took 138 s in the run of the table. Keeping the channel statistics
+(``rdg_health_stats``) as a unit of its own removes the slow proof: a trial
+synthesis of the same RTL in that mode proved the statistics in 20 s and the
+rest of the writer in 6 s. The final layout was made from the netlist
+without that border, so the change was not made to the layout build.
 
 A planted change of one gate in a unit netlist and in a routed netlist of a
 small unit, and a netlist whose kept child had other ports than its RTL,

@@ -152,8 +152,11 @@ that job alone with a budget of 2,400 s gave no answer either. The same job
 then took 138 s in the run of the table. Keeping the channel statistics
 (``rdg_health_stats``) as a unit of its own removes the slow proof: a trial
 synthesis of the same RTL in that mode proved the statistics in 20 s and the
-rest of the writer in 6 s. The final layout was made from the netlist
-without that border, so the change was not made to the layout build.
+rest of the writer in 6 s. A second trial of that mode on the release RTL
+proved the statistics in 14 s, but the proof of the rest of the writer ended
+in an error of the checker within 4 s, which was not looked into. The final
+layout was made from the netlist without that border, so the change was not
+made to the layout build.
 
 A planted change of one gate in a unit netlist and in a routed netlist of a
 small unit, and a netlist whose kept child had other ports than its RTL,

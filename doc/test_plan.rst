@@ -651,13 +651,10 @@ Waivers are listed with their reasons in ``dv/coverage_waivers.txt``, by file
 and by the text of the waived line. The lines and branches still missed are
 written to ``build/coverage/run/holes_<build>.txt``.
 
-The following table gives the figures of one ``make coverage`` run with
-``JOBS=4`` on a tree without the reorder buffer's hold of failed read
-bursts and the refused register writes, and with the counter assertion fix
-of section 5. Every
-figure is the share of points hit. The default build is judged over 81
-``tb_top`` tests and the build without options over 7, each with every unit
-test.
+The following table gives the figures of the ``make coverage`` step of one
+``.ci/run`` on the release tree, on eight cores. Every figure is the share
+of points hit. The default build is judged over 91 ``tb_top`` tests and the
+build without options over 7, each with every unit test.
 
 ========== ============== ============== ============== ==============
 Unit       Default lines  Default branch No-option line No-option br.
@@ -671,41 +668,40 @@ ddc        100.0%         100.0%         100.0%         100.0%
 dma        99.6%          100.0%         99.6%          100.0%
 engine     100.0%         100.0%         100.0%         97.4%
 fft        99.3%          99.6%          99.3%          99.6%
-health     98.7%          97.3%          not built      not built
+health     98.7%          97.4%          not built      not built
 regs       100.0%         100.0%         100.0%         100.0%
-seq        99.6%          99.5%          99.6%          99.5%
+seq        99.7%          100.0%         99.6%          99.5%
 steer      100.0%         98.7%          100.0%         98.7%
-stolt      99.8%          98.8%          99.8%          98.7%
+stolt      99.8%          98.8%          99.8%          98.8%
 top        100.0%         no branch      100.0%         no branch
-all        99.2%          98.8%          99.2%          99.1%
+all        99.2%          98.9%          99.2%          99.1%
 ========== ============== ============== ============== ==============
 
-The run judged 6,742 lines and 1,680 branches of the default build and
-5,434 lines and 1,398 branches of the build without options, with no
-waiver. 373 tests passed, and the three known issues of section 5 left no
+The run judged 6,886 lines and 1,722 branches of the default build and
+5,546 lines and 1,438 branches of the build without options, with no
+waiver. 396 tests passed, and the three known issues of section 5 left no
 data file, as their tests end in ``$fatal``. Every cover point of section 4
-was hit, the rarest being ``c_access_at_release`` and ``c_reset_apb`` and
+was hit, the rarest being ``c_access_at_release``, ``c_reset_apb`` and
 ``c_reset_axi`` (once each), ``c_setup_at_release`` (twice, both in
-``apb_reset``) and ``c_header_slverr`` (3 cycles). The layout build gave
+``apb_reset``) and ``c_data_slverr`` (3 cycles). The layout build gave
 99.2% of lines and 98.8% of branches, not judged.
 
 Most missed lines of ``rtl/common/`` are branches of ``rdg_ram_1p`` for
-sizes and macros that no build uses. The other holes are the default arms
-of complete state cases and the following cases, which no test reaches:
-clipping of the compounder's accumulator and samples, an abort in the cycle
-in which the sequencer takes a job's check result, a collection-buffer
-overflow at the end of a record while the header snapshot is busy, the
-linear repair fallback in the default build and a few arithmetic corners of
-the FFT output buffer, the Stolt reciprocal and square root and the sinc
-table.
+sizes and macros that no build uses. In the compounder, the early returns of
+the three saturation functions are marked as not reached, although every
+sample that does not clip takes them and ``job_comp_clip`` clips both the
+accumulator and the samples, because Verilator counts an early return of a
+function as a line of its own that it does not mark. The other holes are
+the default arms of complete state cases and the following cases, which no
+test reaches: a collection-buffer overflow at the end of a record while the
+header snapshot is busy, the linear repair fallback in the default build and
+a few arithmetic corners of the FFT output buffer, the Stolt reciprocal and
+square root and the sinc table.
 
-The run took 52 CPU-minutes (3,011 s user and 111 s system) and 36 minutes
-of wall time with ``JOBS=4`` on a shared 8-core machine, with 33.2 minutes
-in the tests. Its unit builds were left from an earlier run and only
-relinked. The builds of that earlier run, at ``-O1`` throughout, took 69.8
-CPU-minutes, 20.2 of them in the three ``tb_top`` builds. The slowest tests
-are ``rand_3`` (356 s), ``rand_5`` (109 s), ``acq_counter_saturation``
-(95 s) and ``regs_gcnt_saturation`` (85 s).
+The run took 76.6 CPU-minutes, 32.8 in its 46 Verilator builds (6.3 of them
+in the default ``tb_top`` build) and 43.8 in its 399 tests. The slowest
+tests are ``rand_3`` (358 s), ``acq_counter_saturation`` (124 s),
+``rand_5`` (98 s) and ``regs_gcnt_saturation`` (78 s).
 
 5. Known gaps
 =============

@@ -464,21 +464,23 @@ cover groups are user coverage and are kept.
 The C++ of ``tb_top`` is compiled at ``-O1``, and the code that runs once at
 ``-O0``. The unit testbenches are compiled at ``-O0``, because their 269
 tests take 3.4 CPU-minutes together at ``-O1`` while their builds took
-49.6. The following table gives the cost of the largest builds with
-coverage at ``-O1``, measured by ``make coverage`` with ``JOBS=4`` on a
-shared machine, where CPU times run higher than on an idle one.
+49.6. The following table gives the CPU time of the largest builds with
+coverage, measured by ``make coverage`` with ``JOBS=4`` on a shared
+machine, where CPU times run higher than on an idle one. All 46 builds took
+69.8 CPU-minutes with the units at ``-O1`` and 31.6 with the units at
+``-O0``, 14.9 of them in the three ``tb_top`` builds.
 
-=========================== ================
-Build                       CPU time
-=========================== ================
-tb_acq_writer_health        719 s
-tb_top, default             466 s
-tb_top, layout              379 s
-tb_top, no options          366 s
-tb_acq_writer               232 s
-tb_health                   205 s
-tb_engine, tb_engine_l2     159 s, 102 s
-=========================== ================
+=========================== ================ ================
+Build                       At -O1           At -O0
+=========================== ================ ================
+tb_acq_writer_health        719 s            48 s
+tb_acq_writer               232 s            34 s
+tb_health                   205 s            46 s
+tb_engine, tb_engine_l2     159 s, 102 s     73 s, 51 s
+tb_top, default             466 s            331 s at -O1
+tb_top, layout              379 s            286 s at -O1
+tb_top, no options          366 s            276 s at -O1
+=========================== ================ ================
 
 ``tb_top`` of the default build runs at about 2,800 cycles a second with
 coverage, over the 53 tests of its first ``make coverage`` run that ended

@@ -11,7 +11,7 @@ of the final design (2_4_grid_check.rpt, 6_grid_check.rpt), the warnings of
 detailed route in 5_3_fillcell.log, the elapsed time of every stage log, and
 the totals of the synthesized netlist (cells_per_instance.txt). Grid-stage
 warnings fail the run unless tools/pnr_grid_warnings.tsv lists them with a
-reason. The exit status is 1 when a report is missing, a line of it is not
+reason and their count is within the bound given there. The exit status is 1 when a report is missing, a line of it is not
 understood, or a figure is out of bounds. With --grid-only, only the grid stage is checked,
 for a run that stopped after the floorplan.
 """
@@ -204,7 +204,7 @@ PDN_ACCEPTED_FILE = pathlib.Path(__file__).resolve().parent.parent / "tools" / "
 
 
 def read_accepted(path):
-    """Return the reason of each kind of grid-stage warning that does not fail the run."""
+    """Return the bound and reason of each kind of grid-stage warning that does not fail the run."""
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     accepted = {}
@@ -212,10 +212,11 @@ def read_accepted(path):
         if not raw.strip() or raw.startswith("#"):
             continue
         fields = raw.split("\t")
-        if len(fields) != 3 or not re.fullmatch(r"PDN-\d+", fields[0]) or not fields[2].strip():
+        if (len(fields) != 4 or not re.fullmatch(r"PDN-\d+", fields[0])
+                or not re.fullmatch(r"\d+", fields[2]) or not fields[3].strip()):
             raise ReportError(f"{path}:{number}: unparsed line {raw!r}")
         kind = fields[0] if fields[1] == "-" else f"{fields[0]} {fields[1]}"
-        accepted[kind] = fields[2].strip()
+        accepted[kind] = (int(fields[2]), fields[3].strip())
     return accepted
 
 
@@ -352,10 +353,15 @@ def check_grid(reports, logs, macros, stages):
         faults += stage_faults
     warnings = read_pdn_warnings(logs / "2_4_floorplan_pdn.log")
     accepted = read_accepted(PDN_ACCEPTED_FILE)
+    reasons = {}
     for code, count in sorted(warnings.items()):
         if code not in accepted:
             faults.append(f"{count} warnings {code} at the grid stage")
-    return figures, {code: (count, accepted.get(code)) for code, count in warnings.items()}, faults
+            continue
+        bound, reasons[code] = accepted[code]
+        if count > bound:
+            faults.append(f"{count} warnings {code} at the grid stage, more than the {bound} accepted")
+    return figures, {code: (count, reasons.get(code)) for code, count in warnings.items()}, faults
 
 
 def print_grid(figures, warnings, faults):

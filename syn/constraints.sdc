@@ -10,10 +10,12 @@ set clock_port     i_clk
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
 
-# Jitter does not reach a hold check, which is made on one edge, and the skew
-# of the tree is timed once the clock is propagated
+# Jitter does not reach a hold check, which is made on one edge. The hold
+# uncertainty stands for on-chip variation of the launch and capture branches
+# of the tree and for the error of the router's extraction, which no derate
+# covers here.
 set_clock_uncertainty -setup 0.25 [get_clocks core_clk]
-set_clock_uncertainty -hold  0.05 [get_clocks core_clk]
+set_clock_uncertainty -hold  0.15 [get_clocks core_clk]
 
 # -----------------------------------------------------------------------------
 # Port delays

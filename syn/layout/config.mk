@@ -35,7 +35,9 @@ export ADDITIONAL_GDS       += $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(
 # Corners
 # -----------------------------------------------------------------------------
 export CORNERS              = slow fast
-export HOLD_SLACK_MARGIN    = 0.2
+# Hold is repaired to this much above the SDC's hold uncertainty before the
+# routes exist
+export HOLD_SLACK_MARGIN    = 0.1
 
 # -----------------------------------------------------------------------------
 # Floorplan

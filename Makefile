@@ -38,12 +38,12 @@ SYNTH_RESET  ?= i_rst_n
 # each is proved alone against its RTL: the instances of rdg_top and the
 # sub-units of the engine (the layout build has the compounder, so no image
 # output). The Stolt interpolator gave no answer as one proof and its lanes as
-# two, so the lanes and their sine, reciprocal and square-root units are kept
+# two, so the lanes and their sine, reciprocal and divider units are kept
 # as well. The default and no-option builds optimize across the borders.
 KEPT_UNITS   := rdg_regs rdg_afe_ingest rdg_health_impulse rdg_ddc rdg_acq_pace \
                 rdg_acq_writer rdg_axi_mgr rdg_seq rdg_engine rdg_compounder \
                 rdg_dma_rd rdg_dma_wr rdg_fft_align rdg_ch_mask rdg_stolt rdg_steer \
-                rdg_fft_engine rdg_stolt_sign rdg_stolt_lane rdg_sincos rdg_recip rdg_sqrt
+                rdg_fft_engine rdg_stolt_sign rdg_stolt_lane rdg_sincos rdg_recip rdg_divide
 KEEP_default :=
 KEEP_noopt   :=
 KEEP_layout  := $(KEPT_UNITS)

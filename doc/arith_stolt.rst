@@ -10,8 +10,8 @@ migration. The steering unit ``rdg_steer`` sits in front of the FFT lanes in
 passes 1, 2 and 4 and rotates every element by a phase from one NCO. In pass
 1 it turns the odd half-grid of the source spectrum by half a bin. In pass 2
 it applies the per-channel delay of the steered transmission, the centring of
-the time origin and the time offset. In pass 4 it applies the depth-dependent
-lateral correction. The Stolt interpolator ``rdg_stolt`` sits between the
+the time origin and the time offset. In pass 4 it halves every element. The
+Stolt interpolator ``rdg_stolt`` sits between the
 input aligner and the FFT lanes in pass 3. It maps every output bin of a kx
 column to its source frequency, interpolates the column, weights the result by
 the obliquity factor and removes the centring phase (section 2.4). The sign
@@ -23,8 +23,9 @@ of Stolt lane 0, which is idle at that time.
 
 Every value in this document is a two's complement or unsigned integer. A
 value ``v`` with ``f`` fractional bits stands for ``v / 2^f``. Two operators
-are used throughout, as in the FFT arithmetic. The rounding shift is
-``rnd(v, k) = floor((v + 2^(k-1)) / 2^k)`` for ``k >= 1``. The saturation
+are used throughout. The rounding shift
+``rnd(v, k) = floor((v + 2^(k-1)) / 2^k)`` for ``k >= 1`` rounds half up. The
+saturation
 ``sat16(v)`` clamps ``v`` to ``[-32768, 32767]``. ``v >> k`` is
 ``floor(v / 2^k)`` for signed and unsigned values alike, and ``mod`` is the
 non-negative remainder.
@@ -74,71 +75,84 @@ demodulated. Every rotation in this document is a multiplication by
 ``e^(+j 2 pi phi)`` with ``phi`` in turns.
 
 
-2.2 Steered exploding-reflector model
--------------------------------------
+2.2 Steered plane-wave model
+----------------------------
 
 Pass 2 advances channel ``e`` by ``(x_e - x_ref) sin(theta) / c``. The echo
 time then depends only on ``u = x_e - x_s``:
 
 ``t'(u) = (z cos(theta) - u sin(theta) + sqrt(u^2 + z^2)) / c``.
 
-This curve is replaced by the hyperbola of an exploding reflector at lateral
-offset ``Delta`` and depth ``z_hat`` in a medium of speed ``v``,
-``t_E(u) = sqrt((u - Delta)^2 + z_hat^2) / v``. Matching value, slope and
-curvature of the two curves at ``u = 0`` gives
+With the temporal wavenumber ``kt = f / c``, the stationary phase of the
+lateral transform of this echo at ``kx`` lies at
+``u / sqrt(u^2 + z^2) = sin(theta) - kx / kt``, and the record spectrum is that
+of a point at ``(x_s, z)`` seen at the axial wavenumber
 
-``v = c / sqrt(1 + cos(theta) + sin^2(theta))``,
-``Delta = z sin(theta) / (2 - cos(theta))``,
-``z_hat = z sqrt(1 + cos(theta)) / (2 - cos(theta))``.
+``kz = kt cos(theta) + sqrt(kt^2 - (kx - kt sin(theta))^2)``.
 
-This is the steered model of Stolt's f-k migration for plane wave ultrasound
-imaging (Garcia et al., IEEE TUFFC 2013, section II). Note that
-``1 + cos(theta) + sin^2(theta) = (1 + cos(theta)) (2 - cos(theta))``.
+This is the single-scattering model of the steered plane wave, and it holds
+for every element and depth. Solving for ``kt`` gives the source wavenumber of
+every image wavenumber,
+
+``kt = (kz^2 + kx^2) / (2 (kz cos(theta) + kx sin(theta)))``.
+
+A bin is propagating when the root is real and ``kz - kt cos(theta) >= 0``,
+which holds on the branch where ``kt`` rises with ``kz``. The other bins are
+evanescent and are output as zero. The Jacobian of the change of variable,
+``dkt / dkz = (kz - kt cos(theta)) / (kz cos(theta) + kx sin(theta))``, weights
+every propagating bin. The mapping places a scatterer at its true lateral
+position, so pass 4 applies no lateral shift.
 
 2.3 Stolt mapping
 -----------------
 
-Migration with speed ``v`` maps the wavenumbers ``(kx, kz_hat)`` of the
-image in ``z_hat`` to the frequency ``f = v sqrt(kx^2 + kz_hat^2)``. The
-image is wanted on the true depth axis ``z = n c / (2 fb)``, which is the
+The image is wanted on the depth axis ``z = n c / (2 fb)``, which is the
 inverse axial FFT grid of output bin ``k`` with ``kz = 2 F(k) fb / (N c)``.
-Because ``z_hat = gamma z`` with ``gamma = sqrt(1 + cos) / (2 - cos)``,
-``kz_hat = kz / gamma``, and the source frequency of output bin ``k`` of
-column ``m`` in bins is
+With ``kx = m / (128 p)`` and ``rho = p fb / c``, the pitch in baseband
+samples, the mapping of section 2.2 in units of ``fb / N`` is
 
-``F_src = sqrt(a F_out^2 + m^2 B)`` with ``F_out = F(k)``,
+``F_src = (F_out^2 + K^2) / (F_out cos(theta) + K sin(theta))`` with
+``F_out = F(k)`` and ``K = m N / (256 rho)``.
 
-``a = 4 (2 - cos(theta)) / (1 + cos(theta))^2`` and
-``B = (N / (128 rho))^2 / (1 + cos(theta) + sin^2(theta))``,
+The bin is propagating when ``F_out > 0``, the denominator is positive and
+``2 F_out - F_src cos(theta) >= 0``. The obliquity weight is
 
-where ``rho = p fb / c`` is the pitch in baseband samples. At ``theta = 0``
-``a = 1`` and ``B = (N / (128 rho))^2 / 2``. The following table lists ``a``
-at a few angles. The float model ``dv/py/stolt_float.py --check`` migrates
-point targets at 0, 10, -20, 20 and 30 degrees with this mapping and places
-every peak within one pixel of its true position. With the alternative scale
-``2 (1 + cos + sin^2)^2 / (1 + cos)^3`` the same run places them up to 9
-pixels too deep at 30 degrees.
+``w = (2 F_out - F_src cos(theta)) / (F_out cos(theta) + K sin(theta))``,
 
-========= ========== ============================
-Angle     ``a``      Source advance ``sqrt(a)``
-========= ========== ============================
-0         1.0000     1.000 bins per output bin
-10        1.0296     1.015
-20        1.1273     1.062
-30        1.3027     1.141
-========= ========== ============================
+which is ``dF_src / dF_out``. At ``theta = 0`` and ``m = 0``, ``F_src =
+F_out`` and ``w = 1``.
 
-Because ``a >= 1`` and ``B >= 0``, ``F_src >= F_out`` for ``F_out > 0``, and
-``F_src`` rises monotonically with ``k`` by less than two bins per output
-bin. The obliquity weight is ``w = F_out / F_src``, so ``0 < w <= 1``.
+The numerator minus ``F_out`` times the denominator is a quadratic in
+``F_out`` with a negative discriminant, so ``F_src >= F_out`` for every
+``F_out > 0``. ``F_src`` is convex in ``F_out`` where the denominator is
+positive, so it rises on the propagating bins, and the evanescent bins are
+the falling branch below its minimum. On the propagating bins ``0 <= w <=
+1 / cos(theta)``, the bound being reached at ``m = 0``. The source therefore
+advances by at most the number of bins in the following table per output bin,
+which is at most 2.31 rows of the 2N grid. The first propagating bin of a
+column can map anywhere in the band.
+
+========= ============================
+Angle     Largest source advance
+========= ============================
+0         1.000 bins per output bin
+10        1.015
+20        1.064
+30        1.155
+========= ============================
+
+The float model ``dv/py/stolt_float.py --check`` migrates 16 single point
+targets at random quarter columns from 16 to 48.75 for each of the angles 0,
++-10, +-20 and +-30 degrees, for linear and sinc interpolation, with
+``L = 128`` and a band of -96..95 and with ``L = 512`` and a band of
+-512..511, 384 images in all. With this mapping every peak lands within one
+pixel of its true position. The largest error of the peak pixel is 1.00 pixel
+(at 30 degrees with ``L = 512``) and the largest error of a parabola fitted
+through the peak is 0.86 pixel.
 
 The image after the inverse axial FFT of pass 3 is demodulated by
 ``kz0 = 2 f0 / c`` when every depth sample ``n`` is multiplied by ``(-1)^n``,
-which the sign stage does (section 7). The ERM image places a scatterer at
-``x_s + Delta``, so pass 4 shifts depth row ``n`` by ``-Delta``. In bins of
-the lateral transform this is the rotation
-
-``phi4(n, m) = m n S`` turns with ``S = sin(theta) / (256 rho (2 - cos(theta)))``.
+which the sign stage does (section 7).
 
 2.4 Time origin
 ---------------
@@ -153,8 +167,10 @@ source bin (section 11).
 Pass 2 also advances every echo by ``TIME_OFFSET * 2^-6`` output samples,
 which is not removed. The offset compensates the group delay of the DDC
 filter and any transmit delay, so a scatterer is imaged at its true depth.
-The 32-tap FIR delays every echo by 3.875 output samples, which
-``TIME_OFFSET = 248`` removes.
+The DDC forms output ``m`` from the input samples ``z[4 m + 3 - k]`` (AFE
+ingest and DDC arithmetic, section 7.1), so its symmetric 32-tap filter,
+centred at ``k = 15.5``, delays every echo by 12.5 input samples, which are
+3.125 output samples. ``TIME_OFFSET = 200`` removes this delay.
 
 
 3. Registers
@@ -251,19 +267,17 @@ The NCO keeps one phase accumulator and one increment for each of the 16
 lines in flight and delivers one phase per lane per element. For global line
 ``l = 16 strip + line`` and position ``q`` the phase is
 
-``phi(l, q) = start(l) + q inc(l) - J(q) 128 inc(l) mod 2^32``.
+``phi(l, q) = start(l) + q inc(l) mod 2^32``.
 
-The ramps of the three passes are listed in the following table, with the
+The ramps of passes 1 and 2 are listed in the following table, with the
 constants of section 8. ``H(l)`` is 1 for the lines of the odd half-grid and
-0 otherwise. ``J(q)`` is 1 for ``q >= 64`` in pass 4 and 0 otherwise, which
-turns the ramp over ``q`` into the ramp over the signed kx index ``m``.
+0 otherwise. Pass 4 rotates by a constant (section 6.4) and uses no phase.
 
 ==== ====================================================== ================================================ ===
 Pass ``start(l)``                                           ``inc(l)``                                       h
 ==== ====================================================== ================================================ ===
 1    0                                                      ``P1_INC``                                       1
 2    ``P2_START0 + l P2_START_STEP + H(l) P2_START_JUMP``   ``P2_INC0 + l P2_INC_STEP + H(l) P2_INC_JUMP``   0
-4    0                                                      ``l P4_SLOPE``                                   1
 ==== ====================================================== ================================================ ===
 
 The NCO computes these phases incrementally, which is exact because all terms
@@ -303,9 +317,10 @@ the rotation cannot saturate. No exponent changes.
 6.4 Pass 4
 ----------
 
-Element ``(n, q)`` is rotated by ``phi(n, q)`` with ``h = 1``. The halving
-keeps the rotation of a full-scale element from saturating, because pass-3
-lines leave the output buffer filled to 16 bits. It scales every image by
+Every element is rotated by ``(C, S) = (2^18, 0)`` with ``h = 1``, so
+``y = rnd(x, 1)`` per component, which cannot saturate. The mapping of
+section 2.3 needs no lateral correction, and the halving is kept so that the
+scale of the image stays that of the other passes. It scales every image by
 1/2, which the exponent bookkeeping does not see and the reference model must
 apply.
 
@@ -356,36 +371,58 @@ N/2) mod 2^11`` and ``B - 1 = (ROW_HI - ROW_LO) mod 2^11``, which hold even
 where ``ROW_HI`` itself does not fit its field.
 
 For output position ``k`` of line ``q`` (kx index ``m``), with the constants
-of section 8:
+``CO``, ``SQ`` and ``BQ`` of section 8:
 
-1. ``Fo = F_BASE + 256 k`` (8 fractional bits, signed).
-2. ``R = ((A * Fo^2) >> 16) + m^2 B_FACTOR`` (24 fractional bits, 50 bits).
-3. ``Fs = floor(sqrt(R))`` (12 fractional bits, 25 bits), the exact integer
-   square root computed by ``rdg_sqrt``. ``Fs`` is the absolute source
-   frequency in units of ``fb / N``.
-4. ``js = 2 Fs + 1 - 32 F_BASE - 4096 D``, the source position in rows with
+1. ``Fo = F_BASE + 256 k`` (8 fractional bits, signed, ``|Fo| < 2^20``).
+2. ``NUM = 256 Fo^2 + m^2 BQ`` (24 fractional bits, unsigned, below 2^47).
+3. ``DEN = Fo CO + m SQ`` (32 fractional bits, signed, ``|DEN| < 2^46``).
+4. When ``DEN > 0`` and ``NUM < 32 DEN``, ``Fs = floor(2^20 NUM / DEN)``, the
+   exact quotient, which has 12 fractional bits and is below 2^25.
+   Otherwise ``Fs = 2^25 - 1``. ``Fs`` is the absolute source frequency in
+   units of ``fb / N``.
+5. ``WN = 2^29 Fo - CO (Fs + 1)`` (36 fractional bits, signed), which is
+   ``2 F_out - F_src cos(theta)`` with ``F_src`` taken at the top of the
+   interval that ``Fs`` truncates.
+6. ``js = 2 Fs + 1 - 32 F_BASE - 4096 D``, the source position in rows with
    12 fractional bits, ``r0 = js >> 12`` and ``mu = js mod 4096``. The added
-   unit places the source half a unit of ``Fs`` above the truncated root, so
-   the truncation of step 3 leaves no bias in the source frequency.
-5. The bin is propagating when ``Fo > 0`` and valid when it is propagating and
-   ``0 <= r0 <= B - 1``. A bin with ``Fo <= 0`` has no propagating source and
-   is evanescent. An invalid bin is output as 0 and counts no saturation.
+   unit places the source half a unit of ``Fs`` above the truncated quotient,
+   so the truncation of step 4 leaves no bias in the source frequency.
+7. The bin is propagating when ``Fo > 0``, ``DEN > 0`` and ``WN >= 0``, and
+   valid when it is propagating and ``0 <= r0 <= B - 1``. Any other bin is
+   evanescent or outside the band window. An invalid bin is output as 0 and
+   counts no saturation.
 
-Along a column the propagating bins have non-decreasing ``r0``, and ``r0``
-advances by at most 3 rows from one output to the next at angles up to 30
-degrees. Every valid bin satisfies ``r0 >= 2 k - D - 1``.
+A bin with ``Fs = 2^25 - 1`` is never propagating, because ``Fo < CO / 16``
+within the limits of section 3, which makes ``WN`` negative. ``WN`` is
+negative for every bin with ``Fo <= 0`` as well, because ``CO (Fs + 1) > 0``.
+
+The exact quotient ``2^20 NUM / DEN`` lies below ``Fs + 1``, so ``WN >= 0``
+proves that the exact quotient rises with ``k`` at that bin. The quotient is
+convex in ``Fo`` while ``DEN > 0``, so it keeps rising, and along a
+column the propagating bins have non-decreasing ``Fs`` and ``r0``. ``r0``
+advances by at most 3 rows from one propagating bin to the next at angles up
+to 30 degrees, and every valid bin satisfies ``r0 >= 2 k - D - 1``. A bin
+at which the exact ``2 F_out - F_src cos(theta)`` is positive but below
+``2^-12`` can be taken as evanescent.
 
 7.2 Obliquity weight
 --------------------
 
 The reciprocal ``rdg_recip`` takes a mantissa ``M`` with ``2^24 <= M < 2^25``
 and returns the exact quotient ``Y = floor(2^49 / M)``, so ``2^24 < Y <=
-2^25``. For a valid bin, ``e`` is the index of the leading one of ``Fs``,
-``M = Fs << (24 - e)`` and
+2^25``. For a valid bin, ``e`` is the index of the leading one of ``DEN``, and
+``DEN`` and ``WN`` are normalized by the same shift,
 
-``W = (Fo * Y) >> (4 + e)``,
+``M = DEN << (24 - e)`` and ``WS = WN << (24 - e)`` for ``e <= 24``,
+``M = DEN >> (e - 24)`` and ``WS = WN >> (e - 24)`` otherwise.
 
-which is ``w`` with 17 fractional bits (``W <= 2^17``).
+The weight is
+
+``W = (WS * Y) >> 36``,
+
+which is ``w`` with 17 fractional bits. For a valid bin ``0 <= WS < 2^30``,
+and ``W`` is at most about ``2^17 / cos(theta)`` and below 151,400 at 30
+degrees.
 
 7.3 Interpolation weights
 -------------------------
@@ -420,14 +457,14 @@ For a valid bin, per component:
    ``r`` of the column (0 outside the band window). ``S`` is exact and fits
    31 bits.
 2. ``u = rnd(S W, 32)``, which is ``w`` times the interpolated sample, halved.
-   The factor 1/2 leaves room for the rotation that follows. ``|u| <= 16384``
-   with linear interpolation and ``|u| <= 24078`` with the sinc. With linear
+   The factor 1/2 leaves room for the rotation that follows. ``|u| <= 18925``
+   with linear interpolation and ``|u| <= 27813`` with the sinc. With linear
    interpolation ``u`` equals ``rnd((4096 x(r0) + (x(r0 + 1) - x(r0)) mu) W,
    30)``.
 3. The centring phase is ``Pr = -((2 Fs + 1) * RSTEP) * 2^8 mod 2^32`` with
    ``RSTEP = L / (2N)`` in 11 fractional bits (section 8). It is the phase of
    the advance of ``L / 2`` samples at the absolute source frequency
-   ``Fs + 2^-13`` of step 4 of section 7.1, the frequency at which pass 2
+   ``Fs + 2^-13`` of step 6 of section 7.1, the frequency at which pass 2
    applied it.
 4. The output is the rotation of ``u`` by ``sincos(Pr)`` with ``h = 0``
    (section 5), which saturates and counts. Linear interpolation never
@@ -487,15 +524,15 @@ written into its bank.
 Assertions check that ``r0`` never decreases along a column for propagating
 bins, that no read falls below the row bound of the first rule, and that the
 load never overtakes a read. The unit computes one output per lane per cycle.
-An output position is offered at the output 85 cycles after it is issued when
+An output position is offered at the output 65 cycles after it is issued when
 nothing stalls. A shared reciprocal request returns its result 27 cycles
 later. The load of strip ``g + 1`` trails the interpolation of strip ``g``,
 so the strips overlap. Without stalls a pass at ``N = 1024`` over the full
-grid (``B = 2048``) takes 33,391 cycles with linear interpolation and 33,748
-with the sinc for its 32,768 output beats (tests ``stolt_full_size`` and
-``stolt_sinc_full_size`` of ``make test``). At ``N = 512`` and ``B = 768``
-at 20 degrees with the sinc a pass takes 16,561 cycles for its 16,384 output
-beats (test ``stolt_budget_pass``).
+grid (``B = 2048``) takes 34,135 cycles with linear interpolation at 20
+degrees and 35,015 with the sinc at 30 degrees for its 32,768 output beats
+(tests ``stolt_full_size`` and ``stolt_sinc_full_size`` of ``make test``). At
+``N = 512`` and ``B = 768`` at 20 degrees with the sinc a pass takes 16,527
+cycles for its 16,384 output beats (test ``stolt_budget_pass``).
 
 7.6 Ports
 ---------
@@ -554,9 +591,9 @@ p2_inc0          32     32       ``g2 d mod 1``
 p2_inc_step      32     32       ``d / N mod 1``
 p2_inc_jump      32     32       ``(1 - B) d / (2N) mod 1``
 p2_half_strips   7      0        ``B / 32``
-p4_slope         32     32       ``S mod 1``
-a                26     24       ``a``
-b_factor         34     24       ``B`` of section 2.3
+co               25     24       ``cos(theta)``
+sq               37     32       ``N sin(theta) / (256 rho)`` (signed)
+bq               33     24       ``(N / (256 rho))^2``
 f_base           22     8        ``F_base`` (signed)
 row_lo, row_hi   11     0        ``BAND_LO + N/2``, ``BAND_HI + N/2`` (signed)
 rstep            12     11       ``L / (2N)``
@@ -603,26 +640,19 @@ Step Operation                                                Meaning
 17   ``p2_start0 = (FB * D0) >> (n + 16) mod 2^32``
 18   ``p2_inc_jump = (BM * D) >> (n + 3) mod 2^32``
 19   ``p2_start_jump = (BM * D0) >> (n + 3) mod 2^32``
-20   ``U = 2^26 + CS + ((SN * SN) >> 26)``                    ``1 + cos + sin^2``
-21   ``(YU, eU) = rcp(U)``
-22   ``V = 2^26 + CS``, ``(YV, eV) = rcp(V)``                 ``1 + cos``
-23   ``G = 2^27 - CS``, ``(YG, eG) = rcp(G)``                 ``2 - cos``
-24   ``(YR, eR) = rcp(RHO)``                                  ``1 / rho``
-25   ``T1 = (YV * YV) >> 24``
-26   ``a = (G * T1) >> (2 eV - 26)``
-27   ``T2 = (YR * YR) >> 25``
-28   ``b_factor = (YU * T2) >> (2 eR + eU - 2n - 50)``
-29   ``T3 = (YR * YG) >> 25``
-30   ``p4_slope = (SN * T3) >> (eR + eG - 31) mod 2^32``
-31   ``p2_inc_step = D >> (n + 2) mod 2^32``,                 exact
+20   ``(YR, eR) = rcp(RHO)``                                  ``1 / rho``
+21   ``bq = (YR * YR) >> (2 eR - 2n - 22)``
+22   ``sq = (YR * SN) >> (eR - n - 5)``
+23   ``p2_inc_step = D >> (n + 2) mod 2^32``,                 exact
      ``p2_start_step = D0 >> (n + 2) mod 2^32``
-32   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
+24   ``p1_inc = 2^32 - 2^(31 - n)``,                          exact
      ``p2_half_strips = (BAND_HI - BAND_LO + 1) >> 5``
-33   ``GD = 2 DEMOD - 16384``,                                exact
+25   ``GD = 2 DEMOD - 16384``,                                exact
      ``f_base = (GD << n) >> 7``
-34   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
+26   ``row_lo = BAND_LO + 2^(n-1)``,                          exact
      ``row_hi = BAND_HI + 2^(n-1)``
-35   ``rstep = L << (10 - n)``                                exact
+27   ``rstep = L << (10 - n)``,                               exact
+     ``co = CS >> 2``
 ==== ======================================================== =========================
 
 Steps 1 to 10 evaluate the Taylor series of ``cos(theta)`` to the term in
@@ -651,10 +681,11 @@ Constant   Definition                                    Value
 ``BM = BAND_LO - BAND_HI`` is ``1 - B``, both exact and within 28 bits.
 ``XREF`` is 63 when ``ANGLE < 0`` and 0 otherwise. Every shift is the floor
 of section 1. A ``mod 2^32`` takes the low 32 bits of the two's complement
-result. In the stated ranges ``eC`` is 9 or 10, ``eU = 27``, ``eV`` is 26 or
-27, ``eG = 26`` and ``eR`` is 30 to 33, so every shift count is positive.
+result. In the stated ranges ``eC`` is 9 or 10 and ``eR`` is 30 to 33, so
+every shift count is positive (18 to 32 in step 21 and 15 to 22 in step 22).
+``bq`` is at most 2^32 and ``|sq|`` at most about 2^35.
 
-The constant ``a`` sets the depth scale of the image, and a small error in
+The constant ``co`` sets the depth scale of the image, and a small error in
 it turns the phase of the deepest echoes of a long record. The cosine and
 sine of the angle are therefore resolved to ``2^-26`` here, where the
 generator of section 4.2 that the rotators use gives ``2^-18``.
@@ -688,14 +719,14 @@ i_rcp_valid         in      1
 i_rcp_recip         in      26
 =================== ======= ============== =================================================
 
-The computation takes 453 cycles, fixed by its step sequence. Each of the 25
+The computation takes 303 cycles, fixed by its step sequence. Each of the 20
 multiply steps takes 12 cycles (the issue cycle and 11 digit cycles), and
-each of the five reciprocal steps takes 30 cycles (the issue cycle, two
+each of the two reciprocal steps takes 30 cycles (the issue cycle, two
 request registers and the 27 cycles of the shared reciprocal of the idle Stolt
 unit). Two cycles of start and setup and one finish cycle complete the count.
 The assertion ``a_const_cycles`` of ``rdg_job_const`` checks the bound in
 every simulation that computes constants, and test ``steer_job_const_random``
-of ``make test`` measures 453 cycles as the longest of its 200 jobs.
+of ``make test`` measures 303 cycles as the longest of its 200 jobs.
 
 9. Implementation
 =================
@@ -704,7 +735,7 @@ Every product wider than about 16 x 16 bits is built by ``rdg_mac``, which
 forms narrow partial products in one register stage, reduces them with an
 addend to two carry-save vectors in the next and propagates the carry over
 one further stage per chunk of about 20 bits. The sine and cosine generator
-uses one such multiply-add for each output. The square root and the
+uses one such multiply-add for each output. The divider and the
 reciprocal resolve one digit per stage. The NCO splits its 32-bit sums into
 two halves, which the line queue and the free-running set-up registers allow.
 Its lane bases keep the carry of the low half apart and add it at the next
@@ -757,12 +788,12 @@ banks, ``rdg_stolt`` took 13.82 mm2 (374,546 cells, 32 two-port macros) in
 the default build and 7.19 mm2 (204,433 cells) in the layout build. The load
 queues add about 10,000 cells to each build.
 
-The lanes carry no value that is the same in every lane. Fo is formed once,
-from the position in the control pipeline, at the stage of the source
-frequency and at the stage of the weight, and handed to every lane. The
-centring phase takes ``Fs`` back from the mantissa ``M`` that the reciprocal
-carries, as ``M >> (24 - e)``, which is exact because ``M`` is ``Fs`` shifted
-left by ``24 - e``. The pair sums and ``S`` are carried in 31 bits.
+The lanes carry no value that is the same in every lane. The terms ``Fo^2``
+and ``Fo CO``, and ``2^29 Fo - CO`` at the stage of the slope, are formed once
+from the position in the control pipeline and handed to every lane. The
+divider and the reciprocal of ``DEN`` run side by side, and ``WN`` is shifted
+by the leading one of ``DEN`` before it meets ``Y``, so the weight product is
+31 by 26 bits. The pair sums and ``S`` are carried in 31 bits.
 
 10. Saturation
 ==============
@@ -798,8 +829,3 @@ sine and cosine and one rotation per lane in the Stolt interpolator.
   where they overlay the deepest echoes when ``L = N``. Blanking these
   samples, or a record with ``L <= N - 40``, avoids it. The centring advance
   wraps nothing, because the Stolt rotation removes it in the spectrum.
-* The lateral shift of pass 4 is circular over 128 columns. At 30 degrees and
-  a depth of 80 mm it exceeds the 64 columns of padding, and deep content
-  wraps onto the far side of the image.
-* The exploding-reflector model is exact at 0 degrees only. Its error grows
-  with the angle and the aperture, which the float model measures.

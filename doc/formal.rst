@@ -348,7 +348,7 @@ slot, which the drain reaches only after the other seven slots have been
 reserved and filled, far beyond 23 steps. No row faults the progress bounds or
 ``a_single`` on its own.
 
-The rows proved equivalent (M018, M022, M025, M035, M040 and M052) run their
+The rows proved equivalent (M018, M025, M035, M040 and M052) run their
 proof scripts ``formal/mutant_m*.sh`` again in every ``make mutants``, and
 such a row counts as equivalent only when its proof passes in that run. The
 compounder and window scripts (M025, M040) leave the RAM wrapper a black box,

@@ -49,9 +49,9 @@ class rdg_mig_model;
   phase_t   p2_inc0;
   phase_t   p2_inc_step;
   phase_t   p2_inc_jump;
-  phase_t   p4_slope;
-  longint   a_const;
-  longint   b_factor;
+  longint   co;
+  longint   sq;
+  longint   bq;
   longint   f_base;
   int       rstep;
 
@@ -164,22 +164,6 @@ class rdg_mig_model;
     int e = -1;
     for (int i = 0; i < 63; i++) if (v[i]) e = i;
     return e;
-  endfunction
-
-  static function longint isqrt(longint v);
-    longint root = 0;
-    longint bit_value = 64'sd1 <<< 60;
-    while (bit_value > v) bit_value = bit_value >>> 2;
-    while (bit_value != 0) begin
-      if (v >= root + bit_value) begin
-        v    = v - (root + bit_value);
-        root = (root >>> 1) + bit_value;
-      end else begin
-        root = root >>> 1;
-      end
-      bit_value = bit_value >>> 2;
-    end
-    return root;
   endfunction
 
   static function int reverse_bits(int v, int width);
@@ -405,16 +389,12 @@ class rdg_mig_model;
     longint cs;
     longint sn;
     longint pr;
-    longint yc, yu, yv, yg, yr;
-    int     ec, eu, ev, eg, er;
+    longint yc, yr;
+    int     ec, er;
     longint rho;
     longint gd;
     longint fb;
     longint bm;
-    longint u_val;
-    longint v_val;
-    longint g_val;
-    longint t1, t2, t3;
     longint xref = (angle < 0) ? 63 : 0;
     int     n;
 
@@ -446,21 +426,12 @@ class rdg_mig_model;
     gd            = 2 * longint'(demod) - 16384;
     f_base        = (gd <<< n) >>> 7;
 
-    // Stolt and lateral constants
-    u_val = (64'sd1 <<< 26) + cs + ((sn * sn) >>> 26);
-    rcp(u_val, yu, eu);
-    v_val = (64'sd1 <<< 26) + cs;
-    rcp(v_val, yv, ev);
-    g_val = (64'sd1 <<< 27) - cs;
-    rcp(g_val, yg, eg);
+    // Stolt constants: cos, N sin / (256 rho) and (N / (256 rho))^2
     rcp(rho, yr, er);
-    t1       = (yv * yv) >>> 24;
-    a_const  = (g_val * t1) >>> (2 * ev - 26);
-    t2       = (yr * yr) >>> 25;
-    b_factor = (yu * t2) >>> (2 * er + eu - 2 * n - 50);
-    t3       = (yr * yg) >>> 25;
-    p4_slope = phase_t'((sn * t3) >>> (er + eg - 31));
-    rstep    = rec_len << (10 - n);
+    bq    = (yr * yr) >>> (2 * er - 2 * n - 22);
+    sq    = (yr * sn) >>> (er - n - 5);
+    co    = cs >>> 2;
+    rstep = rec_len << (10 - n);
   endfunction
 
   // 2N-grid bin of pass-2 line c, the half-grids stored one after the other
@@ -530,52 +501,79 @@ class rdg_mig_model;
   // Stolt interpolation of one column (kx index m), aligned input in 2N-grid
   // order from BAND_LO, so column[s] is bin BAND_LO + s
   // ---------------------------------------------------------------------------
-  function longint source_position(int k, int m);
-    longint fo = f_base + 256 * longint'(k);
-    // The product is formed wide, and in range its upper half is zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic signed [127:0] wide = (128'(a_const) * 128'(fo) * 128'(fo)) >>> 16;
-    /* verilator lint_on UNUSEDSIGNAL */
-    return isqrt(longint'(wide) + longint'(m * m) * b_factor);
+  // Largest source frequency, taken where the quotient leaves 25 bits
+  localparam longint FS_TOP = (64'sd1 <<< 25) - 1;
+
+  typedef struct {
+    longint fo;
+    longint den;
+    longint fs;
+    longint wn;
+    longint js;
+  } source_t;
+
+  // Output frequency, mapping denominator, source frequency (12 fractional
+  // bits), weight numerator and source row (12 fractional bits) of bin k
+  function source_t source(int k, int m);
+    source_t             s;
+    longint              num;
+    logic signed [127:0] quotient;
+    s.fo  = f_base + 256 * longint'(k);
+    num   = 256 * s.fo * s.fo + longint'(m * m) * bq;
+    s.den = s.fo * co + longint'(m) * sq;
+    if (s.den > 0 && num < 32 * s.den) begin
+      quotient = (128'(num) <<< 20) / 128'(s.den);
+      s.fs     = longint'(quotient);
+    end else begin
+      s.fs = FS_TOP;
+    end
+    s.wn = (s.fo <<< 29) - co * (s.fs + 1);
+    s.js = 2 * s.fs + 1 - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+    return s;
   endfunction
 
-  // Source row of output bin k, 12 fractional bits, half a root unit above
-  // the truncated square root
+  // Source row of output bin k, 12 fractional bits, half a unit of Fs above
+  // the truncated quotient
   function longint source_index(int k, int m);
-    return 2 * source_position(k, m) + 1 - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
+    source_t s = source(k, m);
+    return s.js;
   endfunction
 
-  // Output bin k of column m: 0 valid, 1 evanescent, 2 source off the band window
-  function int bin_state(int k, int m);
-    longint fo = f_base + 256 * longint'(k);
-    longint js = source_index(k, m);
-    if (fo <= 0) return 1;
-    if ((js >>> 12) < 0 || (js >>> 12) >= longint'(band_w)) return 2;
+  // State of a bin: 0 valid, 1 evanescent, 2 source off the band window
+  function int source_state(source_t s);
+    if (s.fo <= 0 || s.den <= 0 || s.wn < 0) return 1;
+    if ((s.js >>> 12) < 0 || (s.js >>> 12) >= longint'(band_w)) return 2;
     return 0;
+  endfunction
+
+  function int bin_state(int k, int m);
+    return source_state(source(k, m));
+  endfunction
+
+  // Obliquity weight of a valid bin, 17 fractional bits. DEN and WN share
+  // the normalization shift of the reciprocal.
+  static function longint obliquity(longint den, longint wn);
+    int     e = leading_one(den);
+    longint mant = (e <= 24) ? den <<< (24 - e) : den >>> (e - 24);
+    longint scaled = (e <= 24) ? wn <<< (24 - e) : wn >>> (e - 24);
+    longint y = (64'sd1 <<< 49) / mant;
+    return (scaled * y) >>> 36;
   endfunction
 
   function void stolt_column(ref cint_t column[], input int m, ref cint_t out[]);
     out = new[size_n];
     for (int k = 0; k < size_n; k++) begin
-      longint fo = f_base + 256 * longint'(k);
-      longint fs = source_position(k, m);
-      longint js = 2 * fs + 1 - 32 * f_base - (longint'(size_n + band_lo) <<< 12);
-      longint j0 = js >>> 12;
-      longint mu = js - (j0 <<< 12);
-      longint y;
-      longint w;
-      int     e;
-      cint_t  t;
-      cint_t  u;
-      phase_t pr;
+      source_t s = source(k, m);
+      longint  j0 = s.js >>> 12;
+      longint  mu = s.js - (j0 <<< 12);
+      longint  w;
+      cint_t   t;
+      cint_t   u;
+      phase_t  pr;
       out[k].re = 0;
       out[k].im = 0;
-      if (fo <= 0 || j0 < 0 || j0 >= longint'(band_w)) continue;
-
-      // Obliquity
-      e = leading_one(fs);
-      y = (64'sd1 <<< 49) / (fs <<< (24 - e));
-      w = (fo * y) >>> (4 + e);
+      if (source_state(s) != 0) continue;
+      w = obliquity(s.den, s.wn);
 
       // Interpolation with weights of 14 fractional bits
       t.re = 0;
@@ -590,8 +588,8 @@ class rdg_mig_model;
       u.re = rnd(t.re * w, 32);
       u.im = rnd(t.im * w, 32);
 
-      // Centring phase at the source frequency of js, half a root unit up
-      pr     = phase_t'(-(((2 * fs + 1) * longint'(rstep)) <<< 8));
+      // Centring phase at the source frequency of js, half a unit of Fs up
+      pr     = phase_t'(-(((2 * s.fs + 1) * longint'(rstep)) <<< 8));
       out[k] = rotate(u, pr, 0, stolt_sat);
     end
   endfunction
@@ -692,7 +690,7 @@ class rdg_mig_model;
       end
     end
 
-    // Pass 4: lateral correction, inverse lateral FFT, alignment to OUT_EXP
+    // Pass 4: halving, inverse lateral FFT, alignment to OUT_EXP
     align_exp[3] = exp3[0];
     foreach (exp3[q]) if (exp3[q] > align_exp[3]) align_exp[3] = exp3[q];
     if (pass4_empty) return;
@@ -702,9 +700,9 @@ class rdg_mig_model;
       int d = out_exp - (align_exp[3] + shifts);
       line = new[lat];
       for (int q = 0; q < lat; q++) begin
-        phase_t inc = phase_t'(z) * p4_slope;
-        phase_t phase = phase_t'(q) * inc - ((q >= lat / 2) ? phase_t'(lat) * inc : '0);
-        line[q] = rotate(align(m3[q*size+z], align_exp[3], exp3[q]), phase, 1, steer_sat);
+        line[q]    = align(m3[q*size+z], align_exp[3], exp3[q]);
+        line[q].re = rnd(line[q].re, 1);
+        line[q].im = rnd(line[q].im, 1);
       end
       fft(line, LOG2_LAT, 1'b1, sched[3], fft_sat);
       for (int x = 0; x < lat; x++) begin

@@ -25,12 +25,16 @@ def migrate(geo, baseband, t0=0.0, band=None):
     rows, cols = baseband.shape
     n = axial_size(rows)
 
-    # Axial FFT in increasing frequency order
-    spec = np.fft.fftshift(np.fft.fft(baseband, n, axis=0), axes=0)
-    bins = np.arange(n) - n // 2
-    freq = geo.demod + bins * fs / n
+    # Axial FFT in increasing frequency order, on a source grid four times
+    # finer than the output grid. Linear interpolation then meets at most a
+    # quarter turn of phase per source bin, even for the last echo of a record
+    # that fills its transform.
+    fine = 4 * n
+    spec = np.fft.fftshift(np.fft.fft(baseband, fine, axis=0), axes=0)
+    bins = np.arange(fine) - fine // 2
+    freq = geo.demod + bins * fs / fine
     if band is not None:
-        spec[(bins < band[0]) | (bins > band[1]), :] = 0
+        spec[(bins < 4 * band[0]) | (bins > 4 * band[1]), :] = 0
 
     # Transmit delays and record start
     xe = np.arange(cols) * geo.pitch
@@ -42,26 +46,25 @@ def migrate(geo, baseband, t0=0.0, band=None):
     spec = np.fft.fft(spec, LATERAL, axis=1)
     kx = np.fft.fftfreq(LATERAL, geo.pitch)
 
-    # Stolt mapping with the exploding-reflector velocity
-    v = c / np.sqrt(1 + cos_a + sin_a ** 2)
-    out = np.zeros_like(spec)
+    # Exact Stolt mapping of the steered plane wave, kz = 2 f / c on output
+    f_out = geo.demod + (np.arange(n) - n // 2) * fs / n
+    out = np.zeros((n, LATERAL), complex)
     for col in range(LATERAL):
-        f_src = np.sqrt(freq ** 2 + (v * kx[col]) ** 2)
-        pos = (f_src - geo.demod) * n / fs + n // 2
-        valid = (pos >= 0) & (pos <= n - 1)
-        low = np.clip(np.floor(pos).astype(int), 0, n - 2)
+        lateral = c * kx[col] / 2
+        den = f_out * cos_a + lateral * sin_a
+        safe = np.where(den > 0, den, 1.0)
+        f_src = (f_out ** 2 + lateral ** 2) / safe
+        slope = 2 * f_out - cos_a * f_src
+        pos = (f_src - geo.demod) * fine / fs + fine // 2
+        valid = (f_out > 0) & (den > 0) & (slope >= 0) & (pos >= 0) & (pos <= fine - 1)
+        low = np.clip(np.floor(np.where(valid, pos, 0)).astype(int), 0, fine - 2)
         frac = pos - low
         column = spec[:, col]
         value = (1 - frac) * column[low] + frac * column[low + 1]
-        out[:, col] = np.where(valid, value * freq / f_src, 0)
+        out[:, col] = np.where(valid, value * slope / safe, 0)
 
-    # Inverse axial FFT, depth z = i c / (2 fs)
+    # Inverse axial FFT, depth z = i c / (2 fs), inverse lateral FFT
     image_kx = np.fft.ifft(np.fft.ifftshift(out, axes=0), axis=0)
-
-    # Depth-dependent lateral shift of the steered wave
-    z = np.arange(n) * c / (2 * fs)
-    gamma = sin_a / (2 - cos_a)
-    image_kx = image_kx * np.exp(2j * np.pi * kx[None, :] * (gamma * z)[:, None])
     return np.fft.ifft(image_kx, axis=1)
 
 

@@ -43,21 +43,18 @@ def read_dump(path):
         pos += count * (2 if pairs else 1)
         return data[0::2] + 1j * data[1::2] if pairs else data
 
-    exp2 = take(width, False)
+    # Exponents count from the halved record of pass 1, so one more is added
+    exp2 = take(width, False) + 1
     m2 = take(width * sf.LAT, True).reshape(width, sf.LAT) * 2.0 ** exp2[:, None]
-    exp3 = take(sf.LAT, False)
+    exp3 = take(sf.LAT, False) + 1
     m3 = take(sf.LAT * size, True).reshape(sf.LAT, size) * 2.0 ** exp3[:, None]
     image = take(size * sf.LAT, True).reshape(size, sf.LAT)
-    return m2, m3, image, out_exp
+    return m2, m3, image, out_exp + 1
 
 
-def finish(job, out):
-    """Float passes 3 (after the Stolt input) and 4 from a k-space or M3."""
-    rows = np.arange(job.size)
-    _, _, lateral = sf.erm_constants(job.theta)
-    m = np.fft.fftfreq(sf.LAT, 1.0 / sf.LAT)
-    image = out * np.exp(2j * np.pi * m[:, None] * rows[None, :] * lateral / (2 * sf.LAT * job.rho))
-    return np.fft.ifft(image, axis=0).T
+def finish(out):
+    """Float pass 4 from the rows after pass 3: the inverse lateral FFT."""
+    return np.fft.ifft(out, axis=0).T
 
 
 def main():
@@ -74,17 +71,16 @@ def main():
     kspace = sf.source_spectrum(job, record)
     reference = sf.migrate(job, record)
     peak = np.max(np.abs(reference))
-    rows = np.arange(n)
 
     def db(candidate):
         return 20 * np.log10(peak / np.max(np.abs(candidate - reference)))
 
     def from_kspace(ks):
-        return finish(job, np.fft.ifft(sf.stolt(job, ks), axis=1) * ((-1.0) ** rows)[None, :])
+        return sf.finish(job, sf.stolt(job, ks))
 
     print(f"k-space after pass 2: {20 * np.log10(np.max(np.abs(kspace)) / np.max(np.abs(m2[order] - kspace))):.1f} dB")
     print(f"image from the model's M2 (passes 1 and 2): {db(from_kspace(m2[order])):.1f} dB")
-    print(f"image from the model's M3 (passes 1 to 3): {db(finish(job, m3 * 2.0 / n)):.1f} dB")
+    print(f"image from the model's M3 (passes 1 to 3): {db(finish(m3 * 2.0 / n)):.1f} dB")
     print(f"model image (passes 1 to 4): {db(image * 4.0 / (n * sf.LAT) * 2.0 ** out_exp):.1f} dB")
     return 0
 

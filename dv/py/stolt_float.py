@@ -5,11 +5,11 @@
 """Float64 model of the steered f-k migration of one record.
 
 The source spectrum is sampled on 2N bins, the time origin is the record
-centre shifted by TIME_OFFSET, and the Stolt mapping is the steered
-exploding-reflector mapping sqrt(a F^2 + m^2 B). Every parameter is given in
-its register or descriptor encoding. Run with --check to migrate point
-targets at several angles and report how far each peak lands from its true
-position.
+centre shifted by TIME_OFFSET, and the Stolt mapping is the exact mapping of
+a steered plane wave, F_src = (F_out^2 + K^2) / (F_out cos + K sin) with
+K = m N / (256 rho). Every parameter is given in its register or descriptor
+encoding. Run with --check to migrate single point targets at several angles
+and report how far each peak lands from its true position.
 """
 
 import argparse
@@ -20,6 +20,9 @@ import numpy as np
 LAT = 128
 ELEMENTS = 64
 SINC_TAPS = 6
+
+# FIR group delay of the DDC in output samples, removed by TIME_OFFSET 200
+FIR_DELAY = 12.5 / 4
 
 
 # -----------------------------------------------------------------------------
@@ -63,18 +66,26 @@ class Job:
         return self.sound_speed / (2 * self.baseband_rate)
 
 
-def erm_constants(theta):
-    """Return (a, 1 / (1 + cos + sin^2), lateral slope) of the steered model."""
-    cs, sn = np.cos(theta), np.sin(theta)
-    a = 4.0 * (2.0 - cs) / (1.0 + cs) ** 2
-    return a, 1.0 / (1.0 + cs + sn * sn), sn / (2.0 - cs)
-
-
 def sinc_weights(mu):
     """Six Kaiser-windowed sinc weights for rows r0-2 .. r0+3 at fraction mu."""
     d = np.arange(-2, 4)[None, :] - np.asarray(mu, float)[..., None]
     w = np.sinc(d) * np.i0(5 * np.sqrt(1 - (d / 3) ** 2)) / np.i0(5)
     return w / np.sum(w, axis=-1, keepdims=True)
+
+
+def mapping(job, m, f_out):
+    """Source frequency, weight and propagation mask of column m.
+
+    f_out and the result are absolute frequencies in bins of fb / N.
+    """
+    cs, sn = np.cos(job.theta), np.sin(job.theta)
+    lateral = m * job.size / (2 * LAT * job.rho)
+    den = f_out * cs + lateral * sn
+    safe = np.where(den > 0, den, 1.0)
+    f_src = (f_out ** 2 + lateral ** 2) / safe
+    slope = 2 * f_out - cs * f_src
+    propagating = (f_out > 0) & (den > 0) & (slope >= 0)
+    return f_src, slope / safe, propagating
 
 
 # -----------------------------------------------------------------------------
@@ -134,18 +145,17 @@ def source_spectrum(job, record):
 def stolt(job, kspace):
     """Pass 3 before the inverse FFT: N output bins of every kx column."""
     n = job.size
-    a, s2, _ = erm_constants(job.theta)
-    big_b = (n / (LAT * job.rho)) ** 2 * s2
     m = np.fft.fftfreq(LAT, 1.0 / LAT)
     f_out = n * job.demod / 16384 - n / 2 + np.arange(n)
     width = job.band_hi - job.band_lo + 1
     out = np.zeros((LAT, n), complex)
     for col in range(LAT):
-        f_src = np.sqrt(a * f_out ** 2 + m[col] ** 2 * big_b)
+        f_src, weight, propagating = mapping(job, m[col], f_out)
         pos = 2 * f_src - 2 * n * job.demod / 16384 - job.band_lo
+        pos = np.where(propagating, pos, -1.0)
         j0 = np.floor(pos).astype(int)
         mu = pos - j0
-        valid = (f_out > 0) & (j0 >= 0) & (j0 < width)
+        valid = propagating & (j0 >= 0) & (j0 < width)
         column = np.concatenate([np.zeros(3, complex), kspace[:, col], np.zeros(4, complex)])
         if job.sinc:
             taps = np.clip(j0[:, None] + np.arange(-2, 4)[None, :], -3, width + 3) + 3
@@ -153,25 +163,21 @@ def stolt(job, kspace):
         else:
             low = np.clip(j0, -3, width + 2) + 3
             value = (1 - mu) * column[low] + mu * column[low + 1]
-        weight = f_out / np.maximum(f_src, 1e-12)
         value = value * weight * np.exp(-2j * np.pi * f_src * job.rec_len / (2 * n))
         out[col] = np.where(valid, value, 0)
     return out
 
 
+def finish(job, out):
+    """Inverse axial FFT with the (-1)^n sign, then the inverse lateral FFT."""
+    rows = np.arange(job.size)
+    image = np.fft.ifft(out, axis=1) * ((-1.0) ** rows)[None, :]
+    return np.fft.ifft(image, axis=0).T
+
+
 def migrate(job, record):
     """Complex image (N x 128) of one record, inverse transforms with 1/N."""
-    n = job.size
-    out = stolt(job, source_spectrum(job, record))
-    rows = np.arange(n)
-    image = np.fft.ifft(out, axis=1) * ((-1.0) ** rows)[None, :]
-
-    # Lateral correction, inverse lateral FFT
-    _, _, lateral = erm_constants(job.theta)
-    slope = lateral / (2 * LAT * job.rho)
-    m = np.fft.fftfreq(LAT, 1.0 / LAT)
-    image = image * np.exp(2j * np.pi * m[:, None] * rows[None, :] * slope)
-    return np.fft.ifft(image, axis=0).T
+    return finish(job, stolt(job, source_spectrum(job, record)))
 
 
 # -----------------------------------------------------------------------------
@@ -189,34 +195,83 @@ def peak_near(image, row, col, reach=4):
     return r0 + r, c0 + c
 
 
+def refine(image, r, c):
+    """Peak position to a fraction of a pixel by a parabola on each axis."""
+    mag = np.abs(image)
+
+    def vertex(a, b, d):
+        den = a - 2 * b + d
+        return 0.0 if den == 0 else 0.5 * (a - d) / den
+
+    dr = vertex(mag[r - 1, c], mag[r, c], mag[r + 1, c]) if 0 < r < mag.shape[0] - 1 else 0.0
+    dc = vertex(mag[r, c - 1], mag[r, c], mag[r, c + 1]) if 0 < c < mag.shape[1] - 1 else 0.0
+    return r + dr, c + dc
+
+
+def apex_sample(job, x, z, delay):
+    """Record sample of the echo at the element above the scatterer."""
+    x_ref = 0.0 if job.theta >= 0 else (ELEMENTS - 1) * job.pitch_m
+    path = z * np.cos(job.theta) + (x - x_ref) * np.sin(job.theta) + z
+    return path / job.sound_speed * job.baseband_rate + delay
+
+
+def check_scenes(job):
+    """Single points at quarter columns 16..48.75 and rows 40 to L - 10.
+
+    A point is drawn again until the apex of its echo lies at least four
+    samples inside the record.
+    """
+    rng = np.random.default_rng(job.rec_len)
+    deepest = 118 if job.rec_len == 128 else job.rec_len - 10
+    scenes = []
+    while len(scenes) < 16:
+        col = 16 + 0.25 * rng.integers(0, 132)
+        row = rng.uniform(40, deepest)
+        if apex_sample(job, col * job.pitch_m, row * job.pixel_depth, FIR_DELAY) <= job.rec_len - 4:
+            scenes.append((col, row))
+    return scenes
+
+
 def check(args):
     worst = 0.0
-    for deg in args.angles:
-        job = Job(angle=int(round(deg / 360 * 65536)), rec_len=args.length,
-                  band_lo=-args.length, band_hi=args.length - 1)
-        dz = job.pixel_depth
-        targets = [(20 * job.pitch_m, 0.2 * args.length * dz, 1.0),
-                   (40 * job.pitch_m, 0.55 * args.length * dz, 1.0),
-                   (30 * job.pitch_m, 0.9 * args.length * dz, 1.0)]
-        for sinc in (False, True):
-            job.sinc = sinc
-            image = migrate(job, synth(job, targets))
-            for xs, zs, _ in targets:
-                row, col = true_pixel(job, xs, zs)
-                r, c = peak_near(image, row, col)
-                error = max(abs(r - row), abs(c - col))
-                worst = max(worst, error)
-                print(f"{deg:6.1f} deg {'sinc' if sinc else 'linear':6s} target ({col:5.1f}, "
-                      f"{row:6.1f}) peak ({c}, {r}) error {error:.1f} pixel")
-    print(f"largest error {worst:.1f} pixel")
+    worst_fine = 0.0
+    for length in args.lengths:
+        size = max(64, 1 << int(np.ceil(np.log2(length))))
+        band = min(size, 3 * size // 4 if length == 128 else size)
+        for deg in args.angles:
+            job = Job(angle=int(round(deg / 360 * 65536)), rec_len=length, band_lo=-band,
+                      band_hi=band - 1, time_offset=int(round(FIR_DELAY * 64)))
+            for sinc in (False, True):
+                job.sinc = sinc
+                misses = 0
+                largest = 0.0
+                for col, row in check_scenes(job):
+                    target = [(col * job.pitch_m, row * job.pixel_depth, 1.0)]
+                    image = migrate(job, quantize(synth(job, target, delay=FIR_DELAY)))
+                    r, c = peak_near(image, row, col)
+                    fr, fc = refine(image, r, c)
+                    error = max(abs(r - row), abs(c - col))
+                    misses += error > 1.0
+                    largest = max(largest, error)
+                    worst_fine = max(worst_fine, abs(fr - row), abs(fc - col))
+                    if args.verbose or error > 1.0:
+                        print(f"  L {length} {deg:+5.1f} deg {'sinc' if sinc else 'linear':6s} target "
+                              f"({col:6.2f}, {row:6.2f}) peak ({c}, {r}) fitted ({fc:6.2f}, {fr:6.2f}) "
+                              f"error {error:.2f} pixel")
+                worst = max(worst, largest)
+                print(f"L {length} band {-band}..{band - 1} {deg:+5.1f} deg "
+                      f"{'sinc' if sinc else 'linear':6s}: 16 points, largest peak error "
+                      f"{largest:.2f} pixel, {misses} beyond one pixel")
+    print(f"largest peak error {worst:.2f} pixel, largest fitted error {worst_fine:.2f} pixel")
     return 0 if worst <= 1.0 else 1
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--check", action="store_true")
-    parser.add_argument("--length", type=int, default=512)
-    parser.add_argument("--angles", type=float, nargs="+", default=[0, 10, -20, 20, 30])
+    parser.add_argument("--lengths", type=int, nargs="+", default=[128, 512])
+    parser.add_argument("--angles", type=float, nargs="+", default=[30, -30, 20, -20, 10, 0])
+    parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
     if args.check:
         raise SystemExit(check(args))

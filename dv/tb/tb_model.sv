@@ -258,28 +258,77 @@ module tb_model;
     int dead = 0;
     for (int q = 0; q < LAT_SIZE; q++) begin
       int     m = (q < LAT_SIZE / 2) ? q : q - LAT_SIZE;
-      longint last = -1;
+      longint last = 0;
+      bit     seen = 1'b0;
       int     valid = 0;
       for (int k = 0; k < model.size_n; k++) begin
-        longint fo = model.f_base + 256 * longint'(k);
-        longint js = model.source_index(k, m);
-        longint j0 = js >>> 12;
-        valid += int'(model.bin_state(k, m) == 0);
-        off_band += int'(model.bin_state(k, m) == 2);
-        if (fo <= 0 || j0 < 0 || j0 >= model.band_w) continue;
-        if (j0 < 2 * k - (model.size_n + band_lo) - 1)
+        int     state = model.bin_state(k, m);
+        longint j0 = model.source_index(k, m) >>> 12;
+        valid += int'(state == 0);
+        off_band += int'(state == 2);
+        if (state == 1) continue;
+        if (state == 0 && j0 < 2 * k - (model.size_n + band_lo) - 1)
           fail($sformatf("column %0d: source row %0d at k %0d below the load bound", m, j0, k));
-        if (last >= 0 && j0 < last) fail($sformatf("column %0d: source index falls from %0d to %0d at k %0d", m, last, j0, k));
-        if (last >= 0 && j0 - last > largest) largest = int'(j0 - last);
+        if (seen && j0 < last) fail($sformatf("column %0d: source index falls from %0d to %0d at k %0d", m, last, j0, k));
+        if (seen && j0 - last > largest) largest = int'(j0 - last);
         last = j0;
+        seen = 1'b1;
         steps++;
       end
       dead += (valid == 0);
     end
-    $display("monotonic source index angle %0d N %0d DEMOD %0d band %0d..%0d: %0d valid bins, largest advance %0d, %0d bins off the window, %0d columns without a valid bin",
+    $display("monotonic source index angle %0d N %0d DEMOD %0d band %0d..%0d: %0d propagating bins, largest advance %0d, %0d bins off the window, %0d columns without a valid bin",
              angle, model.size_n, demod, band_lo, band_hi, steps, largest, off_band, dead);
     if (largest > 3) fail($sformatf("source index advances by %0d bins in one output", largest));
     if (off_band < min_off_band || dead < min_dead) fail("the window does not produce the corner case");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Source frequency and weight against the float mapping
+  // ---------------------------------------------------------------------------
+  // F_src = (F^2 + K^2) / (F cos + K sin) and w = (2 F - F_src cos) / (F cos +
+  // K sin) with K = m N / (256 rho), from the angle and geometry. Fs truncates
+  // to 2^-12, and the tolerance of 2^-12 + 1e-4 F_src bins leaves room for the
+  // rounding of the constants. The weight takes F_src at the top of the
+  // truncated interval, so its error grows as the denominator shrinks, and it
+  // is compared where the denominator is at least one bin. A bin whose float
+  // numerator 2 F - F_src cos lies within 2^-10 of zero may take either state.
+  task automatic check_mapping(int angle, int speed, int len, int demod);
+    rdg_mig_model model = job_model(angle, speed, len, demod, -len, len - 1, 0);
+    real theta = 2.0 * PI * angle / 65536.0;
+    real rho = (model.pitch / (2.0 ** 24)) * model.rate * 256.0 / speed;
+    real worst_source = 0.0;
+    real worst_weight = 0.0;
+    int  propagating = 0;
+    int  disagree = 0;
+    for (int q = 0; q < LAT_SIZE; q++) begin
+      int  m = (q < LAT_SIZE / 2) ? q : q - LAT_SIZE;
+      real lateral = m * model.size_n / (256.0 * rho);
+      for (int k = 0; k < model.size_n; k++) begin
+        rdg_mig_model::source_t s = model.source(k, m);
+        real f_out = model.f_base / 256.0 + k;
+        real den = f_out * $cos(theta) + lateral * $sin(theta);
+        real f_src = (den > 0.0) ? (f_out * f_out + lateral * lateral) / den : 0.0;
+        real slope = 2.0 * f_out - f_src * $cos(theta);
+        bit  float_on = f_out > 0.0 && den > 0.0 && slope >= 0.0;
+        bit  model_on = model.source_state(s) != 1;
+        if (float_on != model_on) begin
+          if (distance(slope, 0.0) > 2.0 ** -10 || den <= 0.0) disagree++;
+          continue;
+        end
+        if (!model_on) continue;
+        propagating++;
+        if (distance(s.fs / 4096.0, f_src) / (2.0 ** -12 + 1e-4 * f_src) > worst_source)
+          worst_source = distance(s.fs / 4096.0, f_src) / (2.0 ** -12 + 1e-4 * f_src);
+        if (den >= 1.0 && distance(rdg_mig_model::obliquity(s.den, s.wn) / (2.0 ** 17), slope / den) > worst_weight)
+          worst_weight = distance(rdg_mig_model::obliquity(s.den, s.wn) / (2.0 ** 17), slope / den);
+      end
+    end
+    $display("mapping angle %0d speed %0d N %0d DEMOD %0d: %0d propagating bins, source error %.3f of its bound, weight error %.2e, %0d bins in another state than the float mapping",
+             angle, speed, model.size_n, demod, propagating, worst_source, worst_weight, disagree);
+    if (worst_source > 1.0) fail($sformatf("source frequency off by %.3f of its bound", worst_source));
+    if (worst_weight > 1e-3) fail($sformatf("weight off by %.2e", worst_weight));
+    if (disagree != 0) fail($sformatf("%0d bins propagate in one mapping only", disagree));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -294,34 +343,32 @@ module tb_model;
     real rate;
     real rho;
     real n_size;
-    real a;
-    real b;
-    real slope;
+    real lateral;
     real d;
     real d0;
-    real ra;
-    real rb;
+    real rc;
     real rs;
+    real rb;
     real rd;
     real worst = 0.0;
-    pitch  = model.pitch / (2.0 ** 24);
-    rate   = model.rate * 1024.0;
-    rho    = pitch * rate / 4.0 / speed;
-    n_size = 2.0 ** model.log2_n;
-    a      = 4.0 * (2.0 - cs) / ((1.0 + cs) * (1.0 + cs));
-    b      = (n_size / (128.0 * rho)) ** 2 / (1.0 + cs + sn * sn);
-    slope  = sn / (256.0 * rho * (2.0 - cs));
-    d      = rho * sn;
-    d0     = len / 2.0 + time_offset / 64.0 - ((angle < 0) ? 63.0 : 0.0) * d;
-    ra     = model.a_const / (2.0 ** 24);
-    rb     = model.b_factor / (2.0 ** 24);
-    rs     = $signed(model.p4_slope) / (2.0 ** 32);
-    rd     = model.d_step / (2.0 ** 34);
-    $display("constants angle %0d: a %.6f (%.6f), B %.4f (%.4f), S %.3e (%.3e), d %.6f (%.6f)",
-             angle, ra, a, rb, b, rs, slope, rd, d);
-    if (distance(ra, a) > 1e-4 * a) fail($sformatf("constant a %.6f, float %.6f", ra, a));
-    if (distance(rb, b) > 1e-3 * b + 1e-6) fail($sformatf("constant B %.6f, float %.6f", rb, b));
-    if (distance(rs, slope) > 1e-3 * distance(slope, 0.0) + 1e-9) fail($sformatf("constant S %.4e, float %.4e", rs, slope));
+    pitch   = model.pitch / (2.0 ** 24);
+    rate    = model.rate * 1024.0;
+    rho     = pitch * rate / 4.0 / speed;
+    n_size  = 2.0 ** model.log2_n;
+    lateral = n_size / (256.0 * rho);
+    d       = rho * sn;
+    d0      = len / 2.0 + time_offset / 64.0 - ((angle < 0) ? 63.0 : 0.0) * d;
+    rc      = model.co / (2.0 ** 24);
+    rs      = model.sq / (2.0 ** 32);
+    rb      = model.bq / (2.0 ** 24);
+    rd      = model.d_step / (2.0 ** 34);
+    $display("constants angle %0d: cos %.7f (%.7f), N sin / 256 rho %.7f (%.7f), (N / 256 rho)^2 %.7f (%.7f), d %.6f (%.6f)",
+             angle, rc, cs, rs, lateral * sn, rb, lateral * lateral, rd, d);
+    if (distance(rc, cs) > 2.0 ** -23) fail($sformatf("constant co %.8f, float %.8f", rc, cs));
+    if (distance(rs, lateral * sn) > 1e-6 * lateral + 2.0 ** -31)
+      fail($sformatf("constant sq %.8f, float %.8f", rs, lateral * sn));
+    if (distance(rb, lateral * lateral) > 1e-6 * lateral * lateral + 2.0 ** -23)
+      fail($sformatf("constant bq %.8f, float %.8f", rb, lateral * lateral));
     if (distance(rd, d) > 1e-5) fail($sformatf("constant d %.6f, float %.6f", rd, d));
     if (distance(model.d_zero / (2.0 ** 34), d0) > 1e-3) fail($sformatf("constant D0 %.6f, float %.6f", model.d_zero / (2.0 ** 34), d0));
     if (distance(model.f_base / 256.0, (demod / 16384.0 - 0.5) * n_size) > 1e-9) fail("constant F_base");
@@ -399,6 +446,11 @@ module tb_model;
     check_monotonic(5461, 128, 16384, -32, 31, 1, 0);
     check_monotonic(-5461, 128, 16384, -32, 31, 1, 0);
     check_monotonic(0, 128, 4096, -32, -1, 0, 1);
+    check_mapping(0, 1540, 128, 16384);
+    check_mapping(5461, 1540, 128, 16384);
+    check_mapping(-5461, 1540, 512, 16384);
+    check_mapping(3641, 1000, 1024, 30000);
+    check_mapping(-1820, 2000, 64, 4000);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -30,7 +30,7 @@ rtl/steer/rdg_sincos.sv
 rtl/steer/rdg_rotator.sv
 rtl/steer/rdg_nco.sv
 rtl/steer/rdg_steer.sv
-rtl/stolt/rdg_sqrt.sv
+rtl/stolt/rdg_divide.sv
 rtl/stolt/rdg_recip.sv
 rtl/stolt/rdg_sinc_rom.sv
 rtl/stolt/rdg_stolt_window.sv

@@ -41,7 +41,7 @@ module rdg_job_const
   localparam int MSB_W = 6;
   localparam int NORM_POS = MANT_W - 1;
   localparam int ANGLE_FRAC = 26;
-  localparam int U_W = ANGLE_FRAC + 3;
+  localparam int CO_SHIFT = ANGLE_FRAC - 24;
 
   typedef logic signed [MUL_A_W-1:0] wide_t;
   typedef logic signed [PROD_W-1:0] prod_t;
@@ -87,17 +87,9 @@ module rdg_job_const
     STEP_START0,
     STEP_INC_JUMP,
     STEP_START_JUMP,
-    STEP_U,
-    STEP_RCP_U,
-    STEP_RCP_V,
-    STEP_RCP_G,
     STEP_RCP_RHO,
-    STEP_T1,
-    STEP_A,
-    STEP_T2,
-    STEP_B,
-    STEP_T3,
-    STEP_SLOPE
+    STEP_BQ,
+    STEP_SQ_CONST
   } step_e;
 
   // ---------------------------------------------------------------------------
@@ -129,18 +121,9 @@ module rdg_job_const
   wide_t                     rho_r;
   wide_t                     d_r;
   wide_t                     d0_r;
-  logic signed [MUL_B_W-1:0] t1_r;
-  logic signed [MUL_B_W-1:0] t2_r;
-  wide_t                     t3_r;
   logic        [RECIP_W-1:0] yc_r;
-  logic        [RECIP_W-1:0] yu_r;
-  logic        [RECIP_W-1:0] yv_r;
-  logic        [RECIP_W-1:0] yg_r;
   logic        [RECIP_W-1:0] yr_r;
   msb_t                      ec_r;
-  msb_t                      eu_r;
-  msb_t                      ev_r;
-  msb_t                      eg_r;
   msb_t                      er_r;
   logic signed [       16:0] gd;
   logic signed [MUL_B_W-1:0] fb_r;
@@ -150,9 +133,6 @@ module rdg_job_const
   logic        [    LEN_W:0] band_width;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [MUL_B_W-1:0] xref;
-  wide_t                     v_term;
-  wide_t                     g_term;
-  logic        [    U_W-1:0] u_sum_r;
   logic signed [MUL_B_W-1:0] cs_next_r;
 
   assign gd = $signed({i_demod, 1'b0}) - 17'sd16384;
@@ -165,11 +145,6 @@ module rdg_job_const
   end
   assign band_width = (LEN_W + 1)'(i_band_hi) - (LEN_W + 1)'(i_band_lo) + (LEN_W + 1)'(1);
   assign xref = (i_angle < 0) ? MUL_B_W'(NUM_CH - 1) : '0;
-  // The cosine is static once captured, so its sums are registered freely
-  always_ff @(posedge i_clk) begin
-    v_term <= (wide_t'(1) <<< ANGLE_FRAC) + wide_t'(cs_r);
-    g_term <= (wide_t'(1) <<< (ANGLE_FRAC + 1)) - wide_t'(cs_r);
-  end
 
   // ---------------------------------------------------------------------------
   // Step operands
@@ -278,56 +253,19 @@ module rdg_job_const
         mul_b = bm_r;
         shift = 7'(log2_n_r) + 7'(35 - PHASE_W);
       end
-      STEP_U: begin
-        mul_a = wide_t'(sn_r);
-        mul_b = sn_r;
-        shift = 7'(ANGLE_FRAC);
-      end
-      STEP_RCP_U: begin
-        step_is_rcp = 1'b1;
-        rcp_x       = wide_t'(u_sum_r);
-      end
-      STEP_RCP_V: begin
-        step_is_rcp = 1'b1;
-        rcp_x       = v_term;
-      end
-      STEP_RCP_G: begin
-        step_is_rcp = 1'b1;
-        rcp_x       = g_term;
-      end
       STEP_RCP_RHO: begin
         step_is_rcp = 1'b1;
         rcp_x       = rho_r;
       end
-      STEP_T1: begin
-        mul_a = wide_t'(yv_r);
-        mul_b = MUL_B_W'(yv_r);
-        shift = 7'd24;
-      end
-      STEP_A: begin
-        mul_a = g_term;
-        mul_b = t1_r;
-        shift = 7'(2 * ev_r) - 7'(ANGLE_FRAC);
-      end
-      STEP_T2: begin
+      STEP_BQ: begin
         mul_a = wide_t'(yr_r);
         mul_b = MUL_B_W'(yr_r);
-        shift = 7'd25;
-      end
-      STEP_B: begin
-        mul_a = wide_t'(yu_r);
-        mul_b = t2_r;
-        shift = 7'(2 * er_r) + 7'(eu_r) - 7'(2 * log2_n_r) - 7'(ANGLE_FRAC + 24);
-      end
-      STEP_T3: begin
-        mul_a = wide_t'(yr_r);
-        mul_b = MUL_B_W'(yg_r);
-        shift = 7'd25;
+        shift = 7'(2 * er_r) - 7'(2 * log2_n_r) - 7'd22;
       end
       default: begin
-        mul_a = t3_r;
+        mul_a = wide_t'(yr_r);
         mul_b = sn_r;
-        shift = 7'(er_r) + 7'(eg_r) - 7'(PHASE_W - 1);
+        shift = 7'(er_r) - 7'(log2_n_r) - 7'd5;
       end
     endcase
   end
@@ -415,7 +353,7 @@ module rdg_job_const
   // ---------------------------------------------------------------------------
   logic last_step;
 
-  assign last_step = (step_r == STEP_SLOPE);
+  assign last_step = (step_r == STEP_SQ_CONST);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -472,16 +410,13 @@ module rdg_job_const
 
   assign mul_done = (state_r == ST_MUL_WAIT) && (mul_cnt_r == MUL_LAST);
 
-  // Cosine and u sums
-  // Both sums are formed every cycle on their own adders, so no step select
-  // lies before them, and are used one cycle after their step. The cosine is
-  // then held in cs_r, and u is read from u_sum_r by the reciprocal step that
-  // follows at once. 1 + cos + sin^2 is below 3 * 2^26, so u is U_W bits wide.
+  // Cosine
+  // The difference is formed every cycle on its own adder, so no step select
+  // lies before it, and is held in cs_r one cycle after its step.
   logic cs_pend_r;
 
   always_ff @(posedge i_clk) begin
     cs_next_r <= MUL_B_W'((wide_t'(1) <<< ANGLE_FRAC) - wide_t'(product));
-    u_sum_r   <= U_W'(v_term) + U_W'(product);
   end
 
   always_ff @(posedge i_clk) begin
@@ -583,39 +518,20 @@ module rdg_job_const
         STEP_START0:     o_const.p2_start0 <= PHASE_W'(product);
         STEP_INC_JUMP:   o_const.p2_inc_jump <= PHASE_W'(product);
         STEP_START_JUMP: o_const.p2_start_jump <= PHASE_W'(product);
-        STEP_T1:         t1_r <= MUL_B_W'(product);
-        STEP_A:          o_const.a <= A_W'(product);
-        STEP_T2:         t2_r <= MUL_B_W'(product);
-        STEP_B:          o_const.b_factor <= B_W'(product);
-        STEP_T3:         t3_r <= wide_t'(product);
-        STEP_SLOPE:      o_const.p4_slope <= PHASE_W'(product);
+        STEP_BQ:         o_const.bq <= BQ_W'(product);
+        STEP_SQ_CONST:   o_const.sq <= SQ_W'(product);
         default:         ;
       endcase
     end
 
     if (rcp_done) begin
-      unique case (step_r)
-        STEP_RCP_C: begin
-          yc_r <= i_rcp_recip;
-          ec_r <= rcp_msb_r;
-        end
-        STEP_RCP_U: begin
-          yu_r <= i_rcp_recip;
-          eu_r <= rcp_msb_r;
-        end
-        STEP_RCP_V: begin
-          yv_r <= i_rcp_recip;
-          ev_r <= rcp_msb_r;
-        end
-        STEP_RCP_G: begin
-          yg_r <= i_rcp_recip;
-          eg_r <= rcp_msb_r;
-        end
-        default: begin
-          yr_r <= i_rcp_recip;
-          er_r <= rcp_msb_r;
-        end
-      endcase
+      if (step_r == STEP_RCP_C) begin
+        yc_r <= i_rcp_recip;
+        ec_r <= rcp_msb_r;
+      end else begin
+        yr_r <= i_rcp_recip;
+        er_r <= rcp_msb_r;
+      end
     end
 
     if (state_r == ST_FINISH) begin
@@ -628,6 +544,7 @@ module rdg_job_const
       o_const.row_hi         <= ROW_W'(i_band_hi) + ROW_W'(1 << (log2_n_r - 1'b1));
       o_const.rstep          <= RSTEP_W'(i_rec_len) << (LOG2N_W'(LOG2_N_MAX) - log2_n_r);
       o_const.log2_n         <= log2_n_r;
+      o_const.co             <= CO_W'(cs_r >>> CO_SHIFT);
     end
   end
 
@@ -642,12 +559,6 @@ module rdg_job_const
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_ISSUE && !step_is_rcp) |-> (shift < 7'd64));
 
-  a_u_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_ISSUE && step_r == STEP_RCP_U) |-> $past(
-      mul_done
-  ));
-
   a_difference_joined :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mul_first |-> !horner_pend_r && !d0_pend_r);
@@ -661,9 +572,9 @@ module rdg_job_const
   // registers and the shared reciprocal, which the idle Stolt unit answers
   // after its request register and one stage per result bit. Two cycles of
   // start and setup come before the steps and one finish cycle after them,
-  // 453 cycles in all at the top level.
-  localparam int NUM_STEPS = int'(STEP_SLOPE) + 1;
-  localparam int NUM_RCP_STEPS = 5;  // RCP_C, RCP_U, RCP_V, RCP_G, RCP_RHO
+  // 303 cycles in all at the top level.
+  localparam int NUM_STEPS = int'(STEP_SQ_CONST) + 1;
+  localparam int NUM_RCP_STEPS = 2;  // RCP_C, RCP_RHO
   localparam int MUL_STEP_CYCLES = 1 + int'(MUL_LAST) + 1;
   localparam int RCP_LATENCY = 1 + RECIP_W;
   localparam int RCP_STEP_CYCLES = 3 + RCP_LATENCY;

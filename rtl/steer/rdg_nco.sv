@@ -21,13 +21,11 @@ module rdg_nco
     input  logic                   i_beat,
     input  logic                   i_first,
     input  logic                   i_cross_next,
-    input  logic                   i_before_jump,
     output phase_t [NUM_LANES-1:0] o_phase
 );
 
   localparam int LANE_W = $clog2(NUM_LANES);
   localparam int SLOTS = LINES_IN_FLIGHT / NUM_LANES;
-  localparam int JUMP_SHIFT = LOG2_LAT;
   localparam int HALF = PHASE_W / 2;
 
   // ---------------------------------------------------------------------------
@@ -51,9 +49,7 @@ module rdg_nco
   split_t                        start_sum_r   [NUM_LANES];
   split_t                        inc_sum_r     [NUM_LANES];
   split_t                        first_sum_r   [NUM_LANES];
-  split_t                        jump_sum_r    [NUM_LANES];
   split_t                        first_step_r;
-  split_t                        jump_step_r;
   phase_t                        start_jump_r;
   phase_t                        inc_jump_r;
   split_t                        jump_both_r;
@@ -68,7 +64,6 @@ module rdg_nco
   split_t                        lane_start_r  [NUM_LANES];
   split_t                        lane_inc_r    [NUM_LANES];
   split_t                        lane_first_r  [NUM_LANES];
-  split_t                        lane_jump_r   [NUM_LANES];
   logic   [NCO_SETUP_CYCLES-1:0] setup_r;
   logic                          step;
 
@@ -78,13 +73,6 @@ module rdg_nco
     split_t result;
     result.low  = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]};
     result.high = a[PHASE_W-1:HALF] + b[PHASE_W-1:HALF] + HALF'(carry);
-    return result;
-  endfunction
-
-  function automatic split_t split_sub(input phase_t a, input phase_t b, input logic borrow);
-    split_t result;
-    result.low  = {1'b0, a[HALF-1:0]} - {1'b0, b[HALF-1:0]};
-    result.high = a[PHASE_W-1:HALF] - b[PHASE_W-1:HALF] - HALF'(borrow);
     return result;
   endfunction
 
@@ -149,7 +137,6 @@ module rdg_nco
     start_step_r <= start_unit_r << LANE_W;
     inc_step_r <= inc_unit_r << LANE_W;
     first_step_r <= split_add(start_step_r, inc_step_r, first_step_r.low[HALF]);
-    jump_step_r <= split_sub(inc_step_r, inc_step_r << JUMP_SHIFT, jump_step_r.low[HALF]);
     jump_both_r <= split_add(start_jump_r, inc_jump_r, jump_both_r.low[HALF]);
     start_cross_r <= split_add(start_step_r, start_jump_r, start_cross_r.low[HALF]);
     inc_cross_r <= split_add(inc_step_r, inc_jump_r, inc_cross_r.low[HALF]);
@@ -165,9 +152,6 @@ module rdg_nco
       inc_sum_r[l] <= split_add(inc0_r, inc_add[l], inc_sum_r[l].low[HALF]);
       first_sum_r[l] <= split_add(
           joined(start_sum_r[l]), joined(inc_sum_r[l]), first_sum_r[l].low[HALF]
-      );
-      jump_sum_r[l] <= split_sub(
-          joined(inc_sum_r[l]), joined(inc_sum_r[l]) << JUMP_SHIFT, jump_sum_r[l].low[HALF]
       );
     end
   end
@@ -189,12 +173,10 @@ module rdg_nco
         lane_start_r[l] <= unsplit(joined(start_sum_r[l]));
         lane_inc_r[l]   <= unsplit(joined(inc_sum_r[l]));
         lane_first_r[l] <= unsplit(joined(first_sum_r[l]));
-        lane_jump_r[l]  <= unsplit(joined(jump_sum_r[l]));
       end else if (step && i_first) begin
         lane_start_r[l] <= split_step(lane_start_r[l], start_add_r);
         lane_inc_r[l]   <= split_step(lane_inc_r[l], inc_add_r);
         lane_first_r[l] <= split_step(lane_first_r[l], first_add_r);
-        lane_jump_r[l]  <= split_step(lane_jump_r[l], joined(jump_step_r));
       end
     end
   end
@@ -205,11 +187,9 @@ module rdg_nco
   // Each lane keeps its lines in a queue that turns by one slot per beat, so
   // the head always holds the line of the current beat. An entry is used again
   // only after SLOTS beats, so its sum is split over the tail and the next
-  // place. An entry written before position 64 of pass 4 adds the increment
-  // less 128 increments, which is the jump of the signed kx ramp.
+  // place.
   phase_t                 acc_r   [NUM_LANES] [SLOTS-1];
   phase_t                 inc_r   [NUM_LANES] [  SLOTS];
-  phase_t                 jump_r  [NUM_LANES] [  SLOTS];
   split_t                 tail_r  [NUM_LANES];
   phase_t [NUM_LANES-1:0] phase_r;
 
@@ -220,19 +200,16 @@ module rdg_nco
           acc_r[l][s] <= acc_r[l][s+1];
         end
         for (int s = 0; s < SLOTS - 1; s++) begin
-          inc_r[l][s]  <= inc_r[l][s+1];
-          jump_r[l][s] <= jump_r[l][s+1];
+          inc_r[l][s] <= inc_r[l][s+1];
         end
         acc_r[l][SLOTS-2] <= {tail_r[l].high + HALF'(tail_r[l].low[HALF]), tail_r[l].low[HALF-1:0]};
 
         if (i_first) begin
-          tail_r[l]          <= lane_first_r[l];
-          inc_r[l][SLOTS-1]  <= settled(lane_inc_r[l]);
-          jump_r[l][SLOTS-1] <= settled(lane_jump_r[l]);
+          tail_r[l]         <= lane_first_r[l];
+          inc_r[l][SLOTS-1] <= settled(lane_inc_r[l]);
         end else begin
-          tail_r[l] <= split_add(acc_r[l][0], i_before_jump ? jump_r[l][0] : inc_r[l][0], 1'b0);
+          tail_r[l]         <= split_add(acc_r[l][0], inc_r[l][0], 1'b0);
           inc_r[l][SLOTS-1] <= inc_r[l][0];
-          jump_r[l][SLOTS-1] <= jump_r[l][0];
         end
       end
     end

@@ -133,7 +133,6 @@ module rdg_steer
   logic    [    POS_W-1:0] in_pos_r;
   logic                    in_last_r;
   logic                    in_first_r;
-  logic                    in_before_jump_r;
   logic                    in_unit_r;
   logic                    cross_next;
 
@@ -150,14 +149,13 @@ module rdg_steer
 
   always_ff @(posedge i_clk) begin
     if (en) begin
-      in_data_r <= i_data;
+      in_data_r  <= i_data;
       in_strip_r <= i_strip;
-      in_line_r <= i_line;
-      in_pos_r <= i_pos;
-      in_last_r <= i_last;
+      in_line_r  <= i_line;
+      in_pos_r   <= i_pos;
+      in_last_r  <= i_last;
       in_first_r <= (i_pos == '0);
-      in_before_jump_r <= inv_lateral_r && (i_pos == POS_W'(LAT_SIZE / 2 - 1));
-      in_unit_r <= axial_r && (i_strip < STRIP_W'(AXIAL_STRIPS / 2));
+      in_unit_r  <= (axial_r && (i_strip < STRIP_W'(AXIAL_STRIPS / 2))) || inv_lateral_r;
     end
   end
 
@@ -182,38 +180,35 @@ module rdg_steer
     nco_inc0       = '0;
     nco_inc_step   = '0;
     nco_inc_jump   = '0;
-    unique case (i_pass)
-      PASS_LATERAL: begin
-        nco_start0     = i_const.p2_start0;
-        nco_start_step = i_const.p2_start_step;
-        nco_start_jump = i_const.p2_start_jump;
-        nco_inc0       = i_const.p2_inc0;
-        nco_inc_step   = i_const.p2_inc_step;
-        nco_inc_jump   = i_const.p2_inc_jump;
-      end
-      PASS_INV_LAT: nco_inc_step = i_const.p4_slope;
-      default:      nco_inc0 = i_const.p1_inc;
-    endcase
+    if (i_pass == PASS_LATERAL) begin
+      nco_start0     = i_const.p2_start0;
+      nco_start_step = i_const.p2_start_step;
+      nco_start_jump = i_const.p2_start_jump;
+      nco_inc0       = i_const.p2_inc0;
+      nco_inc_step   = i_const.p2_inc_step;
+      nco_inc_jump   = i_const.p2_inc_jump;
+    end else begin
+      nco_inc0 = i_const.p1_inc;
+    end
   end
 
   rdg_nco #(
       .NUM_LANES(NUM_LANES)
   ) u_nco (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_en         (en),
-      .i_start      (i_start),
-      .i_start0     (nco_start0),
-      .i_start_step (nco_start_step),
-      .i_inc0       (nco_inc0),
-      .i_inc_step   (nco_inc_step),
-      .i_start_jump (nco_start_jump),
-      .i_inc_jump   (nco_inc_jump),
-      .i_beat       (in_beat_r),
-      .i_first      (in_first_r),
-      .i_cross_next (cross_next),
-      .i_before_jump(in_before_jump_r),
-      .o_phase      (nco_phase)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (en),
+      .i_start     (i_start),
+      .i_start0    (nco_start0),
+      .i_start_step(nco_start_step),
+      .i_inc0      (nco_inc0),
+      .i_inc_step  (nco_inc_step),
+      .i_start_jump(nco_start_jump),
+      .i_inc_jump  (nco_inc_jump),
+      .i_beat      (in_beat_r),
+      .i_first     (in_first_r),
+      .i_cross_next(cross_next),
+      .o_phase     (nco_phase)
   );
 
   always_ff @(posedge i_clk) begin
@@ -240,7 +235,8 @@ module rdg_steer
   // Pass 2 keeps its elements at full scale, passes 1 and 4 halve them
   assign half = !lateral_r;
 
-  // Half-grid 0 of pass 1 is rotated by exactly (2^18, 0)
+  // Half-grid 0 of pass 1 and every line of pass 4 are rotated by exactly
+  // (2^18, 0), whatever phase the NCO holds
   rdg_en_delay #(
       .WIDTH(1),
       .DEPTH(SINCOS_LAT)

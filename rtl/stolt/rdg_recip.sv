@@ -5,16 +5,13 @@
 module rdg_recip #(
     parameter  int MANT_W         = 25,
     parameter  int ITER_PER_STAGE = 1,
-    parameter  int TAP            = 0,
     localparam int OUT_W          = MANT_W + 1,
     localparam int STAGES         = (OUT_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE
 ) (
     input  logic              i_clk,
     input  logic              i_en,
     input  logic [MANT_W-1:0] i_mant,
-    output logic [ OUT_W-1:0] o_recip,
-    // Mantissa held by stage TAP, TAP + 1 enabled cycles after i_mant
-    output logic [MANT_W-1:0] o_mant_tap
+    output logic [ OUT_W-1:0] o_recip
 );
 
   localparam int REM_W = MANT_W + 1;
@@ -72,11 +69,6 @@ module rdg_recip #(
     end
   end
 
-  assign o_recip    = quot_r[STAGES-1];
-  assign o_mant_tap = mant_r[TAP];
-
-  if (TAP >= STAGES) begin : g_bad_tap
-    $error("rdg_recip: TAP must be below the stage count");
-  end
+  assign o_recip = quot_r[STAGES-1];
 
 endmodule

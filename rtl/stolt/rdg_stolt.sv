@@ -54,11 +54,11 @@ module rdg_stolt
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
   localparam int ST_OUT = stolt_out_stage(ITER_PER_STAGE);
-  localparam int ST_FS = ST_RD - 2;
-  localparam int ST_Y = ST_RD + RECIP_STAGES;
-  localparam int Q_W = RADICAND_W - 1;
-  localparam int SQ_W = 40;
-  localparam int AQ_W = SQ_W + A_W;
+  localparam int ST_FS = stolt_fs_stage(ITER_PER_STAGE);
+  localparam int FO_SQ_W = NUM_W - 8;
+  localparam int SLOPE_W = 51;
+  localparam int SLOPE_SHIFT = 29;
+  localparam int SLOPE_HIGH_W = SLOPE_W - SLOPE_SHIFT;
   localparam int BAND_W = FFT_MAX_LOG2 + 2;
   localparam int META_W = 3 + POS_W + LINE_SLOT_W + 2;
   localparam int FIFO_DEPTH = 4;
@@ -236,13 +236,15 @@ module rdg_stolt
   end
 
   // ---------------------------------------------------------------------------
-  // Shared term a Fo^2
+  // Shared terms Fo^2 and Fo CO
   // ---------------------------------------------------------------------------
-  logic signed [FBASE_W-1:0] fo1_r;
-  logic signed [   SQ_W+1:0] fo_sq;
-  logic signed [   AQ_W-1:0] a_fo_sq;
-  logic        [    Q_W-1:0] q_shared;
-  logic        [ META_W-1:0] meta1_r;
+  logic signed [ FBASE_W-1:0] fo1_r;
+  logic        [  META_W-1:0] meta1_r;
+  // Fo^2 is below 2^39 for every position of a supported job
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [FBASE_W+19:0] fo_sq;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [   DEN_W-1:0] fo_co;
 
   always_ff @(posedge i_clk) begin
     if (en_up) begin
@@ -251,11 +253,10 @@ module rdg_stolt
     end
   end
 
-  // Fo is below 2^20 in magnitude, so its square fits 40 bits
   rdg_mac #(
       .A_W  (FBASE_W),
       .B_W  (FBASE_W),
-      .OUT_W(SQ_W + 2),
+      .OUT_W(FBASE_W + 20),
       .SLICE(8),
       .CHUNK(21)
   ) u_fo_sq (
@@ -270,23 +271,21 @@ module rdg_stolt
   );
 
   rdg_mac #(
-      .A_W  (SQ_W + 2),
-      .B_W  (A_W + 1),
-      .OUT_W(AQ_W),
+      .A_W  (FBASE_W),
+      .B_W  (CO_W + 1),
+      .OUT_W(DEN_W),
       .SLICE(10),
-      .CHUNK(22)
-  ) u_a_fo_sq (
+      .CHUNK(24)
+  ) u_fo_co (
       .i_clk(i_clk),
       .i_en (en_up),
-      .i_a  (fo_sq),
-      .i_b  ($signed({1'b0, const_r.a})),
+      .i_a  (fo1_r),
+      .i_b  ($signed({1'b0, const_r.co})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),
-      .o_sum(a_fo_sq)
+      .o_sum(fo_co)
   );
-
-  assign q_shared = Q_W'(a_fo_sq >>> 16);
 
   // ---------------------------------------------------------------------------
   // Control pipeline
@@ -319,40 +318,55 @@ module rdg_stolt
       .o_data (v_pre)
   );
 
-  // The position is taken from the control pipeline at the source frequency
-  // stage and at the weight stage, where the lanes need Fo. Every lane sees
-  // the same Fo, so it is formed here once rather than carried by each lane.
-  logic        [    META_W-1:0] meta_fs;
-  logic        [    META_W-1:0] meta_y;
-  logic signed [   FBASE_W-1:0] fo_fs_r;
-  logic        [STOLT_FO_W-1:0] fo_y_r;
+  // The position is taken from the control pipeline two stages ahead of the
+  // quotient, where the lanes need 2^29 Fo - CO as the addend of their slope.
+  // Every lane sees the same Fo, so the term is formed here once.
+  logic        [ META_W-1:0] meta_slope;
+  logic signed [FBASE_W-1:0] fo_slope_r;
+  logic signed [SLOPE_W-1:0] slope_base_r;
+  logic signed [     CO_W:0] neg_co_r;
+  logic        [SLOPE_SHIFT-1:0] co_low;
+
+  // CO lies below 2^SLOPE_SHIFT, so 2^29 Fo - CO is Fo less a borrow above
+  // the low bits of -CO. Formed that way it needs no subtract over the full
+  // width, which synthesis built as one ripple chain 1.7 ns over the clock.
+  assign co_low = SLOPE_SHIFT'(const_r.co);
 
   rdg_en_delay #(
       .WIDTH(META_W),
-      .DEPTH(ST_FS - 2)
-  ) u_meta_fs_delay (
+      .DEPTH(ST_FS - 3)
+  ) u_meta_slope_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en_up),
       .i_data (meta1_r),
-      .o_data (meta_fs)
+      .o_data (meta_slope)
   );
 
   rdg_en_delay #(
       .WIDTH(META_W),
-      .DEPTH(ST_RD - ST_FS)
+      .DEPTH(ST_RD - ST_FS + 1)
   ) u_meta_pre_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en_up),
-      .i_data (meta_fs),
+      .i_data (meta_slope),
       .o_data (meta_pre)
   );
 
   always_ff @(posedge i_clk) begin
     if (en_up) begin
-      fo_fs_r <= const_r.f_base + (FBASE_W'(meta_fs[2+LINE_SLOT_W+:POS_W]) <<< 8);
+      fo_slope_r   <= const_r.f_base + (FBASE_W'(meta_slope[2+LINE_SLOT_W+:POS_W]) <<< 8);
+      slope_base_r <= {SLOPE_HIGH_W'(fo_slope_r) - SLOPE_HIGH_W'(co_low != '0), -co_low};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    neg_co_r <= -$signed({1'b0, const_r.co});
+  end
+
+  if (CO_W > SLOPE_SHIFT || FBASE_W > SLOPE_HIGH_W) begin : g_bad_slope
+    $error("rdg_stolt: CO and Fo must fit the two parts of the slope addend");
   end
 
   always_ff @(posedge i_clk) begin
@@ -384,31 +398,14 @@ module rdg_stolt
 
   rdg_en_delay #(
       .WIDTH(META_W),
-      .DEPTH(ST_Y - 1 - ST_RD)
-  ) u_meta_y_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (en_down),
-      .i_data (meta_rd_r),
-      .o_data (meta_y)
-  );
-
-  rdg_en_delay #(
-      .WIDTH(META_W),
-      .DEPTH(ST_OUT - ST_Y + 1)
+      .DEPTH(ST_OUT - ST_RD)
   ) u_meta_out_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (en_down),
-      .i_data (meta_y),
+      .i_data (meta_rd_r),
       .o_data (meta_out)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (en_down) begin
-      fo_y_r <= STOLT_FO_W'(const_r.f_base + (FBASE_W'(meta_y[2+LINE_SLOT_W+:POS_W]) <<< 8));
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Read stage
@@ -541,7 +538,9 @@ module rdg_stolt
         .i_flush       (i_flush),
         .i_en_up       (en_up),
         .i_en_down     (en_down),
-        .i_b_factor    (const_r.b_factor),
+        .i_bq          (const_r.bq),
+        .i_sq          (const_r.sq),
+        .i_neg_co      (neg_co_r),
         .i_f_base      (const_r.f_base),
         .i_rstep       (const_r.rstep),
         .i_band_start  (band_start_r),
@@ -549,9 +548,9 @@ module rdg_stolt
         .i_sinc        (sinc_r),
         .i_strip1      (meta1_r[META_W-1-:3]),
         .i_slot1       (meta1_r[2+:LINE_SLOT_W]),
-        .i_fo_fs       (fo_fs_r),
-        .i_fo_y        (fo_y_r),
-        .i_q           (q_shared),
+        .i_fo_sq       (FO_SQ_W'(fo_sq)),
+        .i_fo_co       (fo_co),
+        .i_slope_base  (slope_base_r),
         .i_slot_pre    (slot_pre),
         .i_first_pre   (pos_pre == '0),
         .i_v_rd        (v_rd_r),
@@ -585,7 +584,7 @@ module rdg_stolt
   ) u_share_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_en   (en_down),
+      .i_en   (en_up),
       .i_data (share_req_r),
       .o_data (o_share_valid)
   );

@@ -13,7 +13,8 @@ module rdg_stolt_lane
     parameter  bit SINC_EN        = 1'b1,
     localparam int LINE_SLOTS     = LINES_IN_FLIGHT / NUM_LANES,
     localparam int LINE_SLOT_W    = $clog2(LINE_SLOTS),
-    localparam int Q_W            = RADICAND_W - 1,
+    localparam int FO_SQ_W        = NUM_W - 8,
+    localparam int SLOPE_W        = 51,
     localparam int BAND_W         = FFT_MAX_LOG2 + 2,
     localparam int TAG_W          = LOAD_STRIP_W + POS_W + LINE_SLOT_W
 ) (
@@ -23,7 +24,9 @@ module rdg_stolt_lane
     input  logic                          i_en_up,
     input  logic                          i_en_down,
     // Constants
-    input  logic        [        B_W-1:0] i_b_factor,
+    input  logic        [       BQ_W-1:0] i_bq,
+    input  logic signed [       SQ_W-1:0] i_sq,
+    input  logic signed [         CO_W:0] i_neg_co,
     input  logic signed [    FBASE_W-1:0] i_f_base,
     input  logic        [    RSTEP_W-1:0] i_rstep,
     input  logic        [     BAND_W-2:0] i_band_start,
@@ -32,11 +35,10 @@ module rdg_stolt_lane
     // Issued position, stage 1
     input  logic        [            2:0] i_strip1,
     input  logic        [LINE_SLOT_W-1:0] i_slot1,
-    // Fo of the source frequency stage and of the weight stage
-    input  logic signed [    FBASE_W-1:0] i_fo_fs,
-    input  logic        [ STOLT_FO_W-1:0] i_fo_y,
-    // Shared term a Fo^2, stage 10
-    input  logic        [        Q_W-1:0] i_q,
+    // Shared terms Fo^2 and Fo CO, stage 5, and 2^29 Fo - CO at the quotient
+    input  logic        [    FO_SQ_W-1:0] i_fo_sq,
+    input  logic signed [      DEN_W-1:0] i_fo_co,
+    input  logic signed [    SLOPE_W-1:0] i_slope_base,
     // Read stage
     input  logic        [LINE_SLOT_W-1:0] i_slot_pre,
     input  logic                          i_first_pre,
@@ -74,23 +76,28 @@ module rdg_stolt_lane
   localparam int RECIP_STAGES = (RECIP_W + ITER_PER_STAGE - 1) / ITER_PER_STAGE;
   localparam int WIN = SINC_EN ? 6 : 2;
   localparam int PAIRS = WIN / 2;
-  localparam int ST_Q = 10;
   localparam int KX_SQ_LAT = 3;
+  localparam int ST_TERMS = 5;
+  localparam int ST_QUOT = STOLT_QUOTIENT_STAGE;
+  localparam int ST_MANT = ST_QUOT + 2;
+  localparam int ST_Y = ST_MANT + RECIP_STAGES;
+  localparam int ST_FS = stolt_fs_stage(ITER_PER_STAGE);
+  localparam int SLOPE_LAT = 5;
+  localparam int ST_SLOPE = ST_FS + SLOPE_LAT;
   localparam int ST_RD = stolt_read_stage(ITER_PER_STAGE);
   localparam int ST_TAP = ST_RD + 3;
   localparam int TAP_LAT = 4;
   localparam int ADD_LAT = 2;
   localparam int ST_S = ST_TAP + TAP_LAT + 2 * ADD_LAT;
-  localparam int ST_Y = ST_RD + RECIP_STAGES;
-  localparam int WPROD_LAT = 4;
-  localparam int ST_W = ST_Y + WPROD_LAT + 1;
+  localparam int WPROD_LAT = 5;
+  localparam int ST_WPROD = ST_RD + WPROD_LAT;
+  localparam int ST_W = ST_S;
   localparam int U_LAT = 5;
   localparam int ST_U = ST_W + U_LAT;
   localparam int PPROD_LAT = 3;
   localparam int ST_FS_ROT = ST_U - 1 - SINCOS_LAT - 1 - PPROD_LAT;
   localparam int ROT_LAT = 5;
   localparam int ST_OUT = ST_U + ROT_LAT;
-  localparam int FO_W = STOLT_FO_W;
   localparam int MU_W = 12;
   localparam int WEIGHT_W = 16;
   // A row of weights sums to at most 24078 in magnitude, so every pair sum
@@ -98,30 +105,40 @@ module rdg_stolt_lane
   localparam int PAIR_W = 31;
   localparam int S_W = 31;
   localparam int WGT_W = 19;
+  localparam int WGT_FRAC = 36;
+  localparam int WS_W = 31;
   localparam int UPROD_W = S_W + WGT_W + 1;
-  localparam int WPROD_W = FO_W + RECIP_W + 2;
+  localparam int WPROD_W = WGT_FRAC + WGT_W + 1;
   localparam int PPROD_W = PHASE_W - 8;
-  localparam int J_W = ROOT_W + 3;
+  localparam int MSB_W = 6;
+  localparam int NORM_POS = MANT_W - 1;
+  localparam int J_W = FS_W + 3;
   localparam int R0_W = J_W - MU_W;
   localparam int SINC_INDEX_W = 7;
   localparam logic [WEIGHT_W-1:0] UNIT_WEIGHT = WEIGHT_W'(1 << 14);
 
-  // The top level times its control pipeline by the package's stage count
-  if (ST_OUT != stolt_out_stage(ITER_PER_STAGE)) begin : g_bad_stages
-    $error("rdg_stolt_lane: output stage %0d differs from the package", ST_OUT);
+  // The top level times its control pipeline by the package's stage counts
+  if (ST_OUT != stolt_out_stage(ITER_PER_STAGE) || ST_SLOPE + 2 != ST_RD) begin : g_bad_stages
+    $error("rdg_stolt_lane: stages differ from the package");
+  end
+
+  if (ST_Y >= ST_SLOPE + 1 || ST_WPROD >= ST_W || ST_FS_ROT <= ST_RD) begin : g_bad_order
+    $error("rdg_stolt_lane: a delay line would have no stage");
   end
 
   // ---------------------------------------------------------------------------
-  // Column term m^2 B
+  // Column terms m^2 BQ and m SQ
   // ---------------------------------------------------------------------------
-  logic        [           6:0] line1;
-  logic signed [           7:0] kx1;
+  logic        [      6:0] line1;
+  logic signed [      7:0] kx1;
+  logic signed [      7:0] kx_terms;
   // The sign bit of the square is always 0
   /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [          13:0] kx_sq;
+  logic signed [     13:0] kx_sq;
+  logic signed [  NUM_W:0] num_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [          12:0] kx_sq_q;
-  logic signed [RADICAND_W-1:0] radicand;
+  logic        [     12:0] kx_sq_q;
+  logic signed [DEN_W-1:0] den;
 
   assign line1 = {i_strip1, 4'((32'(i_slot1) * NUM_LANES) + LANE)};
   assign kx1   = line1[6] ? ($signed({1'b0, line1}) - 8'sd128) : $signed({1'b0, line1});
@@ -145,8 +162,8 @@ module rdg_stolt_lane
 
   rdg_en_delay #(
       .WIDTH(13),
-      .DEPTH(ST_Q - 1 - KX_SQ_LAT)
-  ) u_kx_delay (
+      .DEPTH(ST_TERMS - 1 - KX_SQ_LAT)
+  ) u_kx_sq_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_up),
@@ -154,69 +171,223 @@ module rdg_stolt_lane
       .o_data (kx_sq_q)
   );
 
+  rdg_en_delay #(
+      .WIDTH(8),
+      .DEPTH(ST_TERMS - 1)
+  ) u_kx_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_up),
+      .i_data (kx1),
+      .o_data (kx_terms)
+  );
+
+  // The per-job factors are registered in the lane to end their fan-out from
+  // the top level there. They hold still while a pass runs, so the register
+  // adds no latency that the data sees.
+  logic        [BQ_W-1:0] bq_r;
+  logic signed [SQ_W-1:0] sq_r;
+
+  always_ff @(posedge i_clk) begin
+    bq_r <= i_bq;
+    sq_r <= i_sq;
+  end
+
+  // NUM = 256 Fo^2 + m^2 BQ and DEN = Fo CO + m SQ, with the shared terms as
+  // addends
   rdg_mac #(
       .A_W  (14),
-      .B_W  (B_W + 1),
-      .OUT_W(RADICAND_W),
+      .B_W  (BQ_W + 1),
+      .OUT_W(NUM_W + 1),
       .SLICE(10),
-      .CHUNK(17)
-  ) u_radicand (
+      .CHUNK(24)
+  ) u_num (
       .i_clk(i_clk),
       .i_en (i_en_up),
       .i_a  ($signed({1'b0, kx_sq_q})),
-      .i_b  ($signed({1'b0, i_b_factor})),
+      .i_b  ($signed({1'b0, bq_r})),
       .i_a1 ('0),
       .i_b1 ('0),
-      .i_c  ($signed(RADICAND_W'(i_q))),
-      .o_sum(radicand)
+      .i_c  ($signed({1'b0, i_fo_sq, 8'b0})),
+      .o_sum(num_sum)
+  );
+
+  rdg_mac #(
+      .A_W  (8),
+      .B_W  (SQ_W),
+      .OUT_W(DEN_W),
+      .SLICE(7),
+      .CHUNK(24)
+  ) u_den (
+      .i_clk(i_clk),
+      .i_en (i_en_up),
+      .i_a  (kx_terms),
+      .i_b  (sq_r),
+      .i_a1 ('0),
+      .i_b1 ('0),
+      .i_c  (i_fo_co),
+      .o_sum(den)
   );
 
   // ---------------------------------------------------------------------------
   // Source frequency
   // ---------------------------------------------------------------------------
-  logic [ROOT_W-1:0] fs_src;
+  logic [FS_W-1:0] quot;
+  logic [FS_W-1:0] fs_r;
 
-  rdg_sqrt #(
-      .IN_W          (RADICAND_W),
+  rdg_divide #(
+      .NUM_W         (NUM_W),
+      .DEN_W         (DEN_W - 1),
+      .Q_W           (FS_W),
+      .PRE           (20),
       .ITER_PER_STAGE(ITER_PER_STAGE)
-  ) u_sqrt (
-      .i_clk     (i_clk),
-      .i_en      (i_en_up),
-      .i_radicand(RADICAND_W'(radicand)),
-      .o_root    (fs_src)
+  ) u_divide (
+      .i_clk  (i_clk),
+      .i_en   (i_en_up),
+      .i_num  (NUM_W'(num_sum)),
+      .i_den  ((DEN_W - 1)'(den)),
+      .i_force(den <= 0),
+      .o_quot (quot)
   );
 
-  // ---------------------------------------------------------------------------
-  // Source position
-  // ---------------------------------------------------------------------------
-  logic signed [   J_W-1:0] js;
-  logic        [       4:0] msb;
-  logic signed [   J_W-1:0] js_m1_r;
-  logic                     prop_m1_r;
-  logic        [       4:0] msb_m1_r;
-  logic        [MANT_W-1:0] mant_m1_r;
+  always_ff @(posedge i_clk) begin
+    if (i_en_up) begin
+      fs_r <= quot;
+    end
+  end
 
-  // The source frequency is taken half a root unit above the truncated root
-  // here and in the centring phase, which removes the bias of the truncation.
-  assign js = $signed(
-      {2'b0, fs_src, 1'b1}
-  ) - (J_W'(i_f_base) <<< 5) - J_W'({i_band_start, MU_W'(0)});
+  // ---------------------------------------------------------------------------
+  // Divisor normalization and reciprocal
+  // ---------------------------------------------------------------------------
+  // The leading one is found in one stage and the shift made in the next
+  logic [  DEN_W-2:0] den_norm_r;
+  logic [  MSB_W-1:0] msb;
+  logic [  MSB_W-1:0] msb_r;
+  logic [ MANT_W-1:0] mant_r;
+  logic [ MANT_W-1:0] recip_mant;
+  logic [RECIP_W-1:0] recip;
 
   always_comb begin
     msb = '0;
-    for (int b = 0; b < ROOT_W; b++) begin
-      if (fs_src[b]) begin
-        msb = 5'(b);
+    for (int b = 0; b < DEN_W - 1; b++) begin
+      if (den[b]) begin
+        msb = MSB_W'(b);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
+      den_norm_r <= (DEN_W - 1)'(den);
+      msb_r      <= msb;
+      if (msb_r > MSB_W'(NORM_POS)) begin
+        mant_r <= MANT_W'(den_norm_r >> (msb_r - MSB_W'(NORM_POS)));
+      end else begin
+        mant_r <= MANT_W'(den_norm_r << (MSB_W'(NORM_POS) - msb_r));
+      end
+    end
+  end
+
+  assign recip_mant = i_share_sel ? i_share_mant : mant_r;
+
+  rdg_recip #(
+      .MANT_W        (MANT_W),
+      .ITER_PER_STAGE(ITER_PER_STAGE)
+  ) u_recip (
+      .i_clk  (i_clk),
+      .i_en   (i_en_up),
+      .i_mant (recip_mant),
+      .o_recip(recip)
+  );
+
+  assign o_recip = recip;
+
+  // ---------------------------------------------------------------------------
+  // Slope and source position
+  // ---------------------------------------------------------------------------
+  // WN = 2^29 Fo - CO (Fs + 1), with 2^29 Fo - CO from the top level as the
+  // addend. A bin with the saturated quotient or with Fo <= 0 always has
+  // WN < 0 in the supported ranges, so the sign of WN alone marks the
+  // propagating bins.
+  logic signed [SLOPE_W-1:0] slope;
+  logic        [   FS_W-1:0] fs_slope;
+  logic        [  MSB_W-1:0] msb_slope;
+  logic signed [    J_W-1:0] js;
+  logic signed [    J_W-1:0] js_m1_r;
+  logic                      prop_m1_r;
+  logic        [   FS_W-1:0] fs_m1_r;
+  logic        [   WS_W-1:0] ws_m1_r;
+  logic        [RECIP_W-1:0] y_m1;
+
+  rdg_mac #(
+      .A_W  (FS_W + 1),
+      .B_W  (CO_W + 1),
+      .OUT_W(SLOPE_W),
+      .SLICE(9),
+      .CHUNK(17)
+  ) u_slope (
+      .i_clk(i_clk),
+      .i_en (i_en_up),
+      .i_a  ($signed({1'b0, fs_r})),
+      .i_b  (i_neg_co),
+      .i_a1 ('0),
+      .i_b1 ('0),
+      .i_c  (i_slope_base),
+      .o_sum(slope)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(FS_W),
+      .DEPTH(SLOPE_LAT)
+  ) u_fs_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_up),
+      .i_data (fs_r),
+      .o_data (fs_slope)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(MSB_W),
+      .DEPTH(ST_SLOPE - ST_QUOT - 1)
+  ) u_msb_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_up),
+      .i_data (msb_r),
+      .o_data (msb_slope)
+  );
+
+  rdg_en_delay #(
+      .WIDTH(RECIP_W),
+      .DEPTH(ST_SLOPE + 1 - ST_Y)
+  ) u_y_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_up),
+      .i_data (recip),
+      .o_data (y_m1)
+  );
+
+  // The source frequency is taken half a quotient unit above the truncated
+  // quotient here and in the centring phase, which removes the bias of the
+  // truncation.
+  assign js = $signed(
+      {2'b0, fs_slope, 1'b1}
+  ) - (J_W'(i_f_base) <<< 5) - J_W'({i_band_start, MU_W'(0)});
+
+  // WN is shifted like the divisor, so that it meets the reciprocal as a
+  // mantissa. Only a propagating bin uses the result, and its WS is below 2^30.
+  always_ff @(posedge i_clk) begin
+    if (i_en_up) begin
       js_m1_r   <= js;
-      prop_m1_r <= (i_fo_fs > 0);
-      msb_m1_r  <= msb;
-      mant_m1_r <= MANT_W'(fs_src) << (5'(MANT_W - 1) - msb);
+      prop_m1_r <= !slope[SLOPE_W-1];
+      fs_m1_r   <= fs_slope;
+      if (msb_slope > MSB_W'(NORM_POS)) begin
+        ws_m1_r <= WS_W'(slope >>> (msb_slope - MSB_W'(NORM_POS)));
+      end else begin
+        ws_m1_r <= WS_W'(slope <<< (MSB_W'(NORM_POS) - msb_slope));
+      end
     end
   end
 
@@ -229,15 +400,17 @@ module rdg_stolt_lane
   assign valid_pre = prop_m1_r && (r0_pre >= 0) && (r0_pre <= $signed(R0_W'(i_band_last)));
   assign top_pre   = BAND_W'(r0_pre) + (i_sinc ? BAND_W'(3) : BAND_W'(1));
 
-  logic [  MU_W-1:0] mu_rd_r;
-  logic [MANT_W-1:0] mant_rd_r;
-  logic [       4:0] msb_rd_r;
+  logic [   MU_W-1:0] mu_rd_r;
+  logic [   FS_W-1:0] fs_rd_r;
+  logic [   WS_W-1:0] ws_rd_r;
+  logic [RECIP_W-1:0] y_rd_r;
 
   always_ff @(posedge i_clk) begin
     if (i_en_up) begin
-      mu_rd_r   <= js_m1_r[MU_W-1:0];
-      mant_rd_r <= mant_m1_r;
-      msb_rd_r  <= msb_m1_r;
+      mu_rd_r <= js_m1_r[MU_W-1:0];
+      fs_rd_r <= fs_m1_r;
+      ws_rd_r <= ws_m1_r;
+      y_rd_r  <= y_m1;
     end
   end
 
@@ -337,41 +510,24 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Obliquity weight
   // ---------------------------------------------------------------------------
-  logic        [ MANT_W-1:0] recip_mant;
-  logic        [ MANT_W-1:0] mant_tap;
-  logic        [RECIP_W-1:0] recip;
+  // W = (WS Y) >> 36. Only the bits of W are kept, because a propagating bin
+  // has W below 2^18 and any other bin is output as zero.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [WPROD_W-1:0] wprod;
-  logic        [        4:0] msb_rot;
-  logic        [        4:0] msb_w;
-  logic        [  WGT_W-1:0] weight_w_r;
-
-  assign recip_mant = i_share_sel ? i_share_mant : mant_rd_r;
-
-  rdg_recip #(
-      .MANT_W        (MANT_W),
-      .ITER_PER_STAGE(ITER_PER_STAGE),
-      .TAP           (ST_FS_ROT - ST_RD - 2)
-  ) u_recip (
-      .i_clk     (i_clk),
-      .i_en      (i_en_down),
-      .i_mant    (recip_mant),
-      .o_recip   (recip),
-      .o_mant_tap(mant_tap)
-  );
-
-  assign o_recip = recip;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  WGT_W-1:0] weight_w;
 
   rdg_mac #(
-      .A_W  (FO_W + 1),
+      .A_W  (WS_W + 1),
       .B_W  (RECIP_W + 1),
       .OUT_W(WPROD_W),
       .SLICE(9),
-      .CHUNK(24)
+      .CHUNK(19)
   ) u_wprod (
       .i_clk(i_clk),
       .i_en (i_en_down),
-      .i_a  ($signed({1'b0, i_fo_y})),
-      .i_b  ($signed({1'b0, recip})),
+      .i_a  ($signed({1'b0, ws_rd_r})),
+      .i_b  ($signed({1'b0, y_rd_r})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),
@@ -379,32 +535,15 @@ module rdg_stolt_lane
   );
 
   rdg_en_delay #(
-      .WIDTH(5),
-      .DEPTH(ST_FS_ROT - 1 - ST_RD)
-  ) u_msb_rot_delay (
+      .WIDTH(WGT_W),
+      .DEPTH(ST_W - ST_WPROD)
+  ) u_weight_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_en   (i_en_down),
-      .i_data (msb_rd_r),
-      .o_data (msb_rot)
+      .i_data (wprod[WGT_FRAC+:WGT_W]),
+      .o_data (weight_w)
   );
-
-  rdg_en_delay #(
-      .WIDTH(5),
-      .DEPTH(ST_W - ST_FS_ROT)
-  ) u_msb_delay (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_en_down),
-      .i_data (msb_rot),
-      .o_data (msb_w)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (i_en_down) begin
-      weight_w_r <= WGT_W'(wprod >>> (msb_w + 5'd4));
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Weighted sum of the taps and weighted sample, per component
@@ -414,7 +553,6 @@ module rdg_stolt_lane
   for (genvar c = 0; c < 2; c++) begin : g_part
     logic signed [ PAIR_W-1:0] pair  [PAIRS];
     logic signed [    S_W-1:0] sum_r;
-    logic signed [    S_W-1:0] sum_w;
     logic signed [UPROD_W-1:0] uprod;
 
     for (genvar pp = 0; pp < PAIRS; pp++) begin : g_pair
@@ -485,17 +623,6 @@ module rdg_stolt_lane
       );
     end
 
-    rdg_en_delay #(
-        .WIDTH(S_W),
-        .DEPTH(ST_W - ST_S)
-    ) u_sum_delay (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en   (i_en_down),
-        .i_data (sum_r),
-        .o_data (sum_w)
-    );
-
     // The rounding constant of the halved output enters as the addend
     rdg_mac #(
         .A_W  (WGT_W + 1),
@@ -506,8 +633,8 @@ module rdg_stolt_lane
     ) u_uprod (
         .i_clk(i_clk),
         .i_en (i_en_down),
-        .i_a  ($signed({1'b0, weight_w_r})),
-        .i_b  (sum_w),
+        .i_a  ($signed({1'b0, weight_w})),
+        .i_b  (sum_r),
         .i_a1 ('0),
         .i_b1 ('0),
         .i_c  (UPROD_W'(1) <<< 31),
@@ -522,12 +649,8 @@ module rdg_stolt_lane
   // ---------------------------------------------------------------------------
   // Only the fraction of a turn is kept from the centring product. The phase
   // is registered ahead of the sine table index, which would otherwise follow
-  // the negation in the same cycle. The source frequency waits for the weight
-  // instead of the wider sine and cosine. It is taken back from the
-  // mantissa that the reciprocal carries, shifted down by the leading-one
-  // index, which restores it exactly, rather than carried in a delay line of
-  // its own.
-  logic        [ ROOT_W-1:0] fs_rot_r;
+  // the negation in the same cycle.
+  logic        [   FS_W-1:0] fs_rot;
   logic signed [PPROD_W-1:0] pprod;
   phase_t                    restore_phase_r;
   trig_t                     sc_cos;
@@ -538,15 +661,20 @@ module rdg_stolt_lane
   logic        [        1:0] rot_sat;
   logic                      bin_valid_out;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en_down) begin
-      fs_rot_r <= ROOT_W'(mant_tap >> (5'(MANT_W - 1) - msb_rot));
-    end
-  end
+  rdg_en_delay #(
+      .WIDTH(FS_W),
+      .DEPTH(ST_FS_ROT - ST_RD)
+  ) u_fs_rot_delay (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_en_down),
+      .i_data (fs_rd_r),
+      .o_data (fs_rot)
+  );
 
   rdg_mac #(
       .A_W  (RSTEP_W + 1),
-      .B_W  (ROOT_W + 2),
+      .B_W  (FS_W + 2),
       .OUT_W(PPROD_W),
       .SLICE(9),
       .CHUNK(PPROD_W)
@@ -554,7 +682,7 @@ module rdg_stolt_lane
       .i_clk(i_clk),
       .i_en (i_en_down),
       .i_a  ($signed({1'b0, i_rstep})),
-      .i_b  ($signed({1'b0, fs_rot_r, 1'b1})),
+      .i_b  ($signed({1'b0, fs_rot, 1'b1})),
       .i_a1 ('0),
       .i_b1 ('0),
       .i_c  ('0),

@@ -13,15 +13,16 @@ package rdg_stolt_pkg;
   localparam int PHASE_W = 32;
   localparam int TRIG_W = 20;
   localparam int TRIG_FRAC = 18;
-  localparam int A_W = 26;
-  localparam int B_W = 34;
+  localparam int CO_W = 25;
+  localparam int SQ_W = 37;
+  localparam int BQ_W = 33;
   localparam int FBASE_W = 22;
-  localparam int STOLT_FO_W = 20;
   localparam int ROW_W = 11;
   localparam int RSTEP_W = 12;
   localparam int LOG2N_W = 4;
-  localparam int RADICAND_W = 50;
-  localparam int ROOT_W = 25;
+  localparam int NUM_W = 47;
+  localparam int DEN_W = 47;
+  localparam int FS_W = 25;
   localparam int MANT_W = 25;
   localparam int RECIP_W = 26;
   localparam int NCO_SETUP_CYCLES = 8;
@@ -32,16 +33,20 @@ package rdg_stolt_pkg;
   // ---------------------------------------------------------------------------
   // Stolt pipeline stages, counted from the issue of an output position
   // ---------------------------------------------------------------------------
-  localparam int STOLT_RADICAND_STAGE = 15;
-  localparam int STOLT_WEIGHT_TAIL = 15;
+  localparam int STOLT_QUOTIENT_STAGE = 9;
+  localparam int STOLT_SLOPE_TAIL = 7;
+  localparam int STOLT_OUT_TAIL = 21;
+
+  function automatic int stolt_fs_stage(input int iter_per_stage);
+    return STOLT_QUOTIENT_STAGE + (FS_W + iter_per_stage - 1) / iter_per_stage + 1;
+  endfunction
 
   function automatic int stolt_read_stage(input int iter_per_stage);
-    return STOLT_RADICAND_STAGE + (ROOT_W + iter_per_stage - 1) / iter_per_stage + 2;
+    return stolt_fs_stage(iter_per_stage) + STOLT_SLOPE_TAIL;
   endfunction
 
   function automatic int stolt_out_stage(input int iter_per_stage);
-    return stolt_read_stage(iter_per_stage) + (RECIP_W + iter_per_stage - 1) / iter_per_stage +
-        STOLT_WEIGHT_TAIL;
+    return stolt_read_stage(iter_per_stage) + STOLT_OUT_TAIL;
   endfunction
 
   typedef logic [PHASE_W-1:0] phase_t;
@@ -59,9 +64,9 @@ package rdg_stolt_pkg;
     phase_t                    p2_inc_step;
     phase_t                    p2_inc_jump;
     logic [HALF_STRIPS_W-1:0]  p2_half_strips;
-    phase_t                    p4_slope;
-    logic [A_W-1:0]            a;
-    logic [B_W-1:0]            b_factor;
+    logic [CO_W-1:0]           co;
+    logic signed [SQ_W-1:0]    sq;
+    logic [BQ_W-1:0]           bq;
     logic signed [FBASE_W-1:0] f_base;
     logic signed [ROW_W-1:0]   row_lo;
     logic signed [ROW_W-1:0]   row_hi;

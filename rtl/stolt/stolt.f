@@ -5,7 +5,7 @@ rtl/steer/rdg_mac.sv
 rtl/steer/rdg_sincos_rom.sv
 rtl/steer/rdg_sincos.sv
 rtl/steer/rdg_rotator.sv
-rtl/stolt/rdg_sqrt.sv
+rtl/stolt/rdg_divide.sv
 rtl/stolt/rdg_recip.sv
 rtl/stolt/rdg_sinc_rom.sv
 rtl/stolt/rdg_stolt_add.sv

@@ -135,8 +135,8 @@ module tb_job_const;
 
   function automatic job_const_t model();
     job_const_t k;
-    int n, ec, eu, ev, eg, er, xr;
-    longint cs, sn, pr, yc, rho, d, d0, gd, fb, bm, u, yu, v, yv, g, yg, yr, t1, t2, t3;
+    int n, ec, er, xr;
+    longint cs, sn, pr, yc, rho, d, d0, gd, fb, bm, yr;
     n = 6;
     while ((1 << n) < rec_len) n++;
     angle_trig(cs, sn);
@@ -159,19 +159,10 @@ module tb_job_const;
     k.p2_inc_jump = PHASE_W'(shr(wide_t'(bm) * d, n + 3));
     k.p2_start_jump = PHASE_W'(shr(wide_t'(bm) * d0, n + 3));
     k.p2_half_strips = HALF_STRIPS_W'((band_hi - band_lo + 1) / 32);
-    u = (64'sd1 << 26) + cs + shr(wide_t'(sn) * sn, 26);
-    rcp(u, yu, eu);
-    v = (64'sd1 << 26) + cs;
-    rcp(v, yv, ev);
-    g = (64'sd1 << 27) - cs;
-    rcp(g, yg, eg);
     rcp(rho, yr, er);
-    t1 = shr(wide_t'(yv) * yv, 24);
-    k.a = A_W'(shr(wide_t'(g) * t1, 2 * ev - 26));
-    t2 = shr(wide_t'(yr) * yr, 25);
-    k.b_factor = B_W'(shr(wide_t'(yu) * t2, 2 * er + eu - 2 * n - 50));
-    t3 = shr(wide_t'(yr) * yg, 25);
-    k.p4_slope = PHASE_W'(shr(wide_t'(sn) * t3, er + eg - 31));
+    k.bq = BQ_W'(shr(wide_t'(yr) * yr, 2 * er - 2 * n - 22));
+    k.sq = SQ_W'(shr(wide_t'(yr) * sn, er - n - 5));
+    k.co = CO_W'(cs >>> 2);
     k.f_base = FBASE_W'((gd <<< n) >>> 7);
     k.row_lo = ROW_W'(band_lo + (1 << (n - 1)));
     k.row_hi = ROW_W'(band_hi + (1 << (n - 1)));
@@ -180,16 +171,7 @@ module tb_job_const;
     return k;
   endfunction
 
-  // Float values of the geometry, to catch a step table that is wrong itself.
-  // The slope is compared as an absolute error of sin(theta), because the
-  // steps resolve the sine to 2^-26 whatever the angle.
-  function automatic real rel_err(input real got, input real want);
-    real den;
-    den = (want < 0) ? -want : want;
-    if (den < 1e-12) den = 1e-12;
-    return ((got - want) < 0 ? (want - got) : (got - want)) / den;
-  endfunction
-
+  // Float values of the geometry, to catch a step table that is wrong itself
   function automatic real abs_err(input real got, input real want, input real scale);
     return ((got - want) < 0 ? (want - got) : (got - want)) / scale;
   endfunction
@@ -214,8 +196,10 @@ module tb_job_const;
     return real'((start_phase + longint'(x) * inc) & MASK32) / (2.0 ** 32);
   endfunction
 
+  // The sine term is compared as an absolute error of sin(theta), because the
+  // steps resolve the sine to 2^-26 whatever the angle.
   task automatic check_float(input job_const_t k);
-    real theta, cs, sn, rho, n_pts, a_f, b_f, s_f, slope_got;
+    real theta, cs, sn, rho, n_pts, beta, co_got, sq_got, bq_got;
     int b_bins;
     int lines  [4];
     n_pts = real'(1 << k.log2_n);
@@ -223,20 +207,20 @@ module tb_job_const;
     cs = $cos(theta);
     sn = $sin(theta);
     rho = real'(pitch) * real'(rate) / (real'(speed) * 65536.0);
-    a_f = 4.0 * (2.0 - cs) / ((1.0 + cs) ** 2);
-    b_f = ((n_pts / (128.0 * rho)) ** 2) / (1.0 + cs + sn * sn);
-    s_f = sn / (256.0 * rho * (2.0 - cs));
-    slope_got = real'($signed(k.p4_slope)) / (2.0 ** 32);
-    if (rel_err(
-            real'(k.a) / (2.0 ** 24), a_f
-        ) > 5e-7 || rel_err(
-            real'(k.b_factor) / (2.0 ** 24), b_f
-        ) > 1e-5 || abs_err(
-            slope_got, s_f, 1.0 / (256.0 * rho * (2.0 - cs))
-        ) > 5e-7) begin
+    beta = n_pts / (256.0 * rho);
+    co_got = real'(k.co) / (2.0 ** 24);
+    sq_got = real'($signed(k.sq)) / (2.0 ** 32);
+    bq_got = real'(k.bq) / (2.0 ** 24);
+    if (abs_err(
+            co_got, cs, 1.0
+        ) > 2e-7 || abs_err(
+            sq_got, beta * sn, beta
+        ) > 5e-7 || abs_err(
+            bq_got, beta * beta, 1e-6 * beta * beta + 2.0 ** -23
+        ) > 1.0) begin
       errors++;
-      $error("angle %0d: float check a %f/%f b %f/%f slope %g/%g", angle, real'(k.a) / (2.0 ** 24),
-             a_f, real'(k.b_factor) / (2.0 ** 24), b_f, slope_got, s_f);
+      $error("angle %0d: float check co %f/%f sq %f/%f bq %f/%f", angle, co_got, cs, sq_got,
+             beta * sn, bq_got, beta * beta);
     end
 
     // The pass-2 ramp against the phase of the steering delay, the centring and
@@ -333,7 +317,7 @@ module tb_job_const;
       band_lo = LEN_W'(32 * lo_k - n_pts);
       band_hi = LEN_W'(32 * hi_k + 31 - n_pts);
       case (job)
-        0: time_offset = 248;
+        0: time_offset = 200;
         1: time_offset = 16'sh7FFF;
         2: time_offset = -16'sh8000;
         default: time_offset = 16'($signed($urandom_range(4096)) - 2048);

@@ -113,9 +113,7 @@ module tb_steer #(
       end
       phase = start_phase + longint'(pos) * inc;
     end else begin
-      inc   = longint'(line) * longint'(jc.p4_slope);
-      phase = longint'(pos) * inc;
-      if (pos >= 64) phase = phase - 128 * inc;
+      phase = 0;
     end
     return phase & PHASE_MASK;
   endfunction
@@ -123,7 +121,8 @@ module tb_steer #(
   function automatic cplx_t model_out(input int line, input int pos, inout int sat_count);
     int cos_v;
     int sin_v;
-    if (pass == PASS_AXIAL && line < NUM_CH) begin
+    // Half-grid 0 of pass 1 and all of pass 4 take the unit pair
+    if ((pass == PASS_AXIAL && line < NUM_CH) || pass == PASS_INV_LAT) begin
       cos_v = 1 << 18;
       sin_v = 0;
     end else begin
@@ -313,7 +312,6 @@ module tb_steer #(
     jc.p2_inc_step = PHASE_W'(rand_phase());
     jc.p2_inc_jump = PHASE_W'(rand_phase());
     jc.p2_half_strips = HALF_STRIPS_W'(half_strips);
-    jc.p4_slope = PHASE_W'(rand_phase());
     jc.log2_n = LOG2N_W'(log2_n);
 
     repeat (4) @(posedge clk);

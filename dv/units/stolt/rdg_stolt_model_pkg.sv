@@ -32,20 +32,6 @@ package rdg_stolt_model_pkg;
     return int'(value);
   endfunction
 
-  function automatic longint unsigned isqrt(input longint unsigned value);
-    longint unsigned low;
-    longint unsigned high;
-    longint unsigned mid;
-    low  = 0;
-    high = 64'd1 << 26;
-    while (low < high) begin
-      mid = (low + high + 1) / 2;
-      if (mid * mid <= value) low = mid;
-      else high = mid - 1;
-    end
-    return low;
-  endfunction
-
   function automatic int msb_index(input longint unsigned value);
     int index;
     index = 0;
@@ -183,8 +169,9 @@ package rdg_stolt_model_pkg;
   // Stolt output bin
   // ---------------------------------------------------------------------------
   typedef struct {
-    longint a;
-    longint b_factor;
+    longint co;
+    longint sq;
+    longint bq;
     longint f_base;
     int     band_start;
     int     band_last;
@@ -212,8 +199,10 @@ package rdg_stolt_model_pkg;
                                            inout int sat_count);
     stolt_bin_t result;
     longint fo;
-    longint unsigned radicand;
-    longint unsigned fs;
+    wide_t num;
+    wide_t den;
+    longint fs;
+    wide_t slope;
     longint js;
     int mu;
     int p8;
@@ -221,24 +210,30 @@ package rdg_stolt_model_pkg;
     longint s_re;
     longint s_im;
     int e;
-    longint unsigned mant;
+    wide_t mant;
+    wide_t ws;
     longint unsigned y;
-    longint unsigned obliquity;
+    longint obliquity;
     longint unsigned phase;
     int cos_v;
     int sin_v;
-    wide_t a_term;
 
-    fo           = k.f_base + 256 * pos;
-    a_term       = (wide_t'(k.a) * (wide_t'(fo) * wide_t'(fo))) >>> 16;
-    radicand     = longint'(a_term) + longint'(kx * kx) * k.b_factor;
-    fs           = isqrt(radicand);
-    js           = 2 * longint'(fs) + 1 - 32 * k.f_base - 4096 * longint'(k.band_start);
+    // Mapping, steps 1 to 7
+    fo  = k.f_base + 256 * pos;
+    num = 256 * wide_t'(fo) * wide_t'(fo) + wide_t'(kx * kx) * k.bq;
+    den = wide_t'(fo) * k.co + wide_t'(kx) * k.sq;
+    if (den > 0 && num < 32 * den) begin
+      fs = longint'((num <<< 20) / den);
+    end else begin
+      fs = (64'd1 << 25) - 1;
+    end
+    slope        = (wide_t'(fo) <<< 29) - wide_t'(k.co) * (fs + 1);
+    js           = 2 * fs + 1 - 32 * k.f_base - 4096 * longint'(k.band_start);
     result.r0    = int'(js >>> 12);
     mu           = int'(js & 4095);
     result.mu    = mu;
     result.w     = 0;
-    result.prop  = (fo > 0);
+    result.prop  = (fo > 0) && (den > 0) && (slope >= 0);
     result.valid = result.prop && (result.r0 >= 0) && (result.r0 <= k.band_last);
     result.y     = '{0, 0};
     result.u     = '{0, 0};
@@ -264,11 +259,18 @@ package rdg_stolt_model_pkg;
       s_im += longint'(weight[t]) * x.im;
     end
 
-    e         = msb_index(fs);
-    mant      = fs << (24 - e);
-    y         = recip(mant);
-    obliquity = (longint'(fo) * y) >> (4 + e);
-    result.w  = longint'(obliquity);
+    // Weight, normalized by the leading one of the divisor
+    e = msb_index(longint'(den));
+    if (e <= 24) begin
+      mant = den <<< (24 - e);
+      ws   = slope <<< (24 - e);
+    end else begin
+      mant = den >>> (e - 24);
+      ws   = slope >>> (e - 24);
+    end
+    y         = recip(longint'(mant));
+    obliquity = longint'((ws * wide_t'(y)) >>> 36);
+    result.w  = obliquity;
     result.u.re = int'(rnd(wide_t'(s_re) * longint'(obliquity), 32));
     result.u.im = int'(rnd(wide_t'(s_im) * longint'(obliquity), 32));
 

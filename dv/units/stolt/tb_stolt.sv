@@ -121,28 +121,28 @@ module tb_stolt #(
   task automatic set_case(input real angle_deg, input real rho, input int demod, input int band_lo,
                           input int band_hi, input int rec_len);
     real theta;
-    real a_real;
-    real b_real;
+    real beta;
     theta = angle_deg * PI / 180.0;
-    a_real = 4.0 * (2.0 - $cos(theta)) / ((1.0 + $cos(theta)) ** 2);
-    b_real = ((n_points / (128.0 * rho)) ** 2) / (1.0 + $cos(theta) + $sin(theta) ** 2);
+    beta = n_points / (256.0 * rho);
     jc = '0;
-    jc.a = A_W'(longint'($floor(a_real * 16777216.0 + 0.5)));
-    jc.b_factor = B_W'(longint'($floor(b_real * 16777216.0 + 0.5)));
+    jc.co = CO_W'(longint'($floor($cos(theta) * 16777216.0)));
+    jc.sq = SQ_W'(longint'($floor(beta * $sin(theta) * 4294967296.0 + 0.5)));
+    jc.bq = BQ_W'(longint'($floor(beta * beta * 16777216.0 + 0.5)));
     jc.f_base = FBASE_W'((longint'(2 * demod - 16384) <<< log2_n) >>> 7);
     jc.row_lo = ROW_W'(band_lo + n_points / 2);
     jc.row_hi = ROW_W'(band_hi + n_points / 2);
     jc.rstep = RSTEP_W'(rec_len << (10 - log2_n));
     jc.log2_n = LOG2N_W'(log2_n);
     band_rows = band_hi - band_lo + 1;
-    model_const.a = longint'(jc.a);
-    model_const.b_factor = longint'(jc.b_factor);
+    model_const.co = longint'(jc.co);
+    model_const.sq = longint'($signed(jc.sq));
+    model_const.bq = longint'(jc.bq);
     model_const.f_base = longint'($signed(jc.f_base));
     model_const.band_start = n_points + band_lo;
     model_const.band_last = band_rows - 1;
     model_const.rstep = longint'(jc.rstep);
-    $display("case %s: a %0d b %0d f_base %0d band %0d..%0d rstep %0d", test_case, jc.a,
-             jc.b_factor, $signed(jc.f_base), band_lo, band_hi, jc.rstep);
+    $display("case %s: co %0d sq %0d bq %0d f_base %0d band %0d..%0d rstep %0d", test_case,
+             jc.co, $signed(jc.sq), jc.bq, $signed(jc.f_base), band_lo, band_hi, jc.rstep);
   endtask
 
   function automatic void set_sinc(input bit value);
@@ -471,7 +471,7 @@ module tb_stolt #(
     end
 
     // Restarts while the last positions of strip 0 or 1 are still in the
-    // 85-cycle pipeline. Flushes and resets alternate, and every fourth restart
+    // pipeline. Flushes and resets alternate, and every fourth restart
     // lands RESTART_STEP output beats earlier. A full checked pass follows each,
     // and the output of the abandoned pass is drained unchecked.
     if ($value$plusargs("restarts=%d", restarts)) begin

@@ -106,13 +106,15 @@ Otherwise the prediction that leaves out the suspect neighbour is taken, and
 ----------------------
 
 A neighbour that lies outside the record is replaced before the predictions
-are formed, in the following order.
+are formed, in the following order. The edge rule also reads a fourth later
+input, ``f4 = s[n + 8] e[n + 8]``, which enters no prediction.
 
-1. A later input ``f_k`` that does not belong to the record (past the last
-   sample, or never delivered because the acquisition aborted) is taken
-   equal to ``h1``, or to 0 when ``h1`` is missing too.
+1. A later input ``f_k`` (``k = 1 .. 4``) that does not belong to the record
+   (past the last sample, or never delivered because the acquisition aborted)
+   is taken equal to ``h1``, or to 0 when ``h1`` is missing too.
 2. When ``h1`` is missing (``n - 2 < B``), ``h1``, ``h2`` and ``h3`` are all
-   taken equal to the median of ``f1``, ``f2`` and ``f3`` after step 1.
+   taken equal to the median of the five values ``z``, ``f1``, ``f2``, ``f3``
+   and ``f4`` after step 1 (the third smallest, exact).
 3. Otherwise a missing ``h2`` (``n - 4 < B``) is taken equal to ``h1``, and a
    missing ``h3`` (``n - 6 < B``) equal to ``h2``.
 
@@ -121,14 +123,20 @@ before the record), so the blanked zeros never enter a prediction. An
 impulse on the ADC input during blanking disappears with the blanking and is
 never counted.
 
+Step 2 applies to the first sample of each branch, ``n = B`` and
+``n = B + 1``. An impulse moves one of the five values at most, so two
+impulses among the sample and its four later inputs cannot carry the median
+into the earlier neighbours, and the later samples of the branch start from
+a clean output.
+
 3.3 Counting and timing
 -----------------------
 
 Every sample with ``hit`` set adds one to ``CH_IMPULSE`` of its channel. The
-detector delays the slot stream and every record event of the ingest by 30
+detector delays the slot stream and every record event of the ingest by 38
 cycles, so in the build with channel health every DDC output of
-*AFE ingest and DDC arithmetic*, section 8.2, is 30 cycles later. It runs at the full
-rate of 16 lanes per cycle and has no backpressure.
+*AFE ingest and DDC arithmetic*, section 8.2, is 38 cycles later. It runs at
+the full rate of 16 lanes per cycle and has no backpressure.
 
 3.4 Threshold
 -------------
@@ -418,6 +426,12 @@ health_impulse_cases  Smooth echoes with impulses in the first and last two samp
                       and without blanking), two impulses two and four samples apart on
                       one branch, an impulse beside and one at an echo peak, and clean
                       channels. Exactly the planted samples must be replaced
+health_impulse_edges  Noise of 3 LSB and ``T`` of 1200 with two impulses among the first
+                      five samples of a branch (each pair of positions, both branches,
+                      ``B`` of 0 and of every residue modulo 4), pairs among the last
+                      samples of a branch, and records that abort a few samples after
+                      ``B``. Exactly the planted samples must be replaced, and every
+                      output lies within 64 LSB of the input without impulses
 health_median_cases   Median and marks against a sort: ties, all energies equal, one
                       dominant channel, channels below the floor, 33 silent channels
                       (unusable, no live channel hot), every channel overranged,
@@ -456,9 +470,10 @@ The following points are known and accepted for this revision.
   branch step (two ADC samples), a straight flank gives a residual of
   ``d / 4`` inside the record, up to ``d / 2`` at the last six samples and
   up to ``2 d`` at the first sample of each branch after blanking, where the
-  earlier outputs are taken from the median of the later inputs. ``T`` must
-  stay above the largest of these for the echoes expected, so an echo that
-  is already steep where blanking ends can have its first samples replaced.
+  earlier outputs are taken from the median of the sample and its four later
+  inputs. ``T`` must stay above the largest of these for the echoes expected,
+  so an echo that is already steep where blanking ends can have its first
+  samples replaced.
   The test ``health_impulse_echo`` uses Gaussian envelopes with standard
   deviations of 10 to 17 samples and ``T`` of 400.
 * An impulse whose departure from ``M / 16`` stays below ``T`` passes, and
@@ -469,13 +484,18 @@ The following points are known and accepted for this revision.
   scenes with impulses only, met the 35 dB target with the stimulus seed of
   the tests but fell below it on some scenes drawn with other seeds. It has
   not been run through the simulator on those seeds.
-* The detector keeps a window of 29 slots (the latest later neighbour, 24
-  slots ahead of the center, to the end of the five stages) and its own
-  side-band delay line of 30 slots, so the DDC input sees the slot stream 30
-  cycles late. It reads the output of the sample two before the center from
-  the DDC delay line (``o_history`` of ``rdg_ddc``, tap 0, registered once)
-  and keeps the two older outputs in a line of 16 slots of its own, so the
-  two units must stay together. The unit testbench uses the DDC lane for
+* Three impulses among the first five samples of a branch after blanking
+  still carry the edge median of section 3.2, and the false output then moves
+  the predictions of the following samples of the branch. With 1 % impulses
+  this happens at about one branch start in 10^5.
+* The detector keeps a window of 37 slots (the fourth later input, 32 slots
+  ahead of the center, to the end of the five stages) and its own side-band
+  delay line of 38 slots, so the DDC input sees the slot stream 38 cycles
+  late. The fourth later input serves the edge rule alone and costs 8 slots
+  of window and delay. The detector reads the output of the sample two before
+  the center from the DDC delay line (``o_history`` of ``rdg_ddc``, tap 0,
+  registered once) and keeps the two older outputs in a line of 16 slots of
+  its own, so the two units must stay together. The unit testbench uses the DDC lane for
   that delay. Tap 0 is the first tap of the line, so a sixth stage would
   need the delay line read without the register.
 * The marks need 121 cycles after the end of a record, during which the
@@ -588,12 +608,18 @@ and 1.582 mm2, and before the shared sum 82,517 cells and 1.490 mm2.
 With four stages the detector had 88,043 cells, 17,216 registers and 1.519
 mm2, and missed the clock by 2.00 ns before layout repair (+0.07 ns in the
 layout estimate), from the window through the edge substitution, the median of
-three and the predictions. Registers now take 59 % of the detector area. Most
-of them are in the window of 29 slots, the 16 slots of older outputs and the
-stages that hold the neighbours, the predictions and the median for all 16
-lanes. Taking the two older outputs from further taps of the DDC delay line,
+three and the predictions. Registers take 59 % of the detector area in the
+five-stage run. Most of them are in the window, the 16 slots of older outputs
+and the stages that hold the neighbours, the predictions and the median for
+all 16 lanes. Taking the two older outputs from further taps of the DDC delay line,
 which holds them already, would remove the 16-slot line (3,584 registers) but
 widens the history port between the two units.
+
+Every detector figure of this section was measured on a window of 29 slots
+with the median of three at the edge. The window of 37 slots and the edge
+median of five (section 3.2) have not been through synthesis. They add 8
+slots of 16 samples, of the record parameters and of the side band, and the
+substitution stage makes ten compares per lane in place of three.
 
 Inside the whole design, ``make synth BUILD=default`` gave the figures of
 the following table for the health units (the statistics are counted with

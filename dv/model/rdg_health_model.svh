@@ -87,7 +87,7 @@ class rdg_health_model;
     for (int n = blank; n < delivered; n++) begin
       longint z = branch_sign(n) * source[n];
       longint h[4];
-      longint f[4];
+      longint f[5];
       longint q[$];
       longint m;
       longint p;
@@ -96,12 +96,13 @@ class rdg_health_model;
       bit     u1;
       bit     u2;
 
-      // Neighbours, with those outside the record substituted
+      // Neighbours, with those outside the record substituted. The fourth
+      // later input serves only the first sample of each branch.
       for (int k = 1; k <= 3; k++) h[k] = (n - 2 * k >= blank) ? branch_sign(n - 2 * k) * e[n-2*k] : 0;
-      for (int k = 1; k <= 3; k++)
+      for (int k = 1; k <= 4; k++)
         f[k] = (n + 2 * k < delivered) ? branch_sign(n + 2 * k) * source[n+2*k] : ((n - 2 >= blank) ? h[1] : 0);
       if (n - 2 < blank) begin
-        h[1] = middle('{f[1], f[2], f[3]});
+        h[1] = middle('{z, f[1], f[2], f[3], f[4]});
         h[2] = h[1];
         h[3] = h[1];
       end else begin

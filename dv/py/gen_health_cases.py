@@ -96,11 +96,12 @@ def plant(clean, taps, rng, kinds):
     h2, have_h2 = branch(-4)
     h3, have_h3 = branch(-6)
     later = []
-    for k in (1, 2, 3):
+    for k in (1, 2, 3, 4):
         f, have_f = branch(2 * k)
         later.append(np.where(have_f[:, None], f, np.where(have_h1[:, None], h1, 0)))
-    f1, f2, f3 = later
-    fill = np.median(np.stack(later), axis=0).astype(np.int64)
+    f1, f2, f3, _ = later
+    # The first sample of a branch takes the middle of itself and four later inputs
+    fill = np.sort(np.stack([z] + later), axis=0)[2]
     h1 = np.where(have_h1[:, None], h1, fill)
     h2 = np.where(have_h2[:, None], h2, h1)
     h3 = np.where(have_h3[:, None], h3, h2)

@@ -986,7 +986,7 @@ task automatic test_health_model();
   e[254] += 2500;
   e[255] += 3000;
   count = rdg_health_model::replace_impulses(e, 42, 64, 500);
-  if (count != 4 || e[42] != -890 || e[43] != -910 || e[254] != -5050 || e[255] != -5070)
+  if (count != 4 || e[42] != -890 || e[43] != -930 || e[254] != -5050 || e[255] != -5070)
     fail($sformatf("health model: edge spikes gave %0d %0d %0d %0d after %0d", e[42], e[43], e[254], e[255], count));
 
   // An aborted record tests its last samples as the end of a record

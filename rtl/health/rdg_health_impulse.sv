@@ -49,9 +49,10 @@ module rdg_health_impulse
     output logic [NUM_CH-1:0] o_impulse
 );
 
+  localparam int AHEAD = IMP_AHEAD;
+  localparam int STEP = IMP_STEP;
   localparam int CENTER = IMP_CENTER;
   localparam int OUT = IMP_OUT;
-  localparam int STEP = IMP_STEP;
 
   typedef logic signed [ADC_W-1:0] sample_t;
   typedef logic signed [IMP_VALUE_W-1:0] value_t;
@@ -67,7 +68,7 @@ module rdg_health_impulse
   // Window
   // ---------------------------------------------------------------------------
   // Position k holds the slot that entered k + 1 cycles ago. The center has
-  // its later branch neighbours at CENTER - 8, - 16 and - 24. Each slot
+  // its later branch neighbours at CENTER - 8, - 16, - 24 and - 32. Each slot
   // carries the threshold and blanking of its own record, because a record
   // that aborts early can be followed by the next one within the window.
   side_t                   side_in;
@@ -147,12 +148,16 @@ module rdg_health_impulse
   side_t               ahead        [CENTER+1];
   logic  [INDEX_W-1:0] next_index;
   logic  [INDEX_W+1:0] next_blank;
-  logic  [        2:0] later_next;
+  logic  [  AHEAD-1:0] later_next;
   logic  [        2:0] earlier_next;
   logic                tested_next;
-  logic  [        2:0] later_ok;
+  logic  [  AHEAD-1:0] later_ok;
   logic  [        2:0] earlier_ok;
   logic                tested;
+  logic                tested_s1_r;
+  logic                tested_s2_r;
+  logic                tested_s3_r;
+  logic                tested_s4_r;
 
   always_comb begin
     logic link;
@@ -167,7 +172,7 @@ module rdg_health_impulse
     later_next = '0;
     for (int q = CENTER - 1; q >= 0; q--) begin
       link = link && ahead[q].valid && !ahead[q].first;
-      for (int k = 1; k <= IMP_REACH; k++) begin
+      for (int k = 1; k <= AHEAD; k++) begin
         if (q == CENTER - k * STEP) begin
           later_next[k-1] = link;
         end
@@ -192,6 +197,21 @@ module rdg_health_impulse
     end
   end
 
+  // Valid bits of the stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tested_s1_r <= 1'b0;
+      tested_s2_r <= 1'b0;
+      tested_s3_r <= 1'b0;
+      tested_s4_r <= 1'b0;
+    end else begin
+      tested_s1_r <= tested;
+      tested_s2_r <= tested_s1_r;
+      tested_s3_r <= tested_s2_r;
+      tested_s4_r <= tested_s3_r;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 1: neighbours
   // ---------------------------------------------------------------------------
@@ -199,33 +219,63 @@ module rdg_health_impulse
   // one and three branch steps away are negated. Every decision below is
   // unchanged by a common sign, and only the final rounding depends on it.
 
-  // Three compares side by side, none behind a select
-  function automatic value_t median3(input value_t a, input value_t b, input value_t c);
-    logic ab, ac, bc;
-    ab = a < b;
-    ac = a < c;
-    bc = b < c;
-    return (ab == bc) ? b : (ab != ac) ? a : c;
+  // Median of the sample and its four later inputs, by rank. Less bit
+  // (i, j), for i < j, is set when value j is less than value i, and equal
+  // values are ordered by index, so exactly one value has rank two. The ten
+  // compares are made side by side, none behind a select.
+  localparam int NUM_EDGE = AHEAD + 1;
+
+  typedef value_t edge_t[NUM_EDGE];
+
+  function automatic value_t edge_median(input edge_t values);
+    logic   [NUM_EDGE-1:0] less   [NUM_EDGE];
+    logic   [NUM_EDGE-1:0] middle;
+    value_t                median;
+
+    less = '{default: '0};
+    for (int i = 0; i < NUM_EDGE; i++) begin
+      for (int j = i + 1; j < NUM_EDGE; j++) begin
+        less[i][j] = values[j] < values[i];
+      end
+    end
+
+    for (int k = 0; k < NUM_EDGE; k++) begin
+      int rank;
+      rank = 0;
+      for (int i = 0; i < k; i++) begin
+        rank += int'(!less[i][k]);
+      end
+      for (int j = k + 1; j < NUM_EDGE; j++) begin
+        rank += int'(less[k][j]);
+      end
+      middle[k] = rank == NUM_EDGE / 2;
+    end
+
+    median = '0;
+    for (int k = 0; k < NUM_EDGE; k++) begin
+      median |= middle[k] ? values[k] : '0;
+    end
+    return median;
   endfunction
 
   value_t [AFE_LANES-1:0] earlier_s1_r[3];
   value_t [AFE_LANES-1:0] later_s1_r  [3];
-  logic                   tested_s1_r;
 
   value_t [AFE_LANES-1:0] earlier_in  [3];
   value_t [AFE_LANES-1:0] later_in    [3];
 
   always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
-      value_t later  [3];
+      value_t later[AHEAD];
       value_t earlier[3];
-      value_t own    [3];
+      edge_t edge_values;
       value_t fill;
 
       // Neighbours with the branch sign of the center
-      later[0]   = -value_t'(window_r[CENTER-STEP][lane]);
-      later[1]   = value_t'(window_r[CENTER-2*STEP][lane]);
-      later[2]   = -value_t'(window_r[CENTER-3*STEP][lane]);
+      later[0] = -value_t'(window_r[CENTER-STEP][lane]);
+      later[1] = value_t'(window_r[CENTER-2*STEP][lane]);
+      later[2] = -value_t'(window_r[CENTER-3*STEP][lane]);
+      later[3] = value_t'(window_r[CENTER-4*STEP][lane]);
       earlier[0] = -value_t'(older_r[lane]);
       earlier[1] = value_t'(history_r[STEP-1][lane]);
       earlier[2] = -value_t'(history_r[2*STEP-1][lane]);
@@ -234,8 +284,9 @@ module rdg_health_impulse
       // The median is used only when h1 is missing, and then every missing
       // later input is zero. It is formed with zeros directly, to keep the
       // earlier output off its path.
-      for (int k = 0; k < 3; k++) begin
-        own[k] = later_ok[k] ? later[k] : '0;
+      edge_values[0] = value_t'(window_r[CENTER][lane]);
+      for (int k = 0; k < AHEAD; k++) begin
+        edge_values[k+1] = later_ok[k] ? later[k] : '0;
       end
       fill = earlier_ok[0] ? earlier[0] : '0;
       for (int k = 0; k < 3; k++) begin
@@ -244,7 +295,7 @@ module rdg_health_impulse
         end
       end
       if (!earlier_ok[0]) begin
-        earlier[0] = median3(own[0], own[1], own[2]);
+        earlier[0] = edge_median(edge_values);
       end
       if (!earlier_ok[1]) begin
         earlier[1] = earlier[0];
@@ -263,7 +314,6 @@ module rdg_health_impulse
   always_ff @(posedge i_clk) begin
     earlier_s1_r <= earlier_in;
     later_s1_r   <= later_in;
-    tested_s1_r  <= tested;
   end
 
   // ---------------------------------------------------------------------------
@@ -347,7 +397,6 @@ module rdg_health_impulse
   pred_t [   AFE_LANES-1:0] interp_s2_r;
   logic  [   AFE_LANES-1:0] suspect1_s2_r;
   logic  [   AFE_LANES-1:0] suspect2_s2_r;
-  logic                     tested_s2_r;
 
   pred_t [   AFE_LANES-1:0] pred          [NUM_PRED];
   pred_t [   AFE_LANES-1:0] interp;
@@ -400,7 +449,6 @@ module rdg_health_impulse
     interp_s2_r   <= interp;
     suspect1_s2_r <= suspect1;
     suspect2_s2_r <= suspect2;
-    tested_s2_r   <= tested_s1_r;
   end
 
   // ---------------------------------------------------------------------------
@@ -420,10 +468,8 @@ module rdg_health_impulse
   pred_t [AFE_LANES-1:0] median_s3_r;
   pred_t [AFE_LANES-1:0] choice_s3_r;
   logic  [AFE_LANES-1:0] choice_median_s3_r;
-  logic                  tested_s3_r;
 
   always_ff @(posedge i_clk) begin
-    tested_s3_r <= tested_s2_r;
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       logic  [NUM_PAIRS-1:0] below;
       logic  [ NUM_PRED-1:0] middle;
@@ -484,27 +530,40 @@ module rdg_health_impulse
   sample_t [   AFE_LANES-1:0] from_choice_s4_r;
   logic    [   AFE_LANES-1:0] use_median_s4_r;
   logic    [   AFE_LANES-1:0] hit_s4_r;
-  logic                       tested_s4_r;
 
   logic    [IMP_THRESH_W-1:0] threshold_s3;
   diff_t                      limit16;
   sample_t [   AFE_LANES-1:0] data_s3;
+  logic    [   AFE_LANES-1:0] hit;
 
   assign threshold_s3 = param_r[CENTER+3].threshold;
   assign limit16      = diff_t'({threshold_s3, 4'b0});
   assign data_s3      = window_r[CENTER+3];
 
-  always_ff @(posedge i_clk) begin
-    tested_s4_r <= tested_s3_r;
+  always_comb begin
     for (int lane = 0; lane < AFE_LANES; lane++) begin
       diff_t departure;
-      diff_t spread;
-
       departure = (diff_t'(data_s3[lane]) <<< ROUND_BITS) - diff_t'(median_s3_r[lane]);
+      hit[lane] = tested_s3_r && beyond(departure, limit16);
+    end
+  end
+
+  // The hit bits are reset with the valid bits, so no power-up value is
+  // counted as an impulse after a short reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_s4_r <= '0;
+    end else begin
+      hit_s4_r <= hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < AFE_LANES; lane++) begin
+      diff_t spread;
       spread = diff_t'(choice_s3_r[lane]) - diff_t'(median_s3_r[lane]);
 
       from_median_s4_r[lane] <= rounded(median_s3_r[lane], side_r[CENTER+3].step[1]);
-      hit_s4_r[lane]         <= tested_s3_r && beyond(departure, limit16);
       use_median_s4_r[lane]  <= choice_median_s3_r[lane] || beyond(spread, limit16);
       from_choice_s4_r[lane] <= rounded(choice_s3_r[lane], side_r[CENTER+3].step[1]);
     end

@@ -14,7 +14,9 @@ package rdg_health_pkg;
   localparam int IMP_THRESH_W = 16;
   localparam int IMP_REACH = 3;
   localparam int IMP_STEP = 2 * AFE_PHASES;
-  localparam int IMP_CENTER = IMP_REACH * IMP_STEP;
+  // The edge median reads one later input beyond the predictions
+  localparam int IMP_AHEAD = IMP_REACH + 1;
+  localparam int IMP_CENTER = IMP_AHEAD * IMP_STEP;
   localparam int IMP_STAGES = 5;
   localparam int IMP_OUT = IMP_CENTER + IMP_STAGES;
   localparam int IMP_VALUE_W = ADC_W + 1;

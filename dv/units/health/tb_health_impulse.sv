@@ -12,7 +12,7 @@ module tb_health_impulse #(
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
-  localparam int LATENCY = rdg_health_pkg::IMP_OUT + 1;
+  localparam int LATENCY = 38;
   localparam int MAX_N = 4 * REC_LEN_MAX;
   localparam longint WATCHDOG_CYCLES = 5_000_000;
 
@@ -20,6 +20,7 @@ module tb_health_impulse #(
   bit    done = 1'b0;
   bit    passed = 1'b0;
   int    records;
+  int    reset_cycles;
   int    errors;
 
   // ---------------------------------------------------------------------------
@@ -132,14 +133,6 @@ module tb_health_impulse #(
   int total_hits;
   int expected_hits;
 
-  function automatic int median3(int a, int b, int c);
-    int low;
-    int high;
-    low  = (a < b) ? a : b;
-    high = (a < b) ? b : a;
-    return (c < low) ? low : (c > high) ? high : c;
-  endfunction
-
   function automatic int median5(int q[5]);
     int v [5];
     int t;
@@ -167,7 +160,7 @@ module tb_health_impulse #(
   // Rule of section 3 on one channel, in the order of n
   function automatic void model_record();
     int z;
-    int f      [3];
+    int f      [4];
     int h      [3];
     int q      [5];
     int m;
@@ -184,14 +177,14 @@ module tb_health_impulse #(
         if (rec_thresh == 0 || n < rec_blank) continue;
 
         z = branch_sign(n) * e_in[c][n];
-        for (int k = 1; k <= 3; k++) begin
+        for (int k = 1; k <= 4; k++) begin
           if (n + 2 * k < delivered[c]) f[k-1] = branch_sign(n + 2 * k) * e_in[c][n+2*k];
           else if (n - 2 >= rec_blank) f[k-1] = branch_sign(n - 2) * r_exp[c][n-2];
           else f[k-1] = 0;
         end
         for (int k = 1; k <= 3; k++) begin
           if (n - 2 * k >= rec_blank) h[k-1] = branch_sign(n - 2 * k) * r_exp[c][n-2*k];
-          else if (k == 1) h[0] = median3(f[0], f[1], f[2]);
+          else if (k == 1) h[0] = median5('{z, f[0], f[1], f[2], f[3]});
           else h[k-1] = h[k-2];
         end
 
@@ -531,21 +524,140 @@ module tb_health_impulse #(
     for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
   endtask
 
+  // Records of noise with two impulses in one branch where the earlier
+  // neighbours are missing or few. Pairs 0 to 9 are every pair among the first
+  // five samples of the branch, counted in branch steps from B or B + 1, and
+  // pairs 10 to 14 count back from the last sample of the branch. Pair 15 is
+  // a clean channel. The pair of channel c is bit 1 to 4 of c, its branch bit
+  // 0, and bit 5 chooses +7000 on both or random spikes of either sign.
+  localparam int EDGE_PAIRS = 16;
+  localparam int EDGE_STARTS = 10;
+  localparam int EDGE_CLEAN = 15;
+  localparam int EDGE_MARGIN = 64;
+  localparam int EDGE_FIRST[EDGE_PAIRS] = '{0, 0, 0, 0, 1, 1, 1, 2, 2, 3, 0, 0, 1, 1, 2, 0};
+  localparam int EDGE_SECOND[EDGE_PAIRS] = '{1, 2, 3, 4, 2, 3, 4, 3, 4, 4, 1, 2, 2, 3, 3, 0};
+
+  int clean_in[NUM_CH][MAX_N];
+
+  task automatic run_edges(int len, int blank_n, int abort_at);
+    int slots;
+    int wrong;
+    slots = 16 * len;
+    for (int c = 0; c < NUM_CH; c++) begin
+      int pair;
+      int start;
+      int last;
+      int spots [2];
+      pair = (c >> 1) % EDGE_PAIRS;
+      start = blank_n + c % 2;
+      last = 4 * len - 1 - (4 * len - 1 - start) % 2;
+      delivered[c] = 0;
+      for (int n = 0; n < 4 * len; n++) begin
+        clean_in[c][n] = (n < blank_n) ? 0 : int'($urandom_range(6)) - 3;
+        e_in[c][n]     = clean_in[c][n];
+        planted[c][n]  = 1'b0;
+      end
+
+      // Pairs at the record end are left out of an aborted record
+      if (pair < EDGE_STARTS) begin
+        spots = '{start + 2 * EDGE_FIRST[pair], start + 2 * EDGE_SECOND[pair]};
+      end else if (pair != EDGE_CLEAN && abort_at >= slots) begin
+        spots = '{last - 2 * EDGE_FIRST[pair], last - 2 * EDGE_SECOND[pair]};
+      end else begin
+        spots = '{-1, -1};
+      end
+      for (int k = 0; k < 2; k++) begin
+        int n;
+        int size;
+        n = spots[k];
+        if (n < 0 || n >= 4 * len) continue;
+        size = $urandom_range(8000, 3000);
+        planted[c][n] = 1'b1;
+        e_in[c][n] += (c < 32) ? 7000 : $urandom_range(1) ? size : -size;
+        if (e_in[c][n] > 8191) e_in[c][n] = 8191;
+        if (e_in[c][n] < -8192) e_in[c][n] = -8192;
+      end
+    end
+
+    @(negedge clk);
+    threshold  = 16'd1200;
+    blank      = 12'(blank_n);
+    rec_blank  = blank_n;
+    rec_thresh = 1200;
+    for (int j = 0; j < slots; j++) begin
+      int n;
+      int p;
+      if (j == abort_at) break;
+      n = j / 4;
+      p = j % 4;
+      in_valid = 1'b1;
+      in_phase = 2'(p);
+      in_step = 2'(n % 4);
+      in_group = 10'(n / 4);
+      in_first = (j == 0);
+      in_len = LEN_W'(len);
+      in_last = (j == slots - 1);
+      in_abort = 1'b0;
+      in_flags = '0;
+      in_ovr = '0;
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        delivered[4*lane+p] = n + 1;
+        in_data[lane] = ADC_W'(e_in[4*lane+p][n]);
+      end
+      @(negedge clk);
+      threshold = 16'($urandom);
+      blank     = 12'($urandom);
+    end
+    in_valid = 1'b0;
+    in_first = 1'b0;
+    in_last  = 1'b0;
+    if (abort_at < slots) begin
+      in_abort = 1'b1;
+      in_flags = 5'b00010;
+    end
+    idle(LATENCY + 4);
+    model_record();
+    check_record($sformatf("edges record L=%0d B=%0d abort at slot %0d", len, blank_n, abort_at));
+
+    // Exactly the planted samples replaced, and every output near the clean
+    // input, in the model and in the design
+    wrong = 0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      for (int n = 0; n < delivered[c]; n++) begin
+        bit replaced_wrong;
+        bit far;
+        replaced_wrong = hit_exp[c][n] != planted[c][n] || hit_seen[c][n] != planted[c][n];
+        far = abs_int(r_exp[c][n] - clean_in[c][n]) > EDGE_MARGIN ||
+            abs_int(r_seen[c][n] - clean_in[c][n]) > EDGE_MARGIN;
+        if (replaced_wrong || far) begin
+          if (wrong < 10) begin
+            $error("edges: channel %0d pair %0d sample %0d out %0d hit %0d, model %0d hit %0d", c,
+                   (c >> 1) % EDGE_PAIRS, n, r_seen[c][n], hit_seen[c][n], r_exp[c][n],
+                   hit_exp[c][n], " (clean %0d, planted %0d)", clean_in[c][n], planted[c][n]);
+          end
+          wrong++;
+        end
+      end
+    end
+    errors += wrong;
+    for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("RECORDS=%d", records)) records = 6;
+    if (!$value$plusargs("RESET_CYCLES=%d", reset_cycles)) reset_cycles = 5;
     errors = 0;
     total_hits = 0;
     cycle = 0;
     for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
     threshold = '0;
     blank     = '0;
-    idle(1);
-    rst_n = 1'b0;
-    idle(4);
+    // The reset is low from the start, so the first rising edge samples it
+    idle(reset_cycles);
     rst_n = 1'b1;
     idle(4);
 
@@ -558,6 +670,13 @@ module tb_health_impulse #(
         run_record("blank", len, 4 * $urandom_range(30, 2) + $urandom_range(3), 150, 1 << 30);
         "cases":
         run_cases(len, (rec % 2 == 0) ? 0 : 4 * $urandom_range(12, 1) + $urandom_range(3), 400);
+        "edges": begin
+          int blank_n;
+          int abort_at;
+          blank_n  = (rec % 8 == 0) ? 0 : 4 * $urandom_range(20, 1) + rec % 4;
+          abort_at = 4 * (blank_n + $urandom_range(9, 3)) + $urandom_range(3);
+          run_edges((rec % 2 == 0) ? 64 : len, blank_n, (rec % 3 == 2) ? abort_at : 1 << 30);
+        end
         default: begin
           run_record((rec % 3 == 0) ? "echo" : "random", len, $urandom_range(60),
                      (rec % 3 == 0) ? 400 : (rec % 5 == 4) ? 0 : $urandom_range(400, 20),

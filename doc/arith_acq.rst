@@ -88,6 +88,15 @@ and holds a beat back for one cycle when the previous cycle carried a beat.
 The four beats of one ``m`` then leave within eight cycles, well inside the
 sixteen-cycle period.
 
+Every start, end and abort leaves the queue exactly 4 cycles after it
+entered, which is the delay of the last beat of a group, so an end that
+follows a group never overtakes its beats. The queue delays the DDC's
+overrange pulses (``o_ovr_lanes``, ``o_ovr_phase``) by the same 4 cycles in a
+shift register and passes them to ``i_ovr_lanes`` and ``i_ovr_phase``. The
+writer therefore sees every pulse between the start and the end or abort of
+its own record, exactly as the DDC delivers it, and back-to-back records at
+the least gap the ingest allows keep their counts apart.
+
 A start pulse while an acquisition is still open ends the open one as if an
 abort had arrived with the ``restarted`` flag set, and then starts the new
 one. An abort or end in the same cycle as a start applies to the open
@@ -180,8 +189,10 @@ slot table entry (section 3.2).
 An overrange pulse on lane ``l`` with phase ``p`` adds one to the count of
 channel ``4l + p``. Counts saturate at 65535. Every pulse up to and including
 the cycle that closes an acquisition (its end, its abort or a new start)
-counts toward it, and the counts restart at 0 in the next cycle. Pulses before a start therefore count toward
-the acquisition that the start opens, which covers the DDC's latency.
+counts toward it, and the counts restart at 0 in the next cycle. The pulses
+must reach the writer on the timeline of the record events (section 2.2),
+because a pulse that is late or early by even one cycle at a record boundary
+is counted in the neighbouring record.
 
 The header values are captured in a snapshot at the end pulse, which is busy
 until the header has been read out. An end while the snapshot is still busy
@@ -464,6 +475,9 @@ rdg_acq_writer   The input order of section 2.2, with every beat inside the reco
                  queued before its slot address is known
 rdg_acq_track    A slot is only taken when the writer no longer tracks it
 rdg_acq_header   A header closes only while the snapshot is free
+rdg_acq_pace     At most one event per cycle from the DDC, no push into a full queue,
+                 no two beats in consecutive cycles, and no start, end or abort held
+                 in the queue past its 4-cycle delay
 rdg_acq_collect  No beat in two consecutive cycles
 rdg_axi_mgr      AXI valid held until ready with the payload stable (AW, W, AR). At
                  most 16 bursts outstanding each way. The client's last bit agrees with
@@ -515,6 +529,16 @@ acq_reset           Reset in mid-acquisition, then a start in the first cycle af
 acq_health          With channel health built: every header word and the slot marks
                     against energies, median and marks computed from the samples
                     (also slow memory, and SLVERR and DECERR)
+acq_chain_gap       Ingest, DDC, pace queue and writer driven from the AFE port:
+                    back-to-back records of L = 64 at the least gap, with overrange
+                    on every lane in every cycle and then at random. Header overrange
+                    counts, hot mask and flagged count against the DDC model
+acq_chain_restart   As above, with a start pulse at each of the 16 slot offsets of a
+                    block aborting a record, so the next record begins 2 to 5 cycles
+                    after the abort, and lost sync at each frame of a block
+acq_chain_blank     The restart case with ``ACQ_BLANK`` 5
+acq_chain_power_up  The back-to-back case after a one-cycle reset from a random
+                    two-state start
 axi_random          Random traffic on every client, 10 % guard faults, error responses
 axi_random_slow     40 % ready, latency up to 100
 axi_full_ready      Ready always high

@@ -205,7 +205,11 @@ the DC state unchanged and counts no overrange and no DC saturation. If
 
 An overrange bit is counted in a slot with ``n >= B``. Its pulse appears on
 ``o_ovr_lanes`` with the slot phase, delayed so that it lies between
-``o_acq_start`` and the end or abort of its record.
+``o_acq_start`` and the end or abort of its record. The acquisition writer
+counts these pulses per record and must receive them on the same timeline as
+the record events, so the pace queue ahead of it delays both by the same
+number of cycles (*Acquisition writer, slot table and AXI manager*, section
+2.2). The register file counts the pulses as they leave the DDC.
 
 6. DC tracking
 ==============
@@ -377,9 +381,9 @@ Sample beat (slot with s = 3)      10
 ================================== ===============================
 
 In the build with channel health the impulse detector sits between the ingest
-and the DDC and delays the slot stream by 30 cycles (*Channel health arithmetic*,
+and the DDC and delays the slot stream by 38 cycles (*Channel health arithmetic*,
 section 3.3), so every DDC output of the table except the DC saturation and
-sync pulses is 30 cycles later at the top level. The unit testbench runs the
+sync pulses is 38 cycles later at the top level. The unit testbench runs the
 ingest and the DDC without it.
 
 9. Reset
@@ -420,6 +424,8 @@ ddc_reset         Reset inside a record, then a strobe and a start pulse in the 
 afe_ingest        Short frames and lost sync inside and outside records, a start out
                   of sync, blanking past the record end, overrange at a high rate and
                   starts with ``i_acq_en`` at 0, two seeds
+ddc_power_up      The reset test from a random two-state start of every variable,
+                  two seeds
 ================= ===================================================================
 
 Every test of the table also passes when the testbench is built with
@@ -427,9 +433,12 @@ Verilator 5.052.
 
 The following points are not covered. A register write in the cycle of
 ``o_acq_begin`` is left to the register file tests, because the testbench
-models the shadow itself. The tests have not been run from a random initial
-state in CI, although a manual run with a random two-state start of each unit
-passed.
+models the shadow itself. Only ``ddc_power_up`` starts from a random initial
+state, and its reset lasts four cycles. A one-cycle reset from a random start
+is run by ``acq_chain_power_up`` (*Acquisition writer, slot table and AXI
+manager*, section 7). The assertions of the lanes, whose pipelines have no
+reset, are disabled while ``i_rst_n`` is low and are qualified by the
+reset-cleared output enable.
 
 11. Synthesis
 =============

@@ -385,6 +385,8 @@ module rdg_top
   logic                         pace_end;
   logic                         pace_abort;
   acq_flags_t                   pace_flags;
+  logic        [ AFE_LANES-1:0] pace_ovr_lanes;
+  logic        [   PHASE_W-1:0] pace_ovr_phase;
   cplx16_t                      smp_lanes       [AFE_LANES];
   slot_entry_t                  slots           [MAX_SLOTS];
   logic        [    SLOT_W-1:0] slot_oldest;
@@ -416,6 +418,8 @@ module rdg_top
       .i_acq_end  (ddc_end),
       .i_acq_abort(ddc_abort),
       .i_acq_flags(ddc_flags),
+      .i_ovr_lanes(ovr_lanes),
+      .i_ovr_phase(ovr_phase),
       .o_acq_start(pace_start),
       .o_acq_len  (pace_len),
       .o_smp_valid(pace_valid),
@@ -424,7 +428,9 @@ module rdg_top
       .o_smp_data (pace_data),
       .o_acq_end  (pace_end),
       .o_acq_abort(pace_abort),
-      .o_acq_flags(pace_flags)
+      .o_acq_flags(pace_flags),
+      .o_ovr_lanes(pace_ovr_lanes),
+      .o_ovr_phase(pace_ovr_phase)
   );
 
   logic              marks_valid;
@@ -453,8 +459,8 @@ module rdg_top
       .i_acq_end       (pace_end),
       .i_acq_abort     (pace_abort),
       .i_acq_flags     (pace_flags),
-      .i_ovr_lanes     (ovr_lanes),
-      .i_ovr_phase     (ovr_phase),
+      .i_ovr_lanes     (pace_ovr_lanes),
+      .i_ovr_phase     (pace_ovr_phase),
       .o_aw_valid      (aw_valid[WCLIENT_ACQ]),
       .o_aw            (aw_req[WCLIENT_ACQ]),
       .i_aw_ready      (aw_ready[WCLIENT_ACQ]),

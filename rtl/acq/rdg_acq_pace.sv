@@ -18,6 +18,8 @@ module rdg_acq_pace
     input logic                       i_acq_end,
     input logic                       i_acq_abort,
     input acq_flags_t                 i_acq_flags,
+    input logic       [AFE_LANES-1:0] i_ovr_lanes,
+    input logic       [          1:0] i_ovr_phase,
 
     // Record stream to the writer, never two beats in consecutive cycles
     output logic                       o_acq_start,
@@ -28,7 +30,9 @@ module rdg_acq_pace
     output cplx16_t    [AFE_LANES-1:0] o_smp_data,
     output logic                       o_acq_end,
     output logic                       o_acq_abort,
-    output acq_flags_t                 o_acq_flags
+    output acq_flags_t                 o_acq_flags,
+    output logic       [AFE_LANES-1:0] o_ovr_lanes,
+    output logic       [          1:0] o_ovr_phase
 );
 
   // ---------------------------------------------------------------------------
@@ -37,8 +41,13 @@ module rdg_acq_pace
   // The DDC delivers the four phases of one output index in four consecutive
   // cycles and then nothing for twelve. The writer's collection banks take one
   // beat every second cycle, so the beats and the record events behind them
-  // pass through a short queue that keeps their order.
+  // pass through a short queue that keeps their order. A record event leaves
+  // exactly EVENT_DELAY cycles after it arrives, which is the latency of the
+  // last beat of a group, and the overrange pulses take the same delay, so the
+  // writer counts every pulse in its own record.
   localparam int DEPTH = 4;
+  localparam int EVENT_DELAY = 4;
+  localparam int STAMP_W = $clog2(2 * EVENT_DELAY);
 
   typedef enum logic [1:0] {
     KIND_START = 2'd0,
@@ -49,6 +58,7 @@ module rdg_acq_pace
 
   typedef struct packed {
     kind_e                   kind;
+    logic [STAMP_W-1:0]      stamp;
     logic [LEN_W-1:0]        len;
     logic [1:0]              phase;
     logic [LEN_W-1:0]        index;
@@ -56,13 +66,16 @@ module rdg_acq_pace
     acq_flags_t              flags;
   } entry_t;
 
-  entry_t push_entry;
-  logic   push;
-  logic   pop;
-  logic   beat_last_r;
+  entry_t               push_entry;
+  logic                 push;
+  logic                 pop;
+  logic                 beat_last_r;
+  logic   [STAMP_W-1:0] now_r;
+  logic   [STAMP_W-1:0] due_r;
 
   always_comb begin
     push_entry       = '0;
+    push_entry.stamp = now_r;
     push_entry.len   = i_acq_len;
     push_entry.phase = i_smp_phase;
     push_entry.index = i_smp_index;
@@ -80,6 +93,18 @@ module rdg_acq_pace
   end
 
   assign push = i_acq_start || i_smp_valid || i_acq_end || i_acq_abort;
+
+  // Cycle stamp of a push, and the stamp of the events due in this cycle,
+  // which runs EVENT_DELAY behind so that the release is a plain compare
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r <= '0;
+      due_r <= STAMP_W'(-EVENT_DELAY);
+    end else begin
+      now_r <= now_r + STAMP_W'(1);
+      due_r <= due_r + STAMP_W'(1);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Queue
@@ -122,7 +147,10 @@ module rdg_acq_pace
   // ---------------------------------------------------------------------------
   // Pacing
   // ---------------------------------------------------------------------------
-  assign pop = (count_r != '0) && !(beat_last_r && (head.kind == KIND_BEAT));
+  logic head_due;
+
+  assign head_due = (head.kind == KIND_BEAT) ? !beat_last_r : (head.stamp == due_r);
+  assign pop      = (count_r != '0) && head_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,6 +171,31 @@ module rdg_acq_pace
   assign o_acq_flags = head.flags;
 
   // ---------------------------------------------------------------------------
+  // Overrange pulses
+  // ---------------------------------------------------------------------------
+  logic [AFE_LANES-1:0] ovr_lanes_r[1:EVENT_DELAY];
+  logic [          1:0] ovr_phase_r[1:EVENT_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 1; k <= EVENT_DELAY; k++) begin
+        ovr_lanes_r[k] <= '0;
+        ovr_phase_r[k] <= '0;
+      end
+    end else begin
+      ovr_lanes_r[1] <= i_ovr_lanes;
+      ovr_phase_r[1] <= i_ovr_phase;
+      for (int k = 2; k <= EVENT_DELAY; k++) begin
+        ovr_lanes_r[k] <= ovr_lanes_r[k-1];
+        ovr_phase_r[k] <= ovr_phase_r[k-1];
+      end
+    end
+  end
+
+  assign o_ovr_lanes = ovr_lanes_r[EVENT_DELAY];
+  assign o_ovr_phase = ovr_phase_r[EVENT_DELAY];
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   a_one_event :
@@ -159,5 +212,21 @@ module rdg_acq_pace
   a_beats_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_smp_valid |=> !o_smp_valid)
   else $error("%m: beats in consecutive cycles");
+
+  a_due_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      STAMP_W'(now_r - due_r) == STAMP_W'(EVENT_DELAY))
+  else $error("%m: release stamp out of step");
+
+  // Only entries below the reset-cleared count are checked, so the stamps of
+  // empty entries, which have no reset, never fire
+  for (genvar e = 0; e < DEPTH; e++) begin : g_event_due
+    a_event_on_time :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (COUNT_W'(e) < count_r) && (entry_r[e].kind != KIND_BEAT) |->
+        (STAMP_W'(now_r - entry_r[e].stamp) < STAMP_W'(EVENT_DELAY)) ||
+        ((e == 0) && (entry_r[e].stamp == due_r)))
+    else $error("%m: record event held behind a beat past its delay");
+  end
 
 endmodule

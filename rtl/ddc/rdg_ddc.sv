@@ -138,6 +138,7 @@ module rdg_ddc
         .HISTORY_TAP(HISTORY_TAP)
     ) u_lane (
         .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
         .i_sample  (i_slot_data[lane]),
         .i_coef    (coef_r),
         .i_carry   (carry_r),

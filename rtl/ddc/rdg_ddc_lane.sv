@@ -10,6 +10,10 @@ module rdg_ddc_lane
     parameter int HISTORY_TAP = 0
 ) (
     input logic i_clk,
+    // Read by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Sample of the slot
     input logic [ADC_W-1:0] i_sample,
@@ -273,13 +277,13 @@ module rdg_ddc_lane
   // Assertions
   // ---------------------------------------------------------------------------
   a_acc_range :
-  assert property (@(posedge i_clk) i_out_en |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_en |->
                    (acc_out.re[DDC_ACC_W-1] == acc_out.re[DDC_ACC_W-2]) &&
                    (acc_out.im[DDC_ACC_W-1] == acc_out.im[DDC_ACC_W-2]))
   else $error("%m: accumulator left the range of +-2^32");
 
   a_out_known :
-  assert property (@(posedge i_clk) i_out_en |-> !$isunknown(acc_out))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_en |-> !$isunknown(acc_out))
   else $error("%m: output accumulator unknown");
 
 endmodule

@@ -215,12 +215,12 @@ module rdg_fifo #(
 
     // Buffer bookkeeping
     a_head_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         (head_count_r + HEAD_W'(read_pending_r)) <= HEAD_W'(HEAD_DEPTH))
     else $error("%m: head buffer overrun");
 
     a_count_split :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         count_r == ram_count_r + COUNT_W'(head_count_r) + COUNT_W'(read_pending_r))
     else $error("%m: occupancy does not match the RAM and head buffer");
   end
@@ -228,24 +228,29 @@ module rdg_fifo #(
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   a_no_push_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |-> !i_push)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) o_full |-> !i_push)
   else $error("%m: push while full");
 
   a_no_pop_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !i_pop)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) o_empty |-> !i_pop)
   else $error("%m: pop while empty");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= FULL_COUNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      count_r <= FULL_COUNT)
   else $error("%m: count past depth");
 
   a_empty_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty == (count_r == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      o_empty == (count_r == '0))
   else $error("%m: empty flag disagrees with the count");
 
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_push, i_pop}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      !$isunknown({i_push, i_pop}))
   else $error("%m: push or pop unknown");
 
 endmodule

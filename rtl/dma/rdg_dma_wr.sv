@@ -467,11 +467,22 @@ module rdg_dma_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_b_valid |-> (b_out_r != '0) && (i_b.id == WR_ID_DMA));
 
+  // Both tiles of the corner turn can have their bursts accepted while the
+  // last beats of the tile before them still wait in the turn's output skid,
+  // so one burst more than the two tiles hold awaits its data
+  localparam int CT_TILES = BANK_DEPTH / TILE_DIM;
+  localparam int TILE_BURSTS = TILE_BEATS / BURST_BEATS;
+  localparam int W_PEND_MAX = CT_TILES * TILE_BURSTS + 1;
+
+  if (W_PEND_MAX >= (1 << PEND_W)) begin : g_bad_pend_width
+    $error("rdg_dma_wr: the pending burst count is too narrow");
+  end
+
   a_w_pend_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_pend_r <= PEND_W'(4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_pend_r <= PEND_W'(W_PEND_MAX));
 
   a_tiles_ready_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tiles_ready_r <= 2'd2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tiles_ready_r <= 2'(CT_TILES));
 
   a_done_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_done |-> ct_empty);

@@ -597,7 +597,8 @@ module rdg_engine
   // Assertions
   // ===========================================================================
   a_one_pass :
-  assert property (@(posedge i_clk) $onehot0({is_p1_r, is_p2_r, is_p3_r, is_p4_r}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({is_p1_r, is_p2_r, is_p3_r, is_p4_r}))
   else $error("%m: more than one pass selected");
 
   a_cfg_stable :

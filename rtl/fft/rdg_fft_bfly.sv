@@ -320,6 +320,8 @@ module rdg_fft_bfly
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   if (DELAY < 4) begin : g_bad_delay
     $error("rdg_fft_bfly: DELAY must be at least 4");
   end
@@ -329,17 +331,17 @@ module rdg_fft_bfly
   end
 
   a_addr_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> (int'(i_addr) < delay_words(
-      DELAY
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_step |-> (int'(i_addr) < delay_words(DELAY)))
   else $error("%m: delay address %0d past %0d", i_addr, delay_words(DELAY) - 1);
 
   a_ctrl_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> !$isunknown(ctrl_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_step |-> !$isunknown(ctrl_r))
   else $error("%m: stage control unknown");
 
   a_one_rotation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_step |-> !(ctrl_r.rotate_neg && ctrl_r.rotate_pos))
   else $error("%m: rotation by -j and +j at once");
 

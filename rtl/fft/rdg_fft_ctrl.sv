@@ -358,7 +358,7 @@ module rdg_fft_ctrl
     end
 
     a_start_before_entry :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         i_start && (t >= int'(start_entry)) |-> (count_start < 0))
     else $error("%m: stage %0d starts inside the pass", t);
 
@@ -490,7 +490,7 @@ module rdg_fft_ctrl
       assign o_tw_count[TW] = count3_r;
 
       a_quadrant :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
           step && count2_r |-> (quadrant_r != 2'd3))
       else $error("%m: twiddle exponent past three quadrants");
     end
@@ -511,6 +511,8 @@ module rdg_fft_ctrl
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   logic [POS_W-1:0] expect_pos;
   logic [LINE_W-1:0] expect_line;
   logic [STRIP_W-1:0] expect_strip;
@@ -523,7 +525,7 @@ module rdg_fft_ctrl
       (in_count_r[LOG2_I-1:0] == LOG2_I'(INTERLEAVE - 1));
 
   a_input_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       (state_r == ST_FEED) && step |->
       (i_pos == expect_pos) && (i_line == expect_line) && (i_strip == expect_strip) &&
       (i_last == expect_last))
@@ -539,16 +541,17 @@ module rdg_fft_ctrl
     );
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> (state_r == ST_IDLE))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_start |-> (state_r == ST_IDLE))
   else $error("%m: pass started while busy");
 
   a_size_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_start |-> (int'(i_log2_n) >= LOG2_N_MIN) && (int'(i_log2_n) <= MAX_LOG2))
   else $error("%m: transform size 2^%0d out of range", i_log2_n);
 
   a_lines :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_start |-> (i_lines != 0) && (i_lines[LINE_W-1:0] == '0) && (int'(i_lines) <= GRID_MAX))
   else $error("%m: line count %0d is not a multiple of 16 up to %0d", i_lines, GRID_MAX);
 
@@ -561,21 +564,23 @@ module rdg_fft_ctrl
     ));
 
     a_stage_offset :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
         (state_r != ST_IDLE) |-> (stage_count_r[t-1] - stage_count_r[t] == OFFSET))
     else $error("%m: stage %0d out of step with stage %0d", t, t - 1);
   end
 
   a_step_has_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pop |-> i_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) o_pop |-> i_valid)
   else $error("%m: step without an input beat");
 
   a_push_accepted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_accept)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_push |-> o_accept)
   else $error("%m: input beat taken past the end of the pass");
 
   a_no_write_blocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> i_obuf_wr_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      o_wr_en |-> i_obuf_wr_ok)
   else $error("%m: lane output written into a full output buffer");
 
 endmodule

@@ -393,7 +393,8 @@ module rdg_fft_engine
   else $error("%m: handshake or event offered during reset");
 
   a_pop_empty :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) pop |-> (in_count != '0))
+  assert property (@(posedge i_clk) disable iff (!rst_n_r || !$sampled(rst_n_r))
+      pop |-> (in_count != '0))
   else $error("%m: input FIFO popped while empty");
 
   a_input_stable :

@@ -154,8 +154,10 @@ module rdg_fft_lane
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   a_entry_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n)) i_step |-> $onehot(
       entry_sel_r
   ) && (entry_sel_r >> (MAX_LOG2 - LOG2_N_MIN + 1) == '0))
   else $error("%m: entry stage select %b is not one stage in range", entry_sel_r);

@@ -673,24 +673,30 @@ module rdg_fft_obuf
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   a_fifo_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage4_valid_r |-> !fifo_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      stage4_valid_r |-> !fifo_full)
   else $error("%m: output FIFO overflow");
 
   a_write_into_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> o_wr_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_wr_en |-> o_wr_ok)
   else $error("%m: write into a full output buffer");
 
   a_write_past_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (wr_frame_r < strips_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_wr_en |-> (wr_frame_r < strips_r))
   else $error("%m: write past the last strip of the pass");
 
   a_exp_writer_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) complete_r && !pass4_r |-> !exp_busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      complete_r && !pass4_r |-> !exp_busy_r)
   else $error("%m: line exponents of the previous strip still being written");
 
   a_band_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_start && (i_pass == PASS_AXIAL) |->
       (i_band_bins != '0) && (i_band_bins[4:0] == '0) && (i_band_lo[4:0] == '0) &&
       (int'(start_band_first) + int'(start_band_half) <= (1 << i_log2_n)))
@@ -704,13 +710,13 @@ module rdg_fft_obuf
     );
 
   a_pass4_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_start && (i_pass == PASS_INV_LAT) |-> (int'(i_log2_n) < MAX_LOG2))
   else $error("%m: pass 4 needs two frames in the buffer");
 
   // A flush empties the FIFO, so the beat held in its cycle is dropped
   a_output_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n) || i_flush)
       o_valid && !i_ready && !i_flush |=> o_valid && $stable(
       fifo_rdata
   ))

@@ -127,7 +127,8 @@ module rdg_fft_obuf_ram
     );
 
     a_one_access :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_here && read_here))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+        !(write_here && read_here))
     else $error("%m: bank read and written in one cycle");
   end
 
@@ -152,16 +153,20 @@ module rdg_fft_obuf_ram
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   if ((DEPTH % 4) != 0) begin : g_bad_depth
     $error("rdg_fft_obuf_ram: DEPTH must be a multiple of 4");
   end
 
   a_waiting_write_goes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_r |-> !rd_fetch && !write_row)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      waiting_r |-> !rd_fetch && !write_row)
   else $error("%m: held row write meets another access");
 
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> (int'(i_rd_addr) < DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
+      i_rd_en |-> (int'(i_rd_addr) < DEPTH))
   else $error("%m: read address %0d past depth %0d", i_rd_addr, DEPTH);
 
 endmodule

@@ -298,8 +298,10 @@ module rdg_fft_twmul
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The reset can come from a register, which rises at the edge where it
+  // first resets this unit, so every check also waits for the sampled reset
   a_twiddle_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !$sampled(i_rst_n))
       i_step && count0_r |-> (twiddle_r.re <= 18'sd65536) && (twiddle_r.re >= -18'sd65536) &&
       (twiddle_r.im <= 18'sd65536) && (twiddle_r.im >= -18'sd65536))
   else $error("%m: twiddle outside the unit circle bound");

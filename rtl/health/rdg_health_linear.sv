@@ -9,7 +9,8 @@ module rdg_health_linear
     parameter int NUM_LANES = 4
 ) (
     input  logic                    i_clk,
-    // Marks an interpolation, for the check of the weight only
+    // Reset and the mark of an interpolation, for the check of the weight only
+    input  logic                    i_rst_n,
     input  logic                    i_valid,
     input  logic    [     CH_W-1:0] i_gap,
     input  logic    [     CH_W-1:0] i_offset,
@@ -138,9 +139,23 @@ module rdg_health_linear
     $error("rdg_health_linear: the weight parts do not cover the weight");
   end
 
+`ifndef SYNTHESIS
+  // The mark follows the weight through its three stages, from reset on,
+  // because the stages themselves hold no reset
+  logic [2:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[1:0], i_valid};
+    end
+  end
+
   // k < d, so the weight stays below 2^16
   a_weight_below_one :
-  assert property (@(posedge i_clk) $past(i_valid, 3) |-> !weight_r[WEIGHT_W])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> !weight_r[WEIGHT_W])
   else $error("%m: interpolation weight of one or more");
+`endif
 
 endmodule

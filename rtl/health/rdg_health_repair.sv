@@ -336,6 +336,7 @@ module rdg_health_repair
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_vector
     rdg_health_vector u_vector (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_data (a_beat_r.data[lane]),
         .o_phase(write_phase[lane])
     );
@@ -467,6 +468,7 @@ module rdg_health_repair
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rotate
     rdg_health_rotate u_forward (
         .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_data      (b_forward_r ? prev_r[b_slot_r][lane] : '0),
         .i_near_phase(b_forward_r ? prev_phase_r[b_slot_r][lane] : '0),
         .i_far_phase (b_forward_r ? before_phase_r[b_slot_r][lane] : '0),
@@ -477,6 +479,7 @@ module rdg_health_repair
 
     rdg_health_rotate u_backward (
         .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
         .i_data      (b_backward_r ? next_r[b_slot_r][lane] : '0),
         .i_near_phase(b_backward_r ? next_phase_r[b_slot_r][lane] : '0),
         .i_far_phase (b_backward_r ? b_phase[lane] : '0),
@@ -592,6 +595,7 @@ module rdg_health_repair
       .NUM_LANES(NUM_LANES)
   ) u_linear (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_valid (b_valid_r && (b_kind_r == KIND_INTERP)),
       .i_gap   (b_gap_r),
       .i_offset(b_offset_r),

@@ -7,6 +7,8 @@ module rdg_health_rotate
   import rdg_health_pkg::*;
 (
     input  logic       i_clk,
+    // Used by the assertions only
+    input  logic       i_rst_n,
     input  cplx16_t    i_data,
     // The rotation is by the phase step i_near_phase - i_far_phase
     input  rep_phase_t i_near_phase,
@@ -153,12 +155,6 @@ module rdg_health_rotate
           rep_cordic_step(x[k], y[k], z[k], k, !z[k][REP_ANGLE_W-1], x[k+1], y[k+1], z[k+1]);
         end
       end
-
-      a_first_step :
-      assert property (@(posedge i_clk) !$isunknown(
-          {data_r, near_phase_r, far_phase_r}
-      ) |-> (x_unused == x_first) && (y_unused == y_first))
-      else $error("%m: first step differs from the shared step");
     end else begin : g_next
       always_comb begin
         x[0] = x_r[stage];
@@ -179,18 +175,49 @@ module rdg_health_rotate
     end
 
     assign turn[turn_offset(stage+1)+:NEXT_WIDTH] = turn_r;
-
-    a_turn_width :
-    assert property (@(posedge i_clk) !$isunknown(
-        z[REP_STEPS_PER_STAGE]
-    ) |-> (z[REP_STEPS_PER_STAGE] == angle_t'($signed(
-        z[REP_STEPS_PER_STAGE][NEXT_WIDTH-1:0]
-    ))))
-    else $error("%m: rotation angle wider than its stage");
   end
 
   assign o_re   = x_r[REP_STAGES-1];
   assign o_im   = y_r[REP_STAGES-1];
   assign o_turn = rep_angle_t'($signed(turn[turn_offset(REP_STAGES-1)+:turn_width(REP_STAGES-1)]));
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The stages hold no reset and no valid, but every input value is a legal
+  // element and phase. Stage s therefore works on a real rotation once s
+  // cycles have passed since reset, which the fill count tracks. Unknown
+  // inputs, which only four-state runs see, are skipped.
+  localparam int FILL_W = $clog2(REP_STAGES);
+
+  logic [FILL_W-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else if (fill_r != FILL_W'(REP_STAGES - 1)) begin
+      fill_r <= fill_r + 1'b1;
+    end
+  end
+
+  a_first_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown({data_r, near_phase_r, far_phase_r}) |->
+      (g_stage[0].g_first.x_unused == x_first) && (g_stage[0].g_first.y_unused == y_first))
+  else $error("%m: first step differs from the shared step");
+
+  for (genvar stage = 0; stage < REP_STAGES - 1; stage++) begin : g_check
+    localparam int NEXT_WIDTH = turn_width(stage + 1);
+
+    a_turn_width :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (int'(fill_r) >= stage) && !$isunknown(g_stage[stage].z[REP_STEPS_PER_STAGE]) |->
+        (g_stage[stage].z[REP_STEPS_PER_STAGE] == angle_t'($signed(
+        g_stage[stage].z[REP_STEPS_PER_STAGE][NEXT_WIDTH-1:0]
+    ))))
+    else $error("%m: rotation angle wider than its stage");
+  end
+`endif
 
 endmodule

@@ -7,6 +7,8 @@ module rdg_health_vector
   import rdg_health_pkg::*;
 (
     input  logic       i_clk,
+    // Used by the assertions only
+    input  logic       i_rst_n,
     input  cplx16_t    i_data,
     output rep_phase_t o_phase
 );
@@ -67,14 +69,6 @@ module rdg_health_vector
   assign y_start = (i_data.re < 0) ? -im_in : im_in;
   assign slope[0+:START_WIDTH] = start_slope_r;
 
-  a_start_width :
-  assert property (@(posedge i_clk) !$isunknown(
-      y_start
-  ) |-> (y_start == rep_coord_t'($signed(
-      y_start[START_WIDTH-1:0]
-  ))))
-  else $error("%m: y wider than its first stage");
-
   // ---------------------------------------------------------------------------
   // Vectoring steps
   // ---------------------------------------------------------------------------
@@ -113,14 +107,6 @@ module rdg_health_vector
       end
 
       assign slope[slope_offset(stage+1)+:NEXT_WIDTH] = slope_r;
-
-      a_slope_width :
-      assert property (@(posedge i_clk) !$isunknown(
-          y[REP_STEPS_PER_STAGE]
-      ) |-> (y[REP_STEPS_PER_STAGE] == rep_coord_t'($signed(
-          y[REP_STEPS_PER_STAGE][NEXT_WIDTH-1:0]
-      ))))
-      else $error("%m: y wider than its stage");
     end
   end
 
@@ -140,10 +126,46 @@ module rdg_health_vector
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The stages hold no reset and no valid, but every input value is a legal
+  // vector. Stage s therefore holds a real vector once s cycles have passed
+  // since reset, which the fill count tracks. Unknown inputs, which only
+  // four-state runs see, are skipped.
+  localparam int FILL_W = $clog2(REP_STAGES + 1);
+
+  logic [FILL_W-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else if (fill_r != FILL_W'(REP_STAGES)) begin
+      fill_r <= fill_r + 1'b1;
+    end
+  end
+
+  a_start_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown(y_start) |-> (y_start == rep_coord_t'($signed(y_start[START_WIDTH-1:0]))))
+  else $error("%m: y wider than its first stage");
+
+  for (genvar stage = 0; stage < REP_STAGES - 1; stage++) begin : g_check_slope
+    localparam int NEXT_WIDTH = slope_width(stage + 1);
+
+    a_slope_width :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (int'(fill_r) >= stage) && !$isunknown(g_stage[stage].y[REP_STEPS_PER_STAGE]) |->
+        (g_stage[stage].y[REP_STEPS_PER_STAGE] == rep_coord_t'($signed(
+        g_stage[stage].y[REP_STEPS_PER_STAGE][NEXT_WIDTH-1:0]
+    ))))
+    else $error("%m: y wider than its stage");
+  end
+
   for (genvar stage = 1; stage <= REP_STAGES; stage++) begin : g_check
     a_right_half_plane :
-    assert property (@(posedge i_clk) !$isunknown(x_r[stage]) |-> !x_r[stage][REP_COORD_W-1])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (int'(fill_r) >= stage) && !$isunknown(x_r[stage]) |-> !x_r[stage][REP_COORD_W-1])
     else $error("%m: vector left the right half-plane");
   end
+`endif
 
 endmodule

@@ -511,6 +511,10 @@ module tb_dma
     if (!$value$plusargs("perf_limit=%d", perf_limit)) perf_limit = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("ready=%d", u_mem.ready_pct)) u_mem.ready_pct = 80;
+    void'($value$plusargs("w_ready=%d", u_mem.w_ready_pct));
+    void'($value$plusargs("w_low=%d", u_mem.w_low_cycles));
+    void'($value$plusargs("w_period=%d", u_mem.w_period));
+    void'($value$plusargs("w_hold_left=%d", u_mem.w_hold_left));
     if (!$value$plusargs("lat_min=%d", u_mem.lat_min)) u_mem.lat_min = 1;
     if (!$value$plusargs("lat_max=%d", u_mem.lat_max)) u_mem.lat_max = 40;
     if (!$value$plusargs("interleave=%d", u_mem.interleave)) u_mem.interleave = 1'b0;

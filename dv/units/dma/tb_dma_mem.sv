@@ -28,6 +28,14 @@ module tb_dma_mem
   // Settings
   // ---------------------------------------------------------------------------
   int                      ready_pct = 100;
+  // WREADY alone: a random share (-1 takes ready_pct), then a low window of
+  // w_low_cycles either at the start of every w_period cycles or after each
+  // beat that leaves w_hold_left beats in its burst (0 and -1 for none)
+  int                      w_ready_pct = -1;
+  int                      w_low_cycles = 0;
+  int                      w_period = 0;
+  int                      w_hold_left = -1;
+  longint                  w_hold_end = 0;
   int                      lat_min = 1;
   int                      lat_max = 1;
   bit                      interleave = 1'b0;
@@ -86,6 +94,11 @@ module tb_dma_mem
     n = wr_q.size() + b_q.size();
     foreach (rd_q[i]) n += rd_q[i].size();
     return n;
+  endfunction
+
+  // Decides WREADY of the next cycle
+  function automatic bit w_window_low();
+    return ((w_period > 0) && ((cycle % w_period) < w_low_cycles)) || (cycle < w_hold_end);
   endfunction
 
   function automatic int latency();
@@ -227,6 +240,7 @@ module tb_dma_mem
           wr_q[0].addr += AXI_BEAT_BYTES;
           wr_q[0].beats--;
           if (i_w.last != (wr_q[0].beats == 0)) fail("WLAST misplaced");
+          if (wr_q[0].beats == w_hold_left) w_hold_end = cycle + w_low_cycles;
           if (wr_q[0].beats == 0) begin
             b = wr_q.pop_front();
             b.due = cycle + latency();
@@ -234,7 +248,7 @@ module tb_dma_mem
           end
         end
       end
-      o_w_ready <= coin(ready_pct);
+      o_w_ready <= coin((w_ready_pct < 0) ? ready_pct : w_ready_pct) && !w_window_low();
 
       o_b_valid <= 1'b0;
       if (b_q.size() != 0 && b_q[0].due <= cycle) begin

@@ -38,10 +38,10 @@ jobfile=$out/jobs.txt
 # One test
 # -----------------------------------------------------------------------------
 run_one() {
-  local base=$1 known verdict status=0 top filelist seed
+  local base=$1 reason text verdict status=0 top filelist seed
   local -a plusargs
   local plusargs_line
-  { read -r known; read -r top filelist seed plusargs_line; } < "$base.job"
+  { read -r reason; read -r top filelist seed plusargs_line; read -r text; } < "$base.job"
   read -r -a plusargs <<< "${plusargs_line:-}"
   if [[ " ${plusargs[*]} " == *" +random_init "* ]]; then
     plusargs+=("--two-state=random:$seed")
@@ -52,15 +52,21 @@ run_one() {
     echo "poppy sim -f $filelist --top $top --seed $seed ${plusargs[*]}" > "$base.log"
     timeout "$TEST_LIMIT" poppy sim -f "$filelist" --top "$top" --seed "$seed" "${plusargs[@]}" \
       >> "$base.log" 2>&1 || status=$?
-    verdict=$(log_verdict "$base.log" $status "$TEST_LIMIT")
-  fi
-  if [ -n "$known" ]; then
-    verdict="KNOWN ($known) ${verdict%% *}"
+    if [ -n "$text" ]; then
+      verdict=$(known_verdict "$base.log" $status "$TEST_LIMIT" "$text" "$reason")
+    else
+      verdict=$(log_verdict "$base.log" $status "$TEST_LIMIT")
+    fi
   fi
   echo "$verdict" > "$base.result"
 }
-export -f run_one log_verdict
+export -f run_one log_verdict known_verdict
 export TEST_LIMIT=$limit
+
+# Poppy prints $error, $fatal and failed assertions as lines that start with
+# ERROR: or FATAL:, and compile errors as <file>:<line>: error:
+export TEST_ERROR_LINES='^(ERROR|FATAL): |^[^ ]+:[0-9]+: error: |^poppy: error: '
+export TEST_CLOSING_LINES='^FATAL: .*: test failed$'
 
 if [ -s "$jobfile" ]; then
   xargs -P "$jobs" -n 1 bash -c 'run_one "$1"' _ < "$jobfile"

@@ -114,9 +114,9 @@ fi
 # One test
 # -----------------------------------------------------------------------------
 run_one() {
-  local base=$1 known top filelist seed rest verdict status=0
+  local base=$1 reason top filelist seed rest text verdict status=0
   local -a plusargs
-  { read -r known; read -r top filelist seed rest; } < "$base.job"
+  { read -r reason; read -r top filelist seed rest; read -r text; } < "$base.job"
   read -r -a plusargs <<< "${rest:-}"
   local binary=$VL_OUT/obj/$top-$(echo "$filelist" | tr '/.' '__')/V$top
   local reset_mode=0
@@ -128,18 +128,22 @@ run_one() {
   else
     echo "V$top ${plusargs[*]}" > "$base.log"
     timed "$base.time" timeout "$VL_LIMIT" "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
-    verdict=$(log_verdict "$base.log" $status "$VL_LIMIT")
-    # Verilator goes on past $error and failed assertions under the raised
-    # error limit and still exits 0
-    if [ "$verdict" = PASS ] && grep -q '^\(\[[0-9]*\] \)\?%Error' "$base.log"; then
-      verdict="FAIL %Error in the log"
+    if [ -n "$text" ]; then
+      verdict=$(known_verdict "$base.log" $status "$VL_LIMIT" "$text" "$reason")
+    else
+      verdict=$(log_verdict "$base.log" $status "$VL_LIMIT")
     fi
   fi
-  [ -n "$known" ] && verdict="KNOWN ($known) ${verdict%% *}"
   echo "$verdict" > "$base.result"
 }
-export -f run_one log_verdict timed
+export -f run_one log_verdict known_verdict timed
 export VL_OUT=$out VL_LIMIT=$limit VL_COVERAGE=$coverage
+
+# Verilator goes on past $error and failed assertions under the raised error
+# limit, printing %Error lines, and ends a $fatal with a %Fatal line and a
+# $stop line
+export TEST_ERROR_LINES='^(\[[0-9]+\] )?%(Error|Fatal)'
+export TEST_CLOSING_LINES=': test failed$|^%Error: .*: Verilog \$stop$'
 
 # The random tests of tb_top run first and the unit tests last, so that the
 # longest tests do not start at the end of the run

@@ -49,6 +49,11 @@ class rdg_axi_mem;
   int unsigned   rd_lat_max   = 60;
   int unsigned   b_lat_min    = 2;
   int unsigned   b_lat_max    = 30;
+  // WREADY held low for the first w_stall_low cycles of every
+  // w_stall_period, counted from w_stall_from (0 = no stall)
+  int unsigned   w_stall_period;
+  int unsigned   w_stall_low;
+  longint        w_stall_from;
   err_range_t    err_ranges[$];
   rdg_scoreboard sb;
 
@@ -107,6 +112,13 @@ class rdg_axi_mem;
     rd_lat_max   = 2;
     b_lat_min    = 1;
     b_lat_max    = 1;
+  endfunction
+
+  // WREADY low for low of every period cycles, from the next cycle on
+  function void set_w_stall(int unsigned period, int unsigned low);
+    w_stall_period = period;
+    w_stall_low    = low;
+    w_stall_from   = cycle + 1;
   endfunction
 
   function void add_error(addr_t base, addr_t limit, bit [1:0] resp, bit on_read, bit on_write);
@@ -399,7 +411,9 @@ class rdg_axi_mem;
 
     // Address and data ready
     vif.awready <= chance(aw_ready_pct);
-    vif.wready  <= chance(w_ready_pct);
+    if (w_stall_period != 0 && (cycle - w_stall_from) % longint'(w_stall_period) < longint'(w_stall_low))
+      vif.wready <= 1'b0;
+    else vif.wready <= chance(w_ready_pct);
     vif.arready <= chance(ar_ready_pct);
   endfunction
 

@@ -1089,6 +1089,6 @@ task automatic run_more_test(string name);
     "job_status_codes":       test_job_status_codes();
     "reg_fields":             test_reg_fields();
     "acq_counter_saturation": test_acq_counter_saturation();
-    default:                  test_not_modelled(name);
+    default:                  run_corner_test(name);
   endcase
 endtask

@@ -247,16 +247,12 @@ module tb_top;
   end
 
 `ifdef VERILATOR
-  // Values are never unknown in this simulator. The DUT's assertions on
-  // pipelines that hold no reset (a_angle_converged of the repair's
-  // rotations) see garbage before the first reset has flushed them, where
-  // Poppy sees unknowns and skips them. $assertoff here turns every assertion
-  // off, not only the DUT's, so they all start 32 cycles after the first
-  // release.
+  // Assertions are held off until the first reset is released, because this
+  // simulator starts the reset pin itself from a random value. $assertoff here
+  // turns every assertion off, not only the DUT's.
   initial begin
     $assertoff(0, u_dut);
     @(posedge ctl.rst_n);
-    repeat (32) @(posedge clk);
     $asserton(0, u_dut);
   end
 `endif
@@ -269,6 +265,8 @@ module tb_top;
   rdg_tb_cov    cov;
   int           errors;
   int           wr_outstanding_peak;
+  int           reset_cycles = 8;
+  int           idle_cycles = 4000;
   string        test_name = "reg_reset";
 
   // ---------------------------------------------------------------------------
@@ -286,6 +284,7 @@ module tb_top;
     `include "rdg_top_tests_limits.svh"
     `include "rdg_top_tests_review.svh"
     `include "rdg_top_tests_err.svh"
+    `include "rdg_top_tests_corner.svh"
   endclass
 
   top_tests tests;
@@ -346,11 +345,30 @@ module tb_top;
     env = new(ctl, axi, apb, afe);
     acq = new();
     void'($value$plusargs("TEST=%s", test_name));
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
+    void'($value$plusargs("IDLE_CYCLES=%d", idle_cycles));
     env.start();
-    env.reset(8);
-    tests.run_test(test_name);
+    env.reset(reset_cycles);
+    if (test_name == "idle") run_idle();
+    else tests.run_test(test_name);
     env.finish(errors);
   end
+
+  // ---------------------------------------------------------------------------
+  // Idle block after reset
+  // ---------------------------------------------------------------------------
+  // Only quiet AFE frames reach the block, and no register is written, so the
+  // AXI outputs and the interrupt must stay low (datasheet 2.2)
+  task automatic run_idle();
+    $display("TEST idle");
+    repeat (idle_cycles) begin
+      @(negedge clk);
+      if (axi.awvalid || axi.wvalid || axi.arvalid || irq) begin
+        errors++;
+        $error("IDLE: AXI valid or o_irq high in cycle %0d without a register write", ctl.cycle);
+      end
+    end
+  endtask
 
   // Made in a process of its own, after the one above, so that making it
   // leaves the random sequence of the test's own process unchanged. Poppy

@@ -52,8 +52,8 @@ For example ``rnd(5, 1) = 2``, ``rnd(7, 1) = 4``, ``rnd(-5, 1) = -2`` and
 ``rnd(-7, 1) = -4``. The error of ``rnd`` is at most half a unit of the result
 and has a mean of zero, where rounding half up adds a quarter of a unit to
 every one-bit shift on average. That bias does not cancel in the DC bin of a
-transform and grows through the stages, so no right shift in the engine or
-the aligner rounds half up.
+transform and grows through the stages, so no right shift in the FFT lanes
+or the aligner rounds half up.
 
 The saturation ``satW(v)`` clamps ``v`` to ``[-2^(W-1), 2^(W-1) - 1]``. A
 component whose value is changed by a saturation counts as one saturation

@@ -47,8 +47,7 @@ before the fetch starts, so a base written in that cycle applies from the
 next fetch.
 
 A descriptor fetched while a job runs waits, checked, until that job has
-written its status. At most one descriptor waits. The cycle count of a job
-starts in the cycle after the last beat of its fetch.
+written its status. At most one descriptor waits.
 
 2.2 Checks
 ----------
@@ -71,10 +70,10 @@ Buffers and rings are compared as half-open byte ranges,
 when each starts below the end of the other. The descriptor ring is
 ``DESC_COUNT`` entries of 128 bytes and the raw-record ring is
 ``RING_SLOTS * RING_STRIDE`` bytes from ``RING_BASE``. The rule is applied to
-an empty raw-record ring as well, so a buffer that contains ``RING_BASE``
-fails ERR_OVERLAP even when ``RING_SLOTS`` is 0. Only the buffers that the
-job uses are checked. SCRATCH_B needs ``512 B`` bytes and the other buffers
-the sizes of the interface datasheet.
+an empty raw-record ring as well, so a buffer that starts below ``RING_BASE``
+and ends above it fails ERR_OVERLAP even when ``RING_SLOTS`` is 0. Only the
+buffers that the job uses are checked. SCRATCH_B needs ``512 B`` bytes and
+the other buffers the sizes of the interface datasheet.
 
 2.3 Pairing
 -----------
@@ -121,7 +120,7 @@ per-job constants start.
 2.5 Passes
 ----------
 
-The per-job constants take 453 cycles, which their fixed step sequence gives
+The per-job constants take 303 cycles, which their fixed step sequence gives
 (*Steering, Stolt and per-job constants*, section 8). The four passes then run
 one after the other. The following table lists the engine configuration of each
 pass for a record of ``L`` samples, the axial size ``N``, the band width
@@ -168,19 +167,20 @@ A job ends with a single-beat write on ``WR_ID_STATUS`` to the last 32 bytes
 of its descriptor entry, ``DESC_BASE + 128 index + 96``. The status word is in
 bytes 16 to 23 of the beat, the strobes are ``0x00FF0000`` and the other
 bytes are 0. The address is presented one cycle after the status word is
-formed and the data after the address is accepted. ``CYCLES`` is the count
-from the cycle in which the job becomes the running job (its checks are done
-and the job before it has ended, so a descriptor prefetched during pass 4 is
-not charged for the wait) to the cycle in which the word is formed, which is
-one cycle before the address is presented.
+formed and the data after the address is accepted. ``CYCLES`` counts from the
+cycle in which the job becomes the running job, which is when its checks are
+done and the job before it has ended, so a descriptor prefetched during pass 4
+is not charged for the wait. The interface datasheet gives the start and end
+of ``CYCLES`` and ``JOB_CYCLES`` by port events (sections 3 and 6.4).
 
 When the write response arrives, ``LAST_STATUS`` takes the word,
-``JOB_CYCLES`` takes the count from the same start to the response, the
-JOB_DONE or JOB_ERR event is raised by the code of the word, and the
-DESC_EMPTY event is raised if no descriptor is waiting or being fetched and
-``DESC_HEAD`` equals ``DESC_TAIL``. The events reach the register file one
-cycle after the response. A response other than OKAY does all of this as well
-and then stops the sequencer (section 3.4).
+``JOB_CYCLES`` takes the job's cycle count, the JOB_DONE or JOB_ERR event is
+raised by the code of the word, and the DESC_EMPTY event is raised if no
+descriptor is waiting or being fetched and ``DESC_HEAD`` equals
+``DESC_TAIL``. The sequencer sees the response one cycle after its B handshake
+on AXI, and the events reach the register file one cycle later. A response
+other than OKAY does all of this as well and then stops the sequencer (section
+3.4).
 
 ``SAT`` is set when any saturation count of the job's units is non-zero in a
 cycle between the start of the job and its status response.
@@ -236,7 +236,7 @@ No job                         none, the pulse is not kept
 Waiting for or searching a     ERR_ABORT at once, nothing taken, PASS 0
 record
 Per-job constants              ERR_ABORT when the constants are complete, at most
-                               453 cycles later, PASS 0
+                               303 cycles later, PASS 0
 Between passes or in a pass    containment (section 3.2), PASS is the pass started
 Containment or status write    none
 ============================== ==================================================

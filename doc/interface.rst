@@ -287,7 +287,9 @@ BUILD            0x004 RO      build        [2:0] NUM_LANES, [7:4] FFT_MAX_LOG2,
 CTRL             0x008 RW/W1P  0            [0] SEQ_EN, [1] ACQ_EN (RW),
                                             [8] ABORT, [9] SEQ_RESTART, [10] CNT_CLEAR (W1P)
 STATUS           0x00C RO      0            [0] SEQ_BUSY, [1] SEQ_STOPPED, [2] ACQ_ACTIVE,
-                                            [3] RING_LOCKED, [6:4] PASS, [31:16] JOB_ACQ_NUM
+                                            [3] RING_LOCKED, [6:4] PASS, [31:16]
+                                            JOB_ACQ_NUM, of the running job, or of the
+                                            last job while none runs
 IRQ_STATUS       0x010 W1C     0            [8:0] interrupt sources (section 8)
 IRQ_ENABLE       0x014 RW      0            [8:0]
 DESC_BASE_LO     0x020 RW      0            [31:7] descriptor ring base, bits 31:7
@@ -320,9 +322,14 @@ FFT_SCHED_P1     0x090 RW      0x3E0        [9:0] stage shifts of pass 1
 FFT_SCHED_P2     0x094 RW      0x3F8        [9:0] stage shifts of pass 2
 FFT_SCHED_P3     0x098 RW      0x3F8        [9:0] stage shifts of pass 3
 FFT_SCHED_P4     0x09C RW      0x3FC        [9:0] stage shifts of pass 4
-JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job, from the
-                                            job becoming the running job to its status
-                                            write response
+JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job, from its
+                                            start to 5 cycles after the B handshake of
+                                            its status write. The start is 12 cycles
+                                            after the handshake of the last R beat of
+                                            its descriptor fetch, or 6 cycles after the
+                                            B handshake of the previous job's status
+                                            write for a descriptor that waited for that
+                                            job (section 6.4)
 LAST_STATUS_LO   0x0A8 RO      0            last status word, bits 31:0
 LAST_STATUS_HI   0x0AC RO      0            last status word, bits 63:32
 FATAL_STATUS     0x0B0 RO      0            [7:0] fatal code, [28:16] descriptor index
@@ -441,8 +448,8 @@ Word      Content
 7         [6:0] channels above the energy floor, [14:8] flagged channels,
           [16] unusable
 8 to 71   energy of channel ``c`` in word ``8 + c``
-72 to 103 per-channel overrange count of the acquisition, 16 bits each,
-          channel 2w in bits 15:0 of word 72 + w
+72 to 103 per-channel overrange count of the acquisition's own samples after
+          blanking, 16 bits each, channel 2w in bits 15:0 of word 72 + w
 104       median energy
 ========= ========================================================================
 
@@ -716,7 +723,7 @@ Pass Reads                 Lines   Transform   Writes              On input     
                                                                    aperture padding 64 to 128
 3    M2, columns           128     N inverse   M3 in A (128 x N)   Stolt interpolation from B     (-1)^n sign
                                                                    source bins to N output bins
-4    M3, columns           N       128 inverse accumulator, images lateral correction             alignment to OUT_EXP
+4    M3, columns           N       128 inverse accumulator, images halving                        alignment to OUT_EXP
 ==== ===================== ======= =========== =================== ============================== ======================
 
 Pass 1 transforms every channel twice. Line ``l`` (0 to 127) is channel
@@ -761,9 +768,18 @@ Bits    Field
 11      SAT, a saturation counter of the job's units was incremented
 15:12   reserved, 0
 31:16   ACQ_NUM of the descriptor
-63:32   CYCLES from the job becoming the running job to the forming of
-        this word, one cycle before the status write address is presented
+63:32   CYCLES, the cycles from the start of the job to the forming of
+        this word in the cycle before the status write's AWVALID rises.
+        A descriptor fetched while no job runs starts its job 12 cycles
+        after the handshake of the last R beat of the fetch, and one that
+        waited for the job before it starts 6 cycles after the B
+        handshake of that job's status write
 ======= ================================================================
+
+A count from cycle ``a`` to cycle ``b`` is ``b - a``. For example, a job
+whose descriptor was fetched while no job ran, with the last R beat of the
+fetch in cycle ``r`` and the first AWVALID of its status write in cycle
+``w``, reports ``CYCLES = w - r - 13``.
 
 6.5 Status codes
 ----------------
@@ -803,12 +819,19 @@ Code   Name              Meaning
 A job that runs its passes presents its status write on AXI within 512
 cycles (``JOB_END_BOUND``) of the last response of its other memory traffic,
 whether it ends DONE or with an error, at every record length and in every
-build. A job that completes ends DONE once the last write response of its
-last pass has arrived. The job ends when the status write's response
-arrives. ``LAST_STATUS`` and ``JOB_CYCLES`` are updated in that cycle, and the
-counters and interrupt follow the event timing of section 3. The next job is
-taken only after that response, so the memory traffic of two jobs never
-overlaps, apart from the fetch of the next descriptor.
+build. After an abort it presents it within 512 cycles of the later of the
+abort taking effect and the last response of the job's traffic. A job that
+completes ends DONE once the last write response of its last pass has
+arrived.
+
+The job ends with the B handshake of its status write. When that handshake
+is in cycle ``h``, ``LAST_STATUS`` and ``JOB_CYCLES`` take their new values at
+the end of cycle ``h + 1``, so a read whose setup phase is in ``h + 2`` or
+later sees them. The JOB_DONE or JOB_ERR event and the DESC_EMPTY event are
+pulsed in cycle ``t = h + 2``, and the counters and the interrupt follow from
+``t`` as section 3 gives. The next job is taken only after that handshake, so
+the memory traffic of two jobs never overlaps, apart from the fetch of the
+next descriptor.
 
 Pass 4 is empty for a job that writes nothing in it, which is a job with LAST
 set and both BMODE_EN and CPLX_EN clear, or, in a build without
@@ -825,12 +848,11 @@ status within 512 cycles of the later of the last beat of its descriptor
 fetch, the pairing decision and the end of the job before it (a descriptor
 prefetched during pass 4 waits for the running job). An abort that arrives
 while the per-job constants are computed takes effect when they are
-complete, at most 453 cycles later, because the shared square root,
-reciprocal and sine units must not answer a flushed requester. The
-constants take exactly 453 cycles, 25 multiply steps of 12 cycles and five
-reciprocal steps of 30 cycles (the request registers and the 27-cycle shared
-reciprocal of the idle Stolt unit) with three cycles of start, setup and
-finish. The assertion ``a_const_cycles`` of ``rdg_job_const`` checks the
+complete, at most 303 cycles later, because the shared reciprocal must
+not answer a flushed requester. The constants take exactly 303 cycles, 20
+multiply steps of 12 cycles and two reciprocal steps of 30 cycles (the
+request registers and the 27-cycle shared reciprocal of the idle Stolt unit)
+with three cycles of start, setup and finish. The assertion ``a_const_cycles`` of ``rdg_job_const`` checks the
 bound in simulation.
 
 An error response on a descriptor fetch or on a status write is final. Its
@@ -929,7 +951,7 @@ Tiled DMA                                       tile walks, padding, reorder and
 FFT engine arithmetic                           FFT stages, twiddles, schedules, output normalization,
                                                 line exponents, input alignment, pass-4 alignment
 Steering, Stolt and per-job constants           NCO, sine and cosine, rotators, per-job constants,
-                                                Stolt mapping, square root, reciprocal, interpolation
+                                                Stolt mapping, divider, reciprocal, interpolation
 Job sequencer and engine routing                descriptor fetch, checks, pairing, pass configuration,
                                                 error containment and status write
 Compounder and detector arithmetic              accumulation, CORDIC magnitude, log table, pixels,

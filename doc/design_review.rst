@@ -15,8 +15,10 @@ Rows 22 and 23 were not found by a review. They come from the robustness
 measurement of the health units, split by fault class, and changed the impulse
 rule and the channel repair. Row 24 was found by the reorder-buffer proof with
 discards and error responses, and rows 25 to 27 by a read of the register and
-ring RTL against the interface datasheet. The changes of rows 22 to 27 have
-not had a review by reviewers outside the change.
+ring RTL against the interface datasheet. Rows 28 to 32 were found by
+measurements at the ports, by a read of the RTL and by a probe that started
+the block from a random state with a short reset. The changes of rows 22 to
+32 have not had a review by reviewers outside the change.
 Each finding below gives the case, its severity, the change made and the test
 or run that covers it. Every test named is a line of a unit list in
 ``dv/units``, of ``dv/tests/top.list`` (``make test``) or of
@@ -42,12 +44,12 @@ The following table holds the findings.
 2  The Stolt mapping sqrt(f^2 + b) is right only at High     Source frequency sqrt(a f^2 + b) with a per-job  unit: stolt_steered_refill,
    0 degrees. At 20 degrees a flat reflector at 30           a >= 1 and a per-column b (Stolt arithmetic).    steer_job_const_random; top:
    mm lands about 12 pixels shallow. With the right          The window takes up to two samples per output    job_steep_angle (bit-exact at 30
-   scale the source advances about 1.06 bins per             and the column buffer delivers two words.        degrees), job_angle_20 (points at +20
-   output, so a one-sample refill falls behind.                                                               and -20 degrees, linear and sinc,
-                                                                                                              bit-exact), model_acc_points_10_*_long
-                                                                                                              (make test-long) and
-                                                                                                              model_acc_points_20_* (peaks within one
-                                                                                                              pixel at 10 and 20 degrees).
+   scale the source advances about 1.06 bins per             and the column buffer delivers two words. Row 32 degrees), job_angle_20 (points at +20 and
+   output, so a one-sample refill falls behind.              replaces this mapping.                           -20 degrees, linear and sinc, bit-exact),
+                                                                                                              model_acc_points_10_*_long (make
+                                                                                                              test-long) and model_acc_points_20_*
+                                                                                                              (peaks within one pixel at 10 and 20
+                                                                                                              degrees).
 3  Frequency kept in FFT order. The pass-1 ramp     High     Pass 1 reads its output buffer with an offset of unit: fft_pass1_tone; top:
    start + k * increment has no jump at k = N/2, so          N/2, so M1 and M2 hold frequency in increasing   job_single_angle at a random steered
    half the band is steered wrong, and the Stolt             order.                                           angle, bit-exact; job_pass_cycles prints
@@ -96,9 +98,7 @@ The following table holds the findings.
    spectrum by -270 degrees per bin, which                   Pass 1 transforms every channel twice, the       = 512, bit-exact); make test-long: the
    interpolation cannot tell from +90 degrees, so            second time with its input rotated by half a     model_acc_points cases at 512 samples
    points below mid-depth defocus. Padding to 2N             bin, and keeps only the band window (interface   (peaks and image error against float64).
-   breaks the cycle budget.                                  6.3). The time origin is the record centre.      The two cases at 30 degrees are known
-                                                                                                              issues, because one point peaks 2 columns
-                                                                                                              off there, as in the float64 migration.
+   breaks the cycle budget.                                  6.3). The time origin is the record centre.
 13 Impulses clipped after the decimation filter     High     Impulses are detected and replaced after DC      unit: health_impulse_echo,
    look like echoes: 1% spikes reach 27% of the              tracking and the fs/4 mixing, before the FIR     health_impulse_random, health_all; top:
    output windows, and the spike energy hides a              (health arithmetic). Channel energy is           health_planted.
@@ -131,13 +131,11 @@ The following table holds the findings.
    736 passes 2 and 3 take 23,552 cycles each.               (DMA and Stolt arithmetic).                      throughput_single_long, which meets the
                                                                                                               budget, and throughput_middle_long, which
                                                                                                               misses it (row 9).
-20 The time origin ignores the DDC's group delay,   Medium   TIME_OFFSET in the descriptor advances every     top: grid_time_offset (bit-exact); make
-   so a point at 20.0 mm is imaged at 20.6 mm, four          echo in the pass-2 ramp, which also carries the  test-long: model_acc_time_offset_long
-   pixels deep.                                              centring (steering arithmetic).                  (peaks within one pixel of their true
-                                                                                                              depth). model_acc_time_offset at 128
-                                                                                                              samples is a known issue: its deepest
-                                                                                                              point peaks 1.04 rows off, as in the
-                                                                                                              float64 migration.
+20 The time origin ignores the DDC's group delay,   Medium   TIME_OFFSET in the descriptor advances every     top: grid_time_offset (bit-exact) and
+   so a point at 20.0 mm is imaged at 20.6 mm, four          echo in the pass-2 ramp, which also carries the  model_acc_time_offset, with
+   pixels deep.                                              centring (steering arithmetic).                  model_acc_time_offset_long in make
+                                                                                                              test-long (every peak within 0.4 pixel of
+                                                                                                              its true position).
 21 With one AFE silent and one more element dead,   High     An absolute energy floor marks channels dead,    unit: health_median_cases,
    the median is a noise-floor energy, so all 31             the median is taken over the channels above it,  health_pairing; top: health_unusable (33
    live channels are marked hot, the dead ones are           and a record with more than half of its channels silent channels), health_overranged
@@ -152,11 +150,11 @@ The following table holds the findings.
    was 12 to 24 dB below peak.                                                                                health_model_*_impulses (43 to
                                                                                                               54 dB below peak, make test-long).
 23 The pitch is about one wavelength, so linear     Medium   A masked channel is estimated by continuing the  unit: health_repair_cases (plane waves
-   interpolation between neighbours cannot rebuild           phase step of the two good channels on either    with steps up to 330 degrees);
-   an oblique wavefront. With four dead and two hot          side, by CORDIC phases and rotation, with the    top: health_repair_phase,
-   channels it does worse than zeroing them on               linear interpolation as the fallback (health     health_robust_* (points at 64 x 512
-   speckle.                                                  arithmetic). The target stays missed for         32.4 dB, target 35 dB, known issue).
-                                                             speckle and at 64 x 64, where no estimate from
+   interpolation between neighbours cannot rebuild           phase step of the two good channels on either    with steps up to 330 degrees); top:
+   an oblique wavefront. With four dead and two hot          side, by CORDIC phases and rotation, with the    health_repair_phase, health_robust_*
+   channels it does worse than zeroing them on               linear interpolation as the fallback (health     (points at 64 x 512 31.5 dB, target 35
+   speckle.                                                  arithmetic). The target stays missed for speckle dB, known issue).
+                                                             and at 64 x 64, where no estimate from
                                                              neighbours can rebuild the wavefront.
 24 A read burst answered with SLVERR or DECERR is   High     Each reorder slot keeps a failed flag set at the unit: dma_err_rd_held; make formal:
    marked filled and drained like an OKAY burst, so          burst end, and a failed head slot is never       rob:oracle and rob:progress with discards
@@ -177,4 +175,47 @@ The following table holds the findings.
    reached by the head, which wraps at DESC_COUNT,           DESC_BASE writes are refused unless the          regs_desc_lock; top: reg_desc_tail.
    so the sequencer fetches and runs stale                   sequencer is idle and the ring empty (interface
    descriptors without end.                                  5.1).
+28 When the earlier output h1 of an edge sample is  High     The substitute is the median of z, f1, f2, f3    unit: health_impulse_edges,
+   missing, h1 to h3 come from the median of f1, f2          and a fourth later input f4, which two impulses  health_impulse_power_up; top:
+   and f3, which two impulses carry. With +7000 in           cannot move. The detector delay grows to 38      health_impulse_start and
+   ADC samples 2 and 6 of one channel (noise of 3            cycles, and its stage valid and hit bits are     layout_health_impulse_start (pairs on
+   LSB, HEALTH_IMPULSE 1200, no blanking), sample 0          reset (health arithmetic 3.2).                   samples 2 and 6, 3 and 7, B + 2 and B +
+   is replaced by -6975, the impulse at sample 2                                                              6, B + 3 and B + 7).
+   passes, and output 4 reads about 14,500 with
+   CH_IMPULSE 4. The same happens at B and B + 1
+   and in a record that aborts soon after B.
+29 The DDC's overrange pulses reach the header      High     The pace queue releases every record event       unit: acq_chain_gap, acq_chain_restart,
+   counters at once, while the start, end and abort          exactly four cycles after it arrives and delays  acq_chain_blank, acq_chain_power_up,
+   of a record reach the writer through the pace             the overrange pulses by the same four cycles     ddc_power_up, ddc_power_up_s7; top:
+   queue up to four cycles later, so pulses are              (acquisition arithmetic).                        acq_ovr_gap and acq_ovr_restart on all
+   counted in the neighbouring record. With                                                                   three builds. acq_ovr_restart passes
+   overrange in every cycle, ACQ_LEN 64 and                                                                   without the fix too, because the ports
+   HEALTH_OVR 256, a record at the least gap reads                                                            show only the headers of complete records
+   257 on channels 0, 4, ..., 60 and marks 16                                                                 and CH_OVR.
+   channels hot, and a record that begins 3 cycles
+   after an abort loses the count of its phase-0
+   slot.
+30 Assertions on pipelines with neither reset nor   Medium   These checks wait for a fill count that reset    top: idle_random_init,
+   valid (a_right_half_plane, a_start_width,                 clears, the linear weight check for a            layout_idle_random_init and idle_reset_1
+   a_slope_width and a_turn_width of the repair)             reset-cleared valid shift, and the FFT and FIFO  (random start state, resets of 4 and 1
+   are guarded by !$isunknown alone, which random            checks for the sampled reset. a_one_pass is      cycles).
+   power-up values pass, so they fire in cycle 5             disabled in reset. The testbench turns
+   after a 4-cycle reset. Unknown power-up values            assertions on in the first cycle after reset.
+   in the simulator and a 32-cycle hold-off of
+   assertions after the reset release under
+   Verilator hide this.
+31 a_w_pend_bound allows 4 bursts awaiting write    Medium   The bound is the corner-turn tiles times the     unit: dma_w_hold_tile_end and
+   data, but both corner-turn tiles can be accepted          bursts of a tile plus one (5), taken from the    dma_w_hold_col_pad (both fail on a bound
+   while the last burst of the tile before them              DMA package.                                     of 4), dma_w_window, dma_w_random_ready;
+   waits in the output skid, so a legal W stall                                                               top: job_w_stall on all three builds,
+   reaches 5 with bit-exact results and fails the                                                             job_w_random on the default and layout
+   assertion.                                                                                                 builds.
+32 The steered exploding-reflector mapping and its  High     Every kx column takes the exact steered          top: model_acc_offgrid_* (six off-grid
+   pass-4 lateral shift only approximate a steered           plane-wave mapping F_src = (F_out^2 + K^2) /     points at +-20 and +-30 degrees, 128 and
+   plane wave. At 30 degrees point peaks land 1.25           (F_out cos + K sin), weighted by its Jacobian,   512 samples, every peak within 0.5 pixel)
+   to 1.75 columns off in the direction of                   with no lateral shift. An exact pipelined        and the model_acc_points cases;
+   steering, in the float64 migration as well, and           divider replaces the square root (Stolt          dv/py/stolt_float.py --check (16 points
+   off-grid points at 20 and 30 degrees peak 0.8 to          arithmetic 2.3 and 7.1).                         for each of six angles, both
+   2.8 pixels off.                                                                                            interpolations and two lengths, at most
+                                                                                                              1.00 pixel off).
 == ================================================ ======== ================================================ =========================================

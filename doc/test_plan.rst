@@ -17,10 +17,19 @@ Component           Behaviour
 AXI memory model    Sparse byte memory. Random AWREADY, WREADY and ARREADY, random read
                     latency per burst, responses reordered across IDs and kept in order
                     within an ID, W beats accepted ahead of their AW. SLVERR or DECERR
-                    by address range, separately for reads and writes. A throughput
-                    mode with a fixed 32-cycle read latency and 80% ready. A W beat
-                    with an unknown strobe, or an unknown byte under a set strobe,
-                    fails the test
+                    by address range, separately for reads and writes. In the
+                    throughput mode AWREADY, WREADY and ARREADY are each high with
+                    probability 0.8, drawn anew in every cycle. RVALID of the first
+                    beat of a burst rises 32 cycles after the edge of its AR
+                    handshake, or later when the R channel is busy, and each later
+                    beat of the burst is held back for one cycle with probability
+                    0.2, so RVALID is high in about 80% of the cycles of a burst.
+                    Write responses are not held back, and BVALID rises 32 cycles
+                    after the edge of the later of the AW handshake and the last W
+                    handshake of the burst. WREADY can be held low for a set number
+                    of cycles in every period of a set length. A W beat with an
+                    unknown strobe, or an unknown byte under a set strobe, fails the
+                    test
 APB driver          Setup and access phases with random idle cycles, byte strobes,
                     random PPROT and a check of PSLVERR on every access
 AFE driver          Four cycles per sampling instant with the strobe in phase 0. Faults
@@ -47,16 +56,20 @@ cosine, per-job constants, detection level) and against the float64 migration
 of ``dv/py/stolt_float.py`` (section 3).
 
 Reset is synchronous and shared by the block, the register bus and the memory
-model. The testbench asserts and releases it right after a clock edge, so the
-first cycle out of reset can carry an APB setup phase or an AFE start pulse.
-A reset in mid-traffic drops every burst in flight in the memory model and
-keeps the memory contents. The testbench relies on no initial value of the
-design.
+model. It lasts 8 cycles unless ``+RESET_CYCLES`` gives another length. The
+testbench asserts and releases it right after a clock edge, so the first cycle
+out of reset can carry an APB setup phase or an AFE start pulse. A reset in
+mid-traffic drops every burst in flight in the memory model and keeps the
+memory contents. The testbench relies on no initial value of the design. With
+``+random_init`` the runners start every variable of the design and the
+testbench from a random two-state value drawn from the seed. The assertions of
+the block are on from the first cycle after the reset release.
 
-A test passes when the simulator exits 0 and prints ``TEST PASSED``. Every
-mismatch, failed assertion and watchdog expiry prints ``TEST FAILED`` and ends
-in ``$fatal``. A check that cannot run, such as a missing test input or a
-record that the model cannot predict, fails the test.
+A test passes when the simulator exits 0, prints ``TEST PASSED`` and prints no
+error, fatal or assertion message of the simulator. Every mismatch, failed
+assertion and watchdog expiry prints ``TEST FAILED`` and ends in ``$fatal``. A
+check that cannot run, such as a missing test input or a record that the model
+cannot predict, fails the test.
 
 2. Reference model
 ==================
@@ -118,8 +131,10 @@ image of the clean data"                    float64 image of the clean scene (se
 Record length of a slot in pairing          The ``ACQ_LEN`` in force, which the tests never
                                             change between acquisitions
 Float reference of the migration            ``stolt_float.migrate``, which uses the specified
-                                            mapping. ``fkmig.migrate`` keeps ``a = 1`` and is
-                                            not the same migration at a steered angle
+                                            mapping, source grid, band window and time
+                                            origin. ``fkmig.migrate`` uses the same exact
+                                            steered mapping on a 4N source grid, without the
+                                            band window or the centring
 =========================================== =================================================
 
 3. Tests
@@ -129,11 +144,23 @@ The tests are listed in ``dv/tests/top.list`` and run by ``make test``. The
 long tests are listed in ``dv/tests/long/top_long.list``, which ``make test``
 does not read, because it reads only ``dv/units/*/tests.list`` and
 ``dv/tests/*.list``. ``make test-long`` runs the long list. ``make test``
-runs 398 unit, top-level and random tests, and with ``JOBS=4`` on a shared
-8-core machine it took 25 minutes. The health and accuracy tests run
-``dv/py`` scripts that import NumPy and SciPy, and fail without them. The
-following table gives what each test checks. Tests marked *known issue* in the
-list fail for the reason given on their line.
+runs 433 unit, top-level and random tests. The health and accuracy tests run
+``dv/py`` scripts that import NumPy and SciPy, and fail without them.
+
+A line of a list may end in a known-issue marker,
+``# KNOWN-ISSUE[<failure text>]: <reason>``. The failure text is the fixed
+part of the error line that the test prints for its known miss, with ``*``
+standing for any text such as a measured figure, and it cannot hold ``]``.
+The runners (``scripts/test_lists.sh``) report such a test as KNOWN only if
+the simulator exited with status 1, the log holds the testbench's closing
+``TEST FAILED: N errors``, and every error line of the log holds the failure
+text, exactly N of them. Any other failure of a marked test is a FAIL, so a
+crash, a time-out, a compile error, a watchdog expiry or any other failed
+check still fails the run. A marked test that passes is reported as STALE and
+also fails the run, because its marker and the known issues of section 5 must
+then be removed together. The known issues are listed in section 5.
+
+The following table gives what each test checks.
 
 ======================= ===============================================================
 Test                    Checks
@@ -149,6 +176,12 @@ reg_reset               Reset value of every register, write and read back of ev
 apb_reset               APB setup phase in the first cycle out of reset and at the edge
                         that releases it, an access held across the release, resets in
                         the middle of APB traffic
+idle_random_init        Every variable of the block starts from a random two-state
+                        value and reset lasts 4 cycles (``idle_reset_1``: 1 cycle).
+                        With no register write and only quiet AFE frames, neither an
+                        AXI valid nor ``o_irq`` rises in the next 4,000 cycles, and
+                        every assertion of the block is on from the first cycle after
+                        the reset release
 acq_zero                Two 64-sample acquisitions with zero FIR taps: record layout,
                         header, slot states, counters and interrupt
 acq_64, acq_128         Two acquisitions of random data with random taps, compared bit
@@ -158,6 +191,15 @@ acq_planewave           Point targets at 10 degrees from the stimulus generator,
 acq_speckle             Speckle at 0 degrees, as above
 acq_slow_b              Two acquisitions with write responses 400 to 440 cycles late, so
                         16 bursts are outstanding, compared bit for bit
+acq_ovr_gap             Every overrange bit set in every cycle, ``ACQ_LEN`` 64 and
+                        ``HEALTH_OVR`` 256, and the second record started 5 cycles
+                        after the first, the least gap: each header counts 256
+                        overranged samples on every channel and marks no channel hot,
+                        and every ``CH_OVR`` matches
+acq_ovr_restart         The same stimulus with a start pulse inside each of four
+                        records, in each phase of the frame: every record that follows
+                        its restart 1 to 4 cycles later is complete and checked as
+                        above
 acq_ring_full           Three acquisitions into a ring of two slots with no job: the third
                         is dropped, counted and reported, and writes nothing
 acq_short_frame         A short frame in the middle of a record: the record completes
@@ -218,6 +260,12 @@ job_bfp_step            Two one-angle frames of one scene at amplitudes within 2
                         model. Both images are exact, and the mean B-mode change between
                         the frames is within 2 levels of the change that the amplitude
                         ratio gives
+job_w_stall             One 64-sample job at 0 degrees with every ready of the memory
+                        high but WREADY, which is low for 490 of every 1,197 cycles.
+                        The longest wait of a W beat must reach 300 cycles, and the job
+                        is exact
+job_w_random            The same job with WREADY high at random in 10 to 50% of the
+                        cycles, the share drawn again every 1,000 cycles
 job_angle_20            Point targets of ``dv/py/gen_cases.py`` insonified at +20 and -20
                         degrees, each migrated at its own angle, linear and sinc, bit for
                         bit
@@ -342,6 +390,11 @@ health_impulse_edges    Spikes in the first and last two samples of records, wit
                         without blanking: records, headers and counters exact
 health_impulse_pairs    Two spikes on one branch two and four samples apart
 health_impulse_large    Spikes above twice the threshold beside and on echo peaks
+health_impulse_start    Two spikes of 7,000 four ADC samples apart on one branch of a
+                        channel (samples 2 and 6, 3 and 7, and the same after a
+                        blanking of 21), on noise of 3 LSB with ``HEALTH_IMPULSE``
+                        1,200: exactly the planted spikes are replaced and counted, and
+                        no stored sample reaches 60
 health_repair_phase     A plane wave at several steering angles with masked channels at
                         both array edges, two adjacent masked channels and one whose
                         second neighbour is masked: the repaired job exact
@@ -367,14 +420,18 @@ health_bus_error        Two dead and two hot channels in three records: SLVERR o
                         last two records
 noopt_health_edges      ``health_edges`` without channel health: channels outside
                         ``CH_MASK`` are zeroed, the health words and counters are 0
-layout_health_*         ``health_planted``, ``health_edges`` and ``health_repair_phase`` on
-                        the layout build, whose repair interleaves eight lines per lane
+layout_health_*         ``health_planted``, ``health_edges``, ``health_impulse_start``
+                        and ``health_repair_phase`` on the layout build, whose repair
+                        interleaves eight lines per lane
 noopt_*                 The build without options: ``reg_reset``, ``acq_64``,
-                        ``job_frame_3``, in which every angle writes its own complex image
-                        and no accumulator is touched, and ``job_err_image``
-layout_*                The layout build: ``reg_reset``, ``acq_64``, ``job_frame_3``,
-                        ``job_desc_checks``, ``job_err_dma`` with SLVERR and
-                        ``job_abort_reorder``
+                        ``job_frame_3``, in which every angle writes its own complex
+                        image and no accumulator is touched, ``job_err_image``,
+                        ``acq_ovr_gap``, ``acq_ovr_restart`` and ``job_w_stall``
+layout_*                The layout build: ``reg_reset``, ``idle_random_init``,
+                        ``acq_64``, ``job_frame_3``, ``job_desc_checks``,
+                        ``job_err_dma`` with SLVERR, ``job_abort_reorder``,
+                        ``acq_ovr_gap``, ``acq_ovr_restart``, ``job_w_stall`` and
+                        ``job_w_random``
 ======================= ===============================================================
 
 3.1 Accuracy of the specified arithmetic
@@ -388,32 +445,62 @@ time offset. ``tb_model`` runs ``dv/py/gen_mig_cases.py`` into
 5033, ADC_RATE 19531, 1,540 m/s, DEMOD 16384). ``OUT_EXP`` is chosen so that
 the image peak fills 15 bits. A case passes when its worst pixel error is at
 least 60 dB below the peak and every point peak lies within one pixel of its
-true position from the geometry. The figures in the following table were
-printed by these tests, the 128-sample cases under ``make test`` and the
-512-sample cases under ``make test-long``, with the default schedules.
+true position from the geometry.
 
-============================ ========= ============= =============================
-Case                         Samples   Worst pixel   Peaks
-============================ ========= ============= =============================
-points, 0 degrees            128       77.7 / 76.5   within one pixel
-points, 20 degrees           128       73.2 / 71.6   within one pixel
-points, 30 degrees           128       69.6 / 68.3   within one pixel
-speckle, 10 degrees          128       69.7 (linear) no point targets
-time offset 248, 10 degrees  128       74.2 (linear) deepest point 1.04 rows off
-points, 0 degrees            512       75.7 / 75.1   within one pixel
-points, 10 degrees           512       74.3 / 73.3   within one pixel
-points, 30 degrees           512       71.6 / 67.9   one point 2 columns off
-points, -30 degrees          512       70.3 (sinc)   within one pixel
-speckle, 0 degrees           512       67.9 / 65.4   no point targets
-speckle, 10 degrees          512       63.6 / 63.1   no point targets
-speckle, 30 degrees          512       62.7 / 61.2   no point targets
-time offset 248, 10 degrees  512       74.0 (sinc)   within 0.4 pixel of true depth
-============================ ========= ============= =============================
+The points cases hold seven targets spread over the record, the last eighth
+included, with the band window over the whole 2N grid. The off-grid cases hold six points at quarter
+columns from 16 to 48.75 and at fractional rows from 40 to 118 (to L - 10 at
+other lengths), one in each sixth of that depth range, on the band window
+-3N/4 to 3N/4 - 1. They and the ``TIME_OFFSET`` cases delay every echo by the
+FIR delay of 12.5 input samples (3.125 output samples), which
+``TIME_OFFSET`` 200 removes. The figures in the following table were printed
+by these tests, the 128-sample cases under ``make test`` and the 512-sample
+cases under ``make test-long``, with the default schedules.
+
+============================ ========= ============= ===========
+Case                         Samples   Worst pixel   Peak offset
+============================ ========= ============= ===========
+points, 0 degrees            128       77.4 / 75.8   0.4
+points, 20 degrees           128       78.2 / 76.9   0.4
+points, 30 degrees           128       76.6 / 75.3   0.4
+speckle, 10 degrees          128       69.8 (linear) none
+TIME_OFFSET 200, 10 degrees  128       78.7 (linear) 0.4
+off-grid, 30 degrees         128       77.8 / 75.7   0.5
+off-grid, -30 degrees        128       78.9 / 75.6   0.5
+off-grid, 20 degrees         128       78.4 (linear) 0.5
+off-grid, -20 degrees        128       76.4 (sinc)   0.5
+points, 0 degrees            512       76.1 / 75.7   0.4
+points, 10 degrees           512       76.3 / 75.2   0.4
+points, 30 degrees           512       75.2 / 76.1   1.0
+points, -30 degrees          512       74.9 (sinc)   0.4
+speckle, 0 degrees           512       68.8 / 65.6   none
+speckle, 10 degrees          512       63.6 / 62.8   none
+speckle, 30 degrees          512       68.4 / 68.2   none
+TIME_OFFSET 200, 10 degrees  512       75.6 (sinc)   0.4
+off-grid, 30 degrees         512       72.8 (sinc)   0.5
+off-grid, -30 degrees        512       75.4 (linear) 0.5
+off-grid, 20 degrees         512       76.6 (linear) 0.5
+off-grid, -20 degrees        512       77.3 (sinc)   0.5
+============================ ========= ============= ===========
 
 The worst pixel column gives dB below peak, linear and sinc where both run.
-Every case meets 60 dB. The two peak misses appear in the float64 migration
-too, so they come from the steered exploding-reflector mapping and the pixel
-grid, not from the arithmetic. They stay in the lists as known issues.
+The peak offset is the largest distance in pixels, along either axis, from a
+point's peak in the model image to its true position, over both
+interpolations. Every case meets both limits. In the 30-degree points cases
+at 512 samples the point at column 50.0 and row 128 peaks at column 49,
+exactly one pixel off, and the float64 migration peaks there too (at column
+49.43 when the peak is fitted by a parabola).
+
+``dv/py/stolt_float.py --check`` checks the float64 migration alone. It
+migrates 16 single points at quarter columns from 16 to 48.75 and rows from
+40 to L - 10 for every setting of angle (+30, -30, +20, -20, +10 and 0
+degrees), interpolation and length (128 and 512 samples), and fails when a
+peak lies more than one pixel from its true position. The largest offsets it
+printed were 0.52 pixel at 128 samples and 1.00 pixel at 512 samples. It is
+run by hand and is not part of ``make test``.
+
+Speckle synthesized at the AFE port and taken through the DDC model before
+migration has no row in the test lists yet.
 
 ``dv/py/gen_cases.py`` checks the float model of ``fkmig.py`` itself: point
 targets at -10, 0 and +10 degrees and their compounded image peak within one
@@ -454,23 +541,23 @@ the block tests, which were bit-exact and printed the same figures.
 ======================= ====== ================= ================= =================
 Frame                   Target All faults        Channels only     Spikes only
 ======================= ====== ================= ================= =================
-Points, 64 x 64         35 dB  18.2 dB (36.9)    18.3 dB (36.9)    48.4 dB (68.4)
-Speckle, 64 x 64        35 dB  13.6 dB (28.6)    13.6 dB (28.7)    43.0 dB (59.9)
-Points, 64 x 512        35 dB  32.4 dB (55.9)    34.1 dB (56.5)    53.9 dB (77.5)
-Speckle, 64 x 512       35 dB  15.7 dB (31.3)    15.5 dB (31.3)    45.6 dB (60.5)
+Points, 64 x 64         35 dB  17.7 dB (36.1)    17.8 dB (36.1)    47.3 dB (67.7)
+Speckle, 64 x 64        35 dB  13.0 dB (28.3)    13.0 dB (28.3)    42.9 dB (59.6)
+Points, 64 x 512        35 dB  31.5 dB (55.5)    34.0 dB (56.0)    53.6 dB (77.0)
+Speckle, 64 x 512       35 dB  15.9 dB (31.5)    15.8 dB (31.5)    45.3 dB (60.6)
 ======================= ====== ================= ================= =================
 
 Each entry is the worst pixel error with the RMS error in parentheses, both
 below peak. The 64 x 64 frames run in ``make test`` (``health_robust_points``
 and ``health_robust_speckle``), the 64 x 512 frames in ``make test-long``.
-Every frame misses the target, and the miss comes from the dead and hot
-channels. The impulse rule alone leaves the image 43 to 54 dB below peak. The
-element pitch is about one wavelength at 5 MHz, so the channel axis is
-undersampled for oblique arrivals. The phase-step repair rebuilds an echo
-that crosses the array as one local plane wave (the points at 64 x 512), but
-no estimate from neighbouring channels can rebuild a speckle field or the
-wide-angle echoes of a 64-sample record. Before the phase-step repair and the
-present impulse rule the same frames gave 17.8, 11.0, 25.8 and 14.7 dB.
+Every frame misses the target with all faults planted, and the miss comes
+from the dead and hot channels. The impulse rule alone leaves the image 43 to
+54 dB below peak and meets the target on every frame. The element pitch is
+about one wavelength at 5 MHz, so the channel axis is undersampled for
+oblique arrivals. The phase-step repair rebuilds an echo that crosses the
+array as one local plane wave (the points at 64 x 512), but no estimate from
+neighbouring channels can rebuild a speckle field or the wide-angle echoes of
+a 64-sample record.
 
 3.3 Random tests
 ----------------
@@ -494,8 +581,8 @@ random test.
 -------------
 
 ``make test-verilator`` builds the unit testbenches and ``tb_top`` under
-Verilator 5.052 from the same sources that Poppy takes, one build per top
-and file list, and runs the lists of ``make test`` on them.
+Verilator 5.052 from the same sources that the simulator takes, one build per
+top and file list, and runs the lists of ``make test`` on them.
 ``make coverage`` runs the same builds with coverage (section 4.1).
 
 The tests of ``tb_top`` are the methods of one class declared inside the
@@ -504,8 +591,8 @@ module tasks they had all become one C++ function of 280,000 lines, which
 could only be compiled without optimization and ran at about 145 cycles a
 second. As class methods they compile to a function each. The class object
 is made in an initial block of its own and the module keeps one initialized
-variable, so Poppy draws the same random sequence as before and its logs of
-the compared tests are unchanged to the cycle.
+variable, so the simulator draws the same random sequence as it would with
+module tasks.
 
 Each top and file list is built once. The first build runs alone with
 ``JOBS`` compile jobs and leaves Verilator's runtime objects, which every
@@ -543,16 +630,18 @@ coverage, over the 53 tests of its first ``make coverage`` run that ended
 ``job_single_angle`` (built without coverage) puts about half of the time
 in the block's own logic, 16% in Verilator's assertion enable checks and 14%
 in the signed divisions of a constant multiplier function of
-``rdg_health_impulse`` that Verilator evaluates every cycle. The classes, coroutines and clocking of the testbench take
-little.
+``rdg_health_impulse`` that Verilator evaluates every cycle. The classes,
+coroutines and clocking of the testbench take little.
 
-Values are never unknown under Verilator. ``a_angle_converged`` of the
-repair's rotations checks a pipeline without reset, which Poppy skips while
-it holds unknowns. Under Verilator it fails on the garbage of that pipeline
-before the first reset has flushed it, so ``tb_top`` turns assertions off
-until 32 cycles after the first reset release there. Because Verilator
-goes on past ``$error`` and exits 0, ``scripts/run_verilator.sh`` fails a
-test whose log holds ``%Error``.
+Values are never unknown under Verilator, and it starts the reset pin itself
+from a random value, so ``tb_top`` holds the block's assertions off until the
+first reset release and turns them on in the first cycle after it. The
+assertions that read pipelines without reset (the CORDIC stages of the
+repair, the linear repair weights and the FFT units) wait for a fill count or
+a valid shift that reset clears, or for the sampled reset, so no power-up
+value of such a pipeline can fire them. Because Verilator goes on past
+``$error`` and failed assertions and exits 0, ``scripts/run_verilator.sh``
+fails a test whose log holds an ``%Error`` or ``%Fatal`` line.
 
 4. Assertions and cover points
 ==============================
@@ -655,7 +744,13 @@ written to ``build/coverage/run/holes_<build>.txt``.
 
 The following table gives the figures of the ``make coverage`` step of one
 ``.ci/run`` on the release tree, on eight cores. Every figure is the share
-of points hit. The default build is judged over 91 ``tb_top`` tests and the
+of points hit. That tree held the Stolt square root where the present tree
+has the divider, and none of the present tests ``health_impulse_start``,
+``acq_ovr_*``, ``job_w_*``, ``idle_*``, ``model_acc_offgrid_*``,
+``acq_chain_*``, ``dma_w_*``, ``ddc_power_up*`` and
+``health_impulse_power_up``. ``make coverage`` has not been run on the
+present tree, so the figures, holes and run time below are those of the
+release tree. The default build is judged over 91 ``tb_top`` tests and the
 build without options over 7, each with every unit test.
 
 ========== ============== ============== ============== ==============
@@ -681,8 +776,8 @@ all        99.2%          98.9%          99.2%          99.1%
 
 The run judged 6,886 lines and 1,722 branches of the default build and
 5,546 lines and 1,438 branches of the build without options, with no
-waiver. 396 tests passed, and the three known issues of section 5 left no
-data file, as their tests end in ``$fatal``. Every cover point of section 4
+waiver. 396 tests passed, and the three tests with a known issue in that tree
+left no data file, as they end in ``$fatal``. Every cover point of section 4
 was hit, the rarest being ``c_access_at_release``, ``c_reset_apb`` and
 ``c_reset_axi`` (once each), ``c_setup_at_release`` (twice, both in
 ``apb_reset``) and ``c_data_slverr`` (3 cycles). The layout build gave
@@ -716,7 +811,14 @@ The following gaps remain in this plan.
   1,024 in ``make test-long``. The build without options and the layout build
   run a few tests each.
 * The planted-health test keeps its spikes out of the first and last two
-  samples of a record. Those samples are covered by ``health_impulse_edges``.
+  samples of a record. Those samples are tested by ``health_impulse_edges``
+  and ``health_impulse_start``.
+* At the ports the overrange counts show only in the headers of complete
+  records and in ``CH_OVR``. ``acq_ovr_restart`` also passes when the
+  overrange pulses bypass the pace queue, so the restart case rests on the
+  unit tests ``acq_chain_restart`` and ``acq_chain_blank``, which check the
+  header counts against the DDC model for a start pulse at every slot offset
+  of a block.
 * A spike pair on an echo peak also replaces echo samples next to it, and the
   block tests replace slightly more samples than they plant (for example 250
   against 240 in ``health_impulse_pairs``). The replaced samples are exact
@@ -778,7 +880,9 @@ The following gaps remain in this plan.
   whether the writer goes on writing a discarded record is not specified. The
   writes that do occur are checked.
 * The status CYCLES field and JOB_CYCLES are read but only checked against
-  the throughput targets.
+  the throughput targets. No test checks the cycles at which they start and
+  end, or at which ``LAST_STATUS`` and the end-of-job events are updated
+  (datasheet sections 6.4 and 6.6).
 * The random reset option is applied by named tests only (``apb_reset``,
   ``acq_reset``), not by a plusarg to every test.
 * Acquisition tests assume ``CTRL.ACQ_EN`` is 1 for the whole AFE stream that
@@ -798,8 +902,8 @@ The following gaps remain in this plan.
 * Verilator fixes the bucket of every ``dist`` before it solves, so a
   ``dist`` that meets a forced value fails in most draws. The forced memory
   fault and control action of ``rdg_round`` replace their ``dist`` instead,
-  which lets ``rand_pass4_fault`` solve. Poppy draws the same rounds as
-  before.
+  which lets ``rand_pass4_fault`` solve. The simulator draws the same
+  rounds with either form.
 * Three other Verilator failures came from the testbench and the model and
   were fixed. Verilator sorts a queue of signed values as unsigned, which
   moved the median of the model's impulse predictions on hot channels, so
@@ -818,12 +922,9 @@ The known issues are listed in the following table.
 ============================ =============================================================
 Test                         Failure
 ============================ =============================================================
-model_acc_time_offset        The deepest point (row 119.04 of 128) peaks at row 118 in the
-                             model and in the float64 migration, 1.04 rows off
 health_robust_*              Repaired image below the 35 dB target (section 3.2)
 health_model_*_all,          The same target for the model alone at 64 x 64 and 64 x 512
 health_model_*_channels      (section 3.2)
-model_acc_points_30_*_long   One point peaks 2 columns off, as in the float64 migration
 throughput_middle_long       100,414 cycles, target 90,000 (pass 4 is bound by its
                              accumulator reads)
 throughput_single_b1024_long 98,818 cycles at a band of 1,024 bins, beyond the band of
@@ -833,4 +934,5 @@ throughput_single_b1024_long 98,818 cycles at a band of 1,024 bins, beyond the b
 The long list ``dv/tests/long/top_long.list`` runs with ``make test-long``.
 It measured 86,027 cycles for one angle at 64 x 512 with a band of 768 bins
 (``throughput_single_long``), within the 90,000-cycle target. The job cycles
-are counted from the cycle in which the job becomes the running job.
+are ``JOB_CYCLES``, counted from the start of the job that section 6.4 of the
+interface datasheet gives.

@@ -24,7 +24,7 @@ module rdg_divide #(
   // PRE zeros of the scale follow them
   localparam int LOW_W = Q_W - PRE;
   localparam int REM_W = DEN_W + 1;
-  localparam int SEG_W = 16;
+  localparam int SEG_W = 12;
   localparam int SEGS  = (REM_W + SEG_W) / SEG_W;
   localparam int PAD_W = SEGS * SEG_W;
 
@@ -75,11 +75,14 @@ module rdg_divide #(
     // The quotient reaches 2^Q_W exactly when the first remainder is not
     // below the divisor, which is checked beside the first digit
     if (s == 0) begin : g_first
+      logic [REM_W:0] first_trial;
+
+      assign first_trial = trial_sub(REM_W'(i_num >> LOW_W), {1'b0, i_den});
       assign den_in  = i_den;
       assign rem_in  = DEN_W'(i_num >> LOW_W);
       assign quot_in = '0;
       assign low_in  = i_num[LOW_W-1:0];
-      assign sat_in  = i_force || ((i_num >> LOW_W) >= NUM_W'(i_den));
+      assign sat_in  = i_force || !first_trial[REM_W];
     end else begin : g_next
       assign den_in  = den_r[s-1];
       assign rem_in  = rem_r[s-1];

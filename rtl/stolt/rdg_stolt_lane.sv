@@ -560,7 +560,7 @@ module rdg_stolt_lane
           .A_W     (SAMPLE_W),
           .B_W     (WEIGHT_W),
           .OUT_W   (PAIR_W),
-          .SLICE   (8),
+          .SLICE   (7),
           .CHUNK   (16),
           .PRODUCTS(2)
       ) u_pair (

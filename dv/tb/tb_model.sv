@@ -619,6 +619,8 @@ module tb_model;
       fail($sformatf("%s: a point peak is %.1f pixels from its true position", case_name, worst_offset));
   endtask
 
+  `include "rdg_model_afe.svh"
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -629,6 +631,8 @@ module tb_model;
     $display("TEST %s", test_name);
     if (test_name == "selftest") test_selftest();
     else if (test_name == "accuracy" && $value$plusargs("CASE=%s", case_name)) test_accuracy(case_name);
+    else if (test_name == "accuracy_afe" && $value$plusargs("CASE=%s", case_name))
+      test_accuracy_afe(case_name);
     else fail($sformatf("unknown test %s or no CASE", test_name));
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -99,6 +99,10 @@ if {$reset_port ne "-"} {
 if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
   lappend build_options -stages $::env(SYNTH_STAGES)
 }
+# Another draw of the gate order, for the builds that tools.mk names
+if {[info exists ::env(SYNTH_SEED)] && $::env(SYNTH_SEED) ni {"" 0}} {
+  lappend build_options -seed $::env(SYNTH_SEED)
+}
 synthesize {*}$build_options
 write_netlist $out_dir/$top.v
 report_cell_usage > $out_dir/cells.rpt

@@ -132,7 +132,7 @@ formal:
 # Synthesis
 # -----------------------------------------------------------------------------
 synth:
-	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS),$(SYNTH_KEEP))
+	$(call SYNTH_RUN,$(SYNTH_TOP),$(SYNTH_LIST),$(OUT)/synth/$(SYNTH_TOP)-$(SYNTH_BUILD),$(SYNTH_RESET),$(SYNTH_PARAMS),$(SYNTH_KEEP),$(SYNTH_BUILD))
 
 # -----------------------------------------------------------------------------
 # Layout of the layout build (synthesis, then the router), outside CI
@@ -149,7 +149,7 @@ PNR_RESULTS  := reports/ihp-sg13g2/$(TOP)/base
 
 pnr:
 ifeq ($(origin PNR_NETLIST),file)
-	$(call SYNTH_RUN,$(TOP),$(FILELIST_layout),$(PNR_SYNTH),$(SYNTH_RESET),$(PARAMS_layout),$(KEEP_layout))
+	$(call SYNTH_RUN,$(TOP),$(FILELIST_layout),$(PNR_SYNTH),$(SYNTH_RESET),$(PARAMS_layout),$(KEEP_layout),layout)
 endif
 	@test -f $(dir $(PNR_NETLIST))cells_per_instance.txt || { echo "error: no cells_per_instance.txt beside $(PNR_NETLIST)"; exit 1; }
 	@mkdir -p $(PNR_WORK)

@@ -42,7 +42,10 @@ export HOLD_SLACK_MARGIN    = 0.1
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION     = 65
+# At 65% the macro placement left a 5 um channel of row pieces whose rails
+# the grid could not reach from its straps (PDN-0110, PDN-0242); at 64% the
+# grid stage raises no warning.
+export CORE_UTILIZATION     = 64
 export CORE_ASPECT_RATIO    = 1
 export MACRO_PLACE_HALO     = 12 12
 export PDN_TCL              = $(LAYOUT_DIR)/pdn.tcl

@@ -549,7 +549,7 @@ synthesis gives for the clock with wires, clock tree and port buffers.
 =================== ======= ========= ====== ========= =========== ===========
 Module              Cells   Registers Macros Area      Worst slack Layout
 =================== ======= ========= ====== ========= =========== ===========
-rdg_health_impulse  79,547  17,410    0      1.457 mm2 +1.74 ns    +1.66 ns
+rdg_health_impulse  96,450  19,843    0      1.708 mm2 +1.90 ns    +2.07 ns
 rdg_health_stats    43,546  7,736     0      0.707 mm2 +1.85 ns    +0.91 ns
 rdg_health_repair   104,922 20,043    7      2.371 mm2 -0.48 ns    +0.38 ns
 =================== ======= ========= ====== ========= =========== ===========
@@ -615,28 +615,26 @@ all 16 lanes. Taking the two older outputs from further taps of the DDC delay li
 which holds them already, would remove the 16-slot line (3,584 registers) but
 widens the history port between the two units.
 
-Every detector figure of this section was measured on a window of 29 slots
-with the median of three at the edge. The window of 37 slots and the edge
-median of five (section 3.2) have not been through synthesis. They add 8
-slots of 16 samples, of the record parameters and of the side band, and the
-substitution stage makes ten compares per lane in place of three.
+The detector row of the first table was measured on the window of 37 slots
+with the edge median of five (section 3.2). The other detector figures of
+this section were measured on the earlier window of 29 slots with a median
+of three at the edge, which had eight slots fewer and three compares per lane
+in place of ten in the substitution stage.
 
 Inside the whole design, ``make synth BUILD=default`` gave the figures of
 the following table for the health units (the statistics are counted with
-the writer, ``u_acq_writer``). The design meets 12.5 ns with 0.04 ns to spare
-under the layout estimate and 0.08 ns in the timing of the whole before
-layout repair, on a DDC digit sum. The layout build (``make synth
-BUILD=layout``, with the unit borders kept) meets it with 0.13 ns, also on a
-DDC digit sum. The latest health paths of the default build end in the
-repair's pair sum (+0.37 ns) and the detector's suspect test (+0.52 ns), and
-none is among the 40 latest endpoints of the layout build.
+the writer, ``u_acq_writer``). The design meets 12.5 ns with 0.03 ns to spare
+under the layout estimate and 0.09 ns in the timing of the whole before
+layout repair, where the latest endpoint is the detector's suspect test. The
+layout build (``make synth BUILD=layout``, with the unit borders kept) meets
+it with 0.04 ns, on a control path of the Stolt unit.
 
 =================== ======= ========= ====== =========
 Instance            Cells   Registers Macros Area
 =================== ======= ========= ====== =========
-u_acq_writer        78,041  13,891    8      2.035 mm2
-u_health_impulse    89,881  17,244    0      1.544 mm2
-u_repair            105,049 20,649    7      2.394 mm2
+u_acq_writer        77,651  13,907    8      2.034 mm2
+u_health_impulse    95,985  19,613    0      1.700 mm2
+u_repair            105,960 20,949    7      2.412 mm2
 =================== ======= ========= ====== =========
 
 The ratio products are kept in carry-save form and the limits are added in

@@ -753,13 +753,12 @@ synthesis at 12.5 ns. The generator and rotator rows are the instances inside
 ======================== ======= ========= ========================================
 Module                   Cells   Slack     Worst path
 ======================== ======= ========= ========================================
-rdg_steer, 4 lanes       91,524  +1.22 ns  generator angle register to a correction
-                                           product
+rdg_steer, 4 lanes       96,687  +0.64 ns  output FIFO count to ``o_ready``
 rdg_sincos, one          7,708             (9,877 with the 1,025-entry table)
 rdg_rotator, one         8,836
-rdg_nco                  15,837
-rdg_job_const            9,920   +0.30 ns  step register, through the result select, to
-                                           the Horner register
+rdg_nco                  12,307  +0.15 ns  ``i_en`` to an increment register
+rdg_job_const            10,019  +0.07 ns  step register to the reciprocal exponent
+                                           register
 ======================== ======= ========= ========================================
 
 The Stolt interpolator instantiates the same generator and rotator in each
@@ -774,16 +773,15 @@ one-port macros of the default build and the 8 of the layout build.
 ======================== ======= ========== ========= ========================================
 Module                   Cells   Area       Slack     Worst path
 ======================== ======= ========== ========= ========================================
-rdg_stolt, 4 lanes       397,571 9.95 mm2   +0.04 ns  output FIFO count, through the read
-                                                      enables, to a load queue pointer
-rdg_stolt, 2 lanes       214,706 5.24 mm2   +0.03 ns  SINC setting, through the read enables,
-                                                      to a load queue count
-rdg_stolt_lane, one      92,990  2.41 mm2   +0.09 ns  ``i_sinc`` to ``o_need_pos_pre``
+rdg_stolt, 4 lanes       488,186 11.08 mm2  +0.02 ns  load position register to a load queue
+                                                      word
+rdg_stolt, 2 lanes       258,290 5.79 mm2   +0.04 ns  ``i_ready`` to ``o_sat_inc``
+rdg_stolt_lane, one      116,062 2.71 mm2   -0.04 ns  ``i_sinc`` to ``o_need_pos_pre``
 ======================== ======= ========== ========= ========================================
 
-The worst path of the lane alone runs from port to port, so it takes the
-port delays of the constraints. Inside ``rdg_stolt`` both ends are registers
-and the path meets the clock. Before the column buffer moved to one-port
+The worst paths of the lane alone and of the two-lane unit run from port to
+port, so they take the port delays of the constraints. Inside ``rdg_stolt``
+and the whole design both ends are registers and the paths meet the clock. Before the column buffer moved to one-port
 banks, ``rdg_stolt`` took 13.82 mm2 (374,546 cells, 32 two-port macros) in
 the default build and 7.19 mm2 (204,433 cells) in the layout build. The load
 queues add about 10,000 cells to each build.

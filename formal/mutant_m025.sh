@@ -18,7 +18,9 @@ awk '/for \(int part = 0; part < 2 \* QUAD_ROWS; part\+\+\) begin/ {
      } { print }' rtl/comp/rdg_compounder.sv > "$work/rdg_compounder_m025.sv"
 [ "$(diff rtl/comp/rdg_compounder.sv "$work/rdg_compounder_m025.sv" | grep -c '^>')" -eq 1 ] ||
   { echo "mutant line not found"; exit 1; }
-awk '/^  \/\/ Assertions/ { skip = 1 } /^endmodule/ { skip = 0 } !skip' rtl/common/rdg_fifo.sv > "$work/rdg_fifo.sv"
+awk '/^[[:space:]]*a_[a-z0-9_]+ :$/ { skip = 1 } !skip { print } skip && /else \$error/ { skip = 0 }' \
+  rtl/common/rdg_fifo.sv > "$work/rdg_fifo.sv"
+! grep -q 'assert property' "$work/rdg_fifo.sv" || { echo "an assertion of the FIFO is left"; exit 1; }
 
 # The RAM wrapper is left a black box, the same in both copies, since the
 # mutant does not touch it

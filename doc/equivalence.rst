@@ -12,7 +12,7 @@ constant, inversion or logic across its border. The units are the module
 instances of ``rdg_top`` and the sub-units of ``rdg_engine``. The Stolt
 interpolator was too large for one proof, so its two lanes
 (``rdg_stolt_lane``) are kept as units of their own, and within each lane
-the sine table, reciprocal and square root. The sine table module is shared
+the sine table, reciprocal and divider. The sine table module is shared
 with the steering lanes, which keep it too. Inside a unit the logic
 is flattened and optimized as usual, but without the rewrites that are
 hardest to prove. The default and no-option builds optimize across the
@@ -31,7 +31,7 @@ cycles, and from then on every output and every black-box input must agree
 in every cycle, for any input sequence. Registers need not correspond one to
 one, so registers that synthesis merged or removed are allowed. A register
 without a reset may start in any state, provided that the RTL has a start
-state that behaves the same. The sine, reciprocal and square-root units have
+state that behaves the same. The sine, reciprocal and divider units have
 no reset input and are compared from any start state in the same way. A
 value that the RTL leaves open (an x) may be taken as any value.
 
@@ -69,41 +69,41 @@ before the comparison.
 The following table lists the proofs of ``make equiv-synth`` on the
 synthesized netlist of the layout build, with the cells of each unit's own
 logic (kept units below it excluded), its SRAM macros, the result and the
-run time. Two proofs ran at a time on six cores of a shared machine, each
+run time. Two proofs ran at a time on a shared machine of eight cores, each
 with a wall budget of 600 s plus 240 s for every 100,000 cells.
 
 ==========================================  ==================  =======  ======  ==========  =====
 Instance                                    Module                Cells  Macros  Result       Time
 ==========================================  ==================  =======  ======  ==========  =====
-rdg_top                                     rdg_top                 326       0  equivalent    1 s
-u_acq_pace                                  rdg_acq_pace          8,787       0  equivalent    1 s
-u_acq_writer                                rdg_acq_writer       80,440       8  equivalent  138 s
-u_afe_ingest                                rdg_afe_ingest       21,342       0  equivalent    3 s
-u_axi_mgr                                   rdg_axi_mgr          12,770       0  equivalent    2 s
-u_compounder                                rdg_compounder       69,947      16  equivalent   15 s
-u_ddc                                       rdg_ddc             173,693       0  equivalent   22 s
-u_engine                                    rdg_engine              420       0  equivalent    0 s
-u_engine/u_align                            rdg_fft_align         6,858       4  equivalent    1 s
-u_engine/u_ch_mask                          rdg_ch_mask          64,640       3  equivalent   11 s
-u_engine/u_dma_rd                           rdg_dma_rd           12,065      40  equivalent    2 s
-u_engine/u_dma_wr                           rdg_dma_wr            6,978      16  equivalent    1 s
-u_engine/u_fft                              rdg_fft_engine      114,482      26  equivalent   58 s
-u_engine/u_sign                             rdg_stolt_sign        1,146       0  equivalent    0 s
-u_engine/u_steer                            rdg_steer            36,697       0  equivalent   14 s
-u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,036       0  equivalent    9 s
-u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,036       0  equivalent    9 s
-u_engine/u_stolt                            rdg_stolt            18,859       0  equivalent   13 s
-u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       76,847       4  equivalent   69 s
-u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,450       0  equivalent    1 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            9,007       0  equivalent    7 s
-u_engine/u_stolt/g_lane[0].u_lane/u_sqrt    rdg_sqrt              5,548       0  equivalent    1 s
-u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       77,398       4  equivalent   42 s
-u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,458       0  equivalent    1 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,974       0  equivalent    8 s
-u_engine/u_stolt/g_lane[1].u_lane/u_sqrt    rdg_sqrt              5,569       0  equivalent    1 s
-u_health_impulse                            rdg_health_impulse   90,960       0  equivalent   29 s
-u_regs                                      rdg_regs             50,970       0  equivalent    9 s
-u_seq                                       rdg_seq              34,064       0  equivalent   12 s
+rdg_top                                     rdg_top                 283       0  equivalent    1 s
+u_acq_pace                                  rdg_acq_pace          9,225       0  equivalent    2 s
+u_acq_writer                                rdg_acq_writer       80,750       8  equivalent   35 s
+u_afe_ingest                                rdg_afe_ingest       21,675       0  equivalent    4 s
+u_axi_mgr                                   rdg_axi_mgr          12,706       0  equivalent    4 s
+u_compounder                                rdg_compounder       70,316      16  equivalent   19 s
+u_ddc                                       rdg_ddc             173,894       0  equivalent   26 s
+u_engine                                    rdg_engine              413       0  equivalent    1 s
+u_engine/u_align                            rdg_fft_align         6,830       4  equivalent    1 s
+u_engine/u_ch_mask                          rdg_ch_mask          64,014       3  equivalent   18 s
+u_engine/u_dma_rd                           rdg_dma_rd           12,137      40  equivalent    3 s
+u_engine/u_dma_wr                           rdg_dma_wr            6,983      16  equivalent    1 s
+u_engine/u_fft                              rdg_fft_engine      114,021      26  equivalent   68 s
+u_engine/u_sign                             rdg_stolt_sign        1,132       0  equivalent    1 s
+u_engine/u_steer                            rdg_steer            33,507       0  equivalent   20 s
+u_engine/u_steer/g_lane[0].u_sincos         rdg_sincos            9,023       0  equivalent   11 s
+u_engine/u_steer/g_lane[1].u_sincos         rdg_sincos            9,047       0  equivalent    8 s
+u_engine/u_stolt                            rdg_stolt            14,149       0  equivalent    6 s
+u_engine/u_stolt/g_lane[0].u_lane           rdg_stolt_lane       87,881       4  equivalent   82 s
+u_engine/u_stolt/g_lane[0].u_lane/u_divide  rdg_divide           17,271       0  equivalent    2 s
+u_engine/u_stolt/g_lane[0].u_lane/u_recip   rdg_recip             9,426       0  equivalent    1 s
+u_engine/u_stolt/g_lane[0].u_lane/u_sincos  rdg_sincos            8,984       0  equivalent   10 s
+u_engine/u_stolt/g_lane[1].u_lane           rdg_stolt_lane       88,504       4  equivalent   87 s
+u_engine/u_stolt/g_lane[1].u_lane/u_divide  rdg_divide           17,129       0  equivalent    2 s
+u_engine/u_stolt/g_lane[1].u_lane/u_recip   rdg_recip             9,307       0  equivalent    1 s
+u_engine/u_stolt/g_lane[1].u_lane/u_sincos  rdg_sincos            8,996       0  equivalent   10 s
+u_health_impulse                            rdg_health_impulse   97,170       0  equivalent   34 s
+u_regs                                      rdg_regs             50,568       0  equivalent   15 s
+u_seq                                       rdg_seq              32,555       0  equivalent   15 s
 ==========================================  ==================  =======  ======  ==========  =====
 
 4. Limits
@@ -131,32 +131,26 @@ end, ``unique`` cases).
 5. Runs
 =======
 
-The table above is from one run of ``make equiv``, which ran the 29 proofs
-of ``make equiv-synth`` and then the routed comparison, 278 s of wall time
-in all. The synthesized netlist has 1,025,767 cells and 121 SRAM macros,
-and the proofs cover every cell outside the macros exactly once.
+The table above is from one run of ``make equiv-synth`` on the present
+netlist, 244 s of wall time. The synthesized netlist has 1,067,896 cells and
+121 SRAM macros, and the proofs cover every cell outside the macros exactly
+once.
 
-The routed netlist of the final layout was compared with its synthesized
-netlist, which is byte for byte the netlist of the table. 1,257,423 routed
-cells against 1,025,767 synthesized ones (each beside 121 macros) were
-proved equal in 23 s, with every register paired by name. 1,372 registers
-of the synthesized netlist are not in the routed netlist, and no output or
-remaining register depends on them. The routed netlist is therefore proved
-equal to the RTL through the chain.
+The routed netlist of the layout was compared with its synthesized netlist,
+which is byte for byte the netlist of the table (``make equiv``).
+1,304,642 routed cells against 1,067,896 synthesized ones (each beside 121
+macros) were proved equal in 19 s with 2.1 GB, with every register paired by
+name. The routed netlist is therefore proved equal to the RTL through the
+chain.
 
-An earlier run of ``make equiv-synth`` on the same netlist, from an empty
-build folder (948 s of wall time), proved 28 of the 29 units. The
-acquisition writer gave no answer within its budget of 794 s, with two bits
-of the rank register of the channel statistics open, and a second run of
-that job alone with a budget of 2,400 s gave no answer either. The same job
-then took 138 s in the run of the table. Keeping the channel statistics
-(``rdg_health_stats``) as a unit of its own removes the slow proof: a trial
-synthesis of the same RTL in that mode proved the statistics in 20 s and the
-rest of the writer in 6 s. A second trial of that mode on the release RTL
-proved the statistics in 14 s, but the proof of the rest of the writer ended
-in an error of the checker within 4 s, which was not looked into. The final
-layout was made from the netlist without that border, so the change was not
-made to the layout build.
+On the previous release the proof of the acquisition writer gave no answer
+within its budget of 794 s in one run of ``make equiv-synth``, and within
+2,400 s in a run of that job alone, while another run on the same netlist
+proved it in 138 s. On the present netlist the one run made proved it in
+35 s. Keeping the channel statistics (``rdg_health_stats``) as a unit of its
+own proved them in 14 to 20 s in trials, but in one trial the proof of the
+rest of the writer ended in an error of the checker within 4 s, which was not
+looked into, so the border was not added.
 
 A planted change of one gate in a unit netlist and in a routed netlist of a
 small unit, and a netlist whose kept child had other ports than its RTL,

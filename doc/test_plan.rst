@@ -743,15 +743,10 @@ and by the text of the waived line. The lines and branches still missed are
 written to ``build/coverage/run/holes_<build>.txt``.
 
 The following table gives the figures of the ``make coverage`` step of one
-``.ci/run`` on the release tree, on eight cores. Every figure is the share
-of points hit. That tree held the Stolt square root where the present tree
-has the divider, and none of the present tests ``health_impulse_start``,
-``acq_ovr_*``, ``job_w_*``, ``idle_*``, ``model_acc_offgrid_*``,
-``acq_chain_*``, ``dma_w_*``, ``ddc_power_up*`` and
-``health_impulse_power_up``. ``make coverage`` has not been run on the
-present tree, so the figures, holes and run time below are those of the
-release tree. The default build is judged over 91 ``tb_top`` tests and the
-build without options over 7, each with every unit test.
+``.ci/run`` on the present tree, on eight cores shared with a layout run.
+Every figure is the share of points hit. The default build is judged over
+98 ``tb_top`` tests and the build without options over 10, each with every
+unit test.
 
 ========== ============== ============== ============== ==============
 Unit       Default lines  Default branch No-option line No-option br.
@@ -762,26 +757,26 @@ axi        100.0%         100.0%         100.0%         100.0%
 common     80.5%          90.3%          72.8%          86.4%
 comp       99.6%          98.4%          99.6%          100.0%
 ddc        100.0%         100.0%         100.0%         100.0%
-dma        99.6%          100.0%         99.6%          100.0%
+dma        99.8%          100.0%         99.6%          100.0%
 engine     100.0%         100.0%         100.0%         97.4%
 fft        99.3%          99.6%          99.3%          99.6%
-health     98.7%          97.4%          not built      not built
+health     98.9%          97.4%          not built      not built
 regs       100.0%         100.0%         100.0%         100.0%
 seq        99.7%          100.0%         99.6%          99.5%
 steer      100.0%         98.7%          100.0%         98.7%
-stolt      99.8%          98.8%          99.8%          98.8%
+stolt      99.8%          98.9%          99.8%          98.9%
 top        100.0%         no branch      100.0%         no branch
-all        99.2%          98.9%          99.2%          99.1%
+all        99.3%          98.9%          99.2%          99.1%
 ========== ============== ============== ============== ==============
 
-The run judged 6,886 lines and 1,722 branches of the default build and
-5,546 lines and 1,438 branches of the build without options, with no
-waiver. 396 tests passed, and the three tests with a known issue in that tree
-left no data file, as they end in ``$fatal``. Every cover point of section 4
-was hit, the rarest being ``c_access_at_release``, ``c_reset_apb`` and
-``c_reset_axi`` (once each), ``c_setup_at_release`` (twice, both in
-``apb_reset``) and ``c_data_slverr`` (3 cycles). The layout build gave
-99.2% of lines and 98.8% of branches, not judged.
+The run judged 6,919 lines and 1,746 branches of the default build and
+5,534 lines and 1,456 branches of the build without options, with no
+waiver. 432 tests passed, and the two tests with a known issue
+(``health_robust_points`` and ``health_robust_speckle``) left no data file,
+as they end in ``$fatal``. Every cover point of section 4 was hit, the
+rarest being ``c_access_at_release`` and ``c_reset_apb`` (once each),
+``c_setup_at_release`` (twice) and ``c_data_slverr`` (3 cycles). The layout
+build gave 99.2% of lines and 98.8% of branches, not judged.
 
 Most missed lines of ``rtl/common/`` are branches of ``rdg_ram_1p`` for
 sizes and macros that no build uses. In the compounder, the early returns of
@@ -789,16 +784,17 @@ the three saturation functions are marked as not reached, although every
 sample that does not clip takes them and ``job_comp_clip`` clips both the
 accumulator and the samples, because Verilator counts an early return of a
 function as a line of its own that it does not mark. The other holes are
-the default arms of complete state cases and the following cases, which no
-test reaches: a collection-buffer overflow at the end of a record while the
-header snapshot is busy, the linear repair fallback in the default build and
-a few arithmetic corners of the FFT output buffer, the Stolt reciprocal and
-square root and the sinc table.
+the default arms of complete state cases, the arms of the divider and
+reciprocal digit loops for a stage count that does not divide the width, and
+the following cases, which no test reaches: a collection-buffer overflow at
+the end of a record while the header snapshot is busy, the linear repair
+fallback in the default build and a few arithmetic corners of the FFT output
+buffer and the sinc table.
 
-The run took 76.6 CPU-minutes, 32.8 in its 46 Verilator builds (6.3 of them
-in the default ``tb_top`` build) and 43.8 in its 399 tests. The slowest
-tests are ``rand_3`` (358 s), ``acq_counter_saturation`` (124 s),
-``rand_5`` (98 s) and ``regs_gcnt_saturation`` (78 s).
+The run took 72.3 CPU-minutes, 32.9 in its 47 Verilator builds (6.0 of them
+in the default ``tb_top`` build) and 39.4 in its 434 tests. The slowest
+tests are ``rand_junk_unused`` (132 s), ``acq_counter_saturation`` (109 s)
+and ``rand_4`` (87 s).
 
 5. Known gaps
 =============

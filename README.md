@@ -41,7 +41,8 @@ clock and has one AXI4 manager, one APB4 register file and one interrupt.
   16+16-bit output at 5 MS/s.
 - Channel health (option): impulse detection after DC tracking and the fs/4
   mixing on the median of five same-branch predictions, with a four-tap
-  replacement, per-channel record energy, an absolute energy floor, the
+  replacement and, at the start of a record, the median of the sample and its
+  four later same-branch inputs in place of the missing earlier outputs, per-channel record energy, an absolute energy floor, the
   median of the channels above it by a radix select, dead and hot marks,
   unusable records, the marks in the slot header and slot table, and repair of
   every masked channel in pass 2 by continuing the phase step of its good
@@ -54,8 +55,10 @@ clock and has one AXI4 manager, one APB4 register file and one interrupt.
 - Migration on a 2N source grid: pass 1 transforms every channel twice (the
   second time rotated by half a bin on the lane input) and keeps only the band
   window, pass 2 steers every source bin by the channel delay, the centring
-  and a programmable time offset, and pass 3 interpolates each kx column from
-  paired tiles, linearly or with a six-tap Kaiser-windowed sinc (option).
+  and a programmable time offset, and pass 3 maps each kx column by the exact
+  steered plane-wave mapping (a pipelined divider for the source frequency and
+  a reciprocal for the Jacobian weight) and interpolates it from paired tiles,
+  linearly or with a six-tap Kaiser-windowed sinc (option).
 - Tiled DMA with a read reorder buffer and double-buffered 16 x 16 corner
   turns in SRAM macros, FFT engine with radix-2^2 single-path delay-feedback
   lanes in one-port macros, steering unit with a 256-entry sine table, and a
@@ -131,98 +134,119 @@ it, against the requirements' figures in the following table.
 
 | Result | Measured | Target | Make target (test) |
 |---|---|---|---|
-| One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready | 86,027 cycles | 90,000 | `make test-long` (throughput_single_long) |
-| The same at a band of 1,024 bins | 98,818 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
-| Middle angle of a frame with an acquisition running, band of 768 bins | 100,414 cycles | 90,000 | `make test-long` (throughput_middle_long) |
-| Cycles of each pass at 64 x 512 (passes 1 to 4) and of the pass-3 reads | 20,337, 26,300, 21,189 and 17,779; reads 15,658 | reads 16,640 (DMA arithmetic) | `make test-long` (job_pass_cycles_long) |
-| Image error of the specified arithmetic at 64 x 512, points at 0, 10 and 30 degrees, linear and sinc | 67.9 to 75.7 dB below peak | 60 dB | `make test-long` (model_acc_points_*_long) |
-| Image error at 64 x 512, speckle at 0, 10 and 30 degrees, linear and sinc | 61.2 to 67.9 dB below peak | 60 dB | `make test-long` (model_acc_speckle_*_long) |
-| Image error at 64 x 128, points at 0, 20 and 30 degrees and speckle at 10 degrees | 68.3 to 77.7 dB below peak | 60 dB | `make test` (model_acc_*) |
-| Point peaks against their true positions | within one pixel at 0, 10 and 20 degrees and with the time offset at 512 samples; one point 2 columns off at 30 degrees and one 1.04 rows off at 128 samples (both in the float64 migration too) | one pixel | `make test-long`, `make test` (model_acc_*) |
+| One angle, 64 x 512 into 128 x 512, band of 768 bins, 32-cycle read latency, 80% ready (see below) | 86,257 cycles | 90,000 | `make test-long` (throughput_single_long) |
+| The same at a band of 1,024 bins | 98,759 cycles | reported beside the target | `make test-long` (throughput_single_b1024_long) |
+| Middle angle of a frame with an acquisition running, band of 768 bins | 100,411 cycles | 90,000 | `make test-long` (throughput_middle_long) |
+| Cycles of each pass at 64 x 512 (passes 1 to 4) and of the pass-3 reads | 20,316, 26,272, 21,143 and 17,854; reads 15,631 | reads 16,640 (DMA arithmetic) | `make test-long` (job_pass_cycles_long) |
+| Image error of the specified arithmetic at 64 x 512, points at 0, 10, +-30 degrees and off-grid points at +-20 and +-30 degrees, linear and sinc | 72.8 to 77.3 dB below peak | 60 dB | `make test-long` (model_acc_points_*_long, model_acc_offgrid_*_long) |
+| Image error at 64 x 512, speckle synthesized at baseband (peak 12,000) at 0, 10 and 30 degrees, linear and sinc | 62.8 to 68.8 dB below peak | 60 dB | `make test-long` (model_acc_speckle_*_long) |
+| Image error at 64 x 128, points at 0, 20 and 30 degrees, off-grid points at +-20 and +-30 degrees and speckle at 10 degrees | 69.8 to 78.9 dB below peak | 60 dB | `make test` (model_acc_*) |
+| Image error at 64 x 128, speckle through the AFE port (ADC echoes, DDC gain 1), 0 to +-30 degrees | 61.6 to 66.5 dB below peak at record peaks of 1,795 to 2,338 and above; 56.1 to 60.9 dB at record peaks of 898 to 1,169 | 60 dB | `make test` (model_acc_afe_speckle_0), `make test-long` (model_acc_afe_speckle_*_long) |
+| Point peaks against their true positions | within one pixel in every case: 0.4 to 0.5 pixel at 64 x 128 (0 to +-30 degrees, with TIME_OFFSET 200), 0.4 to 1.0 pixel at 64 x 512 | one pixel | `make test`, `make test-long` (model_acc_*) |
 | Dead, hot and impulse channels flagged in the first acquisition (4 dead, 2 hot, 1% impulses) | every bad channel flagged | every channel | `make test` (health_robust_*) |
-| Repaired image against the float64 image of the clean data, worst pixel | 18.2 dB (points) and 13.6 dB (speckle) at 64 x 64, 32.4 and 15.7 dB at 64 x 512 | 35 dB | `make test`, `make test-long` (health_robust_*) |
-| The same with the spikes alone planted | 48.4 and 43.0 dB at 64 x 64, 53.9 and 45.6 dB at 64 x 512 | 35 dB | `make test-long` (health_model_*_impulses) |
+| Repaired image against the float64 image of the clean data, worst pixel | 17.7 dB (points) and 13.0 dB (speckle) at 64 x 64, 31.5 and 15.9 dB at 64 x 512 | 35 dB | `make test`, `make test-long` (health_robust_*, health_model_*_all) |
+| The same with the spikes alone planted | 47.3 and 42.9 dB at 64 x 64, 53.6 and 45.3 dB at 64 x 512 | 35 dB | `make test-long` (health_model_*_impulses) |
+
+The throughput cases run the memory model in its throughput mode: AWREADY,
+WREADY and ARREADY each high with probability 0.8 in every cycle, RVALID of a
+burst's first beat 32 cycles after its AR handshake and each later beat held
+back one cycle with probability 0.2, and BVALID 32 cycles after the later of
+the burst's AW and last W handshake, never held back.
 
 The accuracy figures compare the bit-exact reference model with a float64
-f-k migration of the same record on the 2N source grid. The RTL matches the
-model bit for bit in every top-level job, grid and health test, in all three
-builds, and at 64 x 1,024 with a band of 1,536 bins (`make test-long`,
-grid_1024_long), but the accuracy cases themselves run on the model. The four
-cycle rows were measured on the release RTL but for the arithmetic of the
-repair's linear fallback, which sets no cycle count. The 64 x 512 robustness
-and accuracy rows come from earlier revisions whose arithmetic the release
-keeps (the RTL stays bit-exact against the same model).
+f-k migration of the same record on the 2N source grid, with the exact
+steered plane-wave mapping of both. The RTL matches the model bit for bit in
+every top-level job, grid and health test, in all three builds, and at 64 x
+1,024 with a band of 1,536 bins (`make test-long`, grid_1024_long), but the
+accuracy cases themselves run on the model. Every figure of the table was
+measured on the present RTL and model.
 
 ### Synthesis
 
 Synthesis at the slow corner and 12.5 ns (`make synth`, the reset left out of
-timing before placement) gives the figures in the following table. Each build
-was run twice on the release RTL and gave the same figures both times (the
-layout netlist also byte for byte). The
-worst slack is given by the layout estimate of synthesis and by its timing
-report of the same netlist.
+timing before placement) gives the figures in the following table. The worst
+slack is given by the layout estimate of synthesis and by its timing report
+of the same netlist. The default build takes seed 1 of the synthesis gate
+order, because seed 0 missed the clock by 0.41 ns on a DDC product that had
+met it before (`tools/README.rst`). The layout build is the netlist that
+`make pnr` laid out, synthesized twice byte for byte.
 
 | Build | Cells | Registers | SRAM macros | Area | Worst slack, estimate / timing report | Budget | Make target |
 |---|---|---|---|---|---|---|---|
-| default | 1,416,225 | 213,250 | 151 | 38.23 mm2 | +0.02 / +0.076 ns | 35 mm2 | `make synth BUILD=default` |
-| layout, unit borders kept | 1,025,888 | 169,875 | 121 | 27.76 mm2 | +0.02 / +0.284 ns | 800,000 cells | `make synth BUILD=layout` |
+| default | 1,498,886 | 220,506 | 151 | 39.33 mm2 | +0.03 / +0.089 ns | 35 mm2 | `make synth BUILD=default` |
+| no options | 1,073,655 | 153,331 | 136 | 31.29 mm2 | +0.31 / +0.308 ns | | `make synth BUILD=noopt` |
+| layout, unit borders kept | 1,068,017 | 174,497 | 121 | 28.35 mm2 | +0.04 / +0.107 ns | 800,000 cells | `make synth BUILD=layout` |
 
 `make synth` writes the cells, registers, macros and area of every top-level
 unit instance (the engine by its sub-units) into `cells_per_instance.txt`. In
-the default build the Stolt interpolator takes 10.0 mm2 (4.2 mm2 of it in 16
-one-port macros), the FFT engine 9.0 mm2, the DDC 3.0 mm2, the compounder
-2.7 mm2, the DMA read side 2.7 mm2, the channel repair 2.4 mm2, the
-acquisition writer 2.0 mm2 and the impulse detector 1.5 mm2.
+the default build the Stolt interpolator takes 11.1 mm2 (4.2 mm2 of it in 16
+one-port macros),
+the FFT engine 9.0 mm2, the DDC 3.0 mm2, the compounder 2.7 mm2, the DMA read
+side 2.7 mm2, the channel repair 2.4 mm2, the acquisition writer 2.0 mm2 and
+the impulse detector 1.7 mm2.
 
 ### Layout
 
 The layout of the layout build at 12.5 ns, with the separate minimum and
 maximum port delays of `syn/constraints.sdc` at the slow and fast corners
-(`make pnr`), was made from scratch on the release RTL, with no stage resumed.
-It gives the figures in the following table.
+(`make pnr`), was made on the present RTL from the netlist of the synthesis
+table. The floorplan stage ran in a call of its own with the same settings,
+and the report stage was run again after the disk of the machine filled
+during its first attempt. It gives the figures in the following table.
 
 | Cells after synthesis / layout | SRAM macros | Core | Utilisation | Unrouted nets | Router DRC | Worst setup slack, slow / fast | Worst hold slack, slow / fast | Run time | Make target |
 |---|---|---|---|---|---|---|---|---|---|
-| 1,025,767 / 1,257,423 | 121 | 6.52 x 6.52 mm (42.54 mm2) | 70.3% | 0 | 0 | +0.24 / +1.48 ns | +0.06 / +0.06 ns | 43 min on 4 cores, 10.7 GB peak | `make pnr` |
+| 1,067,896 / 1,304,642 | 121 | 6.64 x 6.64 mm (44.13 mm2) | 69.1% | 0 | 0 | +0.42 / +1.52 ns | +0.10 / +0.05 ns | 23 min of stages on 6 cores, 10.9 GB peak | `make pnr` |
+
+Hold is signed off against a clock uncertainty of 0.15 ns at both corners,
+which stands for on-chip variation of the clock tree and the error of the
+router's extraction, and no timing derate is set. The flow repairs hold to
+0.1 ns above that before routing and to 0.05 ns above it on the routed
+design, so the hold slacks of the table are margins beyond the 0.15 ns.
 
 The power grid joins the macros' VDD!, VDDARRAY! and VSS! pins from Metal4
 by a Metal5 grid of each macro's own, placed clear of the ends of the partial
 supply columns. OpenROAD's connectivity check of VDD and VSS runs after the
 grid is built and again on the final design, and the layout summary fails on
 any unconnected shape, any macro pin not joined or only grazed, any row
-without rails and any grid warning other than a channel between macros too
-narrow for a strap. In the release layout every one of the 7,162 rows and
-every one of the 5,296 VDD!, 4,480 VDDARRAY! and 5,296 VSS! macro pins is
-joined, and the check finds no fault on either net.
+without rails and any grid-stage warning beyond those that
+`tools/pnr_grid_warnings.tsv` accepts with a bound (one channel between
+macros too narrow for a strap; no missing via and no removed row piece is
+accepted, because IR drop is not analysed). In this layout the grid stage
+raised no warning, every one of the 7,022 rows and every one of the 5,296
+VDD!, 4,480 VDDARRAY! and 5,296 VSS! macro pins is joined, and the check
+finds no fault on either net.
 
 ### Equivalence
 
 The layout build is synthesized with the borders of its units kept, so that
-each unit is proved against its own RTL. `make equiv` proves all 29 units of
-the release netlist equal to the RTL from a two-cycle reset, with the SRAM
-macros compared at their pins, and the routed netlist of `make pnr`
-(1,257,423 cells) equal to that synthesized netlist with every register
-paired by name, in 278 s in all (`doc/equivalence.rst`). The proof of the
-acquisition writer is not repeatable in time, as the known issues say.
+each unit is proved against its own RTL. `make equiv-synth` proved all 29
+units of the netlist equal to the RTL from a two-cycle reset, with the SRAM
+macros compared at their pins, in 244 s, and `make equiv` proved the routed
+netlist of `make pnr` (1,304,642 cells) equal to that synthesized netlist
+with every register paired by name in 20 s (`doc/equivalence.rst`).
 
 ### Gate level
 
-The synthesized netlist of the release layout build (the one that `make pnr`
-lays out) runs the single-angle job in the simulator with the kit's cell
-models and matches the model bit for bit (140,292 bytes checked) in 85 s.
-Started from unknown values with no random initialisation, it leaves an
-8-cycle reset with every AXI valid and ready, the APB ready and error and the
-interrupt known over the next 2,000 cycles, in 2 s (`make gate`). On an
-earlier revision the reset test was seen to fail, as it must, when reset is
-not applied.
+The synthesized netlist of the layout build (the one that `make pnr` lays
+out) runs the single-angle job in the simulator with the kit's cell models
+and matches the model bit for bit (140,292 bytes checked) in 100 s. Started
+from unknown values with no random initialisation, it leaves an 8-cycle
+reset with every AXI valid and ready, the APB ready and error and the
+interrupt known over the next 2,000 cycles, in 3 s (`make gate`).
 
 ### Verification
 
-`make test` runs 399 unit, top-level and random tests: 396 pass, and three
-known issues fail for the reasons below (model_acc_time_offset,
-health_robust_points and health_robust_speckle).
+`make test` runs 434 unit, top-level and random tests: 432 pass, and two
+known issues fail for the reason that their markers name, the repaired image
+of health_robust_points and health_robust_speckle. A row marked as a known
+issue counts as known only when every error line of its log holds the
+failure text of its marker; any other failure of it, and a pass, fail the
+run (`scripts/test_lists.sh`). `make test-long` runs 66 cases: 48 pass and
+18 fail for the known issues below (throughput, robustness and speckle at
+low record levels).
 
-`make formal` (in CI, 14 tasks, the longest 221 s in the release's CI run)
+`make formal` (in CI, 14 tasks, the longest 209 s in this release's CI run)
 proves by k-induction, without a bound, that the read and write corner turns
 (four and two lanes) and the read reorder buffer lose, duplicate or misplace
 no element and hand it on within a stated number of cycles, and that the slot
@@ -234,9 +258,9 @@ once and never drained, and that the buffer is empty two cycles after a
 discard once every burst has returned. The proof found that a burst with an
 error response used to be drained as data (design review row 24).
 
-The mutant table `dv/mutants.tsv` holds 72 deliberate one-line faults.
-`make mutants` kills 65, proves six equivalent in the same run by the scripts
-in `formal/` (M018, M022, M025, M035, M040 and M052) and waives M031 as
+The mutant table `dv/mutants.tsv` holds 71 deliberate one-line faults.
+`make mutants` kills 65, proves five equivalent in the same run by the scripts
+in `formal/` (M018, M025, M035, M040 and M052) and waives M031 as
 equivalent by reading. Rows M053 to M066 are planted for the proofs and
 killed by them, and rows M067 to M079 fault the carry terms of the
 ratio-limit products. The deliberate faults of the testbench checks (unknown
@@ -244,44 +268,49 @@ values on the ports and in write data) are the 13 rows of
 `dv/planted_faults.tsv`, all killed by `make planted`.
 
 `make coverage` (in CI) runs every unit list and the `make test` lists under
-Verilator with line, branch and user coverage of `rtl/`. It gives 99.2% of
+Verilator with line, branch and user coverage of `rtl/`. It gives 99.3% of
 lines and 98.9% of branches in the default build and 99.2% and 99.1% in the
 build without options, with every one of the test plan's 15 cover points hit
 and no waiver (`doc/test_plan.rst`, section 4.1). The lowest unit is
 `rtl/common/`, whose RAM wrapper has branches for sizes no build uses.
 
-`.ci/run` passed on a clean clone of the release with an empty HOME in 42.6
-minutes on 8 cores, 163 CPU-minutes in all, with synthesis and equivalence
-jobs sharing the machine for its first part. That is above the 30 minutes
-aimed at on 8 cores. Restricted to two cores (`taskset -c 0,1`, `JOBS=2`) it
-took 75.5 minutes (137 CPU-minutes) on an earlier revision, which differs from
-the release in the repair's linear fallback arithmetic, one test and 13 mutant
-rows. That run failed only in `make coverage`, on health_limits_wide, whose
-scene drawn from Verilator's random sequence missed the test's own check that
-the limit case was reached. The test now draws its scene again until the case
-is reached, and passes under both simulators.
+`.ci/run` on a clean clone of the present tree but one fix, with an empty
+HOME, passed `make lint test elab`, `make formal` and `make coverage` and
+failed in `make mutants` in 46.2 minutes on 8 cores (144 CPU-minutes), with
+layout and synthesis jobs sharing the machine: the equivalence proof of
+mutant M025 could not read the sampled reset of the FIFO's bookkeeping
+assertions. With the proof script mended, `make mutants` alone passed on a
+clean clone in 5.6 minutes. That is above the 30 minutes aimed at on 8
+cores. The two-core time was last measured on the previous release (75.5
+minutes, 137 CPU-minutes, with `taskset -c 0,1` and `JOBS=2`) and not again,
+because no step was added.
 
 ## Known issues
 
 Each line gives a failing test, a missed target or a check that was not run
 or does not pass, with its reason.
 
-- Area: the default build is 38.23 mm2 against the 35 mm2 budget and the
-  layout build 1,025,888 cells against 800,000 (`make synth`). 16.4 mm2 of the
-  default build is SRAM macros. The timing and register changes of this
-  release added 0.39 mm2. Every multiply, square root and reciprocal keeps two
-  register stages, and the DDC delay lines, the steering generators and
+- Area: the default build is 39.33 mm2 against the 35 mm2 budget and the
+  layout build 1,068,017 cells against 800,000 (`make synth`). 16.4 mm2 of the
+  default build is SRAM macros. The exact Stolt mapping, whose divider has a
+  47-bit trial subtraction in each of its 25 stages a lane, and the longer
+  look-ahead of the impulse detector added about 1.1 mm2. Every multiply,
+  division and reciprocal keeps two register stages, and the DDC delay lines, the steering generators and
   rotators and the Stolt lanes are needed at one element a lane each cycle, so
   no further unit can shrink at the same throughput without a new structure.
-- Timing margin: both builds meet 12.5 ns in synthesis, but with 0.02 ns to
-  spare by the layout estimate, and an unrelated change has moved single
-  paths by up to 0.6 ns between runs. Any RTL change must be synthesized again
-  in both builds before it is taken.
+- Timing margin: the three builds meet 12.5 ns in synthesis, but the default
+  and layout builds with 0.03 and 0.04 ns to spare by the layout estimate, and
+  the default build only with seed 1 of the synthesis gate order: seed 0
+  missed by 0.41 ns on a DDC product that is unchanged since it met the clock
+  (`tools/README.rst`). A change of the text moves single paths by up to
+  0.6 ns between runs, so any RTL change must be synthesized again in every
+  build before it is taken.
 - Robustness: the repaired image misses the 35 dB target, after a second
-  design of the impulse rule and the channel repair. The best figures are
-  18.2 and 13.6 dB (points and speckle) at 64 x 64 and 32.4 and 15.7 dB at
-  64 x 512, worst pixel (`health_robust_*`). The spikes alone leave 43 to
-  54 dB, so the miss comes from the dead and hot channels. The element pitch
+  design of the impulse rule and the channel repair and the mend of its edge
+  rule. The figures are 17.7 and 13.0 dB (points and speckle) at 64 x 64 and
+  31.5 and 15.9 dB at 64 x 512, worst pixel (`health_robust_*`,
+  `health_model_*_all`). The spikes alone leave 42.9 to 53.6 dB, so the miss
+  comes from the dead and hot channels. The element pitch
   is about one wavelength, so the channel axis is undersampled for oblique
   arrivals, and no estimate from neighbouring channels can rebuild a speckle
   field or the wide-angle echoes of a short record. Every bad channel is
@@ -294,21 +323,34 @@ or does not pass, with its reason.
   35 dB for the spikes alone (an opposite-sign spike on an echo peak is
   missed). health_limits meets the dead, hot and floor limits exactly only at
   small energies; at medians of 0.8 to 4 million its closest cases are 2,762
-  to 200,814 from the limit.
+  to 200,814 from the limit. Three impulses among the first five samples of a
+  branch after blanking still carry the edge substitute of the impulse
+  detector, about one branch start in 10^5 at 1% impulses.
 - Ratio-limit carry terms: no test shows the carry term of the dead-ratio
   product non-zero, so mutant rows that zero or mask it would survive. Rows
   M077 to M079 (lowest bit inverted, one added, one taken) are killed. The
   hot-ratio carry term is shown non-zero only by the seeds of health_limits_s2
   and health_limits_s3. Dead ratios with bits 13 to 15 set are not tested.
 - Throughput: the middle angle of a frame with an acquisition running takes
-  100,414 cycles against 90,000, because pass 4 is bound by its accumulator
+  100,411 cycles against 90,000, because pass 4 is bound by its accumulator
   reads (`make test-long`, throughput_middle_long). One angle at a band of
-  1,024 bins takes 98,818 cycles; the budget holds up to about 830 bins.
-- Peak positions: at 30 degrees one point of the 512-sample case peaks 2
-  columns from its true position, and at 128 samples with the time offset
-  the deepest point peaks 1.04 rows off (model_acc_time_offset). The float64
-  migration places them the same way, so the cause is the steered
-  exploding-reflector mapping and the pixel grid, not the arithmetic.
+  1,024 bins takes 98,759 cycles; the budget holds up to about 830 bins.
+- Image accuracy at low record levels: speckle taken through the AFE port and
+  a DDC of unit DC gain misses the 60 dB target below a record peak of about
+  2,300 with linear interpolation and about 2,600 with the sinc, that is for
+  ADC echoes below about a sixth of full scale. At record peaks of 898 to
+  1,169 the worst pixel is 56.1 to 60.9 dB below peak (`make test-long`,
+  model_acc_afe_speckle_*_g128_long, six of the seven angles marked). Pass 1
+  halves the record before its first stage (steering arithmetic 6.2), which
+  sets the error there, and no schedule register changes that (a pass-1
+  schedule without shifts gains at most 1.2 dB). An FIR DC gain of 2
+  (`FIR_COEF` summing to just under 2^16) meets the target at half the ADC
+  level (model_acc_afe_speckle_*_g128_fir2_long). A pass-1 input shifted
+  left by a per-record amount, with the start exponent lowered to match, met
+  it at every level in a probe of the model, but is not in the design.
+- A point of the 512-sample case at 30 degrees (column 50.0, row 128) peaks
+  exactly one pixel from its true position, in the float64 migration as well,
+  so that case meets the one-pixel target with no margin.
 - The default schedules of passes 1 and 3 (0x3E0 and 0x3F8) trade headroom
   for accuracy: a coherent full-scale line (a tone over the whole record) can
   saturate there, which `CNT_FFT_SAT` counts. 0x3FC restores the guarantee.
@@ -329,8 +371,11 @@ or does not pass, with its reason.
 - A guard fault cannot be provoked through the ports, because every buffer that
   passes the descriptor checks lies inside its window. The guard is tested in
   the AXI manager and sequencer unit tests only.
-- The acquisition queue ahead of the writer has no unit test of its own and
-  is exercised by the top-level tests only. The row split of the one-port RAM
+- The acquisition queue ahead of the writer is tested in the chain bench of
+  the acquisition unit (acq_chain_*) and the top-level tests, not alone. The
+  restart case of the overrange counts (a record that begins 3 cycles after
+  an abort) shows only in that chain bench, because the ports show the
+  counts of complete records alone. The row split of the one-port RAM
   wrapper (used by the FFT delay lines) is not in the wrapper's random
   checker, only in the FFT unit and top-level tests.
 - The acquisition path keeps every acquisition only while the memory gives the
@@ -338,16 +383,24 @@ or does not pass, with its reason.
 - Modules without a concurrent assertion of their own, although the house
   style asks for one in each: the top level, the named-register block, the
   two macro wrappers, the twiddle, sine and sinc tables, the reciprocal,
-  square root and Stolt adder, and the steering unit's delay line, MAC, NCO,
+  divider and Stolt adder, and the steering unit's delay line, MAC, NCO,
   rotator and sine generator. They are datapaths or tables without a
   handshake, and their neighbours' assertions and the unit tests check them.
-- Design review: rows 22 to 27 of the design review record changed the
-  design after the reviews (the impulse rule, the channel repair, the
-  reorder buffer's failed bursts and the register refusals). They were found
-  by measurement, by a proof and by a read of the RTL against the datasheet,
-  and were not reviewed by reviewers outside the change.
-- Mutant rows M004, M012, M020, M033, M045, M049 and M050 left the table
-  because their lines are gone from the RTL. Mutant M031 is waived as
+- Design review: rows 22 to 32 of the design review record changed the
+  design after the reviews (the impulse rule and its edge substitute, the
+  channel repair, the reorder buffer's failed bursts, the register refusals,
+  the overrange timing, the assertion qualifiers, the W bound and the exact
+  Stolt mapping). They were found by measurement at the ports, by a proof, by
+  a probe and by a read of the RTL against the datasheet, and were not
+  reviewed by reviewers outside the change.
+- `a_w_pend_bound` of the DMA write side takes its bound of 5 from the DMA's
+  own structure (two corner-turn tiles of two bursts and the burst in the
+  output skid), which equals the AXI manager's pending queue of four plus
+  the burst on the W channel. job_w_random passes on the previous bound too;
+  job_w_stall and the DMA unit rows dma_w_hold_* fail on it.
+- Mutant rows M004, M012, M020, M022, M033, M045, M049 and M050 left the
+  table because their lines are gone from the RTL (M022 with the square
+  root). Mutant M031 is waived as
   equivalent by reading, not by a tool.
 - Under Verilator 5.052, `$past` and `$stable` of a net declared inside a
   generate loop read one sampled copy for every iteration. The assertions of
@@ -356,21 +409,17 @@ or does not pass, with its reason.
   signed digits with `%` and `/` in a function that Verilator evaluates every
   cycle, about 14% of a top-level run under Verilator. The logic is the same
   in synthesis.
-- Equivalence: the proof time of the acquisition writer is not repeatable. One
-  run of `make equiv-synth` on the release netlist gave no answer for it
-  within 794 s, and a run of that job alone within 2,400 s, while the run of
-  `make equiv` proved it in 138 s, so the target can fail on a netlist that
-  another run proves. Keeping the channel statistics as a unit of its own
-  proved it in 26 s in one trial and ended in a checker error in another, and
-  the release layout was made without that border. The default and no-option
-  builds are not proved. The proofs hold from a two-cycle reset, and the SRAM
+- Equivalence: the proof time of the acquisition writer has not been
+  repeatable. On the previous release one run of `make equiv-synth` gave no
+  answer for it within 794 s and a run of that job alone within 2,400 s,
+  while another proved it in 138 s; on the present netlist the one run made
+  proved it in 35 s. The default and no-option builds are not proved. The proofs hold from a two-cycle reset, and the SRAM
   macros are compared at their pins only.
 - Layout: KLayout DRC and LVS and IR drop analysis were not run, for lack of
-  time in this release; the router's own DRC is clean. The grid stage reports one channel
-  between two macros too narrow for a strap, accepted because the
-  connectivity check judges any rail there and is clean. The hold slack is
-  +0.06 ns at both corners, below the 0.2 ns margin that the flow's hold
-  repair aims at, though not negative.
+  time; the router's own DRC is clean. Hold is signed off against a
+  0.15 ns clock uncertainty with no derate, so on-chip variation beyond that
+  figure is not covered. The layout is of the layout build only, at two FFT
+  pipelines and 512 points.
 - Formal limits: the reorder buffer is proved under the read side's two
   discard rules (no burst issued while the discard is high, and the discard
   lowered only after the buffer was empty) and without EXOKAY responses. Its
@@ -381,8 +430,8 @@ or does not pass, with its reason.
   arriving has no planted row, because the 23-step bounded check cannot reach
   it. On a heavily loaded machine the reorder-buffer tasks can reach the
   900 s limit; each needs 3 to 4.5 CPU-minutes.
-- Coverage: `make coverage` costs about 76 CPU-minutes (32 in its builds and
-  44 in its tests). `c_lost_in_record` is taken from `rdg_top`'s internal
+- Coverage: `make coverage` costs about 72 CPU-minutes (33 in its builds and
+  39 in its tests). `c_lost_in_record` is taken from `rdg_top`'s internal
   events, because a record that loses sync writes no header and no port event
   marks it. The holes that no test reaches are listed in the test plan,
   section 4.1.

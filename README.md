@@ -141,7 +141,7 @@ it, against the requirements' figures in the following table.
 | Image error of the specified arithmetic at 64 x 512, points at 0, 10, +-30 degrees and off-grid points at +-20 and +-30 degrees, linear and sinc | 72.8 to 77.3 dB below peak | 60 dB | `make test-long` (model_acc_points_*_long, model_acc_offgrid_*_long) |
 | Image error at 64 x 512, speckle synthesized at baseband (peak 12,000) at 0, 10 and 30 degrees, linear and sinc | 62.8 to 68.8 dB below peak | 60 dB | `make test-long` (model_acc_speckle_*_long) |
 | Image error at 64 x 128, points at 0, 20 and 30 degrees, off-grid points at +-20 and +-30 degrees and speckle at 10 degrees | 69.8 to 78.9 dB below peak | 60 dB | `make test` (model_acc_*) |
-| Image error at 64 x 128, speckle through the AFE port (ADC echoes, DDC gain 1), 0 to +-30 degrees | 61.6 to 66.5 dB below peak at record peaks of 1,795 to 2,338 and above; 56.1 to 60.9 dB at record peaks of 898 to 1,169 | 60 dB | `make test` (model_acc_afe_speckle_0), `make test-long` (model_acc_afe_speckle_*_long) |
+| Image error at 64 x 128, speckle through the AFE port (ADC echoes, DDC gain 1), 0 to +-30 degrees, linear interpolation | 61.6 to 66.5 dB below peak at record peaks of 1,795 to 2,338, more at higher peaks; 56.1 to 60.9 dB at record peaks of 898 to 1,169; with the sinc 59.8 dB at 0 degrees and a peak of 2,338 | 60 dB | `make test` (model_acc_afe_speckle_0), `make test-long` (model_acc_afe_speckle_*_long) |
 | Point peaks against their true positions | within one pixel in every case: 0.4 to 0.5 pixel at 64 x 128 (0 to +-30 degrees, with TIME_OFFSET 200), 0.4 to 1.0 pixel at 64 x 512 | one pixel | `make test`, `make test-long` (model_acc_*) |
 | Dead, hot and impulse channels flagged in the first acquisition (4 dead, 2 hot, 1% impulses) | every bad channel flagged | every channel | `make test` (health_robust_*) |
 | Repaired image against the float64 image of the clean data, worst pixel | 17.7 dB (points) and 13.0 dB (speckle) at 64 x 64, 31.5 and 15.9 dB at 64 x 512 | 35 dB | `make test`, `make test-long` (health_robust_*, health_model_*_all) |

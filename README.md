@@ -274,16 +274,13 @@ build without options, with every one of the test plan's 15 cover points hit
 and no waiver (`doc/test_plan.rst`, section 4.1). The lowest unit is
 `rtl/common/`, whose RAM wrapper has branches for sizes no build uses.
 
-`.ci/run` on a clean clone of the present tree but one fix, with an empty
-HOME, passed `make lint test elab`, `make formal` and `make coverage` and
-failed in `make mutants` in 46.2 minutes on 8 cores (144 CPU-minutes), with
-layout and synthesis jobs sharing the machine: the equivalence proof of
-mutant M025 could not read the sampled reset of the FIFO's bookkeeping
-assertions. With the proof script mended, `make mutants` alone passed on a
-clean clone in 5.6 minutes. That is above the 30 minutes aimed at on 8
-cores. The two-core time was last measured on the previous release (75.5
-minutes, 137 CPU-minutes, with `taskset -c 0,1` and `JOBS=2`) and not again,
-because no step was added.
+`.ci/run` passed on a clean clone of the present tree with an empty HOME in
+28.5 minutes on 8 cores, 130 CPU-minutes in all: `make test` 432 passed and
+2 known, `make formal` 14 of 14 (the longest 173 s), `make coverage` passed
+and `make mutants` killed 65, proved 5 equivalent and waived 1. The two-core
+time was last measured on the previous release (75.5 minutes, 137
+CPU-minutes, with `taskset -c 0,1` and `JOBS=2`) and not again, because no
+step was added.
 
 ## Known issues
 

@@ -128,15 +128,11 @@ run_one() {
   else
     echo "V$top ${plusargs[*]}" > "$base.log"
     timed "$base.time" timeout "$VL_LIMIT" "$binary" "${plusargs[@]}" >> "$base.log" 2>&1 || status=$?
-    if [ -n "$text" ]; then
-      verdict=$(known_verdict "$base.log" $status "$VL_LIMIT" "$text" "$reason")
-    else
-      verdict=$(log_verdict "$base.log" $status "$VL_LIMIT")
-    fi
+    verdict=$(job_verdict "$base.log" $status "$VL_LIMIT" "$text" "$reason")
   fi
   echo "$verdict" > "$base.result"
 }
-export -f run_one log_verdict known_verdict timed
+export -f run_one log_verdict known_verdict job_verdict timed
 export VL_OUT=$out VL_LIMIT=$limit VL_COVERAGE=$coverage
 
 # Verilator goes on past $error and failed assertions under the raised error

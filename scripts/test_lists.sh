@@ -102,6 +102,16 @@ log_verdict() {
   fi
 }
 
+# Verdict of one test, by its known-issue failure text where it has one
+job_verdict() {
+  local log=$1 status=$2 limit=$3 text=$4 reason=$5
+  if [ -n "$text" ]; then
+    known_verdict "$log" "$status" "$limit" "$text" "$reason"
+  else
+    log_verdict "$log" "$status" "$limit"
+  fi
+}
+
 # Verdict of a test with a known issue
 known_verdict() {
   local log=$1 status=$2 limit=$3 text=$4 reason=$5 verdict

@@ -52,15 +52,11 @@ run_one() {
     echo "poppy sim -f $filelist --top $top --seed $seed ${plusargs[*]}" > "$base.log"
     timeout "$TEST_LIMIT" poppy sim -f "$filelist" --top "$top" --seed "$seed" "${plusargs[@]}" \
       >> "$base.log" 2>&1 || status=$?
-    if [ -n "$text" ]; then
-      verdict=$(known_verdict "$base.log" $status "$TEST_LIMIT" "$text" "$reason")
-    else
-      verdict=$(log_verdict "$base.log" $status "$TEST_LIMIT")
-    fi
+    verdict=$(job_verdict "$base.log" $status "$TEST_LIMIT" "$text" "$reason")
   fi
   echo "$verdict" > "$base.result"
 }
-export -f run_one log_verdict known_verdict
+export -f run_one log_verdict known_verdict job_verdict
 export TEST_LIMIT=$limit
 
 # Poppy prints $error, $fatal and failed assertions as lines that start with

@@ -416,6 +416,51 @@ module tb_health_impulse #(
     for (int c = 0; c < NUM_CH; c++) seen[c] = 0;
   endtask
 
+  // Drives the stored inputs e_in as one record, aborted at slot abort_at when
+  // that lies inside it, and runs the model on it
+  task automatic drive_stored_record(int len, int blank_n, int thresh, int abort_at);
+    int slots;
+    slots = 16 * len;
+    @(negedge clk);
+    threshold  = 16'(thresh);
+    blank      = 12'(blank_n);
+    rec_blank  = blank_n;
+    rec_thresh = thresh;
+    for (int j = 0; j < slots; j++) begin
+      int n;
+      int p;
+      if (j == abort_at) break;
+      n = j / 4;
+      p = j % 4;
+      in_valid = 1'b1;
+      in_phase = 2'(p);
+      in_step = 2'(n % 4);
+      in_group = 10'(n / 4);
+      in_first = (j == 0);
+      in_len = LEN_W'(len);
+      in_last = (j == slots - 1);
+      in_abort = 1'b0;
+      in_flags = '0;
+      in_ovr = '0;
+      for (int lane = 0; lane < AFE_LANES; lane++) begin
+        delivered[4*lane+p] = n + 1;
+        in_data[lane] = ADC_W'(e_in[4*lane+p][n]);
+      end
+      @(negedge clk);
+      threshold = 16'($urandom);
+      blank     = 12'($urandom);
+    end
+    in_valid = 1'b0;
+    in_first = 1'b0;
+    in_last  = 1'b0;
+    if (abort_at < slots) begin
+      in_abort = 1'b1;
+      in_flags = 5'b00010;
+    end
+    idle(LATENCY + 4);
+    model_record();
+  endtask
+
   // Directed records: a smooth echo on every channel and impulses planted at
   // chosen places, the variant following the channel. Besides the model
   // comparison, the replaced samples must be exactly the planted ones.
@@ -473,39 +518,7 @@ module tb_health_impulse #(
       end
     end
 
-    @(negedge clk);
-    threshold  = 16'(thresh);
-    blank      = 12'(blank_n);
-    rec_blank  = blank_n;
-    rec_thresh = thresh;
-    for (int j = 0; j < slots; j++) begin
-      int n;
-      int p;
-      n = j / 4;
-      p = j % 4;
-      in_valid = 1'b1;
-      in_phase = 2'(p);
-      in_step = 2'(n % 4);
-      in_group = 10'(n / 4);
-      in_first = (j == 0);
-      in_len = LEN_W'(len);
-      in_last = (j == slots - 1);
-      in_abort = 1'b0;
-      in_flags = '0;
-      in_ovr = '0;
-      for (int lane = 0; lane < AFE_LANES; lane++) begin
-        delivered[4*lane+p] = n + 1;
-        in_data[lane] = ADC_W'(e_in[4*lane+p][n]);
-      end
-      @(negedge clk);
-      threshold = 16'($urandom);
-      blank     = 12'($urandom);
-    end
-    in_valid = 1'b0;
-    in_first = 1'b0;
-    in_last  = 1'b0;
-    idle(LATENCY + 4);
-    model_record();
+    drive_stored_record(len, blank_n, thresh, slots);
     check_record($sformatf("cases record L=%0d B=%0d T=%0d", len, blank_n, thresh));
 
     wrong = 0;
@@ -579,44 +592,7 @@ module tb_health_impulse #(
       end
     end
 
-    @(negedge clk);
-    threshold  = 16'd1200;
-    blank      = 12'(blank_n);
-    rec_blank  = blank_n;
-    rec_thresh = 1200;
-    for (int j = 0; j < slots; j++) begin
-      int n;
-      int p;
-      if (j == abort_at) break;
-      n = j / 4;
-      p = j % 4;
-      in_valid = 1'b1;
-      in_phase = 2'(p);
-      in_step = 2'(n % 4);
-      in_group = 10'(n / 4);
-      in_first = (j == 0);
-      in_len = LEN_W'(len);
-      in_last = (j == slots - 1);
-      in_abort = 1'b0;
-      in_flags = '0;
-      in_ovr = '0;
-      for (int lane = 0; lane < AFE_LANES; lane++) begin
-        delivered[4*lane+p] = n + 1;
-        in_data[lane] = ADC_W'(e_in[4*lane+p][n]);
-      end
-      @(negedge clk);
-      threshold = 16'($urandom);
-      blank     = 12'($urandom);
-    end
-    in_valid = 1'b0;
-    in_first = 1'b0;
-    in_last  = 1'b0;
-    if (abort_at < slots) begin
-      in_abort = 1'b1;
-      in_flags = 5'b00010;
-    end
-    idle(LATENCY + 4);
-    model_record();
+    drive_stored_record(len, blank_n, 1200, abort_at);
     check_record($sformatf("edges record L=%0d B=%0d abort at slot %0d", len, blank_n, abort_at));
 
     // Exactly the planted samples replaced, and every output near the clean

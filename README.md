@@ -275,9 +275,10 @@ and no waiver (`doc/test_plan.rst`, section 4.1). The lowest unit is
 `rtl/common/`, whose RAM wrapper has branches for sizes no build uses.
 
 `.ci/run` passed on a clean clone of the present tree with an empty HOME in
-28.5 minutes on 8 cores, 130 CPU-minutes in all: `make test` 432 passed and
-2 known, `make formal` 14 of 14 (the longest 173 s), `make coverage` passed
-and `make mutants` killed 65, proved 5 equivalent and waived 1. The two-core
+32.9 minutes on 8 cores, 144 CPU-minutes in all (28.5 minutes on the tree
+before the last test-script cleanup): `make test` 432 passed and 2 known,
+`make formal` 14 of 14, `make coverage` passed and `make mutants` killed 65,
+proved 5 equivalent and waived 1. The two-core
 time was last measured on the previous release (75.5 minutes, 137
 CPU-minutes, with `taskset -c 0,1` and `JOBS=2`) and not again, because no
 step was added.

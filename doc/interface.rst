@@ -324,12 +324,13 @@ FFT_SCHED_P3     0x098 RW      0x3F8        [9:0] stage shifts of pass 3
 FFT_SCHED_P4     0x09C RW      0x3FC        [9:0] stage shifts of pass 4
 JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job, from its
                                             start to 5 cycles after the B handshake of
-                                            its status write. The start is 12 cycles
-                                            after the handshake of the last R beat of
-                                            its descriptor fetch, or 6 cycles after the
-                                            B handshake of the previous job's status
-                                            write for a descriptor that waited for that
-                                            job (section 6.4)
+                                            its status write. A descriptor's job
+                                            starts 12 cycles after the handshake of
+                                            the last R beat of its fetch, and one
+                                            fetched while a job runs starts at the
+                                            later of that and 6 cycles after the B
+                                            handshake of that job's status write
+                                            (section 6.4)
 LAST_STATUS_LO   0x0A8 RO      0            last status word, bits 31:0
 LAST_STATUS_HI   0x0AC RO      0            last status word, bits 63:32
 FATAL_STATUS     0x0B0 RO      0            [7:0] fatal code, [28:16] descriptor index
@@ -769,17 +770,19 @@ Bits    Field
 15:12   reserved, 0
 31:16   ACQ_NUM of the descriptor
 63:32   CYCLES, the cycles from the start of the job to the forming of
-        this word in the cycle before the status write's AWVALID rises.
-        A descriptor fetched while no job runs starts its job 12 cycles
-        after the handshake of the last R beat of the fetch, and one that
-        waited for the job before it starts 6 cycles after the B
-        handshake of that job's status write
+        this word, which is the cycle before the status write's AWVALID
+        rises unless acquisition writes hold the write channel. A
+        descriptor starts its job 12 cycles after the handshake of the
+        last R beat of its fetch, and one fetched while a job runs starts
+        at the later of that and 6 cycles after the B handshake of that
+        job's status write
 ======= ================================================================
 
 A count from cycle ``a`` to cycle ``b`` is ``b - a``. For example, a job
 whose descriptor was fetched while no job ran, with the last R beat of the
 fetch in cycle ``r`` and the first AWVALID of its status write in cycle
-``w``, reports ``CYCLES = w - r - 13``.
+``w``, reports ``CYCLES = w - r - 13`` when no acquisition write held the
+write channel before that AWVALID.
 
 6.5 Status codes
 ----------------

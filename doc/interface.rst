@@ -329,8 +329,8 @@ JOB_CYCLES       0x0A0 RO      0            cycles of the last finished job, fro
                                             the last R beat of its fetch, and one
                                             fetched while a job runs starts at the
                                             later of that and 6 cycles after the B
-                                            handshake of that job's status write
-                                            (section 6.4)
+                                            handshake of that job's status write,
+                                            when that response is OKAY (section 6.4)
 LAST_STATUS_LO   0x0A8 RO      0            last status word, bits 31:0
 LAST_STATUS_HI   0x0AC RO      0            last status word, bits 63:32
 FATAL_STATUS     0x0B0 RO      0            [7:0] fatal code, [28:16] descriptor index
@@ -771,18 +771,18 @@ Bits    Field
 31:16   ACQ_NUM of the descriptor
 63:32   CYCLES, the cycles from the start of the job to the forming of
         this word, which is the cycle before the status write's AWVALID
-        rises unless acquisition writes hold the write channel. A
-        descriptor starts its job 12 cycles after the handshake of the
-        last R beat of its fetch, and one fetched while a job runs starts
-        at the later of that and 6 cycles after the B handshake of that
-        job's status write
+        rises unless acquisition writes delay that write in the AXI
+        manager. A descriptor starts its job 12 cycles after the
+        handshake of the last R beat of its fetch, and one fetched while
+        a job runs starts at the later of that and 6 cycles after the B
+        handshake of that job's status write, when that response is OKAY
 ======= ================================================================
 
 A count from cycle ``a`` to cycle ``b`` is ``b - a``. For example, a job
 whose descriptor was fetched while no job ran, with the last R beat of the
 fetch in cycle ``r`` and the first AWVALID of its status write in cycle
-``w``, reports ``CYCLES = w - r - 13`` when no acquisition write held the
-write channel before that AWVALID.
+``w``, reports ``CYCLES = w - r - 13`` when no acquisition write delayed
+that AWVALID.
 
 6.5 Status codes
 ----------------

@@ -372,9 +372,10 @@ or does not pass, with its reason.
 - The acquisition queue ahead of the writer is tested in the chain bench of
   the acquisition unit (acq_chain_*) and the top-level tests, not alone. The
   restart case of the overrange counts (a record that begins 3 cycles after
-  an abort) is tested in that chain bench only. The row split of the
-  one-port RAM wrapper (used by the FFT delay lines) is not in the wrapper's
-  random checker, only in the FFT unit and top-level tests.
+  an abort) is tested in that chain bench only: acq_ovr_restart runs it at
+  the ports but passes without the mend of the queue too. The row split of
+  the one-port RAM wrapper (used by the FFT delay lines) is not in the
+  wrapper's random checker, only in the FFT unit and top-level tests.
 - The acquisition path keeps every acquisition only while the memory gives the
   service stated in `doc/arith_acq.rst` section 2.9.
 - Modules without a concurrent assertion of their own, although the house

@@ -275,8 +275,9 @@ and no waiver (`doc/test_plan.rst`, section 4.1). The lowest unit is
 `rtl/common/`, whose RAM wrapper has branches for sizes no build uses.
 
 `.ci/run` passed on a clean clone of the present tree with an empty HOME in
-32.9 minutes on 8 cores, 144 CPU-minutes in all (28.5 minutes on the tree
-before the last test-script cleanup): `make test` 432 passed and 2 known,
+54.2 minutes on 8 cores, 251 CPU-minutes in all (32.9 minutes and 144
+CPU-minutes for the same tests on an earlier run of the same
+machine): `make test` 432 passed and 2 known,
 `make formal` 14 of 14, `make coverage` passed and `make mutants` killed 65,
 proved 5 equivalent and waived 1. The two-core
 time was last measured on the previous release (75.5 minutes, 137

@@ -274,10 +274,10 @@ build without options, with every one of the test plan's 15 cover points hit
 and no waiver (`doc/test_plan.rst`, section 4.1). The lowest unit is
 `rtl/common/`, whose RAM wrapper has branches for sizes no build uses.
 
-`.ci/run` passed on a clean clone of the present tree with an empty HOME in
-54.2 minutes on 8 cores, 251 CPU-minutes in all (32.9 minutes and 144
-CPU-minutes for the same tests on an earlier run of the same
-machine): `make test` 432 passed and 2 known,
+`.ci/run` passed on a clean clone of the present tree, less a change to the
+wording of the interface datasheet and this README, with an empty HOME in
+54.2 minutes on 8 cores, 251 CPU-minutes in all (an earlier run of the same
+steps took 32.9 minutes and 144 CPU-minutes): `make test` 432 passed and 2 known,
 `make formal` 14 of 14, `make coverage` passed and `make mutants` killed 65,
 proved 5 equivalent and waived 1. The two-core
 time was last measured on the previous release (75.5 minutes, 137

@@ -279,10 +279,9 @@ wording of the interface datasheet and this README, with an empty HOME in
 54.2 minutes on 8 cores, 251 CPU-minutes in all (an earlier run of the same
 steps took 32.9 minutes and 144 CPU-minutes): `make test` 432 passed and 2 known,
 `make formal` 14 of 14, `make coverage` passed and `make mutants` killed 65,
-proved 5 equivalent and waived 1. The two-core
-time was last measured on the previous release (75.5 minutes, 137
-CPU-minutes, with `taskset -c 0,1` and `JOBS=2`) and not again, because no
-step was added.
+proved 5 equivalent and waived 1. On two cores (`taskset -c 0,1` and
+`JOBS=2`) the same tree passed in 91.8 minutes, 166 CPU-minutes, within the
+120-minute limit (75.5 minutes and 137 CPU-minutes on the previous release).
 
 ## Known issues
 

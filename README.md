@@ -277,11 +277,12 @@ and no waiver (`doc/test_plan.rst`, section 4.1). The lowest unit is
 `.ci/run` passed on a clean clone of the present tree, less a change to the
 wording of the interface datasheet and this README, with an empty HOME in
 54.2 minutes on 8 cores, 251 CPU-minutes in all (an earlier run of the same
-steps took 32.9 minutes and 144 CPU-minutes): `make test` 432 passed and 2 known,
-`make formal` 14 of 14, `make coverage` passed and `make mutants` killed 65,
-proved 5 equivalent and waived 1. On two cores (`taskset -c 0,1` and
-`JOBS=2`) the same tree passed in 91.8 minutes, 166 CPU-minutes, within the
-120-minute limit (75.5 minutes and 137 CPU-minutes on the previous release).
+steps took 32.9 minutes and 144 CPU-minutes): `make test` 432 passed and 2
+known, `make formal` 14 of 14, `make coverage` passed and `make mutants`
+killed 65, proved 5 equivalent and waived 1. On two cores (`taskset -c 0,1`
+and `JOBS=2`) the tree with that datasheet change, less this README's
+figures, passed in 91.8 minutes, 166 CPU-minutes, within the 120-minute
+limit (75.5 minutes and 137 CPU-minutes on the previous release).
 
 ## Known issues
 
